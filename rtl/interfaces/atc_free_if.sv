@@ -1,0 +1,89 @@
+// Free map, quarantine and band table access
+
+interface atc_free_if
+  import atc_pkg::*;
+#(
+    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT
+);
+
+  localparam int SLOT_W = $clog2(SLOT_COUNT);
+
+  logic                                      req_valid;
+  logic                                      req_ready;
+  atc_free_op_e                              req_op;
+  logic         [      SLOT_W-1:0]           req_lo;
+  logic         [      SLOT_W-1:0]           req_hi;
+  logic                                      req_first;
+  logic                                      req_used;
+  logic         [      SLOT_W-1:0]           req_slot;
+  logic         [    REGION_W-1:0]           req_region;
+  logic         [  PRIORITY_W-1:0]           req_priority;
+
+  // FIND: found/slot; BAND_WINDOW: exclusive bounds, lo_valid/hi_valid low means the region's end
+  logic                                      rsp_valid;
+  logic                                      rsp_found;
+  logic         [      SLOT_W-1:0]           rsp_slot;
+  logic                                      rsp_lo_valid;
+  logic         [      SLOT_W-1:0]           rsp_lo;
+  logic                                      rsp_hi_valid;
+  logic         [      SLOT_W-1:0]           rsp_hi;
+  logic                                      rsp_uncorrectable;
+
+  // Quarantine query, combinational
+  logic         [      SLOT_W-1:0]           q_slot;
+  logic                                      q_busy;
+  logic                                      q_full;
+
+  logic         [REGION_COUNT-1:0][SLOT_W:0] used_count;
+
+  modport client(
+      output req_valid,
+      input req_ready,
+      output req_op,
+      output req_lo,
+      output req_hi,
+      output req_first,
+      output req_used,
+      output req_slot,
+      output req_region,
+      output req_priority,
+      input rsp_valid,
+      input rsp_found,
+      input rsp_slot,
+      input rsp_lo_valid,
+      input rsp_lo,
+      input rsp_hi_valid,
+      input rsp_hi,
+      input rsp_uncorrectable,
+      output q_slot,
+      input q_busy,
+      input q_full,
+      input used_count
+  );
+
+  modport server(
+      input req_valid,
+      output req_ready,
+      input req_op,
+      input req_lo,
+      input req_hi,
+      input req_first,
+      input req_used,
+      input req_slot,
+      input req_region,
+      input req_priority,
+      output rsp_valid,
+      output rsp_found,
+      output rsp_slot,
+      output rsp_lo_valid,
+      output rsp_lo,
+      output rsp_hi_valid,
+      output rsp_hi,
+      output rsp_uncorrectable,
+      input q_slot,
+      output q_busy,
+      output q_full,
+      output used_count
+  );
+
+endinterface

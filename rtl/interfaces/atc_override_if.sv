@@ -1,0 +1,15 @@
+// Per-region search overrides from the update engine
+
+interface atc_override_if
+  import atc_pkg::*;
+();
+
+  logic [REGION_COUNT-1:0] flush;
+  logic [REGION_COUNT-1:0] repair;
+  logic                    busy_valid;
+  logic [            11:0] busy_slot;
+
+  modport shuf(output flush, output repair, output busy_valid, output busy_slot);
+  modport unit(input flush, input repair, input busy_valid, input busy_slot);
+
+endinterface

@@ -1,0 +1,88 @@
+// Placement plan into the update engine
+
+interface atc_plan_if
+  import atc_pkg::*;
+#(
+    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT,
+    parameter int KEY_WIDTH  = atc_pkg::KEY_WIDTH
+);
+
+  localparam int SLOT_W = $clog2(SLOT_COUNT);
+  localparam int PREFIX_W = (KEY_WIDTH < ROUTE_KEY_MAX) ? KEY_WIDTH : ROUTE_KEY_MAX;
+  localparam int PREFIX_LEN_W = $clog2(PREFIX_W + 1);
+  localparam int MOVE_INDEX_W = $clog2(MOVE_MAX);
+
+  logic                           valid;
+  logic                           ready;
+  logic        [ CMD_INDEX_W-1:0] index;
+  atc_opcode_e                    opcode;
+  atc_reason_e                    reason;
+  logic        [    REGION_W-1:0] region;
+  logic                           acl;
+  logic        [            15:0] handle_field;
+  logic        [    HANDLE_W-1:0] handle;
+  logic        [  PRIORITY_W-1:0] rule_priority;
+  logic        [    ACTION_W-1:0] action;
+  logic        [   KEY_WIDTH-1:0] key;
+  logic        [   KEY_WIDTH-1:0] mask;
+  logic        [    PREFIX_W-1:0] prefix;
+  logic        [PREFIX_LEN_W-1:0] prefix_len;
+  logic        [      SLOT_W-1:0] slot;
+
+  // Insert placement: the new rule lands in target; with move_count > 0 the moves run in list
+  // order, move i copying move_src[i] into the slot that move i-1 left (move 0 into first_dst)
+  logic        [      SLOT_W-1:0] target;
+  logic        [MOVE_COUNT_W-1:0] move_count;
+  logic        [      SLOT_W-1:0] first_dst;
+  logic        [MOVE_INDEX_W-1:0] move_index;
+  logic        [      SLOT_W-1:0] move_src;
+
+  modport source(
+      output valid,
+      input ready,
+      output index,
+      output opcode,
+      output reason,
+      output region,
+      output acl,
+      output handle_field,
+      output handle,
+      output rule_priority,
+      output action,
+      output key,
+      output mask,
+      output prefix,
+      output prefix_len,
+      output slot,
+      output target,
+      output move_count,
+      output first_dst,
+      input move_index,
+      output move_src
+  );
+
+  modport sink(
+      input valid,
+      output ready,
+      input index,
+      input opcode,
+      input reason,
+      input region,
+      input acl,
+      input handle_field,
+      input handle,
+      input rule_priority,
+      input action,
+      input key,
+      input mask,
+      input prefix,
+      input prefix_len,
+      input slot,
+      input target,
+      input move_count,
+      input first_dst,
+      output move_index,
+      input move_src
+  );
+
+endinterface
