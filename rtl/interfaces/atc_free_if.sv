@@ -8,33 +8,32 @@ interface atc_free_if
 
   localparam int SLOT_W = $clog2(SLOT_COUNT);
 
-  logic                                      req_valid;
-  logic                                      req_ready;
-  atc_free_op_e                              req_op;
-  logic         [      SLOT_W-1:0]           req_lo;
-  logic         [      SLOT_W-1:0]           req_hi;
-  logic                                      req_first;
-  logic                                      req_used;
-  logic         [      SLOT_W-1:0]           req_slot;
-  logic         [    REGION_W-1:0]           req_region;
-  logic         [  PRIORITY_W-1:0]           req_priority;
+  logic                          req_valid;
+  logic                          req_ready;
+  atc_free_op_e                  req_op;
+  logic         [    SLOT_W-1:0] req_lo;
+  logic         [    SLOT_W-1:0] req_hi;
+  logic                          req_first;
+  logic                          req_used;
+  logic         [    SLOT_W-1:0] req_slot;
+  logic         [  REGION_W-1:0] req_region;
+  logic         [PRIORITY_W-1:0] req_priority;
 
   // FIND: found/slot; BAND_WINDOW: exclusive bounds, lo_valid/hi_valid low means the region's end
-  logic                                      rsp_valid;
-  logic                                      rsp_found;
-  logic         [      SLOT_W-1:0]           rsp_slot;
-  logic                                      rsp_lo_valid;
-  logic         [      SLOT_W-1:0]           rsp_lo;
-  logic                                      rsp_hi_valid;
-  logic         [      SLOT_W-1:0]           rsp_hi;
-  logic                                      rsp_uncorrectable;
+  logic                          rsp_valid;
+  logic                          rsp_found;
+  logic         [    SLOT_W-1:0] rsp_slot;
+  logic                          rsp_lo_valid;
+  logic         [    SLOT_W-1:0] rsp_lo;
+  logic                          rsp_hi_valid;
+  logic         [    SLOT_W-1:0] rsp_hi;
+  logic                          rsp_uncorrectable;
 
   // Quarantine query, combinational
-  logic         [      SLOT_W-1:0]           q_slot;
-  logic                                      q_busy;
-  logic                                      q_full;
+  logic         [    SLOT_W-1:0] q_slot;
+  logic                          q_busy;
+  logic                          q_full;
 
-  logic         [REGION_COUNT-1:0][SLOT_W:0] used_count;
 
   modport client(
       output req_valid,
@@ -57,8 +56,7 @@ interface atc_free_if
       input rsp_uncorrectable,
       output q_slot,
       input q_busy,
-      input q_full,
-      input used_count
+      input q_full
   );
 
   modport server(
@@ -82,8 +80,7 @@ interface atc_free_if
       output rsp_uncorrectable,
       input q_slot,
       output q_busy,
-      output q_full,
-      output used_count
+      output q_full
   );
 
 endinterface

@@ -36,7 +36,6 @@ interface atc_trie_if
   logic                            rsp_full;
   logic                            rsp_uncorrectable;
 
-  logic         [        NODE_W:0] free_nodes;
 
   modport client(
       output req_valid,
@@ -58,8 +57,7 @@ interface atc_trie_if
       input rsp_hi,
       input rsp_node,
       input rsp_full,
-      input rsp_uncorrectable,
-      input free_nodes
+      input rsp_uncorrectable
   );
 
   modport server(
@@ -82,8 +80,7 @@ interface atc_trie_if
       output rsp_hi,
       output rsp_node,
       output rsp_full,
-      output rsp_uncorrectable,
-      output free_nodes
+      output rsp_uncorrectable
   );
 
 endinterface

@@ -1,0 +1,169 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each finding below came with a failing case, and
+the plan was fixed before the RTL was written. A second review of the plan
+added the S rows. The last column names the test or run that covers the case,
+and says so plainly where none exists yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - MODIFY-ACTION written at entry is read by searches issued during the
+       previous command, because the action bank is read L+2 cycles after
+       issue.
+     - high
+     - The action write waits until every search issued before the command
+       entered execution has read its action.
+     - ``test_commands``: modify under searches for its own rule every cycle.
+   * - R2
+     - Scrub reads a freshly written slot before the shadow commit and
+       "repairs" a live rule away.
+     - high
+     - The update engine publishes its busy slot from its first op to commit.
+       Scrub drops overlapping comparisons, and a repair re-reads first.
+     - None yet. The busy slot is published, the scrub is not built.
+   * - R3
+     - A scrub ECC write-back undoes a newer write of the same word.
+     - high
+     - Write-back is a locked read, correct and write, or is dropped when the
+       word was written since the read.
+     - None yet. The ECC walk is not built.
+   * - R4
+     - Power-up RAM contents decode as ECC errors and degrade every region.
+     - high
+     - The start-up sweep writes a zero codeword into every protected word.
+     - ``test_lookup``: start from a random initial state, no ECC error or
+       degraded region afterwards.
+   * - R5
+     - A single ring index rule refuses the consumer write that empties the
+       completion ring, and the block deadlocks.
+     - high
+     - Separate rules for the command producer and the completion consumer
+       index.
+     - ``test_commands``: ring wrap at several sizes, illegal writes of each
+       index refused, legal ones taken.
+   * - R6
+     - A device write with a parity error may or may not have taken effect.
+     - high
+     - Nothing is committed on an uncertain outcome. INVALIDATE is reissued,
+       the committing write is read back.
+     - ``test_commands``: fault injection on each op of an insert and a
+       delete. Moves and flush are not built.
+   * - R7
+     - AXI bursts in flight at reset finish after it and look like new ring
+       entries.
+     - high
+     - The AXI side shares the reset. Quiesce and an idle status let software
+       reset the block alone.
+     - ``test_lookup``: reset under traffic with host memory reset alongside,
+       and an access in the first cycle after it.
+   * - R8
+     - A region is disabled and moved while its command waits past the syntax
+       check, and the rule lands in another region.
+     - high
+     - The execute stage re-reads the region registers, and a disable is
+       refused while the region holds rules or a command for it executes.
+     - ``test_commands``: disable and reconfigure with commands queued.
+   * - R9
+     - During a scrub repair a search for a deny rule falls through to a
+       permit rule.
+     - high
+     - The region's fail-closed override is set for the repair window.
+     - None yet. The scrub is not built. The lookup path honours the override.
+   * - R10
+     - The insert budget left out the scrub share and the response waits, so
+       insert bursts miss 250,000 per second.
+     - high
+     - WRITE_MASK_VALID waits for WRITE_DATA's clean response, scrub uses a
+       credit, and the device latency is at most 12.
+     - None yet. The performance test needs the move planner.
+   * - R11
+     - A 129-entry chain buffer overflows on ACL inserts that move one rule per
+       band.
+     - medium
+     - The move list holds 256 entries, and a route key width is at most 128.
+     - None yet. Moves are not built.
+   * - R12
+     - Full-size target tests do not fit CI, and formal proofs at a 16-cycle
+       period are too deep.
+     - medium
+     - A fast device model with per-table valid lists, SystemVerilog-side
+       lookup traffic, and parameters for a small formal build.
+     - The device model's own test. Formal is not built.
+   * - R13
+     - The ECC walk covered only two of five RAMs, so a second upset in the
+       others became uncorrectable.
+     - medium
+     - The walk covers every protected RAM.
+     - None yet. The ECC walk is not built.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - DELETE with table 1 names a handle whose rule is in route region 0. No
+       rejection applied, so the bookkeeping of one region or the checks of the
+       other went wrong.
+     - high
+     - DELETE, MODIFY_ACTION and READ are refused with HANDLE_REGION when the
+       handle's slot lies outside the descriptor's region.
+     - ``test_commands``: handle of another table.
+   * - S2
+     - The device latency was needed by the start-up sweep before software
+       could set it, and a later change made two results land in one cycle.
+     - high
+     - The device sweep waits for CTRL.START, and DEVICE_LATENCY is refused
+       after START.
+     - ``test_commands``: latency write after START refused. ``test_lookup``
+       runs at latencies other than the reset value.
+   * - S3
+     - An array parity fault made every INVALIDATE of the slot fail, so a
+       repair degraded the region, and a flipped parity bit alone was never
+       repaired.
+     - high
+     - The device reports array parity only on SEARCH and READ. The scrub is
+       to treat a READ parity error as a mismatch.
+     - Device model test. The scrub part is not built.
+   * - S4
+     - A WRITE_MASK_VALID with a flipped bus bit widened a live rule for L
+       cycles, or wrote another slot through a flipped index bit.
+     - high
+     - The device discards a command with bad command parity and changes
+       nothing.
+     - Device model test of parity discard.
+   * - S5
+     - FLUSH_REGION trusted the free map and left a valid slot behind from a
+       move whose source INVALIDATE failed.
+     - high
+     - FLUSH_REGION is to invalidate every slot of the region's range and
+       clear the degraded state only when all responses are clean.
+     - None yet. Moves and flush are not built.
+   * - S6
+     - An uncorrectable handle map or trie word survived a flush and degraded
+       the regions again.
+     - medium
+     - FLUSH_REGION is to rewrite unreadable words with valid codewords,
+       rebuild handle words from the shadow entries and the trie free list by
+       scanning the node RAM.
+     - None yet. Flush is not built.

@@ -1,0 +1,1091 @@
+Astypalea-TCAM interface specification
+======================================
+
+Astypalea-TCAM sits between a packet processor, a host CPU and one external
+4,096-entry, 144-bit TCAM device. It turns lookup requests into device searches
+at a fixed latency, and it executes host commands that insert, delete and
+change rules while those searches go on. This document specifies everything you
+can see at the block's ports and registers. Where it and any other document
+disagree, this one decides.
+
+Clocking and parameters
+-----------------------
+
+The block runs on one clock, ``clk``, at 64 MHz. The same clock runs the TCAM
+bus. There is one synchronous, active-low reset, ``rst_n``. There are no clock
+crossings.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+     - Meaning
+   * - ``SLOT_COUNT``
+     - 4096
+     - TCAM slots
+   * - ``KEY_WIDTH``
+     - 140
+     - Lookup key bits
+   * - ``SLOT_PERIOD``
+     - 16
+     - Bus cycles per schedule period
+   * - ``DEVICE_LATENCY_MAX``
+     - 12
+     - Largest device latency the block supports
+
+The TCAM word is 144 bits: ``{1'b0, table[2:0], key[139:0]}``. Bit 143 is
+reserved and always compared. Region ``r`` uses table id ``r``, so a search
+only hits rules of its own region.
+
+Ports
+-----
+
+.. list-table:: Clock, reset and interrupts
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - 64 MHz clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``irq_completion``
+     - out
+     - 1
+     - Level, ``IRQ_STATUS.COMPLETION & IRQ_ENABLE.COMPLETION``
+   * - ``irq_fault``
+     - out
+     - 1
+     - Level, ``IRQ_STATUS.FAULT & IRQ_ENABLE.FAULT``
+
+The CSR port ``s_axil_*`` is an AXI4-Lite subordinate with a 12-bit byte
+address and 32-bit data (``awaddr``, ``awprot``, ``wdata``, ``wstrb``,
+``bresp``, ``araddr``, ``arprot``, ``rdata``, ``rresp`` with their valid and
+ready signals). The block takes one read and one write at a time. Byte strobes
+are ignored, so every write writes the whole register.
+
+The host memory port ``m_axi_*`` is an AXI4 manager with 64-bit data, a 64-bit
+address and a one-bit ID that is always 0. Every burst is eight beats of eight
+bytes (``len`` 7, ``size`` 3, ``burst`` INCR, all strobes set), so one burst
+moves one 64-byte descriptor or completion. ``lock``, ``cache``, ``prot`` and
+``qos`` are driven with zero.
+
+.. list-table:: Lookup request and result
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``lookup_valid``
+     - in
+     - 1
+     - Request valid
+   * - ``lookup_ready``
+     - out
+     - 1
+     - Request taken when valid and ready are both high
+   * - ``lookup_key``
+     - in
+     - 140
+     - Search key
+   * - ``lookup_table``
+     - in
+     - 3
+     - Table id, which is the region number
+   * - ``lookup_parity``
+     - in
+     - 1
+     - Even parity: ``^{lookup_key, lookup_table, lookup_parity}`` is 0
+   * - ``lookup_tag``
+     - in
+     - 16
+     - Returned with the result
+   * - ``result_valid``
+     - out
+     - 1
+     - Result present for one cycle. There is no ready.
+   * - ``result_hit``
+     - out
+     - 1
+     - A rule matched
+   * - ``result_slot``
+     - out
+     - 12
+     - Slot of the matching rule, 0 without a hit
+   * - ``result_action``
+     - out
+     - 32
+     - Action
+   * - ``result_tag``
+     - out
+     - 16
+     - Tag of the request
+   * - ``result_status``
+     - out
+     - 3
+     - See the status table
+
+.. list-table:: TCAM bus
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``tcam_cmd_valid``
+     - out
+     - 1
+     - Command in this cycle
+   * - ``tcam_cmd_op``
+     - out
+     - 3
+     - Op code
+   * - ``tcam_cmd_index``
+     - out
+     - 12
+     - Slot
+   * - ``tcam_cmd_tag``
+     - out
+     - 5
+     - Tag, echoed in the response
+   * - ``tcam_cmd_data``
+     - out
+     - 144
+     - Search word, data word or mask word
+   * - ``tcam_cmd_word_sel``
+     - out
+     - 1
+     - READ only: 0 data word, 1 mask word
+   * - ``tcam_cmd_parity``
+     - out
+     - 1
+     - ``^{op, index, data}``, even
+   * - ``tcam_rsp_valid``
+     - in
+     - 1
+     - Response in this cycle
+   * - ``tcam_rsp_tag``
+     - in
+     - 5
+     - Tag of the command answered
+   * - ``tcam_rsp_hit``
+     - in
+     - 1
+     - SEARCH: a valid entry matched
+   * - ``tcam_rsp_index``
+     - in
+     - 12
+     - SEARCH: lowest matching slot
+   * - ``tcam_rsp_data``
+     - in
+     - 144
+     - READ: the selected word
+   * - ``tcam_rsp_entry_valid``
+     - in
+     - 1
+     - READ: the slot's valid bit
+   * - ``tcam_rsp_parity_error``
+     - in
+     - 1
+     - Command parity or array parity error
+
+Reset and start-up
+------------------
+
+While ``rst_n`` is low every valid and ready output is low and both interrupt
+outputs are low. No port accepts a transfer while the logic behind it is in
+reset. The TCAM device is not reset with the block, and its contents are
+unknown afterwards.
+
+``rst_n`` is also the reset of the AXI side. AXI gives no way to abandon a
+burst in flight, so the host memory and interconnect must be reset with the
+block (a shared ARESETn). If you must reset the block alone, first set
+``CTRL.QUIESCE`` and wait for ``STATUS.IDLE``. No new AXI transaction starts
+then, and idle means none is outstanding.
+
+After reset:
+
+#. The block clears its internal memories at once. Every word of the shadow
+   entries, action bank, handle map, trie nodes and band table is written with
+   a valid zero codeword, so random power-up contents never show up as ECC
+   errors. The trie nodes are threaded onto the free list. This takes 8,192
+   cycles.
+#. Software writes ``DEVICE_LATENCY`` with the device's latency L, then writes
+   ``CTRL.START``. The latency cannot be changed after START (the write answers
+   SLVERR), because results already in flight would collide.
+#. After START the block waits ``DEVICE_LATENCY_MAX + 2`` cycles and discards
+   every device response, so stale responses from before the reset are
+   dropped. It then invalidates every device slot, one INVALIDATE per cycle.
+   A pass that meets any response error or missing response is repeated, up
+   to four passes in all. After four passes with errors, fault
+   ``INIT_SWEEP_ERROR`` is queued and ``STATUS.INIT_ERROR`` is set. The block
+   still finishes start-up.
+#. ``STATUS.INIT_DONE`` rises when both sweeps have ended. Until then
+   ``lookup_ready`` is low and no descriptor is fetched.
+
+The CSRs answer from the first cycle after reset. The rings restart only when
+software enables them again.
+
+Lookups
+-------
+
+Schedule
+~~~~~~~~
+
+A free-running slot counter numbers bus cycles modulo ``SLOT_PERIOD``. The last
+cycle of each period is reserved for updates. ``lookup_ready`` is low in
+exactly the cycle whose accepted request would land on the reserved bus cycle,
+so after start-up it is high on 15 of every 16 cycles. It never depends on
+update, scrub or host traffic.
+
+Latency
+~~~~~~~
+
+A request taken in cycle 0 is on the TCAM bus as a SEARCH in cycle 1, and its
+result is on the result port in cycle ``L + 4``, where L is
+``DEVICE_LATENCY``. The latency is the same for every outcome, errors
+included, and results leave in request order. The requirement's limit is
+``L + 6``.
+
+.. list-table:: Lookup pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - Request taken. Parity check and region look-up
+   * - 1
+     - SEARCH on the TCAM bus
+   * - 1 + L
+     - Device response
+   * - 2 + L
+     - Response registered, action bank read at the response index
+   * - 3 + L
+     - ECC correction and result selection
+   * - 4 + L
+     - Result on the port
+
+Results
+~~~~~~~
+
+The block samples the region's configuration and override bits when it takes
+the request. The first row of this table that applies gives the result.
+
+.. list-table:: Result selection
+   :header-rows: 1
+
+   * - Condition
+     - hit
+     - action
+     - status
+   * - Region of ``lookup_table`` not enabled
+     - 0
+     - ``GLOBAL_FAIL_ACTION``
+     - NO_TABLE
+   * - Bad key parity
+     - 0
+     - region fail action
+     - KEY_PARITY
+   * - Region fail-closed (``REGION_STATUS.FAIL_CLOSED`` or a scrub repair in
+       progress)
+     - 0
+     - region fail action
+     - FAIL_CLOSED
+   * - Device parity error, missing response or wrong tag on the search
+     - 0
+     - region fail action
+     - DEVICE_ERROR
+   * - Region flush in progress
+     - 0
+     - region default action
+     - OK
+   * - Hit, action word uncorrectable
+     - 0
+     - region fail action
+     - ECC
+   * - Hit
+     - 1
+     - the rule's action
+     - OK
+   * - Miss
+     - 0
+     - region default action
+     - OK
+
+``result_slot`` is the slot of the matched rule with a hit and 0 otherwise.
+The slot is where the rule was when it was searched, so the same rule can show
+in different slots over time. Compare results by hit and action. A request
+with bad parity or no table still takes its bus cycle, and its response is
+ignored. An uncorrectable action word also marks the region degraded and
+queues fault ``ECC_ACTION``.
+
+.. list-table:: Result status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+   * - 0
+     - OK
+   * - 1
+     - KEY_PARITY
+   * - 2
+     - DEVICE_ERROR
+   * - 3
+     - NO_TABLE
+   * - 4
+     - ECC
+   * - 5
+     - FAIL_CLOSED
+
+The fail action of an ACL region is its configured deny action, and of a route
+region its punt-to-CPU action. Both are simply the region's
+``REGION_FAIL_ACTION``.
+
+TCAM bus
+--------
+
+The device executes one command per cycle in order, and answers every command
+exactly L cycles later, echoing its tag. An entry matches a search word ``w``
+when it is valid and ``((w ^ data) & mask) == 0``. A mask bit of 1 means
+compare. SEARCH returns the lowest matching slot.
+
+.. list-table:: Device operations
+   :header-rows: 1
+
+   * - Op
+     - Code
+     - Command carries
+     - Response carries
+   * - SEARCH
+     - 0
+     - search word
+     - hit, index, parity error
+   * - WRITE_DATA
+     - 1
+     - index, data word
+     - parity error
+   * - WRITE_MASK_VALID
+     - 2
+     - index, mask word. Sets the slot valid.
+     - parity error
+   * - READ
+     - 3
+     - index, word select
+     - the selected word, the valid bit, parity error
+   * - INVALIDATE
+     - 4
+     - index
+     - parity error
+
+The block writes rules as data ``{1'b0, table, key}`` and mask
+``{4'b1111, mask}``. The device must discard a command with bad command parity,
+change nothing, and answer it with the parity-error flag. Array parity is
+reported only on SEARCH (on the matching entry) and on READ. Writes and
+INVALIDATE report command parity alone.
+
+The block tags every command and keeps an expectation line of what it issued.
+At the cycle a response is due:
+
+- a response with the expected tag is matched to its command,
+- no response, or one with another tag, is a missing response. The command's
+  owner sees an error, fault ``MISSING_RSP`` or ``WRONG_TAG`` is queued and
+  the counter of that name counts it,
+- a response when none is due is an extra response. It is dropped, fault
+  ``EXTRA_RSP`` is queued and counted.
+
+A wrong-tag response is not also counted as extra.
+
+Bus cycles go to searches first. A search is never delayed. Update commands
+take the reserved cycle and every cycle with no search. Scrub reads take what
+is left, and they earn one credit per four reserved cycles, which lets them
+take a reserved cycle ahead of updates.
+
+Host interface
+--------------
+
+Rings
+~~~~~
+
+Commands arrive on a command ring in host memory, and the block writes one
+completion per command to a completion ring, in command order. Each ring has a
+64-byte aligned base, a size of ``2^LOG2_SIZE`` entries (16 to 4,096) and a
+producer and a consumer index. Indices count modulo twice the ring size, so a
+full ring and an empty ring differ. Entry ``i`` sits at ``base + 64 * (i mod
+size)``.
+
+You own ``CMD_PROD`` and ``CPL_CONS``. The block owns ``CMD_CONS`` and
+``CPL_PROD``. Enabling a ring resets both of its indices to 0. Base and size
+can only be written while the ring is disabled.
+
+The block checks every index you write. An index of twice the ring size or
+more is refused, and so is a write that breaks its rule:
+
+- ``CMD_PROD``: the new number of pending entries, ``(new - CMD_CONS) mod
+  2S``, must be at least the old number and at most S.
+- ``CPL_CONS``: ``(new - old) mod 2S`` must be at most ``(CPL_PROD - old)
+  mod 2S``.
+
+A refused write answers SLVERR, keeps the old value, sets the error bit in
+``ERR_STATUS``, queues a fault, counts ``INDEX_ILLEGAL`` and raises
+``IRQ_STATUS.FAULT``. Fetching goes on from the old value.
+
+Fetch and completion
+~~~~~~~~~~~~~~~~~~~~
+
+While the command ring is enabled, start-up is done, QUIESCE is clear and the
+completion ring is not halted, the block fetches the descriptors between its
+fetch pointer and ``CMD_PROD``, with up to four bursts in flight, in ring
+order. A descriptor whose fetch returns SLVERR or DECERR on any beat completes
+with reason FETCH_ERROR and changes nothing. Fault ``FETCH_ERROR`` is queued
+and ``ERR_STATUS.FETCH_ERROR`` is set.
+
+The completion writer writes a command's completion only when the completion
+ring has room, ``(CPL_PROD - CPL_CONS) mod 2S < S``. When the ring is full it
+stalls, and commands wait behind it. Nothing is dropped. Once the write's
+response is OKAY, ``CPL_PROD`` and ``CMD_CONS`` advance by one and
+``IRQ_STATUS.COMPLETION`` is set. So a command ring entry is free for reuse
+once its completion is written. A completion write that returns an error halts
+the completion ring: ``STATUS.CPL_HALTED`` and ``ERR_STATUS.CPL_WRITE_ERROR``
+are set, fault ``CPL_WRITE_ERROR`` is queued, and no completion is written and
+no descriptor fetched until you disable and re-enable the completion ring.
+
+Descriptor
+~~~~~~~~~~
+
+A descriptor is 64 bytes, eight little-endian 64-bit words. Bits that no
+field uses are reserved and must be zero. A field that the opcode does not use
+is reserved for that opcode and must be zero too.
+
+.. list-table:: Descriptor layout
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - opcode
+   * - 0
+     - 15:8
+     - table
+   * - 0
+     - 31:16
+     - handle
+   * - 0
+     - 39:32
+     - priority (ACL)
+   * - 1
+     - 31:0
+     - action
+   * - 2 to 4
+     - key[63:0], key[127:64], key[139:128] in word 4 bits 11:0
+     - key
+   * - 5 to 7
+     - the same layout
+     - mask
+
+.. list-table:: Opcodes and the fields they use
+   :header-rows: 1
+
+   * - Code
+     - Command
+     - Fields
+     - Effect
+   * - 1
+     - INSERT
+     - table, handle, priority, action, key, mask
+     - Adds a rule under a new handle
+   * - 2
+     - DELETE
+     - table, handle
+     - Removes the rule named by the handle
+   * - 3
+     - MODIFY_ACTION
+     - table, handle, action
+     - Replaces the rule's action
+   * - 4
+     - READ
+     - table, handle
+     - Returns the rule
+   * - 5
+     - FLUSH_REGION
+     - table
+     - Removes every rule of the region. Not built yet: completes UNSUPPORTED.
+   * - 6
+     - FENCE
+     - none
+     - Completes once every earlier command has completed and every search
+       taken before it started has returned
+
+Completion
+~~~~~~~~~~
+
+.. list-table:: Completion layout
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - command index (the ring index of the command, modulo 2S)
+   * - 0
+     - 23:16
+     - opcode
+   * - 0
+     - 31:24
+     - reason
+   * - 0
+     - 47:32
+     - handle as given
+   * - 0
+     - 63:48
+     - slot of the rule after the command, 0 where there is none
+   * - 1
+     - 15:0
+     - moves
+   * - 1
+     - 23:16
+     - priority (READ)
+   * - 1
+     - 63:32
+     - action (READ)
+   * - 2 to 7
+     - as in the descriptor
+     - key and mask (READ)
+
+All other bits are zero. A rejected command reports no slot.
+
+Reason codes
+~~~~~~~~~~~~
+
+A command is checked in two steps. Syntax checks run ahead of execution. State
+checks run when the command enters the execute stage, against the table left
+by the command before and the region registers as they are then. When several
+rules are broken, the first in this table is reported. A rejected command
+changes nothing.
+
+.. list-table:: Reason codes in check order
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0x0E
+     - FETCH_ERROR
+     - The descriptor fetch returned SLVERR or DECERR
+   * - 0x02
+     - UNKNOWN_OPCODE
+     - Opcode not in the opcode table
+   * - 0x01
+     - RESERVED_BITS
+     - A reserved bit, or a field the opcode does not use, is set
+   * - 0x06
+     - TABLE_INVALID
+     - Table 8 or above
+   * - 0x03
+     - HANDLE_RANGE
+     - Handle 4,096 or above
+   * - 0x06
+     - TABLE_INVALID
+     - (state check) The region is not enabled. FENCE names no table and is
+       never refused here.
+   * - 0x0D
+     - REGION_DEGRADED
+     - The region is degraded (not for READ)
+   * - 0x07
+     - PREFIX_TOO_LONG
+     - A key or mask bit at or above the region's key width is set
+   * - 0x09
+     - MASK_NONCONTIG
+     - Route region: the mask is not contiguous from the top of the key width
+   * - 0x08
+     - KEY_OUTSIDE_MASK
+     - A key bit is set where the mask is zero
+   * - 0x04
+     - UNKNOWN_HANDLE
+     - DELETE, MODIFY_ACTION or READ of a handle with no rule
+   * - 0x05
+     - DUPLICATE_HANDLE
+     - INSERT under a handle that has a rule
+   * - 0x0F
+     - HANDLE_REGION
+     - DELETE, MODIFY_ACTION or READ of a handle whose rule lies outside the
+       slot range of the descriptor's table
+   * - 0x0B
+     - REGION_FULL
+     - INSERT into a region whose used count equals its size
+   * - 0x0C
+     - TRIE_FULL
+     - Route INSERT with fewer than two free trie nodes
+   * - 0x0A
+     - DUPLICATE_PREFIX
+     - Route INSERT of a prefix the region already holds
+   * - 0x10
+     - NO_PLACEMENT
+     - No free slot in the legal window. Moves are not built yet, so this is a
+       known limit.
+   * - 0x11
+     - UNSUPPORTED
+     - FLUSH_REGION, not built yet
+
+Two more codes report a failure during execution rather than a rejection.
+
+.. list-table:: Failure codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0x20
+     - DEVICE_ERROR
+     - A device command failed. What the command had done is undone or kept as
+       described under device errors.
+   * - 0x21
+     - ECC_ERROR
+     - An uncorrectable shadow word was met. The command did nothing.
+
+Keys and masks
+~~~~~~~~~~~~~~
+
+A region's rules use the low ``KEY_WIDTH`` bits of the 140-bit key (call it
+KW). In a route region KW is at most 128, the mask holds ones in bits
+``[KW-1 : KW-len]`` and zeros elsewhere, and len, from 0 to KW, is the prefix
+length. An IPv4 route region has KW 32, and an IPv6 one KW 128. In an ACL
+region the mask is free. In both, a key bit under a zero mask bit is refused,
+so host bits past the prefix length are refused. Two route rules with the same
+length and prefix bits are duplicates. ACL regions accept equal rules.
+
+Placement
+~~~~~~~~~
+
+The device returns the lowest matching slot, so the block keeps these orders:
+
+- In a route region every valid prefix sits at a lower slot than all of its
+  valid ancestors.
+- In an ACL region valid rules are in priority order (priority 0 first).
+  Rules of equal priority are in any order.
+
+A new route prefix goes to a free slot above every existing longer prefix
+under it and below its nearest existing ancestor, preferring higher slots for
+shorter prefixes. A new ACL rule goes to a free slot after every rule of
+higher priority and before every rule of lower priority. Which free slot is
+picked is the block's choice. If no free slot lies in the legal window the
+command completes NO_PLACEMENT. Freed slots are reused only after their
+quarantine.
+
+Execution and ordering
+----------------------
+
+The block executes one command at a time, in ring order. Each command takes
+effect at one point in search order:
+
+- INSERT: its rule is written (action, then data, then mask with valid, each
+  step after the clean response of the one before) and it takes effect at the
+  WRITE_MASK_VALID bus cycle. Searches put on the bus before that cycle see
+  the table without the rule, and searches after it see the rule.
+- DELETE: takes effect at the INVALIDATE bus cycle.
+- MODIFY_ACTION: the new action is written no earlier than
+  ``DEVICE_LATENCY_MAX + 6`` cycles after the command entered the execute
+  stage. Searches taken before it entered return the old action. Searches
+  taken after the write return the new one. Searches in between may return
+  either, and once any search has returned the new action, every later one
+  does.
+- READ returns the rule from the block's shadow copy.
+- FENCE completes ``DEVICE_LATENCY_MAX + 6`` cycles after it entered the
+  execute stage.
+
+So every search returns the table before or after the command that was
+running when it was taken, and never an older table than one some earlier
+search has seen. Results are compared by hit and action.
+
+A freed slot (after DELETE) is quarantined. Its action and device entry are
+not written again until every search taken before its INVALIDATE has read its
+action.
+
+Where requests meet on one resource, the outcome is:
+
+.. list-table:: Requests on one resource
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two commands on one handle
+     - Executed in ring order. The second sees the first's result: INSERT h
+       after DELETE h succeeds, and a second INSERT h is DUPLICATE_HANDLE.
+   * - A search for a key whose rule is being inserted or deleted
+     - Before or after the rule's WRITE_MASK_VALID or INVALIDATE bus cycle, as
+       above.
+   * - A search against MODIFY_ACTION of its rule
+     - As above: old, then either, then new, never back.
+   * - A lookup and an update command wanting one bus cycle
+     - The lookup takes it. The update waits.
+   * - A region disable while a command for it is in the execute stage
+     - Refused with SLVERR.
+   * - A register write and a command of the same region
+     - Only the actions can change while the region is enabled, and a search
+       samples the actions in the cycle it is taken.
+   * - Scrub against a move
+     - The scrub is not built yet.
+
+Device errors during execution
+------------------------------
+
+A write that returns a parity error or no response may or may not have taken
+effect, so the block commits nothing on such an outcome.
+
+- WRITE_DATA of an INSERT fails: the target slot is invalidated, the command
+  completes DEVICE_ERROR.
+- WRITE_MASK_VALID of an INSERT fails: the block reads the slot's mask word
+  back. Valid with the expected mask means the insert took effect, and it
+  completes OK. Invalid means it did not, and it completes DEVICE_ERROR.
+  Anything else is invalidated and it completes DEVICE_ERROR.
+- A failed INVALIDATE is reissued, up to four attempts. After the fourth
+  failure the region is marked degraded and fail-closed, fault
+  ``INVALIDATE_FAILED`` is queued and the command completes DEVICE_ERROR. Its
+  searches then return the fail action until the region is recovered
+  (FLUSH_REGION, not built yet, or a reset).
+
+Every update command error counts ``UPDATE_DEVICE_ERROR`` and queues fault
+``UPDATE_DEVICE_ERROR``.
+
+Rules for parts not built yet
+-----------------------------
+
+FLUSH_REGION, rule moves and the scrub are not built yet. When they are, they
+must keep these rules, which their tests will check:
+
+- FLUSH_REGION sets the region's flush override, so searches taken from then
+  on miss with the default action. It invalidates every slot of the region's
+  range, whatever the free map says, and clears DEGRADED and FAIL_CLOSED only
+  when every one of those INVALIDATE responses was clean.
+- FLUSH_REGION rewrites every unreadable handle map, trie node and band table
+  word of the region with a valid codeword. A handle word is rebuilt from the
+  shadow entries, and the trie free list is rebuilt by scanning the node RAM.
+- The scrub counts a READ response with the parity flag as a mismatch even
+  when the words agree, and repairs the slot.
+
+Registers
+---------
+
+Registers are 32 bits wide. Unmapped addresses read 0 and ignore writes with
+OKAY. Writes to read-only registers are ignored with OKAY.
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x41544331
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+   * - 0x008
+     - CTRL
+     - RW
+     - [0] START (set once, cannot be cleared), [1] CMD_ENABLE,
+       [2] CPL_ENABLE, [3] QUIESCE, [4] SCRUB_ENABLE
+   * - 0x00C
+     - STATUS
+     - RO
+     - [0] INIT_DONE, [1] STARTED, [2] IDLE, [3] CPL_HALTED,
+       [4] INIT_ERROR, [5] EXEC_BUSY
+   * - 0x010
+     - DEVICE_LATENCY
+     - RW
+     - [3:0] L, reset 12, 2 to 12. Writable only before START.
+   * - 0x014
+     - GLOBAL_FAIL_ACTION
+     - RW
+     - [31:0], reset 0
+   * - 0x020
+     - CMD_BASE_LO
+     - RW
+     - [31:6] base address bits 31:6
+   * - 0x024
+     - CMD_BASE_HI
+     - RW
+     - [31:0] base address bits 63:32
+   * - 0x028
+     - CMD_LOG2_SIZE
+     - RW
+     - [3:0], 4 to 12, reset 4
+   * - 0x02C
+     - CMD_PROD
+     - RW
+     - [12:0]
+   * - 0x030
+     - CMD_CONS
+     - RO
+     - [12:0]
+   * - 0x040
+     - CPL_BASE_LO
+     - RW
+     - [31:6]
+   * - 0x044
+     - CPL_BASE_HI
+     - RW
+     - [31:0]
+   * - 0x048
+     - CPL_LOG2_SIZE
+     - RW
+     - [3:0], 4 to 12, reset 4
+   * - 0x04C
+     - CPL_PROD
+     - RO
+     - [12:0]
+   * - 0x050
+     - CPL_CONS
+     - RW
+     - [12:0]
+   * - 0x060
+     - ERR_STATUS
+     - W1C
+     - [0] CMD_PROD_ILLEGAL, [1] CPL_CONS_ILLEGAL, [2] CPL_WRITE_ERROR,
+       [3] FETCH_ERROR
+   * - 0x064
+     - IRQ_STATUS
+     - W1C
+     - [0] COMPLETION, [1] FAULT
+   * - 0x068
+     - IRQ_ENABLE
+     - RW
+     - [0] COMPLETION, [1] FAULT, reset 0
+   * - 0x070
+     - FAULT_COUNT
+     - RO
+     - [5:0] records in the fault queue
+   * - 0x074
+     - FAULT_OVERFLOW
+     - RO, write clears
+     - Records dropped
+   * - 0x078
+     - FAULT_HEAD0
+     - RO
+     - [7:0] code, [10:8] region, [11] region valid, [27:16] slot
+   * - 0x07C
+     - FAULT_HEAD1
+     - RO
+     - [31:0] detail
+   * - 0x080
+     - FAULT_POP
+     - WO
+     - Any write removes the head record
+
+A write of a value out of its range (DEVICE_LATENCY, the LOG2_SIZE registers),
+a write of DEVICE_LATENCY after START, and a write of a ring's base or size
+while that ring is enabled answer SLVERR and change nothing.
+
+Each region ``r`` has six registers at ``0x100 + 0x20 * r``.
+
+.. list-table:: Region registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - +0x00
+     - REGION_CFG
+     - RW
+     - [0] ENABLE, [1] ACL (0 route, 1 ACL), [15:8] KEY_WIDTH
+   * - +0x04
+     - REGION_BASE
+     - RW
+     - [11:0] first slot
+   * - +0x08
+     - REGION_SIZE
+     - RW
+     - [12:0] slots
+   * - +0x0C
+     - REGION_DEFAULT_ACTION
+     - RW
+     - [31:0] action on a miss
+   * - +0x10
+     - REGION_FAIL_ACTION
+     - RW
+     - [31:0] deny or punt-to-CPU action
+   * - +0x14
+     - REGION_STATUS
+     - RO
+     - [0] DEGRADED, [1] FAIL_CLOSED, [2] FLUSH_ACTIVE, [28:16] USED
+
+The two actions can be written at any time. Everything else can only be
+written while the region is disabled, and a write that would change ACL,
+KEY_WIDTH, BASE or SIZE of an enabled region answers SLVERR. Enabling a region
+answers SLVERR and changes nothing when its size is 0, ``base + size`` is over
+4,096, KEY_WIDTH is 0 or over 140, a route region's KEY_WIDTH is over 128, or
+its slot range overlaps another enabled region. Disabling a region answers
+SLVERR while it holds rules or while the execute stage holds a command for it.
+
+A degraded region refuses every command but READ and FLUSH_REGION. A
+fail-closed region answers every search with its fail action. DEGRADED and
+FAIL_CLOSED clear only on recovery by FLUSH_REGION (not built yet) or reset.
+
+Counters
+~~~~~~~~
+
+``COUNTER[i]`` at ``0x200 + 4 * i`` is a 32-bit wrapping event counter. Any
+write clears it. Counters are exact.
+
+.. list-table:: Counters
+   :header-rows: 1
+
+   * - i
+     - Name
+     - Counts
+   * - 0
+     - SEARCHES
+     - Lookup requests taken
+   * - 1
+     - KEY_PARITY
+     - Results with status KEY_PARITY
+   * - 2
+     - SEARCH_DEVICE_ERROR
+     - Results with status DEVICE_ERROR
+   * - 3
+     - NO_TABLE
+     - Results with status NO_TABLE
+   * - 4
+     - ACTION_ECC
+     - Results with status ECC
+   * - 5
+     - FAIL_CLOSED_RESULTS
+     - Results with status FAIL_CLOSED
+   * - 6
+     - MISSING_RSP
+     - Missing device responses
+   * - 7
+     - EXTRA_RSP
+     - Extra device responses
+   * - 8
+     - WRONG_TAG
+     - Responses with a wrong tag
+   * - 9
+     - ECC_CORRECTED
+     - Corrected single-bit errors
+   * - 10
+     - ECC_UNCORRECTABLE
+     - Uncorrectable words read by the shadow
+   * - 11
+     - COMMANDS_OK
+     - Completions with reason OK
+   * - 12
+     - COMMANDS_REJECTED
+     - Completions with a rejection reason
+   * - 13
+     - COMMANDS_FAILED
+     - Completions with DEVICE_ERROR or ECC_ERROR
+   * - 14
+     - MOVES
+     - Rule moves
+   * - 15
+     - UPDATE_DEVICE_ERROR
+     - Update commands that met a device error
+   * - 16
+     - SCRUB_READS
+     - Scrub reads (scrub not built yet)
+   * - 17
+     - SCRUB_REPAIRS
+     - Scrub repairs (scrub not built yet)
+   * - 18
+     - INDEX_ILLEGAL
+     - Refused ring index writes
+   * - 19
+     - FETCH_ERRORS
+     - Descriptor fetches with an error
+
+Fault queue
+~~~~~~~~~~~
+
+The fault queue holds 32 records. Every record queued sets
+``IRQ_STATUS.FAULT``. When the queue is full, or a unit produces records
+faster than the queue takes them (one per cycle over all units), new records
+are dropped and ``FAULT_OVERFLOW`` counts them. Read the head with
+FAULT_HEAD0 and FAULT_HEAD1, then write FAULT_POP.
+
+.. list-table:: Fault codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Raised when
+   * - 0x01
+     - KEY_PARITY
+     - A lookup request had bad parity
+   * - 0x02
+     - SEARCH_DEVICE_ERROR
+     - A search response had the parity flag
+   * - 0x03
+     - MISSING_RSP
+     - A device response was missing
+   * - 0x04
+     - EXTRA_RSP
+     - A device response came when none was due
+   * - 0x05
+     - WRONG_TAG
+     - A device response had the wrong tag
+   * - 0x06
+     - ECC_ACTION
+     - An action word read by a search was uncorrectable
+   * - 0x07
+     - ECC_SHADOW
+     - A shadow entry word was uncorrectable
+   * - 0x08
+     - ECC_HANDLE
+     - A handle map word was uncorrectable
+   * - 0x09
+     - ECC_TRIE
+     - A trie node word was uncorrectable
+   * - 0x0A
+     - ECC_BAND
+     - A band table word was uncorrectable
+   * - 0x0B
+     - INVALIDATE_FAILED
+     - An INVALIDATE failed four times and the region was degraded
+   * - 0x0C
+     - UPDATE_DEVICE_ERROR
+     - An update command met a device error
+   * - 0x0D
+     - CMD_PROD_ILLEGAL
+     - A CMD_PROD write was refused
+   * - 0x0E
+     - CPL_CONS_ILLEGAL
+     - A CPL_CONS write was refused
+   * - 0x0F
+     - FETCH_ERROR
+     - A descriptor fetch failed
+   * - 0x10
+     - CPL_WRITE_ERROR
+     - A completion write failed
+   * - 0x11
+     - SCRUB_REPAIR
+     - A slot was repaired (scrub not built yet)
+   * - 0x12
+     - SCRUB_MISMATCH
+     - A mismatch in a degraded region (scrub not built yet)
+   * - 0x13
+     - INIT_SWEEP_ERROR
+     - The start-up INVALIDATE sweep failed four passes
+
+ECC
+~~~
+
+Single-bit errors in the shadow entries, action bank, handle map, trie nodes
+and band table are corrected on read and counted. An uncorrectable word is
+counted, queues a fault and marks its region degraded, or every region when
+the word does not tell its region (a handle map word, for example).

@@ -1,0 +1,12 @@
+-f rtl/atc_base.f
+rtl/atc_arb.sv
+rtl/atc_lkp.sv
+rtl/atc_csr.sv
+rtl/atc_cmdq.sv
+rtl/atc_check.sv
+rtl/atc_shadow.sv
+rtl/atc_trie.sv
+rtl/atc_free.sv
+rtl/atc_plan.sv
+rtl/atc_shuf.sv
+rtl/atc_top.sv
