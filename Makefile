@@ -18,7 +18,7 @@ export ATC_SIM_ARGS := $(SIM_COCOTB_ARGS)
 export ATC_SIM_SEED_ARG := $(SIM_SEED_ARG)
 export ATC_SIM_RANDOM_INIT_ARGS := $(SIM_RANDOM_INIT_ARGS)
 
-.PHONY: all ci lint lint-verilator lint-slang test test-units test-model test-top elab clean
+.PHONY: all ci model lint lint-verilator lint-slang test test-units test-model test-top elab clean
 
 all: lint test elab
 
@@ -58,6 +58,19 @@ test-top: $(addprefix top-,$(TOP_TESTS))
 
 top-%:
 	$(PYTHON) dv/run_cocotb.py --module $* --build $(BUILD)/top/$*
+
+# Model-check the ordering protocol (outside CI)
+MURPHI_MODELS := $(patsubst dv/murphi/%.m,%,$(wildcard dv/murphi/*.m))
+
+model: $(addprefix model-,$(MURPHI_MODELS))
+
+model-%:
+	@mkdir -p $(BUILD)/model
+	rumur --deadlock-detection stuck dv/murphi/$*.m --output $(BUILD)/model/$*.c
+	$(CC) -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	timeout 300 $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 || { tail -40 $(BUILD)/model/$*.log; exit 1; }
+	@grep -q 'No error found' $(BUILD)/model/$*.log || { tail -40 $(BUILD)/model/$*.log; exit 1; }
+	@grep -E 'states' $(BUILD)/model/$*.log
 
 clean:
 	rm -rf $(BUILD)

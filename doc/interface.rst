@@ -711,6 +711,22 @@ A freed slot (after DELETE) is quarantined. Its action and device entry are
 not written again until every search taken before its INVALIDATE has read its
 action.
 
+The ordering rules were model-checked (``make model``) with two small Murphi
+models of three slots, an ancestor rule that moves up one slot and a longer
+prefix inserted into the slot it left, followed by a MODIFY_ACTION of the new
+rule. One model lets searches, device ops, responses and the quarantine
+release interleave freely. The other runs the lookup pipeline cycle by cycle
+at a latency of 2 with one reserved bus cycle in two. Both check that a
+search returns the table before or after its command, never goes back, never
+meets a valid slot with a partly written entry and never reads an action
+rewritten under it, and that nothing deadlocks. In the cycle model the
+MODIFY_ACTION write must come at least ``L + 2`` cycles after the command
+entered execution, and a shorter hold broke the first check, so the hold of
+``DEVICE_LATENCY_MAX + 6`` has margin. A quarantine release one cycle after
+the registered INVALIDATE response was already safe, and the block uses four.
+The models leave out device errors, the scrub, several searched keys, more
+than one move and latencies other than 2.
+
 Where requests meet on one resource, the outcome is:
 
 .. list-table:: Requests on one resource
