@@ -1,4 +1,6 @@
 -f rtl/atc_base.f
+rtl/atc_arb_expect.sv
+rtl/atc_arb_sweep.sv
 rtl/atc_arb.sv
 rtl/atc_lkp.sv
 rtl/atc_csr.sv

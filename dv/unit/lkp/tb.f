@@ -1,0 +1,5 @@
+-f rtl/atc_base.f
+rtl/atc_lkp.sv
+rtl/check/atc_lkp_chk.sv
+rtl/check/atc_lkp_bind.sv
+dv/unit/lkp/tb_atc_lkp.sv

@@ -1,0 +1,4 @@
+rtl/check/atc_arb_chk.sv
+rtl/check/atc_arb_bind.sv
+rtl/check/atc_lkp_chk.sv
+rtl/check/atc_lkp_bind.sv

@@ -1,0 +1,289 @@
+// Lookup pipeline
+
+module atc_lkp
+  import atc_pkg::*;
+#(
+    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT,
+    parameter int KEY_WIDTH = atc_pkg::KEY_WIDTH,
+    parameter int DEVICE_LATENCY_MAX = atc_pkg::DEVICE_LATENCY_MAX,
+    localparam int SLOT_W = $clog2(SLOT_COUNT)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Lookup request
+    input  logic                 lookup_valid,
+    output logic                 lookup_ready,
+    input  logic [KEY_WIDTH-1:0] lookup_key,
+    input  logic [  TABLE_W-1:0] lookup_table,
+    input  logic                 lookup_parity,
+    input  logic [    TAG_W-1:0] lookup_tag,
+
+    // Lookup result
+    output logic                result_valid,
+    output logic                result_hit,
+    output logic [  SLOT_W-1:0] result_slot,
+    output logic [ACTION_W-1:0] result_action,
+    output logic [   TAG_W-1:0] result_tag,
+    output logic [STATUS_W-1:0] result_status,
+
+    atc_search_if.lkp    search,
+    atc_action_if.reader action,
+    atc_region_if.unit   region,
+    atc_override_if.unit override,
+    atc_init_if.sink     init,
+    atc_fault_if.source  fault
+);
+
+  // The context is read when the response arrives, L+1 stages after acceptance
+  localparam int CONTEXT_DEPTH = DEVICE_LATENCY_MAX + 2;
+  localparam logic [LATENCY_W-1:0] LATENCY_MIN = LATENCY_W'(DEVICE_LATENCY_MIN);
+  localparam logic [LATENCY_W-1:0] LATENCY_MAX = LATENCY_W'(DEVICE_LATENCY_MAX);
+
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [TABLE_W-1:0] table_id;
+    logic               parity_error;
+    logic               no_table;
+    logic               fail_closed;
+    logic               flush;
+  } context_t;
+
+  logic                            accept;
+  context_t                        accept_context;
+  logic        [    LATENCY_W-1:0] latency_q;
+
+  logic        [CONTEXT_DEPTH-1:0] context_valid_q;
+  context_t                        context_q               [CONTEXT_DEPTH];
+  logic                            tap_valid;
+  context_t                        tap;
+
+  // Response stage, action data arrives here
+  logic                            response_valid_q;
+  context_t                        response_context_q;
+  logic                            response_hit_q;
+  logic        [       SLOT_W-1:0] response_index_q;
+  logic                            response_device_error_q;
+  logic                            response_missing_q;
+  logic                            response_parity_error_q;
+
+  // Result selection
+  logic        [     ACTION_W-1:0] fail_action;
+  logic        [     ACTION_W-1:0] default_action;
+  logic                            select_hit;
+  logic        [       SLOT_W-1:0] select_slot;
+  logic        [     ACTION_W-1:0] select_action;
+  atc_status_e                     select_status;
+
+  logic                            record_valid_q;
+  atc_fault_t                      record_q;
+  logic                            record_drop_q;
+  logic                            new_record;
+  atc_fault_t                      new_record_value;
+  logic        [  EVENT_COUNT-1:0] event_q;
+  logic        [ REGION_COUNT-1:0] degrade_q;
+
+  // Accept when the sweeps are done and the next bus cycle is free for searches
+  assign lookup_ready = rst_n && init.all_done && search.slot_open;
+  assign accept = lookup_valid && lookup_ready;
+
+  assign search.req_valid = accept;
+  assign search.req_word = {1'b0, lookup_table, lookup_key};
+
+  // Check parity and look up the region in parallel with the bus
+  always_comb begin
+    accept_context.tag = lookup_tag;
+    accept_context.table_id = lookup_table;
+    accept_context.parity_error = ^{lookup_key, lookup_table, lookup_parity};
+    accept_context.no_table = !region.cfg[lookup_table].enable;
+    accept_context.fail_closed = region.fail_closed[lookup_table] || override.repair[lookup_table];
+    accept_context.flush = override.flush[lookup_table];
+  end
+
+  // Latch the device latency until START
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      latency_q <= LATENCY_MAX;
+    end else if (!region.started) begin
+      if (region.device_latency < LATENCY_MIN) begin
+        latency_q <= LATENCY_MIN;
+      end else if (region.device_latency > LATENCY_MAX) begin
+        latency_q <= LATENCY_MAX;
+      end else begin
+        latency_q <= region.device_latency;
+      end
+    end
+  end
+
+  // Delay the context to the response cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      context_valid_q <= '0;
+    end else begin
+      context_valid_q <= {context_valid_q[CONTEXT_DEPTH-2:0], accept};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    context_q[0] <= accept_context;
+    for (int k = 1; k < CONTEXT_DEPTH; k++) begin
+      context_q[k] <= context_q[k-1];
+    end
+  end
+
+  always_comb begin
+    tap_valid = 1'b0;
+    tap = context_q[0];
+    for (int k = 1; k < CONTEXT_DEPTH; k++) begin
+      if (latency_q == LATENCY_W'(k - 1)) begin
+        tap_valid = context_valid_q[k];
+        tap = context_q[k];
+      end
+    end
+  end
+
+  // Read the action bank at the response index
+  assign action.rd_valid = tap_valid && search.rsp_valid && search.rsp_hit;
+  assign action.rd_slot  = search.rsp_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_valid_q <= 1'b0;
+    end else begin
+      response_valid_q <= tap_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    response_context_q      <= tap;
+    response_hit_q          <= search.rsp_valid && search.rsp_hit && !search.rsp_missing;
+    response_index_q        <= search.rsp_index;
+    response_missing_q      <= !search.rsp_valid || search.rsp_missing;
+    response_parity_error_q <= search.rsp_valid && search.rsp_parity_error;
+    response_device_error_q <= !search.rsp_valid || search.rsp_missing || search.rsp_parity_error;
+  end
+
+  // Select the result, first rule that applies
+  assign fail_action = region.cfg[response_context_q.table_id].fail_action;
+  assign default_action = region.cfg[response_context_q.table_id].default_action;
+
+  always_comb begin
+    select_hit = 1'b0;
+    select_slot = '0;
+    select_action = fail_action;
+    select_status = ST_OK;
+    if (response_context_q.no_table) begin
+      select_action = region.global_fail_action;
+      select_status = ST_NO_TABLE;
+    end else if (response_context_q.parity_error) begin
+      select_status = ST_KEY_PARITY;
+    end else if (response_context_q.fail_closed) begin
+      select_status = ST_FAIL_CLOSED;
+    end else if (response_device_error_q) begin
+      select_status = ST_DEVICE_ERROR;
+    end else if (response_context_q.flush) begin
+      select_action = default_action;
+    end else if (response_hit_q && action.rd_uncorrectable) begin
+      select_status = ST_ECC;
+    end else if (response_hit_q) begin
+      select_hit = 1'b1;
+      select_slot = response_index_q;
+      select_action = action.rd_action;
+    end else begin
+      select_action = default_action;
+    end
+  end
+
+  // Register the result
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_valid  <= 1'b0;
+      result_hit    <= 1'b0;
+      result_slot   <= '0;
+      result_action <= '0;
+      result_tag    <= '0;
+      result_status <= ST_OK;
+    end else begin
+      result_valid <= response_valid_q;
+      if (response_valid_q) begin
+        result_hit    <= select_hit;
+        result_slot   <= select_slot;
+        result_action <= select_action;
+        result_tag    <= response_context_q.tag;
+        result_status <= select_status;
+      end
+    end
+  end
+
+  // Count each result under its status
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_q   <= '0;
+      degrade_q <= '0;
+    end else begin
+      event_q   <= '0;
+      degrade_q <= '0;
+      if (response_valid_q) begin
+        event_q[EV_SEARCHES] <= 1'b1;
+        event_q[EV_NO_TABLE] <= (select_status == ST_NO_TABLE);
+        event_q[EV_KEY_PARITY] <= (select_status == ST_KEY_PARITY);
+        event_q[EV_FAIL_CLOSED_RESULTS] <= (select_status == ST_FAIL_CLOSED);
+        event_q[EV_SEARCH_DEVICE_ERROR] <= (select_status == ST_DEVICE_ERROR);
+        event_q[EV_ACTION_ECC] <= (select_status == ST_ECC);
+        degrade_q[response_context_q.table_id] <= (select_status == ST_ECC);
+      end
+    end
+  end
+
+  // Build a fault record for parity, device and ECC errors
+  always_comb begin
+    new_record = response_valid_q && ((select_status == ST_KEY_PARITY) ||
+        (select_status == ST_DEVICE_ERROR) || (select_status == ST_ECC));
+    new_record_value = '0;
+    new_record_value.region = response_context_q.table_id;
+    new_record_value.region_valid = 1'b1;
+    new_record_value.detail[TAG_W-1:0] = response_context_q.tag;
+    unique case (select_status)
+      ST_KEY_PARITY: begin
+        new_record_value.code = FLT_KEY_PARITY;
+      end
+      ST_DEVICE_ERROR: begin
+        new_record_value.code = FLT_SEARCH_DEVICE_ERROR;
+        new_record_value.detail[TAG_W] = response_missing_q;
+        new_record_value.detail[TAG_W+1] = response_parity_error_q;
+      end
+      default: begin
+        new_record_value.code = FLT_ECC_ACTION;
+        new_record_value.slot = 12'(response_index_q);
+      end
+    endcase
+  end
+
+  // Hold one record for the fault queue, drop what cannot wait
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_valid_q <= 1'b0;
+      record_q       <= '0;
+      record_drop_q  <= 1'b0;
+    end else begin
+      record_drop_q <= 1'b0;
+      if (!record_valid_q || fault.rec_ready) begin
+        record_valid_q <= new_record;
+        if (new_record) begin
+          record_q <= new_record_value;
+        end
+      end else begin
+        record_drop_q <= new_record;
+      end
+    end
+  end
+
+  assign fault.rec_valid = record_valid_q;
+  assign fault.rec = record_q;
+  assign fault.rec_drop = record_drop_q;
+  assign fault.event_strobe = event_q;
+  assign fault.degrade = degrade_q;
+  assign fault.fail_close = '0;
+  assign fault.recover = '0;
+
+endmodule

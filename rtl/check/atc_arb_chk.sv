@@ -1,0 +1,265 @@
+// Bus arbiter checker
+
+module atc_arb_chk
+  import atc_pkg::*;
+#(
+    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT,
+    parameter int KEY_WIDTH = atc_pkg::KEY_WIDTH,
+    parameter int SLOT_PERIOD = atc_pkg::SLOT_PERIOD,
+    parameter int DEVICE_LATENCY_MAX = atc_pkg::DEVICE_LATENCY_MAX,
+    localparam int SLOT_W = $clog2(SLOT_COUNT),
+    localparam int WORD_W = KEY_WIDTH + TABLE_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  tcam_cmd_valid,
+    input logic [ TCAM_OP_W-1:0] tcam_cmd_op,
+    input logic [    SLOT_W-1:0] tcam_cmd_index,
+    input logic [TCAM_TAG_W-1:0] tcam_cmd_tag,
+    input logic [    WORD_W-1:0] tcam_cmd_data,
+    input logic                  tcam_cmd_word_sel,
+    input logic                  tcam_cmd_parity,
+
+    input logic              search_slot_open,
+    input logic              search_req_valid,
+    input logic [WORD_W-1:0] search_req_word,
+    input logic              search_rsp_valid,
+
+    input logic                 shuf_req_valid,
+    input logic                 shuf_req_ready,
+    input logic [TCAM_OP_W-1:0] shuf_req_op,
+    input logic [   SLOT_W-1:0] shuf_req_index,
+    input logic [   WORD_W-1:0] shuf_req_data,
+    input logic                 shuf_req_word_sel,
+    input logic                 shuf_rsp_valid,
+
+    input logic                 scrub_req_valid,
+    input logic                 scrub_req_ready,
+    input logic [TCAM_OP_W-1:0] scrub_req_op,
+    input logic [   SLOT_W-1:0] scrub_req_index,
+    input logic [   WORD_W-1:0] scrub_req_data,
+    input logic                 scrub_req_word_sel,
+    input logic                 scrub_rsp_valid,
+
+    input logic started,
+    input logic arb_done,
+    input logic arb_error,
+
+    input logic       fault_rec_valid,
+    input logic       fault_rec_ready,
+    input atc_fault_t fault_rec,
+    input logic       missing_strobe,
+    input logic       extra_strobe,
+    input logic       wrong_tag_strobe,
+
+    // Internal: latched latency and sweep ops
+    input logic [LATENCY_W-1:0] latency,
+    input logic                 sweep_issue
+);
+
+  localparam int OWNER_W = 3;
+  localparam logic [OWNER_W-1:0] OWNER_NONE = 3'd0;
+  localparam logic [OWNER_W-1:0] OWNER_SEARCH = 3'd1;
+  localparam logic [OWNER_W-1:0] OWNER_SHUF = 3'd2;
+  localparam logic [OWNER_W-1:0] OWNER_SCRUB = 3'd3;
+  localparam logic [OWNER_W-1:0] OWNER_SWEEP = 3'd4;
+  localparam int HISTORY_DEPTH = DEVICE_LATENCY_MAX + 3;
+  localparam int START_WAIT = DEVICE_LATENCY_MAX + 2;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Track owners of the ops on the bus
+  logic [OWNER_W-1:0] issue_owner;
+  logic [OWNER_W-1:0] owner_history_q  [HISTORY_DEPTH];
+  logic [OWNER_W-1:0] due_owner;
+  logic [        7:0] started_cycles_q;
+  logic [        7:0] open_run_q;
+  logic               closed_seen_q;
+
+  always_comb begin
+    issue_owner = OWNER_NONE;
+    if (search_req_valid) begin
+      issue_owner = OWNER_SEARCH;
+    end else if (shuf_req_ready) begin
+      issue_owner = OWNER_SHUF;
+    end else if (scrub_req_ready) begin
+      issue_owner = OWNER_SCRUB;
+    end else if (sweep_issue) begin
+      issue_owner = OWNER_SWEEP;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < HISTORY_DEPTH; k++) begin
+        owner_history_q[k] <= OWNER_NONE;
+      end
+    end else begin
+      owner_history_q[0] <= issue_owner;
+      for (int k = 1; k < HISTORY_DEPTH; k++) begin
+        owner_history_q[k] <= owner_history_q[k-1];
+      end
+    end
+  end
+
+  // Owner whose response leaves now, two cycles plus the latency after the choice
+  always_comb begin
+    due_owner = OWNER_NONE;
+    for (int k = 0; k < HISTORY_DEPTH; k++) begin
+      if (LATENCY_W'(k) == latency + 1'b1) begin
+        due_owner = owner_history_q[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started_cycles_q <= '0;
+    end else if (started && started_cycles_q != '1) begin
+      started_cycles_q <= started_cycles_q + 1'b1;
+    end
+  end
+
+  // Count open slots since the last closed one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_run_q    <= '0;
+      closed_seen_q <= 1'b0;
+    end else if (!search_slot_open) begin
+      open_run_q    <= '0;
+      closed_seen_q <= 1'b1;
+    end else begin
+      open_run_q <= open_run_q + 1'b1;
+    end
+  end
+
+  // Searches go on the bus in the next cycle, never delayed
+  a_search_on_bus :
+  assert property (search_req_valid |=> tcam_cmd_valid && (tcam_cmd_op == TCAM_SEARCH) &&
+                   (tcam_cmd_data == $past(
+      search_req_word
+  )));
+
+  // Searches arrive only in open slots after the sweep (requester rule)
+  a_search_slot_open :
+  assert property (search_req_valid |-> search_slot_open && arb_done);
+
+  // One closed slot per period
+  a_slot_closed_period :
+  assert property (closed_seen_q && !search_slot_open |-> open_run_q == 8'(SLOT_PERIOD - 1));
+
+  a_slot_open_run :
+  assert property (search_slot_open |-> open_run_q < 8'(SLOT_PERIOD - 1));
+
+  // Grants only follow requests, one owner at a time
+  a_shuf_grant_valid :
+  assert property (shuf_req_ready |-> shuf_req_valid);
+  a_scrub_grant_valid :
+  assert property (scrub_req_ready |-> scrub_req_valid);
+  a_grant_exclusive :
+  assert property ($onehot0({search_req_valid, shuf_req_ready, scrub_req_ready}));
+  a_grant_after_sweep :
+  assert property (shuf_req_ready || scrub_req_ready |-> arb_done);
+  a_no_grant_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0)
+                   !rst_n |-> !shuf_req_ready && !scrub_req_ready);
+
+  // Granted ops go on the bus unchanged in the next cycle
+  a_shuf_on_bus :
+  assert property (shuf_req_ready |=> tcam_cmd_valid && (tcam_cmd_op == $past(
+      shuf_req_op
+  )) && (tcam_cmd_index == $past(
+      shuf_req_index
+  )) && (tcam_cmd_data == $past(
+      shuf_req_data
+  )) && (tcam_cmd_word_sel == $past(
+      shuf_req_word_sel
+  )));
+
+  a_scrub_on_bus :
+  assert property (scrub_req_ready |=> tcam_cmd_valid && (tcam_cmd_op == $past(
+      scrub_req_op
+  )) && (tcam_cmd_index == $past(
+      scrub_req_index
+  )) && (tcam_cmd_data == $past(
+      scrub_req_data
+  )) && (tcam_cmd_word_sel == $past(
+      scrub_req_word_sel
+  )));
+
+  // Every bus op comes from one chosen request
+  a_bus_source :
+  assert property (tcam_cmd_valid |-> owner_history_q[0] != OWNER_NONE);
+
+  a_bus_idle :
+  assert property (!tcam_cmd_valid |-> owner_history_q[0] == OWNER_NONE);
+
+  // Sweep ops are INVALIDATE and stop at done
+  a_sweep_op :
+  assert property (owner_history_q[0] == OWNER_SWEEP |->
+                   tcam_cmd_op == TCAM_INVALIDATE && !arb_done);
+
+  // No op before START and the stale-response wait
+  a_no_op_before_start :
+  assert property (tcam_cmd_valid |-> started_cycles_q > 8'(START_WAIT));
+
+  // Command parity is even over op, index and data
+  a_cmd_parity :
+  assert property (tcam_cmd_valid |->
+                   tcam_cmd_parity == ^{tcam_cmd_op, tcam_cmd_index, tcam_cmd_data});
+
+  // Each op is answered exactly once, to its owner, at its fixed time
+  a_search_response :
+  assert property (search_rsp_valid == (due_owner == OWNER_SEARCH));
+  a_shuf_response :
+  assert property (shuf_rsp_valid == (due_owner == OWNER_SHUF));
+  a_scrub_response :
+  assert property (scrub_rsp_valid == (due_owner == OWNER_SCRUB));
+
+  // Requesters hold an op until it is granted (requester rule)
+  a_shuf_hold :
+  assert property (shuf_req_valid && !shuf_req_ready |=> shuf_req_valid && $stable(
+      shuf_req_op
+  ) && $stable(
+      shuf_req_index
+  ) && $stable(
+      shuf_req_data
+  ) && $stable(
+      shuf_req_word_sel
+  ));
+
+  a_scrub_hold :
+  assert property (scrub_req_valid && !scrub_req_ready |=> scrub_req_valid && $stable(
+      scrub_req_op
+  ) && $stable(
+      scrub_req_index
+  ) && $stable(
+      scrub_req_data
+  ) && $stable(
+      scrub_req_word_sel
+  ));
+
+  // Start-up status
+  a_done_sticky :
+  assert property (arb_done |=> arb_done);
+  a_error_with_done :
+  assert property (arb_error |-> arb_done);
+  a_error_sticky :
+  assert property (arb_error |=> arb_error);
+
+  // Fault record held until taken, one response fault per cycle
+  a_record_hold :
+  assert property (fault_rec_valid && !fault_rec_ready |=> fault_rec_valid && $stable(fault_rec));
+
+  a_response_events :
+  assert property ($onehot0({missing_strobe, extra_strobe, wrong_tag_strobe}));
+
+  // Tags of ops in flight are distinct
+  a_tag_step :
+  assert property (tcam_cmd_valid ##1 tcam_cmd_valid |-> tcam_cmd_tag != $past(tcam_cmd_tag));
+
+endmodule
