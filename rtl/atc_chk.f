@@ -2,3 +2,7 @@ rtl/check/atc_arb_chk.sv
 rtl/check/atc_arb_bind.sv
 rtl/check/atc_lkp_chk.sv
 rtl/check/atc_lkp_bind.sv
+rtl/check/atc_free_chk.sv
+rtl/check/atc_free_bind.sv
+rtl/check/atc_plan_chk.sv
+rtl/check/atc_plan_bind.sv

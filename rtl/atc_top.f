@@ -8,6 +8,10 @@ rtl/atc_cmdq.sv
 rtl/atc_check.sv
 rtl/atc_shadow.sv
 rtl/atc_trie.sv
+rtl/atc_free_find_first.sv
+rtl/atc_free_find.sv
+rtl/atc_free_quarantine.sv
+rtl/atc_free_band.sv
 rtl/atc_free.sv
 rtl/atc_plan.sv
 rtl/atc_shuf.sv

@@ -1,0 +1,916 @@
+// Free map test environment
+
+module tb_atc_free_env
+  import atc_pkg::*;
+#(
+    parameter int           SLOT_COUNT    = atc_pkg::SLOT_COUNT,
+    parameter int           RELEASE_DELAY = atc_pkg::QUARANTINE_CYCLES,
+    parameter int           QUEUE_DEPTH   = atc_pkg::QUARANTINE_DEPTH,
+    parameter int           OP_COUNT      = 2000,
+    parameter int           ACL_SIZE      = 256,
+    parameter logic  [31:0] SEED          = 32'h1234_5678,
+    parameter string        NAME          = "free"
+) (
+    output logic finished,
+    output int   checks,
+    output int   errors
+);
+
+  localparam int SLOT_W = $clog2(SLOT_COUNT);
+  localparam int ROUTE_REGION = 0;
+  localparam int ACL_REGION = 1;
+  localparam int SPARE_REGION = 2;
+  localparam int ROUTE_SIZE = SLOT_COUNT / 2;
+  localparam int ACL_BASE = ROUTE_SIZE;
+  localparam int SPARE_BASE = ACL_BASE + ACL_SIZE;
+  localparam int RSP_LATENCY = 3;
+  localparam int QUEUE_MAX = 64;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int BAND_DATA_W = 3 * SLOT_W + 1;
+  localparam int BAND_CODE_W = BAND_DATA_W + atc_secded_check_w(BAND_DATA_W) + 1;
+  localparam int NO_BAND = -1;
+  localparam int NO_PORT = -1;
+  localparam int PLAN = 0;
+  localparam int SHUF = 1;
+
+  typedef struct {
+    atc_free_op_e op;
+    int           lo;
+    int           hi;
+    bit           first;
+    bit           used;
+    int           slot;
+    int           region;
+    int           prio;
+  } tb_op_t;
+
+  typedef struct {
+    atc_free_op_e op;
+    bit           found;
+    int           slot;
+    bit           lo_valid;
+    int           lo;
+    bit           hi_valid;
+    int           hi;
+    bit           unc;
+    int           due;
+  } tb_exp_t;
+
+  logic clk;
+  logic rst_n;
+
+  atc_free_if #(.SLOT_COUNT(SLOT_COUNT)) plan_free ();
+  atc_free_if #(.SLOT_COUNT(SLOT_COUNT)) shuf_free ();
+  atc_usage_if #(.SLOT_COUNT(SLOT_COUNT)) usage ();
+  atc_region_if region ();
+  atc_init_if init ();
+  atc_fault_if fault ();
+
+  atc_free #(
+      .SLOT_COUNT   (SLOT_COUNT),
+      .RELEASE_DELAY(RELEASE_DELAY),
+      .QUEUE_DEPTH  (QUEUE_DEPTH)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .plan_port(plan_free),
+      .shuf_port(shuf_free),
+      .usage    (usage),
+      .region   (region),
+      .init     (init),
+      .fault    (fault)
+  );
+
+  // Reference state
+  bit             model_used      [    SLOT_COUNT];
+  int             model_band      [    SLOT_COUNT];
+  int             model_count     [  REGION_COUNT];
+  int             visible_count   [  REGION_COUNT];
+  int             band_count      [PRIORITY_COUNT];
+  int             quarantine_slot [     QUEUE_MAX];
+  int             quarantine_time [     QUEUE_MAX];
+  int             quarantine_head;
+  int             quarantine_tail;
+  tb_exp_t        expect_queue    [             2] [QUEUE_MAX];
+  int             expect_head     [             2];
+  int             expect_tail     [             2];
+  tb_op_t         program_queue   [     QUEUE_MAX];
+  int             program_head;
+  int             program_tail;
+  logic    [31:0] random_state;
+  int             cycle;
+  int             ops_done;
+  int             records_taken;
+  int             drops_seen;
+  int             degrades_seen;
+  int             responses_seen;
+  bit             rec_ready_hold;
+  int             finds_found;
+  int             finds_missed;
+  int             edge_removes;
+  int             full_windows;
+  int             release_stalls;
+
+  // Stimulus ownership
+  int             drive_port;
+  tb_op_t         drive_op;
+
+  // Free-running clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "%s: watchdog expired at cycle %0d", NAME, cycle);
+    end
+  end
+
+  // Tie off the unused configuration
+  assign region.cfg = '0;
+  assign region.global_fail_action = '0;
+  assign region.device_latency = '0;
+  assign region.started = 1'b0;
+  assign region.scrub_enable = 1'b0;
+  assign region.degraded = '0;
+  assign region.fail_closed = '0;
+  assign init.arb_done = 1'b1;
+  assign init.arb_error = 1'b0;
+  assign init.shadow_done = 1'b1;
+  assign init.trie_done = 1'b1;
+
+  // Draw a pseudo-random number
+  function automatic int unsigned draw(int unsigned range);
+    random_state = random_state ^ (random_state << 13);
+    random_state = random_state ^ (random_state >> 17);
+    random_state = random_state ^ (random_state << 5);
+    return (range == 0) ? 0 : random_state % range;
+  endfunction
+
+  function automatic int region_of(int slot);
+    if (slot < ACL_BASE) return ROUTE_REGION;
+    if (slot < SPARE_BASE) return ACL_REGION;
+    return SPARE_REGION;
+  endfunction
+
+  function automatic int route_slot();
+    if ((SPARE_BASE < SLOT_COUNT) && draw(2) == 1) begin
+      return SPARE_BASE + draw(SLOT_COUNT - SPARE_BASE);
+    end
+    return draw(ROUTE_SIZE);
+  endfunction
+
+  // Reference search over the model map
+  function automatic void model_find(input int lo, input int hi, input bit first, input bit used,
+                                     output bit found, output int slot);
+    found = 1'b0;
+    slot  = 0;
+    if (first) begin
+      for (int position = lo; position <= hi; position++) begin
+        if (model_used[position] == used) begin
+          found = 1'b1;
+          slot  = position;
+          break;
+        end
+      end
+    end else begin
+      for (int position = hi; position >= lo; position--) begin
+        if (model_used[position] == used) begin
+          found = 1'b1;
+          slot  = position;
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function automatic int band_first(int prio);
+    for (int position = ACL_BASE; position < SPARE_BASE; position++) begin
+      if (model_band[position] == prio) return position;
+    end
+    return -1;
+  endfunction
+
+  function automatic int band_last(int prio);
+    for (int position = SPARE_BASE - 1; position >= ACL_BASE; position--) begin
+      if (model_band[position] == prio) return position;
+    end
+    return -1;
+  endfunction
+
+  // Reference band window
+  function automatic void model_window(input int prio, output bit lo_valid, output int lo,
+                                       output bit hi_valid, output int hi);
+    lo_valid = 1'b0;
+    lo = 0;
+    hi_valid = 1'b0;
+    hi = 0;
+    for (int other = prio - 1; other >= 0; other--) begin
+      if (band_count[other] != 0) begin
+        lo_valid = 1'b1;
+        lo = band_last(other);
+        break;
+      end
+    end
+    for (int other = prio + 1; other < PRIORITY_COUNT; other++) begin
+      if (band_count[other] != 0) begin
+        hi_valid = 1'b1;
+        hi = band_first(other);
+        break;
+      end
+    end
+  endfunction
+
+  // Quarantine as seen in the current cycle
+  function automatic bit model_busy(int slot);
+    for (
+        int entry = quarantine_head; entry != quarantine_tail; entry = (entry + 1) % QUEUE_MAX
+    ) begin
+      if ((quarantine_slot[entry] == slot) && (cycle <= quarantine_time[entry] + RELEASE_DELAY - 1)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int model_queue_count();
+    int held;
+    held = 0;
+    for (
+        int entry = quarantine_head; entry != quarantine_tail; entry = (entry + 1) % QUEUE_MAX
+    ) begin
+      if (cycle <= quarantine_time[entry] + RELEASE_DELAY - 1) begin
+        held++;
+      end
+    end
+    return held;
+  endfunction
+
+  function automatic void retire_quarantine();
+    while ((quarantine_head != quarantine_tail) &&
+           (cycle > quarantine_time[quarantine_head] + RELEASE_DELAY - 1)) begin
+      quarantine_head = (quarantine_head + 1) % QUEUE_MAX;
+    end
+  endfunction
+
+  function automatic void check(bit condition, string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("%s: cycle %0d: %s", NAME, cycle, what);
+    end
+  endfunction
+
+  function automatic void push_program(tb_op_t op);
+    program_queue[program_tail] = op;
+    program_tail = (program_tail + 1) % QUEUE_MAX;
+  endfunction
+
+  function automatic tb_op_t make_op(atc_free_op_e op, int slot, int region_id, int prio);
+    tb_op_t made;
+    made.op = op;
+    made.lo = 0;
+    made.hi = 0;
+    made.first = 1'b0;
+    made.used = 1'b0;
+    made.slot = slot;
+    made.region = region_id;
+    made.prio = prio;
+    return made;
+  endfunction
+
+  // Pick a search range, often at group edges
+  function automatic tb_op_t make_find();
+    tb_op_t made;
+    int inner;
+    inner = 1 << (SLOT_W / 2);
+    made = make_op(FREE_FIND, 0, 0, 0);
+    made.first = draw(2) == 1;
+    made.used = draw(3) == 0;
+    made.lo = draw(SLOT_COUNT);
+    made.hi = made.lo + draw(SLOT_COUNT - made.lo);
+    case (draw(
+        6
+    ))
+      0: made.lo = (made.lo / inner) * inner;
+      1: made.hi = (made.hi / inner) * inner + inner - 1;
+      2: made.hi = made.lo;
+      3: begin
+        made.lo = 0;
+        made.hi = SLOT_COUNT - 1;
+      end
+      4: begin
+        if (made.lo > 0) begin
+          made.hi = made.lo - 1 - draw(made.lo);
+        end
+      end
+      default: ;
+    endcase
+    if (made.hi >= SLOT_COUNT) made.hi = SLOT_COUNT - 1;
+    return made;
+  endfunction
+
+  // Queue a random ACL insert inside its legal window
+  function automatic void plan_acl_insert();
+    int prio;
+    bit lo_valid;
+    int lo;
+    bit hi_valid;
+    int hi;
+    int first;
+    int last;
+    int candidates;
+    int chosen;
+    prio = draw(8) == 0 ? draw(PRIORITY_COUNT) : 100 + draw(12);
+    model_window(prio, lo_valid, lo, hi_valid, hi);
+    first = lo_valid ? lo + 1 : ACL_BASE;
+    last = hi_valid ? hi - 1 : SPARE_BASE - 1;
+    candidates = 0;
+    for (int position = first; position <= last; position++) begin
+      if (!model_used[position] && !model_busy(position)) candidates++;
+    end
+    if (candidates == 0) return;
+    chosen = draw(candidates);
+    for (int position = first; position <= last; position++) begin
+      if (!model_used[position] && !model_busy(position)) begin
+        if (chosen == 0) begin
+          push_program(make_op(FREE_ALLOC, position, ACL_REGION, 0));
+          push_program(make_op(FREE_BAND_ADD, position, ACL_REGION, prio));
+          return;
+        end
+        chosen--;
+      end
+    end
+  endfunction
+
+  // Queue a random ACL delete, in either order
+  function automatic void plan_acl_delete();
+    int candidates;
+    int chosen;
+    candidates = 0;
+    for (int position = ACL_BASE; position < SPARE_BASE; position++) begin
+      if (model_band[position] != NO_BAND) candidates++;
+    end
+    if (candidates == 0) return;
+    chosen = draw(candidates);
+    for (int position = ACL_BASE; position < SPARE_BASE; position++) begin
+      if (model_band[position] != NO_BAND) begin
+        if (chosen == 0) begin
+          if (draw(2) == 0) begin
+            push_program(make_op(FREE_RELEASE, position, ACL_REGION, 0));
+            push_program(make_op(FREE_BAND_REMOVE, position, ACL_REGION, model_band[position]));
+          end else begin
+            push_program(make_op(FREE_BAND_REMOVE, position, ACL_REGION, model_band[position]));
+            push_program(make_op(FREE_RELEASE, position, ACL_REGION, 0));
+          end
+          return;
+        end
+        chosen--;
+      end
+    end
+  endfunction
+
+  // Queue a burst of route releases to fill the quarantine
+  function automatic void plan_release_burst();
+    int queued;
+    queued = 0;
+    for (int position = 0; (position < SLOT_COUNT) && (queued < QUEUE_DEPTH + 2); position++) begin
+      if (model_used[position] && (region_of(position) != ACL_REGION)) begin
+        push_program(make_op(FREE_RELEASE, position, region_of(position), 0));
+        queued++;
+      end
+    end
+  endfunction
+
+  // Generate the next random action
+  function automatic void plan_action();
+    int slot;
+    int choice;
+    choice = draw(100);
+    if (choice < 35) begin
+      push_program(make_find());
+    end else if (choice < 62) begin
+      slot = route_slot();
+      if (!model_used[slot] && !model_busy(slot)) begin
+        push_program(make_op(FREE_ALLOC, slot, region_of(slot), 0));
+      end
+    end else if (choice < 75) begin
+      slot = route_slot();
+      if (model_used[slot]) begin
+        push_program(make_op(FREE_RELEASE, slot, region_of(slot), 0));
+      end
+    end else if (choice < 86) begin
+      plan_acl_insert();
+    end else if (choice < 93) begin
+      plan_acl_delete();
+    end else if (choice < 98) begin
+      push_program(make_op(FREE_BAND_WINDOW, 0, ACL_REGION, draw(PRIORITY_COUNT)));
+    end else begin
+      plan_release_burst();
+    end
+  endfunction
+
+  // Apply an accepted operation to the model and expect its response
+  function automatic void accept_op(int port, tb_op_t op, int accept_cycle);
+    tb_exp_t expected;
+    expected.op = op.op;
+    expected.found = 1'b0;
+    expected.slot = 0;
+    expected.lo_valid = 1'b0;
+    expected.lo = 0;
+    expected.hi_valid = 1'b0;
+    expected.hi = 0;
+    expected.unc = 1'b0;
+    expected.due = accept_cycle + RSP_LATENCY;
+    case (op.op)
+      FREE_FIND: begin
+        if (op.lo <= op.hi) begin
+          model_find(op.lo, op.hi, op.first, op.used, expected.found, expected.slot);
+        end
+        if (expected.found) finds_found++;
+        else finds_missed++;
+      end
+      FREE_ALLOC: begin
+        expected.slot = op.slot;
+        model_used[op.slot] = 1'b1;
+        model_count[op.region]++;
+      end
+      FREE_RELEASE: begin
+        expected.slot = op.slot;
+        model_used[op.slot] = 1'b0;
+        model_count[op.region]--;
+        quarantine_slot[quarantine_tail] = op.slot;
+        quarantine_time[quarantine_tail] = accept_cycle;
+        quarantine_tail = (quarantine_tail + 1) % QUEUE_MAX;
+      end
+      FREE_BAND_WINDOW: begin
+        model_window(op.prio, expected.lo_valid, expected.lo, expected.hi_valid, expected.hi);
+        if (expected.lo_valid && expected.hi_valid) full_windows++;
+        expected.due = -1;
+      end
+      FREE_BAND_ADD: begin
+        model_band[op.slot] = op.prio;
+        band_count[op.prio]++;
+        expected.due = -1;
+      end
+      FREE_BAND_REMOVE: begin
+        if ((band_count[op.prio] > 1) && ((band_first(
+                op.prio
+            ) == op.slot) || (band_last(
+                op.prio
+            ) == op.slot))) begin
+          edge_removes++;
+        end
+        model_band[op.slot] = NO_BAND;
+        band_count[op.prio]--;
+        expected.due = -1;
+      end
+      default: ;
+    endcase
+    expect_queue[port][expect_tail[port]] = expected;
+    expect_tail[port] = (expect_tail[port] + 1) % QUEUE_MAX;
+  endfunction
+
+  // Drive one port's request lines
+  function automatic void drive_request(int port, bit valid, tb_op_t op);
+    if (port == PLAN) begin
+      plan_free.req_valid = valid;
+      plan_free.req_op = op.op;
+      plan_free.req_lo = SLOT_W'(op.lo);
+      plan_free.req_hi = SLOT_W'(op.hi);
+      plan_free.req_first = op.first;
+      plan_free.req_used = op.used;
+      plan_free.req_slot = SLOT_W'(op.slot);
+      plan_free.req_region = REGION_W'(op.region);
+      plan_free.req_priority = PRIORITY_W'(op.prio);
+    end else begin
+      shuf_free.req_valid = valid;
+      shuf_free.req_op = op.op;
+      shuf_free.req_lo = SLOT_W'(op.lo);
+      shuf_free.req_hi = SLOT_W'(op.hi);
+      shuf_free.req_first = op.first;
+      shuf_free.req_used = op.used;
+      shuf_free.req_slot = SLOT_W'(op.slot);
+      shuf_free.req_region = REGION_W'(op.region);
+      shuf_free.req_priority = PRIORITY_W'(op.prio);
+    end
+  endfunction
+
+  // Compare one port's response with the oldest expected one
+  function automatic void check_response(int port);
+    tb_exp_t expected;
+    logic    found;
+    logic [SLOT_W-1:0] slot;
+    logic    lo_valid;
+    logic [SLOT_W-1:0] lo;
+    logic    hi_valid;
+    logic [SLOT_W-1:0] hi;
+    logic    unc;
+    if (port == PLAN) begin
+      found = plan_free.rsp_found;
+      slot = plan_free.rsp_slot;
+      lo_valid = plan_free.rsp_lo_valid;
+      lo = plan_free.rsp_lo;
+      hi_valid = plan_free.rsp_hi_valid;
+      hi = plan_free.rsp_hi;
+      unc = plan_free.rsp_uncorrectable;
+    end else begin
+      found = shuf_free.rsp_found;
+      slot = shuf_free.rsp_slot;
+      lo_valid = shuf_free.rsp_lo_valid;
+      lo = shuf_free.rsp_lo;
+      hi_valid = shuf_free.rsp_hi_valid;
+      hi = shuf_free.rsp_hi;
+      unc = shuf_free.rsp_uncorrectable;
+    end
+    responses_seen++;
+    check(expect_head[port] != expect_tail[port], "response with nothing expected");
+    if (expect_head[port] == expect_tail[port]) return;
+    expected = expect_queue[port][expect_head[port]];
+    expect_head[port] = (expect_head[port] + 1) % QUEUE_MAX;
+    if (expected.due >= 0) begin
+      check(cycle == expected.due, $sformatf(
+            "%s response latency, due %0d", expected.op.name(), expected.due));
+    end
+    case (expected.op)
+      FREE_FIND: begin
+        check(found == expected.found, $sformatf(
+              "FIND found %0d, expected %0d", found, expected.found));
+        if (expected.found) begin
+          check(int'(slot) == expected.slot, $sformatf(
+                "FIND slot %0d, expected %0d", slot, expected.slot));
+        end
+      end
+      FREE_BAND_WINDOW: begin
+        check(unc == expected.unc, "BAND_WINDOW uncorrectable flag");
+        check(lo_valid == expected.lo_valid, $sformatf(
+              "BAND_WINDOW lo_valid %0d, expected %0d", lo_valid, expected.lo_valid));
+        check(hi_valid == expected.hi_valid, $sformatf(
+              "BAND_WINDOW hi_valid %0d, expected %0d", hi_valid, expected.hi_valid));
+        if (expected.lo_valid) begin
+          check(int'(lo) == expected.lo, $sformatf(
+                "BAND_WINDOW lo %0d, expected %0d", lo, expected.lo));
+        end
+        if (expected.hi_valid) begin
+          check(int'(hi) == expected.hi, $sformatf(
+                "BAND_WINDOW hi %0d, expected %0d", hi, expected.hi));
+        end
+      end
+      FREE_BAND_ADD, FREE_BAND_REMOVE: begin
+        check(unc == expected.unc, $sformatf("%s uncorrectable flag", expected.op.name()));
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // Check the per-cycle outputs after the inputs have settled
+  task automatic check_cycle_outputs();
+    int plan_query;
+    int shuf_query;
+    plan_query = (quarantine_head != quarantine_tail && draw(2) == 0) ?
+        quarantine_slot[(quarantine_tail+QUEUE_MAX-1-draw(2))%QUEUE_MAX] : draw(SLOT_COUNT);
+    shuf_query = (quarantine_head != quarantine_tail && draw(2) == 0) ?
+        quarantine_slot[quarantine_head] : draw(SLOT_COUNT);
+    plan_free.q_slot = SLOT_W'(plan_query);
+    shuf_free.q_slot = SLOT_W'(shuf_query);
+    #1;
+    check(plan_free.q_busy == model_busy(plan_query), $sformatf(
+          "plan q_busy for slot %0d is %0d", plan_query, plan_free.q_busy));
+    check(shuf_free.q_busy == model_busy(shuf_query), $sformatf(
+          "shuf q_busy for slot %0d is %0d", shuf_query, shuf_free.q_busy));
+    check(plan_free.q_full == (model_queue_count() == QUEUE_DEPTH), "q_full");
+    check(shuf_free.q_full == plan_free.q_full, "q_full on both ports");
+    for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
+      check(int'(usage.used_count[region_id]) == visible_count[region_id], $sformatf(
+            "used_count[%0d] is %0d, expected %0d",
+            region_id,
+            usage.used_count[region_id],
+            visible_count[region_id]
+            ));
+    end
+  endtask
+
+  // Watch responses, faults and degrade pulses once per cycle
+  task automatic observe();
+    if (plan_free.rsp_valid) check_response(PLAN);
+    if (shuf_free.rsp_valid) check_response(SHUF);
+    check(!(plan_free.rsp_valid && shuf_free.rsp_valid), "responses on both ports");
+    if (fault.rec_drop) drops_seen++;
+    if (fault.degrade != '0) begin
+      check(fault.degrade == REGION_COUNT'(1 << ACL_REGION), "degrade names the ACL region");
+      degrades_seen++;
+    end
+    check(fault.event_strobe == '0 && fault.fail_close == '0 && fault.recover == '0,
+          "no other fault outputs");
+  endtask
+
+  // Run one cycle: observe, drive, and note an acceptance at the coming edge
+  task automatic step();
+    bit ready;
+    @(negedge clk);
+    retire_quarantine();
+    observe();
+    if (drive_port == NO_PORT && program_head != program_tail) begin
+      drive_op = program_queue[program_head];
+      program_head = (program_head + 1) % QUEUE_MAX;
+      drive_port = draw(2);
+    end
+    drive_request(PLAN, drive_port == PLAN, drive_op);
+    drive_request(SHUF, drive_port == SHUF, drive_op);
+    fault.rec_ready = rec_ready_hold ? 1'b0 : (draw(4) != 0);
+    check_cycle_outputs();
+    if (fault.rec_valid && fault.rec_ready) begin
+      check(fault.rec.code == FLT_ECC_BAND, "fault code");
+      check(fault.rec.region == REGION_W'(ACL_REGION) && fault.rec.region_valid, "fault region");
+      records_taken++;
+    end
+    for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
+      visible_count[region_id] = model_count[region_id];
+    end
+    ready = (drive_port == PLAN) ? plan_free.req_ready : shuf_free.req_ready;
+    if (drive_port != NO_PORT && !ready && drive_op.op == FREE_RELEASE) begin
+      check(plan_free.q_full || dut.band_busy,
+            "release refused only when the quarantine is full or a band operation runs");
+      if (plan_free.q_full) release_stalls++;
+    end
+    if (drive_port != NO_PORT && ready) begin
+      accept_op(drive_port, drive_op, cycle + 1);
+      drive_port = NO_PORT;
+      ops_done++;
+    end
+  endtask
+
+  // Wait until every issued operation has answered
+  task automatic drain();
+    int waited;
+    waited = 0;
+    while ((program_head != program_tail) || (drive_port != NO_PORT) ||
+           (expect_head[PLAN] != expect_tail[PLAN]) || (expect_head[SHUF] != expect_tail[SHUF])) begin
+      step();
+      waited++;
+      if (waited > 10000) $fatal(1, "%s: responses never arrived", NAME);
+    end
+    repeat (RELEASE_DELAY + 2) step();
+  endtask
+
+  function automatic void clear_model();
+    for (int position = 0; position < SLOT_COUNT; position++) begin
+      model_used[position] = 1'b0;
+      model_band[position] = NO_BAND;
+    end
+    for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
+      model_count[region_id]   = 0;
+      visible_count[region_id] = 0;
+    end
+    for (int prio = 0; prio < PRIORITY_COUNT; prio++) band_count[prio] = 0;
+    quarantine_head = 0;
+    quarantine_tail = 0;
+    expect_head[PLAN] = 0;
+    expect_tail[PLAN] = 0;
+    expect_head[SHUF] = 0;
+    expect_tail[SHUF] = 0;
+    program_head = 0;
+    program_tail = 0;
+    drive_port = NO_PORT;
+  endfunction
+
+  // Offer a band operation until the sweep ends, checking that it waits for the sweep
+  task automatic wait_sweep();
+    tb_op_t probe;
+    int waited;
+    bit taken;
+    waited = 0;
+    taken = 1'b0;
+    drive_port = NO_PORT;
+    probe = make_op(FREE_BAND_WINDOW, 0, ACL_REGION, 0);
+    while (!taken) begin
+      @(negedge clk);
+      retire_quarantine();
+      observe();
+      drive_request(SHUF, 1'b1, probe);
+      #1;
+      if (shuf_free.req_ready) begin
+        check(init.free_done, "band operation taken before the sweep ended");
+        accept_op(SHUF, probe, cycle + 1);
+        taken = 1'b1;
+      end else begin
+        check(!init.free_done, "band operation refused after the sweep ended");
+      end
+      waited++;
+      if (waited > 3000) $fatal(1, "%s: band sweep never finished", NAME);
+    end
+    @(negedge clk);
+    drive_request(SHUF, 1'b0, probe);
+    check(waited >= REGION_COUNT * PRIORITY_COUNT - 16, $sformatf("sweep took %0d cycles", waited));
+  endtask
+
+  // Reset in mid-traffic, then use the first cycle after it
+  task automatic reset_under_traffic();
+    tb_op_t probe;
+    @(negedge clk);
+    rst_n = 1'b0;
+    drive_request(PLAN, 1'b1, make_find());
+    drive_request(SHUF, 1'b0, make_find());
+    repeat (3) begin
+      #1;
+      check(!plan_free.req_ready && !shuf_free.req_ready, "ready during reset");
+      @(negedge clk);
+    end
+    check(!init.free_done, "free_done cleared by reset");
+    clear_model();
+    probe = make_op(FREE_FIND, 0, 0, 0);
+    probe.hi = SLOT_COUNT - 1;
+    probe.first = 1'b0;
+    rst_n = 1'b1;
+    drive_request(PLAN, 1'b1, probe);
+    #1;
+    check(plan_free.req_ready, "search taken in the first cycle after reset");
+    accept_op(PLAN, probe, cycle + 1);
+    @(negedge clk);
+    drive_request(PLAN, 1'b0, probe);
+    for (int wait_cycle = 0; wait_cycle < RSP_LATENCY + 1; wait_cycle++) begin
+      observe();
+      @(negedge clk);
+    end
+    check(expect_head[PLAN] == expect_tail[PLAN], "search after reset answered");
+    wait_sweep();
+  endtask
+
+  // Corrupt a band word and check correction, detection and fault reporting
+  task automatic ecc_test();
+    int prio;
+    int address;
+    logic [BAND_CODE_W-1:0] saved;
+    int records_before;
+    int degrades_before;
+    int drops_before;
+    prio = -1;
+    for (int other = 0; other < PRIORITY_COUNT - 1; other++) begin
+      if (band_count[other] != 0) begin
+        prio = other;
+        break;
+      end
+    end
+    if (prio < 0) begin
+      plan_acl_insert();
+      drain();
+      for (int other = 0; other < PRIORITY_COUNT - 1; other++) begin
+        if (band_count[other] != 0) begin
+          prio = other;
+          break;
+        end
+      end
+    end
+    check(prio >= 0, "a band exists for the ECC test");
+    if (prio < 0) return;
+    address = ACL_REGION * PRIORITY_COUNT + prio;
+    saved   = dut.u_band.u_ram.mem[address];
+    $display("%s: ECC test on band %0d", NAME, prio);
+
+    // Correct a single flipped bit
+    dut.u_band.u_ram.mem[address] = saved ^ BAND_CODE_W'(1 << 3);
+    push_program(make_op(FREE_BAND_WINDOW, 0, ACL_REGION, prio + 1));
+    drain();
+
+    // Detect a double flip on a window query
+    records_before = records_taken;
+    degrades_before = degrades_seen;
+    dut.u_band.u_ram.mem[address] = saved ^ BAND_CODE_W'(3 << 4);
+    expect_uncorrectable(make_op(FREE_BAND_WINDOW, 0, ACL_REGION, prio + 1));
+    check(records_taken == records_before + 1, "one fault record per uncorrectable word");
+    check(degrades_seen == degrades_before + 1, "one degrade pulse per uncorrectable word");
+
+    // Drop the second record while the first is pending
+    rec_ready_hold = 1'b1;
+    drops_before   = drops_seen;
+    expect_uncorrectable(make_op(FREE_BAND_ADD, band_first(prio), ACL_REGION, prio));
+    expect_uncorrectable(make_op(FREE_BAND_REMOVE, band_first(prio), ACL_REGION, prio));
+    check(drops_seen == drops_before + 1, "second record dropped while one is pending");
+    rec_ready_hold = 1'b0;
+    repeat (8) step();
+    check(records_taken == records_before + 2, "pending record taken once ready returns");
+
+    // Restore the word; the failed add and remove must have left it alone
+    check(dut.u_band.u_ram.mem[address] == (saved ^ BAND_CODE_W'(3 << 4)),
+          "uncorrectable word not rewritten");
+    dut.u_band.u_ram.mem[address] = saved;
+    push_program(make_op(FREE_BAND_WINDOW, 0, ACL_REGION, prio + 1));
+    push_program(make_op(FREE_BAND_WINDOW, 0, ACL_REGION, prio == 0 ? 0 : prio - 1));
+    drain();
+  endtask
+
+  // Issue one band operation that must report an uncorrectable word
+  task automatic expect_uncorrectable(tb_op_t op);
+    tb_exp_t expected;
+    drive_port = SHUF;
+    drive_op   = op;
+    while (drive_port != NO_PORT) begin
+      @(negedge clk);
+      retire_quarantine();
+      observe();
+      drive_request(SHUF, 1'b1, op);
+      fault.rec_ready = rec_ready_hold ? 1'b0 : 1'b1;
+      check_cycle_outputs();
+      if (fault.rec_valid && fault.rec_ready) records_taken++;
+      if (shuf_free.req_ready) begin
+        expected.op = op.op;
+        expected.found = 1'b0;
+        expected.slot = 0;
+        expected.lo_valid = 1'b0;
+        expected.lo = 0;
+        expected.hi_valid = 1'b0;
+        expected.hi = 0;
+        expected.unc = 1'b1;
+        expected.due = -1;
+        expect_queue[SHUF][expect_tail[SHUF]] = expected;
+        expect_tail[SHUF] = (expect_tail[SHUF] + 1) % QUEUE_MAX;
+        drive_port = NO_PORT;
+      end
+    end
+    drain();
+  endtask
+
+  // Release a run of slots back to back so the quarantine fills when the delay allows
+  task automatic quarantine_fill();
+    for (int position = 0; position < QUEUE_DEPTH + 2; position++) begin
+      push_program(make_op(FREE_ALLOC, position, region_of(position), 0));
+    end
+    drain();
+    for (int position = 0; position < QUEUE_DEPTH + 2; position++) begin
+      push_program(make_op(FREE_RELEASE, position, region_of(position), 0));
+    end
+    drain();
+  endtask
+
+  // Main sequence
+  initial begin
+    finished = 1'b0;
+    checks = 0;
+    errors = 0;
+    cycle = 0;
+    ops_done = 0;
+    records_taken = 0;
+    drops_seen = 0;
+    degrades_seen = 0;
+    responses_seen = 0;
+    rec_ready_hold = 1'b0;
+    finds_found = 0;
+    finds_missed = 0;
+    edge_removes = 0;
+    full_windows = 0;
+    release_stalls = 0;
+    random_state = SEED;
+    drive_op = make_op(FREE_FIND, 0, 0, 0);
+    clear_model();
+    rst_n = 1'b0;
+    drive_request(PLAN, 1'b0, drive_op);
+    drive_request(SHUF, 1'b0, drive_op);
+    plan_free.q_slot = '0;
+    shuf_free.q_slot = '0;
+    fault.rec_ready  = 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    $display("%s: waiting for the band table sweep", NAME);
+    wait_sweep();
+
+    $display("%s: back-to-back releases", NAME);
+    quarantine_fill();
+
+    $display("%s: random traffic, %0d actions", NAME, OP_COUNT);
+    for (int action = 0; action < OP_COUNT; action++) begin
+      if (action == OP_COUNT / 2) begin
+        drain();
+        $display("%s: reset under traffic at cycle %0d", NAME, cycle);
+        plan_action();
+        plan_action();
+        repeat (2) step();
+        reset_under_traffic();
+      end
+      if ((program_head == program_tail) && (drive_port == NO_PORT)) plan_action();
+      step();
+      if (draw(4) == 0) step();
+      if ((action % 500) == 0) begin
+        $display("%s: %0d actions, %0d ops, %0d checks", NAME, action, ops_done, checks);
+      end
+    end
+    drain();
+
+    $display("%s: band table ECC", NAME);
+    ecc_test();
+    drain();
+    $display(
+        "%s: %0d searches found, %0d missed, %0d band edge removes, %0d two-sided windows, %0d release stalls",
+        NAME, finds_found, finds_missed, edge_removes, full_windows, release_stalls);
+    check(finds_found > 0 && finds_missed > 0, "searches both hit and missed");
+    check(edge_removes > 0, "band first or last removed");
+    check(full_windows > 0, "window with bands on both sides");
+    check((RELEASE_DELAY <= QUEUE_DEPTH) || (release_stalls > 0),
+          "release waited on a full quarantine");
+    $display("%s: done, %0d ops, %0d responses, %0d checks", NAME, ops_done, responses_seen,
+             checks);
+    finished = 1'b1;
+  end
+
+endmodule

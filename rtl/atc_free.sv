@@ -1,0 +1,368 @@
+// Free map, quarantine and band table
+
+module atc_free
+  import atc_pkg::*;
+#(
+    parameter int SLOT_COUNT    = atc_pkg::SLOT_COUNT,
+    parameter int RELEASE_DELAY = atc_pkg::QUARANTINE_CYCLES,
+    parameter int QUEUE_DEPTH   = atc_pkg::QUARANTINE_DEPTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    atc_free_if.server  plan_port,
+    atc_free_if.server  shuf_port,
+    atc_usage_if.free   usage,
+    atc_region_if.unit  region,
+    atc_init_if.free    init,
+    atc_fault_if.source fault
+);
+
+  localparam int SLOT_W = $clog2(SLOT_COUNT);
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    OWNER_PLAN,
+    OWNER_SHUF,
+    OWNER_BAND
+  } owner_e;
+
+  // Selected request
+  logic                                          shuf_selected;
+  atc_free_op_e                                  sel_op;
+  logic            [       SLOT_W-1:0]           sel_lo;
+  logic            [       SLOT_W-1:0]           sel_hi;
+  logic                                          sel_first;
+  logic                                          sel_used;
+  logic            [       SLOT_W-1:0]           sel_slot;
+  logic            [     REGION_W-1:0]           sel_region;
+  logic            [   PRIORITY_W-1:0]           sel_priority;
+  logic                                          plan_ready;
+  logic                                          shuf_ready;
+  logic                                          accept;
+  logic                                          band_start;
+
+  // Operation pipeline
+  logic                                          s1_valid;
+  atc_free_op_e                                  s1_op;
+  owner_e                                        s1_owner;
+  logic            [       SLOT_W-1:0]           s1_lo;
+  logic            [       SLOT_W-1:0]           s1_hi;
+  logic                                          s1_first;
+  logic                                          s1_used;
+  logic            [       SLOT_W-1:0]           s1_slot;
+  logic            [     REGION_W-1:0]           s1_region;
+  logic                                          s2_valid;
+  atc_free_op_e                                  s2_op;
+  owner_e                                        s2_owner;
+  logic            [       SLOT_W-1:0]           s2_slot;
+  logic                                          s3_valid;
+  atc_free_op_e                                  s3_op;
+  owner_e                                        s3_owner;
+  logic            [       SLOT_W-1:0]           s3_slot;
+  logic                                          pipe_empty;
+
+  // Free map and counts
+  logic            [   SLOT_COUNT-1:0]           used_map;
+  logic            [ REGION_COUNT-1:0][SLOT_W:0] used_count;
+  logic                                          s1_slot_used;
+
+  // Search
+  logic                                          find_out_valid;
+  logic                                          find_out_found;
+  logic            [       SLOT_W-1:0]           find_out_slot;
+
+  // Band table
+  logic                                          band_busy;
+  logic                                          sweep_done;
+  logic                                          band_find_valid;
+  logic            [       SLOT_W-1:0]           band_find_lo;
+  logic            [       SLOT_W-1:0]           band_find_hi;
+  logic                                          band_find_first;
+  logic                                          band_done;
+  logic                                          band_lo_valid;
+  logic            [       SLOT_W-1:0]           band_lo;
+  logic                                          band_hi_valid;
+  logic            [       SLOT_W-1:0]           band_hi;
+  logic                                          band_uncorrectable;
+  owner_e                                        band_owner;
+
+  // Quarantine; the pop and count outputs are read only by the bound checker
+  logic                                          queue_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                          queue_pop;
+  logic            [       SLOT_W-1:0]           queue_pop_slot;
+  logic            [QUEUE_COUNT_W-1:0]           queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Response
+  logic                                          rsp_valid_q;
+  owner_e                                        rsp_owner_q;
+  logic                                          rsp_found_q;
+  logic            [       SLOT_W-1:0]           rsp_slot_q;
+  logic                                          rsp_lo_valid_q;
+  logic            [       SLOT_W-1:0]           rsp_lo_q;
+  logic                                          rsp_hi_valid_q;
+  logic            [       SLOT_W-1:0]           rsp_hi_q;
+  logic                                          rsp_uncorrectable_q;
+
+  // Region configuration is not needed here, because every request names its region
+  atc_region_cfg_t [ REGION_COUNT-1:0]           unused_region_cfg;
+  assign unused_region_cfg = region.cfg;
+
+  function automatic logic is_band_op(atc_free_op_e op);
+    return (op == FREE_BAND_WINDOW) || (op == FREE_BAND_ADD) || (op == FREE_BAND_REMOVE);
+  endfunction
+
+  // Decide whether an operation can be taken this cycle
+  function automatic logic can_take(atc_free_op_e op, logic reset_n, logic engine_busy,
+                                    logic fifo_full, logic band_ready);
+    logic take;
+    take = reset_n && !engine_busy;
+    if ((op == FREE_RELEASE) && fifo_full) begin
+      take = 1'b0;
+    end
+    if (is_band_op(op) && !band_ready) begin
+      take = 1'b0;
+    end
+    return take;
+  endfunction
+
+  // Serve the plan port first, since the two ports are never busy together
+  assign plan_ready = can_take(plan_port.req_op, rst_n, band_busy, queue_full, sweep_done);
+  assign shuf_ready = !plan_port.req_valid && can_take(
+      shuf_port.req_op, rst_n, band_busy, queue_full, sweep_done
+  );
+  assign plan_port.req_ready = plan_ready;
+  assign shuf_port.req_ready = shuf_ready;
+
+  assign shuf_selected = !plan_port.req_valid;
+  assign sel_op = shuf_selected ? shuf_port.req_op : plan_port.req_op;
+  assign sel_lo = shuf_selected ? shuf_port.req_lo : plan_port.req_lo;
+  assign sel_hi = shuf_selected ? shuf_port.req_hi : plan_port.req_hi;
+  assign sel_first = shuf_selected ? shuf_port.req_first : plan_port.req_first;
+  assign sel_used = shuf_selected ? shuf_port.req_used : plan_port.req_used;
+  assign sel_slot = shuf_selected ? shuf_port.req_slot : plan_port.req_slot;
+  assign sel_region = shuf_selected ? shuf_port.req_region : plan_port.req_region;
+  assign sel_priority = shuf_selected ? shuf_port.req_priority : plan_port.req_priority;
+
+  assign accept = (plan_port.req_valid && plan_ready) || (shuf_port.req_valid && shuf_ready);
+  assign band_start = accept && is_band_op(sel_op);
+
+  // Register the accepted map operation or the band engine's own search
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s1_op <= FREE_FIND;
+      s1_owner <= OWNER_PLAN;
+      s1_lo <= '0;
+      s1_hi <= '0;
+      s1_first <= 1'b0;
+      s1_used <= 1'b0;
+      s1_slot <= '0;
+      s1_region <= '0;
+    end else if (accept && !is_band_op(sel_op)) begin
+      s1_valid <= 1'b1;
+      s1_op <= sel_op;
+      s1_owner <= shuf_selected ? OWNER_SHUF : OWNER_PLAN;
+      s1_lo <= sel_lo;
+      s1_hi <= sel_hi;
+      s1_first <= sel_first;
+      s1_used <= sel_used;
+      s1_slot <= sel_slot;
+      s1_region <= sel_region;
+    end else if (band_find_valid) begin
+      s1_valid <= 1'b1;
+      s1_op <= FREE_FIND;
+      s1_owner <= OWNER_BAND;
+      s1_lo <= band_find_lo;
+      s1_hi <= band_find_hi;
+      s1_first <= band_find_first;
+      s1_used <= 1'b1;
+      s1_slot <= '0;
+      s1_region <= '0;
+    end else begin
+      s1_valid <= 1'b0;
+    end
+  end
+
+  // Remember who asked for the band operation
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      band_owner <= OWNER_PLAN;
+    end else if (band_start) begin
+      band_owner <= shuf_selected ? OWNER_SHUF : OWNER_PLAN;
+    end
+  end
+
+  // Apply allocations and releases; a repeated one changes nothing
+  assign s1_slot_used = used_map[s1_slot];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_map   <= '0;
+      used_count <= '0;
+    end else if (s1_valid) begin
+      if ((s1_op == FREE_ALLOC) && !s1_slot_used) begin
+        used_map[s1_slot] <= 1'b1;
+        used_count[s1_region] <= used_count[s1_region] + 1'b1;
+      end
+      if ((s1_op == FREE_RELEASE) && s1_slot_used) begin
+        used_map[s1_slot] <= 1'b0;
+        used_count[s1_region] <= used_count[s1_region] - 1'b1;
+      end
+    end
+  end
+
+  assign usage.used_count = used_count;
+
+  // Search the map in three stages
+  atc_free_find #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_find (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .used_map (used_map),
+      .in_valid (s1_valid && (s1_op == FREE_FIND)),
+      .in_lo    (s1_lo),
+      .in_hi    (s1_hi),
+      .in_first (s1_first),
+      .in_used  (s1_used),
+      .out_valid(find_out_valid),
+      .out_found(find_out_found),
+      .out_slot (find_out_slot)
+  );
+
+  // Carry every operation alongside the search so responses stay in order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s2_op <= FREE_FIND;
+      s2_owner <= OWNER_PLAN;
+      s2_slot <= '0;
+      s3_valid <= 1'b0;
+      s3_op <= FREE_FIND;
+      s3_owner <= OWNER_PLAN;
+      s3_slot <= '0;
+    end else begin
+      s2_valid <= s1_valid;
+      s2_op <= s1_op;
+      s2_owner <= s1_owner;
+      s2_slot <= s1_slot;
+      s3_valid <= s2_valid;
+      s3_op <= s2_op;
+      s3_owner <= s2_owner;
+      s3_slot <= s2_slot;
+    end
+  end
+
+  assign pipe_empty = !s1_valid && !s2_valid && !s3_valid;
+
+  // Band table engine
+  atc_free_band #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_band (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (band_start),
+      .start_op          (sel_op),
+      .start_region      (sel_region),
+      .start_priority    (sel_priority),
+      .start_slot        (sel_slot),
+      .busy              (band_busy),
+      .sweep_done        (sweep_done),
+      .find_valid        (band_find_valid),
+      .find_lo           (band_find_lo),
+      .find_hi           (band_find_hi),
+      .find_first        (band_find_first),
+      .find_rsp_valid    (rsp_valid_q && (rsp_owner_q == OWNER_BAND)),
+      .find_rsp_found    (rsp_found_q),
+      .find_rsp_slot     (rsp_slot_q),
+      .pipe_empty        (pipe_empty),
+      .done              (band_done),
+      .done_lo_valid     (band_lo_valid),
+      .done_lo           (band_lo),
+      .done_hi_valid     (band_hi_valid),
+      .done_hi           (band_hi),
+      .done_uncorrectable(band_uncorrectable),
+      .fault             (fault)
+  );
+
+  assign init.free_done = sweep_done;
+
+  // Quarantine of released slots
+  atc_free_quarantine #(
+      .SLOT_W(SLOT_W),
+      .CYCLES(RELEASE_DELAY),
+      .DEPTH (QUEUE_DEPTH)
+  ) u_quarantine (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (accept && (sel_op == FREE_RELEASE)),
+      .push_slot(sel_slot),
+      .query_a  (plan_port.q_slot),
+      .busy_a   (plan_port.q_busy),
+      .query_b  (shuf_port.q_slot),
+      .busy_b   (shuf_port.q_busy),
+      .full     (queue_full),
+      .pop      (queue_pop),
+      .pop_slot (queue_pop_slot),
+      .count    (queue_count)
+  );
+
+  assign plan_port.q_full = queue_full;
+  assign shuf_port.q_full = queue_full;
+
+  // Register the response of the pipeline or of the band engine
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+      rsp_owner_q <= OWNER_PLAN;
+      rsp_found_q <= 1'b0;
+      rsp_slot_q <= '0;
+      rsp_lo_valid_q <= 1'b0;
+      rsp_lo_q <= '0;
+      rsp_hi_valid_q <= 1'b0;
+      rsp_hi_q <= '0;
+      rsp_uncorrectable_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= s3_valid || band_done;
+      rsp_lo_valid_q <= 1'b0;
+      rsp_hi_valid_q <= 1'b0;
+      rsp_uncorrectable_q <= 1'b0;
+      if (s3_valid) begin
+        rsp_owner_q <= s3_owner;
+        rsp_found_q <= (s3_op == FREE_FIND) && find_out_valid && find_out_found;
+        rsp_slot_q  <= (s3_op == FREE_FIND) ? find_out_slot : s3_slot;
+      end else if (band_done) begin
+        rsp_owner_q <= band_owner;
+        rsp_found_q <= 1'b0;
+        rsp_slot_q <= '0;
+        rsp_lo_valid_q <= band_lo_valid;
+        rsp_lo_q <= band_lo;
+        rsp_hi_valid_q <= band_hi_valid;
+        rsp_hi_q <= band_hi;
+        rsp_uncorrectable_q <= band_uncorrectable;
+      end
+    end
+  end
+
+  assign plan_port.rsp_valid = rsp_valid_q && (rsp_owner_q == OWNER_PLAN);
+  assign plan_port.rsp_found = rsp_found_q;
+  assign plan_port.rsp_slot = rsp_slot_q;
+  assign plan_port.rsp_lo_valid = rsp_lo_valid_q;
+  assign plan_port.rsp_lo = rsp_lo_q;
+  assign plan_port.rsp_hi_valid = rsp_hi_valid_q;
+  assign plan_port.rsp_hi = rsp_hi_q;
+  assign plan_port.rsp_uncorrectable = rsp_uncorrectable_q;
+
+  assign shuf_port.rsp_valid = rsp_valid_q && (rsp_owner_q == OWNER_SHUF);
+  assign shuf_port.rsp_found = rsp_found_q;
+  assign shuf_port.rsp_slot = rsp_slot_q;
+  assign shuf_port.rsp_lo_valid = rsp_lo_valid_q;
+  assign shuf_port.rsp_lo = rsp_lo_q;
+  assign shuf_port.rsp_hi_valid = rsp_hi_valid_q;
+  assign shuf_port.rsp_hi = rsp_hi_q;
+  assign shuf_port.rsp_uncorrectable = rsp_uncorrectable_q;
+
+endmodule

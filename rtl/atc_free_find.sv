@@ -1,0 +1,180 @@
+// Two-level free map search
+
+module atc_free_find #(
+    parameter  int SLOT_COUNT = atc_pkg::SLOT_COUNT,
+    localparam int SLOT_W     = $clog2(SLOT_COUNT)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [SLOT_COUNT-1:0] used_map,
+
+    input logic              in_valid,
+    input logic [SLOT_W-1:0] in_lo,
+    input logic [SLOT_W-1:0] in_hi,
+    input logic              in_first,
+    input logic              in_used,
+
+    output logic              out_valid,
+    output logic              out_found,
+    output logic [SLOT_W-1:0] out_slot
+);
+
+  localparam int INNER_LOG = SLOT_W / 2;
+  localparam int GROUP_LOG = SLOT_W - INNER_LOG;
+  localparam int INNER_W = 1 << INNER_LOG;
+  localparam int GROUP_COUNT = 1 << GROUP_LOG;
+
+  // Summary stage
+  logic [GROUP_COUNT-1:0] summary;
+  logic                   summary_valid;
+  logic [GROUP_COUNT-1:0] summary_bits;
+  logic [  GROUP_LOG-1:0] summary_lo_group;
+  logic [  GROUP_LOG-1:0] summary_hi_group;
+  logic [  INNER_LOG-1:0] summary_lo_inner;
+  logic [  INNER_LOG-1:0] summary_hi_inner;
+  logic                   summary_first;
+  logic                   summary_used;
+
+  // Group stage
+  logic                   group_found;
+  logic [  GROUP_LOG-1:0] group_index;
+  logic [GROUP_COUNT-1:0] group_onehot;
+  logic [    INNER_W-1:0] group_word;
+  logic                   word_valid;
+  logic                   word_group_found;
+  logic [  GROUP_LOG-1:0] word_group;
+  logic [    INNER_W-1:0] word_bits;
+  logic                   word_first;
+
+  // Word stage
+  logic                   inner_found;
+  logic [  INNER_LOG-1:0] inner_index;
+  logic [    INNER_W-1:0] unused_inner_onehot;
+
+  // Bits at or above a position within one group
+  function automatic logic [INNER_W-1:0] mask_from(logic [INNER_LOG-1:0] position);
+    return {INNER_W{1'b1}} << position;
+  endfunction
+
+  // Bits at or below a position within one group
+  function automatic logic [INNER_W-1:0] mask_upto(logic [INNER_LOG-1:0] position);
+    return {INNER_W{1'b1}} >> (INNER_LOG'(INNER_W - 1) - position);
+  endfunction
+
+  // Summarize every group over the requested range
+  always_comb begin
+    logic [GROUP_LOG-1:0] lo_group;
+    logic [GROUP_LOG-1:0] hi_group;
+    logic [  INNER_W-1:0] low_edge;
+    logic [  INNER_W-1:0] high_edge;
+    logic [  INNER_W-1:0] range_mask;
+    logic [  INNER_W-1:0] match_word;
+    lo_group = in_lo[SLOT_W-1:INNER_LOG];
+    hi_group = in_hi[SLOT_W-1:INNER_LOG];
+    for (int group = 0; group < GROUP_COUNT; group++) begin
+      if (GROUP_LOG'(group) > lo_group) begin
+        low_edge = '1;
+      end else if (GROUP_LOG'(group) == lo_group) begin
+        low_edge = mask_from(in_lo[INNER_LOG-1:0]);
+      end else begin
+        low_edge = '0;
+      end
+      if (GROUP_LOG'(group) < hi_group) begin
+        high_edge = '1;
+      end else if (GROUP_LOG'(group) == hi_group) begin
+        high_edge = mask_upto(in_hi[INNER_LOG-1:0]);
+      end else begin
+        high_edge = '0;
+      end
+      range_mask = low_edge & high_edge;
+      match_word = in_used ? used_map[group*INNER_W+:INNER_W] : ~used_map[group*INNER_W+:INNER_W];
+      summary[group] = |(match_word & range_mask);
+    end
+  end
+
+  // Register the summary
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      summary_valid <= 1'b0;
+      summary_bits <= '0;
+      summary_lo_group <= '0;
+      summary_hi_group <= '0;
+      summary_lo_inner <= '0;
+      summary_hi_inner <= '0;
+      summary_first <= 1'b0;
+      summary_used <= 1'b0;
+    end else begin
+      summary_valid <= in_valid;
+      summary_bits <= summary;
+      summary_lo_group <= in_lo[SLOT_W-1:INNER_LOG];
+      summary_hi_group <= in_hi[SLOT_W-1:INNER_LOG];
+      summary_lo_inner <= in_lo[INNER_LOG-1:0];
+      summary_hi_inner <= in_hi[INNER_LOG-1:0];
+      summary_first <= in_first;
+      summary_used <= in_used;
+    end
+  end
+
+  // Pick the group
+  atc_free_find_first #(
+      .WIDTH(GROUP_COUNT)
+  ) u_group_first (
+      .bits  (summary_bits),
+      .lowest(summary_first),
+      .found (group_found),
+      .index (group_index),
+      .onehot(group_onehot)
+  );
+
+  // Select the group word and trim it at the range edges
+  always_comb begin
+    logic [INNER_W-1:0] raw_word;
+    logic [INNER_W-1:0] match_word;
+    raw_word = '0;
+    for (int group = 0; group < GROUP_COUNT; group++) begin
+      raw_word = raw_word | ({INNER_W{group_onehot[group]}} & used_map[group*INNER_W+:INNER_W]);
+    end
+    match_word = summary_used ? raw_word : ~raw_word;
+    if (group_index == summary_lo_group) begin
+      match_word = match_word & mask_from(summary_lo_inner);
+    end
+    if (group_index == summary_hi_group) begin
+      match_word = match_word & mask_upto(summary_hi_inner);
+    end
+    group_word = match_word;
+  end
+
+  // Register the group word
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid <= 1'b0;
+      word_group_found <= 1'b0;
+      word_group <= '0;
+      word_bits <= '0;
+      word_first <= 1'b0;
+    end else begin
+      word_valid <= summary_valid;
+      word_group_found <= group_found;
+      word_group <= group_index;
+      word_bits <= group_word;
+      word_first <= summary_first;
+    end
+  end
+
+  // Pick the slot within the group
+  atc_free_find_first #(
+      .WIDTH(INNER_W)
+  ) u_inner_first (
+      .bits  (word_bits),
+      .lowest(word_first),
+      .found (inner_found),
+      .index (inner_index),
+      .onehot(unused_inner_onehot)
+  );
+
+  assign out_valid = word_valid;
+  assign out_found = word_group_found & inner_found;
+  assign out_slot  = {word_group, inner_index};
+
+endmodule

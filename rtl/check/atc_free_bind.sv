@@ -1,0 +1,41 @@
+// Free map checker binding
+
+bind atc_free atc_free_chk #(
+    .SLOT_COUNT   (SLOT_COUNT),
+    .RELEASE_DELAY(RELEASE_DELAY),
+    .QUEUE_DEPTH  (QUEUE_DEPTH)
+) u_atc_free_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .plan_req_valid   (plan_port.req_valid),
+    .plan_req_ready   (plan_port.req_ready),
+    .plan_req_op      (plan_port.req_op),
+    .plan_req_lo      (plan_port.req_lo),
+    .plan_req_hi      (plan_port.req_hi),
+    .plan_req_first   (plan_port.req_first),
+    .plan_req_used    (plan_port.req_used),
+    .plan_req_slot    (plan_port.req_slot),
+    .plan_req_region  (plan_port.req_region),
+    .plan_req_priority(plan_port.req_priority),
+    .plan_rsp_valid   (plan_port.rsp_valid),
+    .shuf_req_valid   (shuf_port.req_valid),
+    .shuf_req_ready   (shuf_port.req_ready),
+    .shuf_req_op      (shuf_port.req_op),
+    .shuf_req_lo      (shuf_port.req_lo),
+    .shuf_req_hi      (shuf_port.req_hi),
+    .shuf_req_first   (shuf_port.req_first),
+    .shuf_req_used    (shuf_port.req_used),
+    .shuf_req_slot    (shuf_port.req_slot),
+    .shuf_req_region  (shuf_port.req_region),
+    .shuf_req_priority(shuf_port.req_priority),
+    .shuf_rsp_valid   (shuf_port.rsp_valid),
+    .q_full           (queue_full),
+    .queue_pop        (queue_pop),
+    .queue_pop_slot   (queue_pop_slot),
+    .queue_count      (queue_count),
+    .stage_valid      (s1_valid),
+    .stage_op         (s1_op),
+    .stage_region     (s1_region),
+    .stage_slot_used  (s1_slot_used),
+    .used_count       (used_count)
+);

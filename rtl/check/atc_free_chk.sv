@@ -1,0 +1,234 @@
+// Free map checker
+
+module atc_free_chk
+  import atc_pkg::*;
+#(
+    parameter  int SLOT_COUNT    = atc_pkg::SLOT_COUNT,
+    parameter  int RELEASE_DELAY = atc_pkg::QUARANTINE_CYCLES,
+    parameter  int QUEUE_DEPTH   = atc_pkg::QUARANTINE_DEPTH,
+    localparam int SLOT_W        = $clog2(SLOT_COUNT),
+    localparam int COUNT_W       = $clog2(QUEUE_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                          plan_req_valid,
+    input logic                          plan_req_ready,
+    input atc_free_op_e                  plan_req_op,
+    input logic         [    SLOT_W-1:0] plan_req_lo,
+    input logic         [    SLOT_W-1:0] plan_req_hi,
+    input logic                          plan_req_first,
+    input logic                          plan_req_used,
+    input logic         [    SLOT_W-1:0] plan_req_slot,
+    input logic         [  REGION_W-1:0] plan_req_region,
+    input logic         [PRIORITY_W-1:0] plan_req_priority,
+    input logic                          plan_rsp_valid,
+
+    input logic                          shuf_req_valid,
+    input logic                          shuf_req_ready,
+    input atc_free_op_e                  shuf_req_op,
+    input logic         [    SLOT_W-1:0] shuf_req_lo,
+    input logic         [    SLOT_W-1:0] shuf_req_hi,
+    input logic                          shuf_req_first,
+    input logic                          shuf_req_used,
+    input logic         [    SLOT_W-1:0] shuf_req_slot,
+    input logic         [  REGION_W-1:0] shuf_req_region,
+    input logic         [PRIORITY_W-1:0] shuf_req_priority,
+    input logic                          shuf_rsp_valid,
+
+    input logic                                      q_full,
+    input logic                                      queue_pop,
+    input logic         [      SLOT_W-1:0]           queue_pop_slot,
+    input logic         [     COUNT_W-1:0]           queue_count,
+    input logic                                      stage_valid,
+    input atc_free_op_e                              stage_op,
+    input logic         [    REGION_W-1:0]           stage_region,
+    input logic                                      stage_slot_used,
+    input logic         [REGION_COUNT-1:0][SLOT_W:0] used_count
+);
+
+  localparam int PTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
+  localparam int TIME_W = 32;
+  localparam int PENDING_W = 8;
+
+  logic                               plan_accept;
+  logic                               shuf_accept;
+  logic                               release_accept;
+  logic [     SLOT_W-1:0]             release_slot;
+  logic                               alloc_accept;
+  logic [     SLOT_W-1:0]             alloc_slot;
+  logic                               alloc_quarantined;
+  logic [     TIME_W-1:0]             now;
+  logic [QUEUE_DEPTH-1:0]             model_valid;
+  logic [QUEUE_DEPTH-1:0][SLOT_W-1:0] model_slot;
+  logic [QUEUE_DEPTH-1:0][TIME_W-1:0] model_time;
+  logic [      PTR_W-1:0]             model_write;
+  logic [      PTR_W-1:0]             model_read;
+  logic [  PENDING_W-1:0]             plan_pending;
+  logic [  PENDING_W-1:0]             shuf_pending;
+
+  assign plan_accept = plan_req_valid && plan_req_ready;
+  assign shuf_accept = shuf_req_valid && shuf_req_ready;
+  assign release_accept = (plan_accept && (plan_req_op == FREE_RELEASE)) ||
+      (shuf_accept && (shuf_req_op == FREE_RELEASE));
+  assign release_slot = plan_accept ? plan_req_slot : shuf_req_slot;
+  assign alloc_accept = (plan_accept && (plan_req_op == FREE_ALLOC)) ||
+      (shuf_accept && (shuf_req_op == FREE_ALLOC));
+  assign alloc_slot = plan_accept ? plan_req_slot : shuf_req_slot;
+
+  function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(QUEUE_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // Look the allocated slot up in the model quarantine
+  always_comb begin
+    alloc_quarantined = 1'b0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      alloc_quarantined = alloc_quarantined | (model_valid[entry] && (model_slot[entry] == alloc_slot));
+    end
+  end
+
+  // Keep a timestamped copy of the quarantine and the outstanding requests
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= '0;
+      model_valid <= '0;
+      model_slot <= '0;
+      model_time <= '0;
+      model_write <= '0;
+      model_read <= '0;
+      plan_pending <= '0;
+      shuf_pending <= '0;
+    end else begin
+      now <= now + 1'b1;
+      if (queue_pop) begin
+        model_valid[model_read] <= 1'b0;
+        model_read <= next_ptr(model_read);
+      end
+      if (release_accept) begin
+        model_valid[model_write] <= 1'b1;
+        model_slot[model_write] <= release_slot;
+        model_time[model_write] <= now;
+        model_write <= next_ptr(model_write);
+      end
+      plan_pending <= plan_pending + PENDING_W'(plan_accept) - PENDING_W'(plan_rsp_valid);
+      shuf_pending <= shuf_pending + PENDING_W'(shuf_accept) - PENDING_W'(shuf_rsp_valid);
+    end
+  end
+
+  // Ports
+  a_ports_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(plan_req_valid && shuf_req_valid))
+  else $error("free: plan and shuf requests at once");
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !plan_req_ready && !shuf_req_ready)
+  else $error("free: ready during reset");
+
+  a_plan_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_req_valid && !plan_req_ready |=> plan_req_valid && $stable(
+      plan_req_op
+  ) && $stable(
+      plan_req_lo
+  ) && $stable(
+      plan_req_hi
+  ) && $stable(
+      plan_req_first
+  ) && $stable(
+      plan_req_used
+  ) && $stable(
+      plan_req_slot
+  ) && $stable(
+      plan_req_region
+  ) && $stable(
+      plan_req_priority
+  ))
+  else $error("free: plan request changed while waiting");
+
+  a_shuf_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shuf_req_valid && !shuf_req_ready |=> shuf_req_valid && $stable(
+      shuf_req_op
+  ) && $stable(
+      shuf_req_lo
+  ) && $stable(
+      shuf_req_hi
+  ) && $stable(
+      shuf_req_first
+  ) && $stable(
+      shuf_req_used
+  ) && $stable(
+      shuf_req_slot
+  ) && $stable(
+      shuf_req_region
+  ) && $stable(
+      shuf_req_priority
+  ))
+  else $error("free: shuf request changed while waiting");
+
+  a_plan_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_rsp_valid |-> plan_pending != '0)
+  else $error("free: plan response with nothing outstanding");
+
+  a_shuf_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) shuf_rsp_valid |-> shuf_pending != '0)
+  else $error("free: shuf response with nothing outstanding");
+
+  // Quarantine
+  a_release_waits_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) release_accept |-> !q_full)
+  else $error("free: release taken into a full quarantine");
+
+  a_queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= COUNT_W'(QUEUE_DEPTH))
+  else $error("free: quarantine overflow");
+
+  a_pop_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0)
+  else $error("free: quarantine underflow");
+
+  a_pop_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pop |-> model_valid[model_read] && (model_slot[model_read] == queue_pop_slot))
+  else $error("free: quarantine released a slot out of order");
+
+  a_hold_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pop |-> (now - model_time[model_read]) == TIME_W'(RELEASE_DELAY))
+  else $error("free: slot released at the wrong time");
+
+  a_held_until_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      model_valid[model_read] && ((now - model_time[model_read]) == TIME_W'(RELEASE_DELAY)) |->
+      queue_pop)
+  else $error("free: slot held past its release");
+
+  a_alloc_not_quarantined :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_accept |-> !alloc_quarantined)
+  else $error("free: allocation of a quarantined slot");
+
+  // Map and counts
+  a_alloc_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (stage_op == FREE_ALLOC) |-> !stage_slot_used)
+  else $error("free: allocation of a used slot");
+
+  a_release_used_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (stage_op == FREE_RELEASE) |-> stage_slot_used)
+  else $error("free: release of a free slot");
+
+  a_count_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (stage_op == FREE_RELEASE) && stage_slot_used |->
+      used_count[stage_region] != '0)
+  else $error("free: used count underflow");
+
+  a_count_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (stage_op == FREE_ALLOC) && !stage_slot_used |->
+      used_count[stage_region] != (SLOT_W + 1)'(SLOT_COUNT))
+  else $error("free: used count overflow");
+
+endmodule
