@@ -18,7 +18,7 @@ export ATC_SIM_ARGS := $(SIM_COCOTB_ARGS)
 export ATC_SIM_SEED_ARG := $(SIM_SEED_ARG)
 export ATC_SIM_RANDOM_INIT_ARGS := $(SIM_RANDOM_INIT_ARGS)
 
-.PHONY: all ci model lint lint-verilator lint-slang test test-units test-model test-top elab clean
+.PHONY: all ci model mutants lint lint-verilator lint-slang test test-units test-model test-top elab clean
 
 all: lint test elab
 
@@ -58,6 +58,10 @@ test-top: $(addprefix top-,$(TOP_TESTS))
 
 top-%:
 	$(PYTHON) dv/run_cocotb.py --module $* --build $(BUILD)/top/$*
+
+# Run the drawn RTL faults against their tests (outside CI until every unit runs at the top)
+mutants:
+	$(PYTHON) dv/mutants/run.py
 
 # Model-check the ordering protocol (outside CI)
 MURPHI_MODELS := $(patsubst dv/murphi/%.m,%,$(wildcard dv/murphi/*.m))

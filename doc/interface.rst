@@ -276,8 +276,10 @@ included, and results leave in request order. The requirement's limit is
 Results
 ~~~~~~~
 
-The block samples the region's configuration and override bits when it takes
-the request. The first row of this table that applies gives the result.
+The block samples the region's enable, fail-closed and flush override bits
+when it takes the request. The default, fail and global fail actions are read
+when the result is selected, in cycle ``L + 3``. The first row of this table
+that applies gives the result.
 
 .. list-table:: Result selection
    :header-rows: 1
