@@ -6,3 +6,7 @@ rtl/check/atc_free_chk.sv
 rtl/check/atc_free_bind.sv
 rtl/check/atc_plan_chk.sv
 rtl/check/atc_plan_bind.sv
+rtl/check/atc_shadow_chk.sv
+rtl/check/atc_shadow_bind.sv
+rtl/check/atc_check_chk.sv
+rtl/check/atc_check_bind.sv

@@ -5,7 +5,13 @@ rtl/atc_arb.sv
 rtl/atc_lkp.sv
 rtl/atc_csr.sv
 rtl/atc_cmdq.sv
+rtl/atc_check_syntax.sv
+rtl/atc_check_state.sv
 rtl/atc_check.sv
+rtl/atc_shadow_entry.sv
+rtl/atc_shadow_handle.sv
+rtl/atc_shadow_action.sv
+rtl/atc_shadow_report.sv
 rtl/atc_shadow.sv
 rtl/atc_trie.sv
 rtl/atc_free_find_first.sv

@@ -1,0 +1,392 @@
+// Execute-stage state checks
+
+module atc_check_state
+  import atc_pkg::*;
+#(
+    parameter  int SLOT_COUNT = atc_pkg::SLOT_COUNT,
+    parameter  int KEY_WIDTH  = atc_pkg::KEY_WIDTH,
+    localparam int SLOT_W     = $clog2(SLOT_COUNT),
+    localparam int PREFIX_W   = (KEY_WIDTH < ROUTE_KEY_MAX) ? KEY_WIDTH : ROUTE_KEY_MAX
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  held_valid,
+    output logic                                  held_ready,
+    input  logic                [CMD_INDEX_W-1:0] held_index,
+    input  atc_desc_t                             held_desc,
+    input  atc_reason_e                           held_reason,
+           atc_cmd_if.source                      cmd,
+           atc_region_if.unit                     region,
+           atc_shadow_if.client                   shadow,
+           atc_usage_if.sink                      usage,
+           atc_exec_if.check                      exec
+);
+
+  localparam int DESC_KEY_W = atc_pkg::KEY_WIDTH;
+  localparam int PREFIX_LEN_W = $clog2(PREFIX_W + 1);
+  localparam int TRAILING_W = $clog2(KEY_WIDTH + 1);
+  localparam int SHIFT_W = $clog2(PREFIX_W + 1);
+  localparam int SHIFT_LOW_W = (SHIFT_W + 1) / 2;
+  localparam int SIZE_W = 13;
+  localparam int BASE_W = 12;
+  localparam int FREE_NODES_W = NODE_W + 1;
+  localparam int INSERT_NODES = 2;
+
+  typedef enum logic [3:0] {
+    STEP_IDLE,
+    STEP_REGION,
+    STEP_DERIVE,
+    STEP_MASK,
+    STEP_LENGTH,
+    STEP_COMPARE,
+    STEP_DECIDE,
+    STEP_SEND,
+    STEP_WAIT_DONE
+  } step_e;
+
+  step_e                            step_q;
+  logic                             busy_q;
+  logic        [      REGION_W-1:0] exec_region_q;
+  logic                             handle_needed_q;
+  logic                             handle_pending_q;
+  logic                             handle_got_q;
+  logic                             cmd_valid_q;
+
+  // Command under check
+  logic        [   CMD_INDEX_W-1:0] cur_index_q;
+  atc_opcode_e                      cur_opcode_q;
+  atc_reason_e                      cur_reason_q;
+  logic        [      REGION_W-1:0] cur_region_q;
+  logic        [HANDLE_FIELD_W-1:0] cur_handle_q;
+  logic        [    PRIORITY_W-1:0] cur_priority_q;
+  logic        [      ACTION_W-1:0] cur_action_q;
+  logic        [     KEY_WIDTH-1:0] cur_key_q;
+  logic        [     KEY_WIDTH-1:0] cur_mask_q;
+  logic                             cur_wide_q;
+  logic                             entry_wide;
+  logic                             entry_reads_handle;
+
+  // Region snapshot and derived values
+  logic                             enable_q;
+  logic                             acl_q;
+  logic        [   KEY_WIDTH_W-1:0] key_width_q;
+  logic        [        BASE_W-1:0] base_q;
+  logic        [        SIZE_W-1:0] size_q;
+  logic                             degraded_q;
+  logic        [     KEY_WIDTH-1:0] below_width_q;
+  logic        [        SIZE_W-1:0] region_end_q;
+  logic        [       SHIFT_W-1:0] shift_q;
+
+  // Key and mask results
+  logic                             too_long_q;
+  logic                             outside_mask_q;
+  logic                             noncontig_q;
+  logic        [    TRAILING_W-1:0] trailing_q;
+  logic        [      PREFIX_W-1:0] prefix_low_q;
+  logic        [      PREFIX_W-1:0] prefix_q;
+  logic        [  PREFIX_LEN_W-1:0] prefix_len_q;
+  logic        [     KEY_WIDTH-1:0] mask_filled;
+  logic        [       KEY_WIDTH:0] mask_edge;
+  logic        [    TRAILING_W-1:0] trailing;
+  logic        [      PREFIX_W-1:0] prefix_source;
+  logic        [     KEY_WIDTH-1:0] below_width;
+
+  // Handle map result
+  logic                             handle_mapped_q;
+  logic                             handle_uncorrectable_q;
+  logic        [        SLOT_W-1:0] handle_slot_q;
+
+  // Decision
+  logic                             is_insert;
+  logic                             is_route_insert;
+  logic                             names_rule;
+  logic                             slot_in_region_q;
+  logic                             region_full_q;
+  logic                             trie_full_q;
+  logic                             handle_ready;
+  atc_reason_e                      decision;
+
+  // Command output registers
+  logic        [      REGION_W-1:0] out_region_q;
+  atc_reason_e                      out_reason_q;
+  logic                             out_acl_q;
+  logic        [      PREFIX_W-1:0] out_prefix_q;
+  logic        [  PREFIX_LEN_W-1:0] out_prefix_len_q;
+  logic        [        SLOT_W-1:0] out_slot_q;
+
+  assign held_ready = (step_q == STEP_IDLE);
+
+  // Reserved fields are already checked zero
+  logic unused_reserved;
+  assign unused_reserved = ^{
+      held_desc.word0_reserved,
+      held_desc.action_reserved,
+      held_desc.key_reserved,
+      held_desc.mask_reserved
+  };
+
+  // Flag descriptor key or mask bits above this build's key width
+  if (KEY_WIDTH < DESC_KEY_W) begin : g_wide
+    assign entry_wide = (held_desc.key[DESC_KEY_W-1:KEY_WIDTH] != '0) ||
+        (held_desc.mask[DESC_KEY_W-1:KEY_WIDTH] != '0);
+  end else begin : g_narrow
+    assign entry_wide = 1'b0;
+  end
+
+  // Read the handle map for every command that names a rule and passed syntax
+  assign entry_reads_handle = (held_reason == RSN_OK) &&
+      ((held_desc.opcode == OPC_INSERT) || (held_desc.opcode == OPC_DELETE) ||
+       (held_desc.opcode == OPC_MODIFY_ACTION) || (held_desc.opcode == OPC_READ));
+
+  // Step through the checks, one command at a time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_q <= STEP_IDLE;
+      busy_q <= 1'b0;
+      exec_region_q <= '0;
+      handle_needed_q <= 1'b0;
+      handle_pending_q <= 1'b0;
+      handle_got_q <= 1'b0;
+      cmd_valid_q <= 1'b0;
+    end else begin
+      case (step_q)
+        STEP_IDLE: begin
+          if (held_valid) begin
+            step_q <= STEP_REGION;
+            busy_q <= 1'b1;
+            exec_region_q <= held_desc.table_id[REGION_W-1:0];
+            handle_needed_q <= entry_reads_handle;
+            handle_pending_q <= entry_reads_handle;
+            handle_got_q <= 1'b0;
+          end
+        end
+        STEP_REGION: step_q <= STEP_DERIVE;
+        STEP_DERIVE: step_q <= STEP_MASK;
+        STEP_MASK: step_q <= STEP_LENGTH;
+        STEP_LENGTH: step_q <= STEP_COMPARE;
+        STEP_COMPARE: begin
+          if (handle_ready) begin
+            step_q <= STEP_DECIDE;
+          end
+        end
+        STEP_DECIDE: begin
+          step_q <= STEP_SEND;
+          cmd_valid_q <= 1'b1;
+        end
+        STEP_SEND: begin
+          if (cmd.ready) begin
+            cmd_valid_q <= 1'b0;
+            step_q <= STEP_WAIT_DONE;
+          end
+        end
+        STEP_WAIT_DONE: begin
+          if (exec.done) begin
+            busy_q <= 1'b0;
+            step_q <= STEP_IDLE;
+          end
+        end
+        default: step_q <= STEP_IDLE;
+      endcase
+
+      // Track the handle map read
+      if (shadow.handle_req_valid && shadow.handle_req_ready) begin
+        handle_pending_q <= 1'b0;
+      end
+      if (shadow.handle_rsp_valid) begin
+        handle_got_q <= 1'b1;
+      end
+    end
+  end
+
+  // Capture the command at entry
+  always_ff @(posedge clk) begin
+    if (step_q == STEP_IDLE && held_valid) begin
+      cur_index_q <= held_index;
+      cur_opcode_q <= atc_opcode_e'(held_desc.opcode);
+      cur_reason_q <= held_reason;
+      cur_region_q <= held_desc.table_id[REGION_W-1:0];
+      cur_handle_q <= held_desc.handle;
+      cur_priority_q <= held_desc.rule_priority;
+      cur_action_q <= held_desc.action;
+      cur_key_q <= held_desc.key[KEY_WIDTH-1:0];
+      cur_mask_q <= held_desc.mask[KEY_WIDTH-1:0];
+      cur_wide_q <= entry_wide;
+    end
+  end
+
+  // Read the region registers again after entry
+  always_ff @(posedge clk) begin
+    if (step_q == STEP_REGION) begin
+      enable_q <= region.cfg[cur_region_q].enable;
+      acl_q <= region.cfg[cur_region_q].acl;
+      key_width_q <= region.cfg[cur_region_q].key_width;
+      base_q <= region.cfg[cur_region_q].base;
+      size_q <= region.cfg[cur_region_q].size;
+      degraded_q <= region.degraded[cur_region_q];
+    end
+  end
+
+  // Derive the width mask, region end and prefix shift
+  always_comb begin
+    for (int position = 0; position < KEY_WIDTH; position++) begin
+      below_width[position] = KEY_WIDTH_W'(position) < key_width_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_q == STEP_DERIVE) begin
+      below_width_q <= below_width;
+      region_end_q  <= SIZE_W'(base_q) + size_q;
+      if (32'(key_width_q) <= PREFIX_W) begin
+        shift_q <= SHIFT_W'(PREFIX_W - 32'(key_width_q));
+      end else begin
+        shift_q <= '0;
+      end
+    end
+  end
+
+  // Fill the mask above the key width, so a legal route mask is all ones down to its edge
+  assign mask_filled   = cur_mask_q | ~below_width_q;
+  assign mask_edge     = {1'b1, mask_filled} & ~{mask_filled, 1'b0};
+  assign prefix_source = cur_key_q[PREFIX_W-1:0] & cur_mask_q[PREFIX_W-1:0];
+
+  // Encode the lowest set position of the filled mask
+  always_comb begin
+    trailing = '0;
+    for (int position = 0; position <= KEY_WIDTH; position++) begin
+      if (mask_edge[position]) begin
+        trailing |= TRAILING_W'(position);
+      end
+    end
+  end
+
+  // Check the key and mask, and shift the prefix by the low shift bits
+  always_ff @(posedge clk) begin
+    if (step_q == STEP_MASK) begin
+      too_long_q <= cur_wide_q || (((cur_key_q | cur_mask_q) & ~below_width_q) != '0);
+      outside_mask_q <= (cur_key_q & ~cur_mask_q) != '0;
+      noncontig_q <= (mask_filled[KEY_WIDTH-2:0] & ~mask_filled[KEY_WIDTH-1:1]) != '0;
+      trailing_q <= trailing;
+      prefix_low_q <= prefix_source << shift_q[SHIFT_LOW_W-1:0];
+    end
+  end
+
+  // Finish the prefix shift and its length
+  always_ff @(posedge clk) begin
+    if (step_q == STEP_LENGTH) begin
+      prefix_q <= prefix_low_q << {shift_q[SHIFT_W-1:SHIFT_LOW_W], {SHIFT_LOW_W{1'b0}}};
+      prefix_len_q <= PREFIX_LEN_W'(key_width_q - KEY_WIDTH_W'(trailing_q));
+    end
+  end
+
+  // Drive the handle map read
+  always_comb begin
+    shadow.entry_req_valid = 1'b0;
+    shadow.entry_req_write = 1'b0;
+    shadow.entry_req_slot = '0;
+    shadow.entry_wr_valid = 1'b0;
+    shadow.entry_wr_region = '0;
+    shadow.entry_wr_key = '0;
+    shadow.entry_wr_mask = '0;
+    shadow.entry_wr_action = '0;
+    shadow.entry_wr_handle = '0;
+    shadow.entry_wr_priority = '0;
+    shadow.entry_wr_node = '0;
+    shadow.handle_req_valid = handle_pending_q;
+    shadow.handle_req_write = 1'b0;
+    shadow.handle_req_handle = cur_handle_q[HANDLE_W-1:0];
+    shadow.handle_wr_mapped = 1'b0;
+    shadow.handle_wr_slot = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (shadow.handle_rsp_valid) begin
+      handle_mapped_q <= shadow.handle_rsp_mapped;
+      handle_uncorrectable_q <= shadow.handle_rsp_uncorrectable;
+      handle_slot_q <= shadow.handle_rsp_slot;
+    end
+  end
+
+  // Apply the state rules in precedence order
+  assign is_insert = cur_opcode_q == OPC_INSERT;
+  assign is_route_insert = is_insert && !acl_q;
+  assign names_rule = (cur_opcode_q == OPC_DELETE) || (cur_opcode_q == OPC_MODIFY_ACTION) ||
+      (cur_opcode_q == OPC_READ);
+  assign handle_ready = !handle_needed_q || handle_got_q;
+
+  // Compare the slot and the occupancy once the handle map has answered
+  always_ff @(posedge clk) begin
+    if (step_q == STEP_COMPARE) begin
+      slot_in_region_q <= (SIZE_W'(handle_slot_q) >= SIZE_W'(base_q)) &&
+          (SIZE_W'(handle_slot_q) < region_end_q);
+      region_full_q <= SIZE_W'(usage.used_count[cur_region_q]) >= size_q;
+      trie_full_q <= usage.free_nodes < FREE_NODES_W'(INSERT_NODES);
+    end
+  end
+
+  always_comb begin
+    if (cur_reason_q != RSN_OK) begin
+      decision = cur_reason_q;
+    end else if (cur_opcode_q == OPC_FENCE) begin
+      decision = RSN_OK;
+    end else if (!enable_q) begin
+      decision = RSN_TABLE_INVALID;
+    end else if (degraded_q && (cur_opcode_q != OPC_READ) && (cur_opcode_q != OPC_FLUSH_REGION)) begin
+      decision = RSN_REGION_DEGRADED;
+    end else if (is_insert && too_long_q) begin
+      decision = RSN_PREFIX_TOO_LONG;
+    end else if (is_route_insert && noncontig_q) begin
+      decision = RSN_MASK_NONCONTIG;
+    end else if (is_insert && outside_mask_q) begin
+      decision = RSN_KEY_OUTSIDE_MASK;
+    end else if ((is_insert || names_rule) && handle_uncorrectable_q) begin
+      decision = RSN_ECC_ERROR;
+    end else if (names_rule && !handle_mapped_q) begin
+      decision = RSN_UNKNOWN_HANDLE;
+    end else if (is_insert && handle_mapped_q) begin
+      decision = RSN_DUPLICATE_HANDLE;
+    end else if (names_rule && !slot_in_region_q) begin
+      decision = RSN_HANDLE_REGION;
+    end else if (is_insert && region_full_q) begin
+      decision = RSN_REGION_FULL;
+    end else if (is_route_insert && trie_full_q) begin
+      decision = RSN_TRIE_FULL;
+    end else if (cur_opcode_q == OPC_FLUSH_REGION) begin
+      decision = RSN_UNSUPPORTED;
+    end else begin
+      decision = RSN_OK;
+    end
+  end
+
+  // Register the command for the planner
+  always_ff @(posedge clk) begin
+    if (step_q == STEP_DECIDE) begin
+      out_reason_q <= decision;
+      out_region_q <= cur_region_q;
+      out_acl_q <= acl_q;
+      out_slot_q <= (decision == RSN_OK) && names_rule ? handle_slot_q : '0;
+      out_prefix_q <= (decision == RSN_OK) && is_route_insert ? prefix_q : '0;
+      out_prefix_len_q <= (decision == RSN_OK) && is_route_insert ? prefix_len_q : '0;
+    end
+  end
+
+  assign cmd.valid         = cmd_valid_q;
+  assign cmd.index         = cur_index_q;
+  assign cmd.opcode        = cur_opcode_q;
+  assign cmd.reason        = out_reason_q;
+  assign cmd.region        = out_region_q;
+  assign cmd.acl           = out_acl_q;
+  assign cmd.handle_field  = cur_handle_q;
+  assign cmd.handle        = cur_handle_q[HANDLE_W-1:0];
+  assign cmd.rule_priority = cur_priority_q;
+  assign cmd.action        = cur_action_q;
+  assign cmd.key           = cur_key_q;
+  assign cmd.mask          = cur_mask_q;
+  assign cmd.prefix        = out_prefix_q;
+  assign cmd.prefix_len    = out_prefix_len_q;
+  assign cmd.slot          = out_slot_q;
+
+  assign exec.busy         = busy_q;
+  assign exec.region       = exec_region_q;
+
+endmodule

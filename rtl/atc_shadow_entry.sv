@@ -1,0 +1,211 @@
+// Shadow entry store
+
+module atc_shadow_entry
+  import atc_pkg::*;
+#(
+    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT,
+    parameter int KEY_WIDTH = atc_pkg::KEY_WIDTH,
+    localparam int SLOT_W = $clog2(SLOT_COUNT),
+    localparam int ENTRY_W     = 1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W + 2 * KEY_WIDTH,
+    localparam int WORD_DATA_W = 64,
+    localparam int WORD_CODE_W = WORD_DATA_W + atc_secded_check_w(WORD_DATA_W) + 1,
+    localparam int WORD_COUNT = (ENTRY_W + WORD_DATA_W - 1) / WORD_DATA_W
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 init_done,
+    input  logic                                 sweep_write,
+    input  logic                [    SLOT_W-1:0] sweep_slot,
+           atc_shadow_if.server                  check_port,
+           atc_shadow_if.server                  shuf_port,
+    output logic                                 ecc_valid,
+    output logic                [WORD_COUNT-1:0] ecc_corrected,
+    output logic                [WORD_COUNT-1:0] ecc_uncorrectable,
+    output logic                [    SLOT_W-1:0] ecc_slot,
+    output logic                                 ecc_region_known,
+    output logic                [  REGION_W-1:0] ecc_region
+);
+
+  localparam int PAD_W = WORD_COUNT * WORD_DATA_W - ENTRY_W;
+
+  // Valid and region sit in word 0, so a clean word 0 names the region
+  typedef struct packed {
+    logic [KEY_WIDTH-1:0]  mask;
+    logic [KEY_WIDTH-1:0]  key;
+    logic [ACTION_W-1:0]   action;
+    logic [NODE_W-1:0]     node;
+    logic [PRIORITY_W-1:0] rule_priority;
+    logic [HANDLE_W-1:0]   handle;
+    logic [REGION_W-1:0]   region;
+    logic                  valid;
+  } entry_t;
+
+  logic                                shuf_take;
+  logic                                check_take;
+  logic                                select_write;
+  logic   [                SLOT_W-1:0] select_slot;
+  entry_t                              write_entry;
+  logic   [WORD_COUNT*WORD_DATA_W-1:0] write_data;
+  logic   [WORD_COUNT*WORD_CODE_W-1:0] write_code;
+
+  logic                                ram_req;
+  logic                                ram_write;
+  logic   [                SLOT_W-1:0] ram_addr;
+  logic   [WORD_COUNT*WORD_CODE_W-1:0] ram_wdata;
+  logic   [WORD_COUNT*WORD_CODE_W-1:0] ram_rdata;
+
+  logic                                read_valid_q;
+  logic                                read_to_shuf_q;
+  logic   [                SLOT_W-1:0] read_slot_q;
+  logic   [WORD_COUNT*WORD_DATA_W-1:0] read_data;
+  logic   [            WORD_COUNT-1:0] read_corrected;
+  logic   [            WORD_COUNT-1:0] read_uncorrectable;
+  entry_t                              read_entry;
+
+  logic                                rsp_shuf_valid_q;
+  logic                                rsp_check_valid_q;
+  logic                                rsp_uncorrectable_q;
+  entry_t                              rsp_entry_q;
+
+  // Grant the shuffler first
+  assign shuf_port.entry_req_ready  = init_done;
+  assign check_port.entry_req_ready = init_done && !shuf_port.entry_req_valid;
+  assign shuf_take                  = init_done && shuf_port.entry_req_valid;
+  assign check_take                 = check_port.entry_req_valid && check_port.entry_req_ready;
+
+  // Select the granted request
+  always_comb begin
+    write_entry = '0;
+    if (shuf_take) begin
+      select_write = shuf_port.entry_req_write;
+      select_slot  = shuf_port.entry_req_slot;
+      if (shuf_port.entry_wr_valid) begin
+        write_entry.valid = 1'b1;
+        write_entry.region = shuf_port.entry_wr_region;
+        write_entry.handle = shuf_port.entry_wr_handle;
+        write_entry.rule_priority = shuf_port.entry_wr_priority;
+        write_entry.node = shuf_port.entry_wr_node;
+        write_entry.action = shuf_port.entry_wr_action;
+        write_entry.key = shuf_port.entry_wr_key;
+        write_entry.mask = shuf_port.entry_wr_mask;
+      end
+    end else begin
+      select_write = check_port.entry_req_write;
+      select_slot  = check_port.entry_req_slot;
+      if (check_port.entry_wr_valid) begin
+        write_entry.valid = 1'b1;
+        write_entry.region = check_port.entry_wr_region;
+        write_entry.handle = check_port.entry_wr_handle;
+        write_entry.rule_priority = check_port.entry_wr_priority;
+        write_entry.node = check_port.entry_wr_node;
+        write_entry.action = check_port.entry_wr_action;
+        write_entry.key = check_port.entry_wr_key;
+        write_entry.mask = check_port.entry_wr_mask;
+      end
+    end
+  end
+
+  // Encode each 64-bit word on its own
+  assign write_data = (WORD_COUNT * WORD_DATA_W)'(write_entry);
+
+  for (genvar word = 0; word < WORD_COUNT; word++) begin : g_word
+    atc_secded_enc #(
+        .DATA_W(WORD_DATA_W)
+    ) u_enc (
+        .data(write_data[word*WORD_DATA_W+:WORD_DATA_W]),
+        .code(write_code[word*WORD_CODE_W+:WORD_CODE_W])
+    );
+
+    atc_secded_dec #(
+        .DATA_W(WORD_DATA_W)
+    ) u_dec (
+        .code         (ram_rdata[word*WORD_CODE_W+:WORD_CODE_W]),
+        .data         (read_data[word*WORD_DATA_W+:WORD_DATA_W]),
+        .corrected    (read_corrected[word]),
+        .uncorrectable(read_uncorrectable[word])
+    );
+  end
+
+  // Drive the RAM, the init sweep first
+  assign ram_req   = sweep_write || shuf_take || check_take;
+  assign ram_write = sweep_write || select_write;
+  assign ram_addr  = sweep_write ? sweep_slot : select_slot;
+  assign ram_wdata = sweep_write ? '0 : write_code;
+
+  atc_ram_1p #(
+      .DEPTH(SLOT_COUNT),
+      .WIDTH(WORD_COUNT * WORD_CODE_W)
+  ) u_ram (
+      .clk  (clk),
+      .req  (ram_req),
+      .write(ram_write),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(ram_rdata)
+  );
+
+  assign read_entry = entry_t'(read_data[ENTRY_W-1:0]);
+
+  // Ignore the padding above the entry
+  if (PAD_W > 0) begin : g_pad
+    logic unused_pad;
+    assign unused_pad = ^read_data[WORD_COUNT*WORD_DATA_W-1:ENTRY_W];
+  end
+
+  // Track reads to their port
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      read_to_shuf_q <= 1'b0;
+      rsp_shuf_valid_q <= 1'b0;
+      rsp_check_valid_q <= 1'b0;
+      ecc_valid <= 1'b0;
+      ecc_corrected <= '0;
+      ecc_uncorrectable <= '0;
+      ecc_region_known <= 1'b0;
+    end else begin
+      read_valid_q <= (shuf_take || check_take) && !select_write;
+      read_to_shuf_q <= shuf_take;
+      rsp_shuf_valid_q <= read_valid_q && read_to_shuf_q;
+      rsp_check_valid_q <= read_valid_q && !read_to_shuf_q;
+      ecc_valid <= read_valid_q;
+      ecc_corrected <= read_valid_q ? read_corrected : '0;
+      ecc_uncorrectable <= read_valid_q ? read_uncorrectable : '0;
+      ecc_region_known <= read_valid_q && !read_uncorrectable[0] && read_entry.valid;
+    end
+  end
+
+  // Register the corrected response
+  always_ff @(posedge clk) begin
+    read_slot_q <= select_slot;
+    if (read_valid_q) begin
+      rsp_entry_q <= read_entry;
+      rsp_uncorrectable_q <= |read_uncorrectable;
+      ecc_slot <= read_slot_q;
+      ecc_region <= read_entry.region;
+    end
+  end
+
+  // Share the response data between the two ports
+  assign shuf_port.entry_rsp_valid          = rsp_shuf_valid_q;
+  assign check_port.entry_rsp_valid         = rsp_check_valid_q;
+  assign shuf_port.entry_rsp_uncorrectable  = rsp_uncorrectable_q;
+  assign check_port.entry_rsp_uncorrectable = rsp_uncorrectable_q;
+  assign shuf_port.entry_rsp_entry_valid    = rsp_entry_q.valid;
+  assign check_port.entry_rsp_entry_valid   = rsp_entry_q.valid;
+  assign shuf_port.entry_rsp_region         = rsp_entry_q.region;
+  assign check_port.entry_rsp_region        = rsp_entry_q.region;
+  assign shuf_port.entry_rsp_key            = rsp_entry_q.key;
+  assign check_port.entry_rsp_key           = rsp_entry_q.key;
+  assign shuf_port.entry_rsp_mask           = rsp_entry_q.mask;
+  assign check_port.entry_rsp_mask          = rsp_entry_q.mask;
+  assign shuf_port.entry_rsp_action         = rsp_entry_q.action;
+  assign check_port.entry_rsp_action        = rsp_entry_q.action;
+  assign shuf_port.entry_rsp_handle         = rsp_entry_q.handle;
+  assign check_port.entry_rsp_handle        = rsp_entry_q.handle;
+  assign shuf_port.entry_rsp_priority       = rsp_entry_q.rule_priority;
+  assign check_port.entry_rsp_priority      = rsp_entry_q.rule_priority;
+  assign shuf_port.entry_rsp_node           = rsp_entry_q.node;
+  assign check_port.entry_rsp_node          = rsp_entry_q.node;
+
+endmodule
