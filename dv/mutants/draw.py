@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for a unit and append them to the mutant table."""
+
+import argparse
+import random
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("mutants.tsv")
+HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
+
+# Fixed share of the 30 faults per unit, half on control lines
+SHARE = {
+    "arb": 4, "lkp": 3, "csr": 3, "cmdq": 3, "check": 3,
+    "shadow": 2, "trie": 3, "free": 3, "plan": 2, "shuf": 4,
+}
+
+# Fixed operator list, tried in this order on the drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![<>=!-])>(?![>=])", ">="),
+    (r"\+ 1\b", "+ 2"),
+    (r"- 1\b", "- 2"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"\bif \(", "if (!"),
+]
+
+CONTROL = re.compile(r"\bif \(|\bcase\b|state|valid|ready|busy|done|enable|grant")
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|localparam|parameter|input|output|logic|typedef|`)")
+
+
+def candidates(unit):
+    files = sorted(ROOT.glob(f"rtl/atc_{unit}.sv")) + sorted(ROOT.glob(f"rtl/atc_{unit}_*.sv"))
+    control, data = [], []
+    for path in files:
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if SKIP.match(text) or "<=" not in text and "=" not in text and "if (" not in text:
+                continue
+            if not any(re.search(pattern, text) for pattern, _ in OPERATORS):
+                continue
+            entry = (path.relative_to(ROOT).as_posix(), number, text)
+            (control if CONTROL.search(text) else data).append(entry)
+    return control, data
+
+
+def shuffled(entries, seed):
+    # Draw with shuf from a fixed random source so the draw repeats
+    lines = "\n".join(f"{index}" for index in range(len(entries)))
+    source = ROOT / "build" / "mutants" / f"random-{seed}"
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes(random.Random(seed).randbytes(1 << 16))
+    result = subprocess.run(["shuf", f"--random-source={source}"], input=lines,
+                            capture_output=True, text=True, check=True)
+    return [entries[int(index)] for index in result.stdout.split()]
+
+
+def mutate(text):
+    for pattern, replacement in OPERATORS:
+        new, count = re.subn(pattern, replacement, text, count=1)
+        if count and new != text:
+            return new
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("unit", choices=sorted(SHARE))
+    parser.add_argument("--test", required=True, help="make target that must catch the faults")
+    parser.add_argument("--seed", type=int, default=2026)
+    args = parser.parse_args()
+
+    rows = TABLE.read_text().splitlines(True) if TABLE.exists() else [HEADER]
+    if any(row.split("\t")[1] == args.unit for row in rows[1:]):
+        sys.exit(f"faults for {args.unit} were drawn already")
+    control, data = candidates(args.unit)
+    share = SHARE[args.unit]
+    picked = shuffled(control, args.seed)[: (share + 1) // 2] + shuffled(data, args.seed)[: share // 2]
+    next_id = len(rows)
+    for path, number, text in picked:
+        new = mutate(text)
+        kind = "control" if CONTROL.search(text) else "data"
+        rows.append(f"M{next_id:02d}\t{args.unit}\t{path}\t{number}\t{kind}\t{text.strip()}\t{new.strip()}\t{args.test}\n")
+        print(f"drew M{next_id:02d} {path}:{number} ({kind})")
+        next_id += 1
+    TABLE.write_text("".join(rows))
+
+
+if __name__ == "__main__":
+    main()

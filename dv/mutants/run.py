@@ -1,0 +1,58 @@
+#!/usr/bin/env python3
+"""Apply each drawn fault to a copy of the project and run its test."""
+
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("mutants.tsv")
+WORK = ROOT / "build" / "mutants"
+COPIED = ["rtl", "dv", "tools", "Makefile"]
+
+
+def main():
+    rows = [row.split("\t") for row in TABLE.read_text().splitlines()[1:]]
+    survivors, unbuilt = [], []
+    for ident, unit, path, line, kind, old, new, test in rows:
+        copy = WORK / ident
+        shutil.rmtree(copy, ignore_errors=True)
+        copy.mkdir(parents=True)
+        for item in COPIED:
+            source = ROOT / item
+            if source.is_dir():
+                shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
+            else:
+                shutil.copy2(source, copy / item)
+        target = copy / path
+        lines = target.read_text().splitlines(True)
+        number = int(line)
+        if lines[number - 1].strip() != old:
+            print(f"{ident} {path}:{line} line changed since the draw")
+            unbuilt.append(ident)
+            continue
+        indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + new + "\n"
+        target.write_text("".join(lines))
+
+        # A build error is no kill, so the mutated design must elaborate first
+        build = subprocess.run(["make", "-s", "lint-slang"], cwd=copy, capture_output=True, text=True)
+        if build.returncode != 0:
+            (copy / "build.log").write_text(build.stdout + build.stderr)
+            print(f"{ident} {unit} {kind}: did not build, see {copy / 'build.log'}")
+            unbuilt.append(ident)
+            continue
+        result = subprocess.run(["make", "-s", test], cwd=copy, capture_output=True, text=True)
+        (copy / "run.log").write_text(result.stdout + result.stderr)
+        if result.returncode == 0:
+            print(f"{ident} {unit} {kind}: SURVIVED ({test})")
+            survivors.append(ident)
+        else:
+            print(f"{ident} {unit} {kind}: killed by {test}")
+    print(f"{len(rows)} faults, {len(survivors)} survived, {len(unbuilt)} did not build or lost their line")
+    sys.exit(1 if survivors or unbuilt else 0)
+
+
+if __name__ == "__main__":
+    main()
