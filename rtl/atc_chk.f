@@ -10,3 +10,5 @@ rtl/check/atc_shadow_chk.sv
 rtl/check/atc_shadow_bind.sv
 rtl/check/atc_check_chk.sv
 rtl/check/atc_check_bind.sv
+rtl/check/atc_shuf_chk.sv
+rtl/check/atc_shuf_bind.sv

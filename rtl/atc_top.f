@@ -20,5 +20,7 @@ rtl/atc_free_quarantine.sv
 rtl/atc_free_band.sv
 rtl/atc_free.sv
 rtl/atc_plan.sv
+rtl/atc_shuf_ops.sv
+rtl/atc_shuf_commit.sv
 rtl/atc_shuf.sv
 rtl/atc_top.sv

@@ -1,0 +1,319 @@
+// Update engine device op sequencer
+
+module atc_shuf_ops
+  import atc_pkg::*;
+#(
+    parameter  int SLOT_COUNT = atc_pkg::SLOT_COUNT,
+    parameter  int KEY_WIDTH  = atc_pkg::KEY_WIDTH,
+    localparam int SLOT_W     = $clog2(SLOT_COUNT),
+    localparam int DEV_WORD_W = KEY_WIDTH + TABLE_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Jobs, one at a time
+    input logic install_start,
+    input logic invalidate_start,
+    input logic withdraw_start,
+    input logic action_start,
+    input logic [SLOT_W-1:0] slot,
+    input logic [DEV_WORD_W-1:0] data_word,
+    input logic [DEV_WORD_W-1:0] mask_word,
+    input logic [ACTION_W-1:0] action_value,
+    input logic q_busy,
+
+    // Job outcome, one cycle
+    output logic done,
+    output logic succeeded,
+    output logic invalidate_failed,
+
+    // Failed op, one cycle
+    output logic error_valid,
+    output atc_tcam_op_e error_op,
+    output logic error_missing,
+
+    atc_dev_if.requester dev,
+    atc_action_if.writer action
+);
+
+  localparam int ATTEMPT_W = $clog2(INVALIDATE_ATTEMPTS + 1);
+  localparam int HOLD_W = $clog2(QUARANTINE_CYCLES + 1);
+
+  typedef enum logic [3:0] {
+    OPS_IDLE,
+    OPS_QUARANTINE,
+    OPS_DATA_REQ,
+    OPS_DATA_RSP,
+    OPS_MASK_REQ,
+    OPS_MASK_RSP,
+    OPS_READ_REQ,
+    OPS_READ_RSP,
+    OPS_INVALIDATE_REQ,
+    OPS_INVALIDATE_RSP,
+    OPS_HOLD
+  } ops_state_e;
+
+  ops_state_e state_q;
+  ops_state_e state_d;
+  logic action_only_q;
+  logic action_only_d;
+  logic rollback_q;
+  logic rollback_d;
+  logic hold_q;
+  logic hold_d;
+  logic [ATTEMPT_W-1:0] attempts_q;
+  logic [ATTEMPT_W-1:0] attempts_d;
+  logic [HOLD_W-1:0] hold_count_q;
+  logic [HOLD_W-1:0] hold_count_d;
+  logic done_d;
+  logic succeeded_d;
+  logic invalidate_failed_d;
+  logic error_d;
+  logic mask_matches;
+  logic request_taken;
+
+  // Device request from the state
+  always_comb begin
+    dev.req_valid = 1'b0;
+    dev.req_op = TCAM_WRITE_DATA;
+    dev.req_data = '0;
+    dev.req_word_sel = WORD_SEL_DATA;
+    unique case (state_q)
+      OPS_DATA_REQ: begin
+        dev.req_valid = rst_n;
+        dev.req_op = TCAM_WRITE_DATA;
+        dev.req_data = data_word;
+      end
+      OPS_MASK_REQ: begin
+        dev.req_valid = rst_n;
+        dev.req_op = TCAM_WRITE_MASK_VALID;
+        dev.req_data = mask_word;
+      end
+      OPS_READ_REQ: begin
+        dev.req_valid = rst_n;
+        dev.req_op = TCAM_READ;
+        dev.req_word_sel = WORD_SEL_MASK;
+      end
+      OPS_INVALIDATE_REQ: begin
+        dev.req_valid = rst_n;
+        dev.req_op = TCAM_INVALIDATE;
+      end
+      default: begin
+        dev.req_valid = 1'b0;
+      end
+    endcase
+  end
+
+  assign dev.req_index = slot;
+  assign request_taken = dev.req_valid && dev.req_ready;
+
+  // Write the action once the slot is out of quarantine
+  assign action.wr_valid = (state_q == OPS_QUARANTINE) && !q_busy && rst_n;
+  assign action.wr_slot = slot;
+  assign action.wr_action = action_value;
+
+  // Compare the read-back mask word
+  assign mask_matches = dev.rsp_entry_valid && (dev.rsp_data == mask_word);
+
+  // Sequence the ops of a job
+  always_comb begin
+    state_d = state_q;
+    action_only_d = action_only_q;
+    rollback_d = rollback_q;
+    hold_d = hold_q;
+    attempts_d = attempts_q;
+    hold_count_d = hold_count_q;
+    done_d = 1'b0;
+    succeeded_d = 1'b0;
+    invalidate_failed_d = 1'b0;
+    error_d = 1'b0;
+    unique case (state_q)
+      OPS_IDLE: begin
+        rollback_d = 1'b0;
+        attempts_d = '0;
+        if (install_start) begin
+          state_d = OPS_QUARANTINE;
+          action_only_d = 1'b0;
+          hold_d = 1'b1;
+        end else if (action_start) begin
+          state_d = OPS_QUARANTINE;
+          action_only_d = 1'b1;
+          hold_d = 1'b0;
+        end else if (invalidate_start) begin
+          state_d = OPS_INVALIDATE_REQ;
+          hold_d  = 1'b0;
+        end else if (withdraw_start) begin
+          state_d = OPS_INVALIDATE_REQ;
+          hold_d  = 1'b1;
+        end
+      end
+
+      OPS_QUARANTINE: begin
+        if (!q_busy) begin
+          if (action_only_q) begin
+            state_d = OPS_IDLE;
+            done_d = 1'b1;
+            succeeded_d = 1'b1;
+          end else begin
+            state_d = OPS_DATA_REQ;
+          end
+        end
+      end
+
+      OPS_DATA_REQ: begin
+        if (request_taken) begin
+          state_d = OPS_DATA_RSP;
+        end
+      end
+
+      OPS_DATA_RSP: begin
+        if (dev.rsp_valid) begin
+          if (dev.rsp_error) begin
+            error_d = 1'b1;
+            rollback_d = 1'b1;
+            state_d = OPS_INVALIDATE_REQ;
+          end else begin
+            state_d = OPS_MASK_REQ;
+          end
+        end
+      end
+
+      OPS_MASK_REQ: begin
+        if (request_taken) begin
+          state_d = OPS_MASK_RSP;
+        end
+      end
+
+      OPS_MASK_RSP: begin
+        if (dev.rsp_valid) begin
+          if (dev.rsp_error) begin
+            error_d = 1'b1;
+            state_d = OPS_READ_REQ;
+          end else begin
+            state_d = OPS_IDLE;
+            done_d = 1'b1;
+            succeeded_d = 1'b1;
+          end
+        end
+      end
+
+      OPS_READ_REQ: begin
+        if (request_taken) begin
+          state_d = OPS_READ_RSP;
+        end
+      end
+
+      // Decide whether the failed mask write took effect
+      OPS_READ_RSP: begin
+        if (dev.rsp_valid) begin
+          if (dev.rsp_error) begin
+            error_d = 1'b1;
+            rollback_d = 1'b1;
+            state_d = OPS_INVALIDATE_REQ;
+          end else if (mask_matches) begin
+            state_d = OPS_IDLE;
+            done_d = 1'b1;
+            succeeded_d = 1'b1;
+          end else if (!dev.rsp_entry_valid) begin
+            state_d = OPS_IDLE;
+            done_d  = 1'b1;
+          end else begin
+            rollback_d = 1'b1;
+            state_d = OPS_INVALIDATE_REQ;
+          end
+        end
+      end
+
+      OPS_INVALIDATE_REQ: begin
+        if (request_taken) begin
+          state_d = OPS_INVALIDATE_RSP;
+          attempts_d = attempts_q + 1'b1;
+        end
+      end
+
+      // Reissue a failed invalidate up to the attempt limit
+      OPS_INVALIDATE_RSP: begin
+        if (dev.rsp_valid) begin
+          if (dev.rsp_error) begin
+            error_d = 1'b1;
+            if (attempts_q == ATTEMPT_W'(INVALIDATE_ATTEMPTS)) begin
+              state_d = OPS_IDLE;
+              done_d = 1'b1;
+              invalidate_failed_d = 1'b1;
+            end else begin
+              state_d = OPS_INVALIDATE_REQ;
+            end
+          end else if (hold_q) begin
+            state_d = OPS_HOLD;
+            hold_count_d = HOLD_W'(QUARANTINE_CYCLES);
+          end else begin
+            state_d = OPS_IDLE;
+            done_d = 1'b1;
+            succeeded_d = !rollback_q;
+          end
+        end
+      end
+
+      // Keep the slot unwritten while earlier searches may still read its action
+      OPS_HOLD: begin
+        hold_count_d = hold_count_q - 1'b1;
+        if (hold_count_q == HOLD_W'(1)) begin
+          state_d = OPS_IDLE;
+          done_d = 1'b1;
+          succeeded_d = !rollback_q;
+        end
+      end
+
+      default: begin
+        state_d = OPS_IDLE;
+      end
+    endcase
+  end
+
+  // State registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= OPS_IDLE;
+      action_only_q <= 1'b0;
+      rollback_q <= 1'b0;
+      hold_q <= 1'b0;
+      attempts_q <= '0;
+      hold_count_q <= '0;
+      done <= 1'b0;
+      succeeded <= 1'b0;
+      invalidate_failed <= 1'b0;
+      error_valid <= 1'b0;
+      error_op <= TCAM_WRITE_DATA;
+      error_missing <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      action_only_q <= action_only_d;
+      rollback_q <= rollback_d;
+      hold_q <= hold_d;
+      attempts_q <= attempts_d;
+      hold_count_q <= hold_count_d;
+      done <= done_d;
+      succeeded <= succeeded_d;
+      invalidate_failed <= invalidate_failed_d;
+      error_valid <= error_d;
+      if (error_d) begin
+        error_op <= dev_op_of(state_q);
+        error_missing <= dev.rsp_missing;
+      end
+    end
+  end
+
+  // Op whose response a state waits for
+  function automatic atc_tcam_op_e dev_op_of(ops_state_e state);
+    unique case (state)
+      OPS_MASK_RSP: dev_op_of = TCAM_WRITE_MASK_VALID;
+      OPS_READ_RSP: dev_op_of = TCAM_READ;
+      OPS_INVALIDATE_RSP: dev_op_of = TCAM_INVALIDATE;
+      default: dev_op_of = TCAM_WRITE_DATA;
+    endcase
+  endfunction
+
+  logic unused_rsp;
+  assign unused_rsp = ^{dev.rsp_hit, dev.rsp_index};
+
+endmodule

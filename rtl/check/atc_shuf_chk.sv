@@ -1,0 +1,498 @@
+// Update engine checker
+
+module atc_shuf_chk
+  import atc_pkg::*;
+#(
+    parameter  int SLOT_COUNT         = atc_pkg::SLOT_COUNT,
+    parameter  int KEY_WIDTH          = atc_pkg::KEY_WIDTH,
+    parameter  int DEVICE_LATENCY_MAX = atc_pkg::DEVICE_LATENCY_MAX,
+    localparam int SLOT_W             = $clog2(SLOT_COUNT),
+    localparam int DEV_WORD_W         = KEY_WIDTH + TABLE_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Plan
+    input logic                           plan_valid,
+    input logic                           plan_ready,
+    input logic        [ CMD_INDEX_W-1:0] plan_index,
+    input atc_opcode_e                    plan_opcode,
+    input atc_reason_e                    plan_reason,
+    input logic        [      SLOT_W-1:0] plan_target,
+    input logic        [      SLOT_W-1:0] plan_slot,
+    input logic        [MOVE_COUNT_W-1:0] plan_move_count,
+
+    // Completion and execute stage
+    input logic     cpl_valid,
+    input logic     cpl_ready,
+    input atc_cpl_t cpl_record,
+    input logic     exec_done,
+
+    // Device ops
+    input logic                          dev_req_valid,
+    input logic                          dev_req_ready,
+    input atc_tcam_op_e                  dev_req_op,
+    input logic         [    SLOT_W-1:0] dev_req_index,
+    input logic         [DEV_WORD_W-1:0] dev_req_data,
+    input logic                          dev_req_word_sel,
+    input logic                          dev_rsp_valid,
+    input logic                          dev_rsp_error,
+
+    // Action bank writes
+    input logic                action_wr_valid,
+    input logic [  SLOT_W-1:0] action_wr_slot,
+    input logic [ACTION_W-1:0] action_wr_action,
+
+    // Shadow entry and handle map
+    input logic                shadow_entry_req_valid,
+    input logic                shadow_entry_req_ready,
+    input logic                shadow_entry_req_write,
+    input logic [  SLOT_W-1:0] shadow_entry_req_slot,
+    input logic                shadow_entry_wr_valid,
+    input logic [ACTION_W-1:0] shadow_entry_wr_action,
+    input logic                shadow_handle_req_valid,
+    input logic                shadow_handle_req_ready,
+    input logic                shadow_handle_req_write,
+    input logic [HANDLE_W-1:0] shadow_handle_req_handle,
+    input logic                shadow_handle_wr_mapped,
+    input logic [  SLOT_W-1:0] shadow_handle_wr_slot,
+
+    // Trie
+    input logic                      trie_req_valid,
+    input logic                      trie_req_ready,
+    input atc_trie_op_e              trie_req_op,
+    input logic         [SLOT_W-1:0] trie_req_slot,
+    input logic         [NODE_W-1:0] trie_req_node,
+
+    // Free map and quarantine
+    input logic                          free_req_valid,
+    input logic                          free_req_ready,
+    input atc_free_op_e                  free_req_op,
+    input logic         [    SLOT_W-1:0] free_req_slot,
+    input logic         [  REGION_W-1:0] free_req_region,
+    input logic         [PRIORITY_W-1:0] free_req_priority,
+    input logic         [    SLOT_W-1:0] free_q_slot,
+    input logic                          free_q_busy,
+
+    // Overrides
+    input logic        busy_valid,
+    input logic [11:0] busy_slot,
+
+    // Fault source
+    input logic       fault_rec_valid,
+    input logic       fault_rec_ready,
+    input atc_fault_t fault_rec
+);
+
+  localparam int BUSY_SLOT_W = 12;
+  localparam int HOLD_W = $clog2(QUARANTINE_CYCLES + 1);
+  localparam int LOOKUP_WAIT = DEVICE_LATENCY_MAX + (LOOKUP_LATENCY_MAX - atc_pkg::DEVICE_LATENCY_MAX);
+  localparam int AGE_W = $clog2(LOOKUP_WAIT + 1);
+
+  // Failed assertions, read by testbenches before they report a pass
+  int unsigned failures = 0;
+
+  logic plan_taken;
+  logic cpl_taken;
+  logic dev_taken;
+  logic dev_write_taken;
+  logic free_release_taken;
+  logic invalidate_clean;
+
+  // Command tracking
+  logic cmd_open_q;
+  logic cmd_rejected_q;
+  atc_reason_e cmd_reason_q;
+  logic [CMD_INDEX_W-1:0] cmd_index_q;
+  atc_opcode_e cmd_opcode_q;
+  logic done_owed_q;
+  logic [AGE_W-1:0] cmd_age_q;
+  logic cmd_aged;
+
+  // Device op tracking
+  logic dev_outstanding_q;
+  atc_tcam_op_e dev_op_q;
+  logic [SLOT_W-1:0] dev_slot_q;
+  logic clean_data_q;
+  logic [SLOT_W-1:0] clean_data_slot_q;
+
+  // Slots released into quarantine or cleanly invalidated, each with its remaining cycles
+  logic [QUARANTINE_DEPTH-1:0] released_valid_q;
+  logic [QUARANTINE_DEPTH-1:0][SLOT_W-1:0] released_slot_q;
+  logic [QUARANTINE_DEPTH-1:0][HOLD_W-1:0] released_hold_q;
+  logic [$clog2(QUARANTINE_DEPTH)-1:0] released_ptr_q;
+  logic action_hits_released;
+  logic dev_hits_released;
+
+  assign plan_taken = plan_valid && plan_ready;
+  assign cpl_taken = cpl_valid && cpl_ready;
+  assign dev_taken = dev_req_valid && dev_req_ready;
+  assign dev_write_taken = dev_taken
+      && ((dev_req_op == TCAM_WRITE_DATA) || (dev_req_op == TCAM_WRITE_MASK_VALID));
+  assign free_release_taken = free_req_valid && free_req_ready && (free_req_op == FREE_RELEASE);
+  assign invalidate_clean = dev_rsp_valid && !dev_rsp_error && dev_outstanding_q
+      && (dev_op_q == TCAM_INVALIDATE);
+
+  // Track the open command
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_open_q <= 1'b0;
+      cmd_rejected_q <= 1'b0;
+      cmd_reason_q <= RSN_OK;
+      cmd_index_q <= '0;
+      cmd_opcode_q <= OPC_NONE;
+      done_owed_q <= 1'b0;
+    end else begin
+      if (plan_taken) begin
+        cmd_open_q <= 1'b1;
+        cmd_rejected_q <= (plan_reason != RSN_OK);
+        cmd_reason_q <= plan_reason;
+        cmd_index_q <= plan_index;
+        cmd_opcode_q <= plan_opcode;
+      end else if (cpl_taken) begin
+        cmd_open_q <= 1'b0;
+      end
+      if (cpl_taken) begin
+        done_owed_q <= 1'b1;
+      end else if (exec_done) begin
+        done_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  // Count cycles since the plan was accepted
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_age_q <= '0;
+    end else if (plan_taken) begin
+      cmd_age_q <= AGE_W'(1);
+    end else if (!cmd_aged) begin
+      cmd_age_q <= cmd_age_q + 1'b1;
+    end
+  end
+
+  assign cmd_aged = (cmd_age_q == AGE_W'(LOOKUP_WAIT));
+
+  // Track the device op in flight and the last clean data write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dev_outstanding_q <= 1'b0;
+      dev_op_q <= TCAM_WRITE_DATA;
+      dev_slot_q <= '0;
+      clean_data_q <= 1'b0;
+      clean_data_slot_q <= '0;
+    end else begin
+      if (dev_taken) begin
+        dev_outstanding_q <= 1'b1;
+        dev_op_q <= dev_req_op;
+        dev_slot_q <= dev_req_index;
+      end else if (dev_rsp_valid) begin
+        dev_outstanding_q <= 1'b0;
+      end
+      if (plan_taken) begin
+        clean_data_q <= 1'b0;
+      end else if (dev_rsp_valid && dev_outstanding_q && (dev_op_q == TCAM_WRITE_DATA)) begin
+        clean_data_q <= !dev_rsp_error;
+        clean_data_slot_q <= dev_slot_q;
+      end else if (dev_taken && (dev_req_op == TCAM_INVALIDATE)
+                   && (dev_req_index == clean_data_slot_q)) begin
+        clean_data_q <= 1'b0;
+      end
+    end
+  end
+
+  // Track released slots for their quarantine time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_valid_q <= '0;
+      released_slot_q  <= '0;
+      released_hold_q  <= '0;
+      released_ptr_q   <= '0;
+    end else begin
+      for (int i = 0; i < QUARANTINE_DEPTH; i++) begin
+        if (released_valid_q[i]) begin
+          released_hold_q[i] <= released_hold_q[i] - 1'b1;
+          if (released_hold_q[i] == HOLD_W'(1)) begin
+            released_valid_q[i] <= 1'b0;
+          end
+        end
+      end
+      if (free_release_taken) begin
+        released_valid_q[released_ptr_q] <= 1'b1;
+        released_slot_q[released_ptr_q] <= free_req_slot;
+        released_hold_q[released_ptr_q] <= HOLD_W'(QUARANTINE_CYCLES);
+        released_ptr_q <= released_ptr_q + 1'b1;
+      end else if (invalidate_clean) begin
+        released_valid_q[released_ptr_q] <= 1'b1;
+        released_slot_q[released_ptr_q] <= dev_slot_q;
+        released_hold_q[released_ptr_q] <= HOLD_W'(QUARANTINE_CYCLES);
+        released_ptr_q <= released_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    action_hits_released = 1'b0;
+    dev_hits_released = 1'b0;
+    for (int i = 0; i < QUARANTINE_DEPTH; i++) begin
+      if (released_valid_q[i] && (released_slot_q[i] == action_wr_slot)) begin
+        action_hits_released = 1'b1;
+      end
+      if (released_valid_q[i] && (released_slot_q[i] == dev_req_index)) begin
+        dev_hits_released = 1'b1;
+      end
+    end
+  end
+
+  // Handshakes hold valid and payload until ready
+  a_plan_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && !plan_ready |=> plan_valid
+      && $stable(
+      {plan_index, plan_opcode, plan_reason, plan_target, plan_slot}
+  ))
+  else begin
+    failures++;
+    $error("plan valid dropped or payload changed before ready");
+  end
+
+  a_cpl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl_record
+  ))
+  else begin
+    failures++;
+    $error("completion valid dropped or payload changed before ready");
+  end
+
+  a_dev_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_req_valid && !dev_req_ready |=> dev_req_valid
+      && $stable(
+      {dev_req_op, dev_req_index, dev_req_data, dev_req_word_sel}
+  ))
+  else begin
+    failures++;
+    $error("device op valid dropped or payload changed before ready");
+  end
+
+  a_entry_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_entry_req_valid && !shadow_entry_req_ready |=> shadow_entry_req_valid
+      && $stable(
+      {shadow_entry_req_write, shadow_entry_req_slot, shadow_entry_wr_valid, shadow_entry_wr_action}
+  ))
+  else begin
+    failures++;
+    $error("shadow entry request dropped or changed before ready");
+  end
+
+  a_handle_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_handle_req_valid && !shadow_handle_req_ready |=> shadow_handle_req_valid
+      && $stable(
+      {shadow_handle_req_write, shadow_handle_req_handle, shadow_handle_wr_mapped,
+                  shadow_handle_wr_slot}
+  ))
+  else begin
+    failures++;
+    $error("handle map request dropped or changed before ready");
+  end
+
+  a_trie_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trie_req_valid && !trie_req_ready |=> trie_req_valid
+      && $stable(
+      {trie_req_op, trie_req_slot, trie_req_node}
+  ))
+  else begin
+    failures++;
+    $error("trie request dropped or changed before ready");
+  end
+
+  a_free_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_req_valid && !free_req_ready |=> free_req_valid
+      && $stable(
+      {free_req_op, free_req_slot, free_req_region, free_req_priority}
+  ))
+  else begin
+    failures++;
+    $error("free map request dropped or changed before ready");
+  end
+
+  a_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fault_rec_valid && !fault_rec_ready |=> fault_rec_valid && $stable(
+      fault_rec
+  ))
+  else begin
+    failures++;
+    $error("fault record dropped or changed before ready");
+  end
+
+  // Nothing offered while in reset
+  a_reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n |-> !plan_ready && !cpl_valid && !dev_req_valid && !action_wr_valid
+      && !shadow_entry_req_valid && !shadow_handle_req_valid && !trie_req_valid
+      && !free_req_valid && !fault_rec_valid)
+  else begin
+    failures++;
+    $error("handshake offered during reset");
+  end
+
+  // At most one device op outstanding
+  a_dev_single :
+  assert property (@(posedge clk) disable iff (!rst_n) dev_req_valid |-> !dev_outstanding_q)
+  else begin
+    failures++;
+    $error("device op issued while another is outstanding");
+  end
+
+  a_dev_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) dev_rsp_valid |-> dev_outstanding_q)
+  else begin
+    failures++;
+    $error("device response with no op outstanding");
+  end
+
+  // Mask and valid only over a clean data word of the same command
+  a_mask_after_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_taken && (dev_req_op == TCAM_WRITE_MASK_VALID)
+      |-> clean_data_q && (clean_data_slot_q == dev_req_index))
+  else begin
+    failures++;
+    $error("WRITE_MASK_VALID without a clean WRITE_DATA to the slot");
+  end
+
+  // No write to a quarantined slot
+  a_action_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action_wr_valid |-> (free_q_slot == action_wr_slot) && !free_q_busy)
+  else begin
+    failures++;
+    $error("action bank written at a slot not cleared by quarantine");
+  end
+
+  a_dev_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_write_taken |-> (free_q_slot == dev_req_index) && !free_q_busy)
+  else begin
+    failures++;
+    $error("device write at a slot not cleared by quarantine");
+  end
+
+  a_action_not_released :
+  assert property (@(posedge clk) disable iff (!rst_n) action_wr_valid |-> !action_hits_released)
+  else begin
+    failures++;
+    $error("action bank written within the quarantine time of a release");
+  end
+
+  a_dev_not_released :
+  assert property (@(posedge clk) disable iff (!rst_n) dev_write_taken |-> !dev_hits_released)
+  else begin
+    failures++;
+    $error("device write within the quarantine time of a release");
+  end
+
+  // One completion per accepted plan, then exec done
+  a_plan_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_taken |-> !cmd_open_q)
+  else begin
+    failures++;
+    $error("plan accepted while a command is still open");
+  end
+
+  a_cpl_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> cmd_open_q)
+  else begin
+    failures++;
+    $error("completion with no open command");
+  end
+
+  a_cpl_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_taken |-> (cpl_record.index == cmd_index_q) && (cpl_record.opcode == cmd_opcode_q))
+  else begin
+    failures++;
+    $error("completion index or opcode differs from its plan");
+  end
+
+  a_cpl_rejected_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_taken && cmd_rejected_q |-> cpl_record.reason == cmd_reason_q)
+  else begin
+    failures++;
+    $error("rejected command completed with another reason");
+  end
+
+  a_done_after_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n) exec_done |-> done_owed_q)
+  else begin
+    failures++;
+    $error("exec done without an accepted completion");
+  end
+
+  a_done_follows_cpl :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_taken |=> exec_done)
+  else begin
+    failures++;
+    $error("exec done missing after the completion");
+  end
+
+  // A rejected command touches nothing
+  a_rejected_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_open_q && cmd_rejected_q
+      |-> !dev_req_valid && !action_wr_valid && !shadow_entry_req_valid
+      && !shadow_handle_req_valid && !trie_req_valid && !free_req_valid)
+  else begin
+    failures++;
+    $error("rejected command changed state");
+  end
+
+  // Publish the slot of an op in flight
+  a_busy_published :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_req_valid || dev_outstanding_q
+      |-> busy_valid && (busy_slot == BUSY_SLOT_W'(dev_outstanding_q ? dev_slot_q : dev_req_index)))
+  else begin
+    failures++;
+    $error("device op in flight without the busy slot published");
+  end
+
+  // The move loop is not built, so no plan may carry moves
+  a_no_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_taken && (plan_reason == RSN_OK) && (plan_opcode == OPC_INSERT)
+      |-> plan_move_count == '0)
+  else begin
+    failures++;
+    $error("plan with moves reached the update engine");
+  end
+
+  // Searches issued before a modify or fence have returned first
+  a_modify_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action_wr_valid && cmd_open_q && (cmd_opcode_q == OPC_MODIFY_ACTION) |-> cmd_aged)
+  else begin
+    failures++;
+    $error("action of a MODIFY_ACTION written before the lookup latency passed");
+  end
+
+  a_fence_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cmd_rejected_q && (cmd_opcode_q == OPC_FENCE) |-> cmd_aged)
+  else begin
+    failures++;
+    $error("FENCE completed before the lookup latency passed");
+  end
+
+  logic unused_inputs;
+  assign unused_inputs = ^{action_wr_action};
+
+endmodule
