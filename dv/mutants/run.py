@@ -37,7 +37,12 @@ def main():
         target.write_text("".join(lines))
 
         # A build error is no kill, so the mutated design must elaborate first
-        build = subprocess.run(["make", "-s", "lint-slang"], cwd=copy, capture_output=True, text=True)
+        if test.startswith("unit-"):
+            unit_test = test[len("unit-"):]
+            elaborate = ["slang", "-q", "-f", f"dv/unit/{unit_test}/tb.f", "--top", f"tb_atc_{unit_test}"]
+        else:
+            elaborate = ["make", "-s", "lint-slang"]
+        build = subprocess.run(elaborate, cwd=copy, capture_output=True, text=True)
         if build.returncode != 0:
             (copy / "build.log").write_text(build.stdout + build.stderr)
             print(f"{ident} {unit} {kind}: did not build, see {copy / 'build.log'}")
