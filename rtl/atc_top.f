@@ -3,7 +3,12 @@ rtl/atc_arb_expect.sv
 rtl/atc_arb_sweep.sv
 rtl/atc_arb.sv
 rtl/atc_lkp.sv
+rtl/atc_csr_ctrl.sv
+rtl/atc_csr_region.sv
+rtl/atc_csr_fault.sv
 rtl/atc_csr.sv
+rtl/atc_cmdq_fetch.sv
+rtl/atc_cmdq_cpl.sv
 rtl/atc_cmdq.sv
 rtl/atc_check_syntax.sv
 rtl/atc_check_state.sv

@@ -1,0 +1,853 @@
+// Register file unit testbench
+
+module tb_atc_csr;
+  import atc_pkg::*;
+
+  localparam int SOURCES = 7;
+  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int RANDOM_INDEX_STEPS = 600;
+  localparam int ORDER_TOGETHER = 0;
+  localparam int ORDER_AW_FIRST = 1;
+  localparam int ORDER_W_FIRST = 2;
+  localparam int USED_W = RING_INDEX_W;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int checks;
+  int errors;
+
+  // AXI4-Lite manager side
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [AXIL_DATA_W-1:0] s_axil_wdata;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [AXIL_DATA_W-1:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+  logic irq_completion;
+  logic irq_fault;
+
+  // Unit-side stimulus
+  logic [SOURCES-1:0] src_valid;
+  logic [SOURCES-1:0] src_ready;
+  atc_fault_t [SOURCES-1:0] src_rec;
+  logic [SOURCES-1:0] src_drop;
+  logic [SOURCES-1:0][EVENT_COUNT-1:0] src_events;
+  logic [SOURCES-1:0][REGION_COUNT-1:0] src_degrade;
+  logic [SOURCES-1:0][REGION_COUNT-1:0] src_fail_close;
+  logic [SOURCES-1:0][REGION_COUNT-1:0] src_recover;
+
+  atc_region_if region ();
+  atc_ring_if ring ();
+  atc_exec_if exec ();
+  atc_init_if init ();
+  atc_usage_if usage ();
+  atc_override_if override ();
+  atc_fault_if fault_arb ();
+  atc_fault_if fault_lkp ();
+  atc_fault_if fault_shadow ();
+  atc_fault_if fault_trie ();
+  atc_fault_if fault_free ();
+  atc_fault_if fault_shuf ();
+  atc_fault_if fault_cmdq ();
+
+  atc_csr dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (3'b000),
+      .s_axil_wvalid (s_axil_wvalid),
+      .s_axil_wready (s_axil_wready),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (4'hF),
+      .s_axil_bvalid (s_axil_bvalid),
+      .s_axil_bready (s_axil_bready),
+      .s_axil_bresp  (s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (3'b000),
+      .s_axil_rvalid (s_axil_rvalid),
+      .s_axil_rready (s_axil_rready),
+      .s_axil_rdata  (s_axil_rdata),
+      .s_axil_rresp  (s_axil_rresp),
+      .irq_completion(irq_completion),
+      .irq_fault     (irq_fault),
+      .region        (region),
+      .ring          (ring),
+      .exec          (exec),
+      .init          (init),
+      .usage         (usage),
+      .override      (override),
+      .fault_arb     (fault_arb),
+      .fault_lkp     (fault_lkp),
+      .fault_shadow  (fault_shadow),
+      .fault_trie    (fault_trie),
+      .fault_free    (fault_free),
+      .fault_shuf    (fault_shuf),
+      .fault_cmdq    (fault_cmdq)
+  );
+
+  // Connect the fault sources
+  `define ATC_TB_SOURCE(port, k) \
+    assign port.rec_valid = src_valid[k]; \
+    assign port.rec = src_rec[k]; \
+    assign port.rec_drop = src_drop[k]; \
+    assign port.event_strobe = src_events[k]; \
+    assign port.degrade = src_degrade[k]; \
+    assign port.fail_close = src_fail_close[k]; \
+    assign port.recover = src_recover[k]; \
+    assign src_ready[k] = port.rec_ready;
+
+  `ATC_TB_SOURCE(fault_arb, 0)
+  `ATC_TB_SOURCE(fault_lkp, 1)
+  `ATC_TB_SOURCE(fault_shadow, 2)
+  `ATC_TB_SOURCE(fault_trie, 3)
+  `ATC_TB_SOURCE(fault_free, 4)
+  `ATC_TB_SOURCE(fault_shuf, 5)
+  `ATC_TB_SOURCE(fault_cmdq, 6)
+
+  // Clock and watchdog
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > longint'(WATCHDOG_CYCLES)) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // Reset-time output rule
+  always @(negedge clk) begin
+    if (!rst_n && (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid ||
+                   s_axil_rvalid || irq_fault || irq_completion)) begin
+      $error("ready, valid or irq high in reset");
+      errors++;
+    end
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("check failed: %s", what);
+    end
+  endtask
+
+  task automatic check_eq(input logic [31:0] got, input logic [31:0] want, input string what);
+    checks++;
+    if (got !== want) begin
+      errors++;
+      $error("%s: got 0x%08x want 0x%08x", what, got, want);
+    end
+  endtask
+
+  task automatic step(input int n);
+    repeat (n) @(posedge clk);
+    #1;
+  endtask
+
+  // Write one register, with address and data in the given order
+  task automatic axil_write(input logic [11:0] addr, input logic [31:0] data, input int order,
+                            output logic [1:0] resp);
+    bit aw_done;
+    bit w_done;
+    bit aw_fire;
+    bit w_fire;
+    aw_done = 0;
+    w_done = 0;
+    s_axil_awaddr = addr;
+    s_axil_wdata = data;
+    s_axil_awvalid = (order != ORDER_W_FIRST);
+    s_axil_wvalid = (order != ORDER_AW_FIRST);
+    while (!(aw_done && w_done)) begin
+      @(negedge clk);
+      aw_fire = s_axil_awvalid && s_axil_awready;
+      w_fire  = s_axil_wvalid && s_axil_wready;
+      @(posedge clk);
+      #1;
+      if (aw_fire) begin
+        s_axil_awvalid = 1'b0;
+        aw_done = 1;
+      end
+      if (w_fire) begin
+        s_axil_wvalid = 1'b0;
+        w_done = 1;
+      end
+      if (order == ORDER_AW_FIRST && aw_done && !w_done) s_axil_wvalid = 1'b1;
+      if (order == ORDER_W_FIRST && w_done && !aw_done) s_axil_awvalid = 1'b1;
+    end
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    #1;
+    s_axil_bready = 1'b1;
+    do @(negedge clk); while (!s_axil_bvalid);
+    resp = s_axil_bresp;
+    @(posedge clk);
+    #1;
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [11:0] addr, output logic [31:0] data);
+    bit fire;
+    s_axil_araddr  = addr;
+    s_axil_arvalid = 1'b1;
+    do begin
+      @(negedge clk);
+      fire = s_axil_arready;
+      @(posedge clk);
+      #1;
+    end while (!fire);
+    s_axil_arvalid = 1'b0;
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    #1;
+    s_axil_rready = 1'b1;
+    do @(negedge clk); while (!s_axil_rvalid);
+    data = s_axil_rdata;
+    checks++;
+    if (s_axil_rresp !== AXI_RESP_OKAY) begin
+      errors++;
+      $error("read 0x%03x answered 0x%0x", addr, s_axil_rresp);
+    end
+    @(posedge clk);
+    #1;
+    s_axil_rready = 1'b0;
+  endtask
+
+  // Write and check the response
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data, input bit expect_error);
+    logic [1:0] resp;
+    axil_write(addr, data, int'($urandom_range(0, 2)), resp);
+    check_eq(32'(resp), expect_error ? 32'(AXI_RESP_SLVERR) : 32'(AXI_RESP_OKAY), $sformatf(
+             "bresp of write 0x%08x to 0x%03x", data, addr));
+  endtask
+
+  task automatic rd_check(input logic [11:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] data;
+    axil_read(addr, data);
+    check_eq(data, want, what);
+  endtask
+
+  // Pulse a ring advance from the queue side
+  task automatic pulse_cmd_cons();
+    ring.cmd_cons_advance = 1'b1;
+    step(1);
+    ring.cmd_cons_advance = 1'b0;
+  endtask
+
+  task automatic pulse_cpl_prod();
+    ring.cpl_prod_advance = 1'b1;
+    step(1);
+    ring.cpl_prod_advance = 1'b0;
+  endtask
+
+  // Offer one record on a source and wait until it is taken
+  task automatic send_record(input int k, input atc_fault_t rec);
+    bit taken;
+    src_rec[k]   = rec;
+    src_valid[k] = 1'b1;
+    do begin
+      @(negedge clk);
+      taken = src_ready[k];
+      @(posedge clk);
+      #1;
+    end while (!taken);
+    src_valid[k] = 1'b0;
+  endtask
+
+  function automatic atc_fault_t make_record(input logic [7:0] code, input int unsigned detail);
+    atc_fault_t rec;
+    rec = '0;
+    rec.code = atc_fault_code_e'(code);
+    rec.region = REGION_W'(code);
+    rec.region_valid = code[0];
+    rec.slot = 12'(detail);
+    rec.detail = detail;
+    return rec;
+  endfunction
+
+  function automatic logic [31:0] head0_of(input atc_fault_t rec);
+    return {4'h0, rec.slot, 4'h0, rec.region_valid, rec.region, 8'(rec.code)};
+  endfunction
+
+  // Index legality from the ring rules
+  function automatic bit prod_ok(input int unsigned new_value, input int unsigned old_value,
+                                 input int unsigned cons, input int unsigned size);
+    int unsigned span;
+    span = 2 * size;
+    if (new_value >= span) return 0;
+    return ((new_value + span - cons) % span) >= ((old_value + span - cons) % span) &&
+        ((new_value + span - cons) % span) <= size;
+  endfunction
+
+  function automatic bit cons_ok(input int unsigned new_value, input int unsigned old_value,
+                                 input int unsigned prod, input int unsigned size);
+    int unsigned span;
+    span = 2 * size;
+    if (new_value >= span) return 0;
+    return ((new_value + span - old_value) % span) <= ((prod + span - old_value) % span);
+  endfunction
+
+  function automatic logic [11:0] region_addr(input int r, input logic [11:0] offset);
+    return CSR_REGION_BASE_ADDR + CSR_REGION_STRIDE * 12'(r) + offset;
+  endfunction
+
+  function automatic logic [31:0] region_cfg(input bit enable, input bit acl, input int key_width);
+    return {16'h0, 8'(key_width), 6'h0, acl, enable};
+  endfunction
+
+  // Put every input at rest
+  task automatic idle_inputs();
+    s_axil_awvalid = 1'b0;
+    s_axil_awaddr = '0;
+    s_axil_wvalid = 1'b0;
+    s_axil_wdata = '0;
+    s_axil_bready = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr = '0;
+    s_axil_rready = 1'b0;
+    src_valid = '0;
+    src_rec = '0;
+    src_drop = '0;
+    src_events = '0;
+    src_degrade = '0;
+    src_fail_close = '0;
+    src_recover = '0;
+    ring.cmd_cons_advance = 1'b0;
+    ring.cpl_prod_advance = 1'b0;
+    ring.idle = 1'b1;
+    ring.cpl_halted = 1'b0;
+    ring.fetch_error = 1'b0;
+    exec.busy = 1'b0;
+    exec.region = '0;
+    exec.done = 1'b0;
+    init.arb_done = 1'b0;
+    init.arb_error = 1'b0;
+    init.shadow_done = 1'b0;
+    init.trie_done = 1'b0;
+    init.free_done = 1'b0;
+    usage.used_count = '0;
+    usage.free_nodes = '0;
+    override.flush = '0;
+    override.repair = '0;
+    override.busy_valid = 1'b0;
+    override.busy_slot = '0;
+  endtask
+
+  task automatic do_reset();
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+  endtask
+
+  // Reset values and identification, read in the first cycle after reset
+  task automatic test_reset_values();
+    $display("[%0d] reset values", cycle);
+    rd_check(CSR_ID, ATC_ID_VALUE, "ID");
+    rd_check(CSR_VERSION, ATC_VERSION_VALUE, "VERSION");
+    rd_check(CSR_CTRL, 32'h0, "CTRL reset");
+    rd_check(CSR_DEVICE_LATENCY, 32'd12, "DEVICE_LATENCY reset");
+    rd_check(CSR_CMD_LOG2_SIZE, 32'd4, "CMD_LOG2_SIZE reset");
+    rd_check(CSR_CPL_LOG2_SIZE, 32'd4, "CPL_LOG2_SIZE reset");
+    rd_check(CSR_IRQ_ENABLE, 32'h0, "IRQ_ENABLE reset");
+    rd_check(CSR_FAULT_COUNT, 32'h0, "FAULT_COUNT reset");
+    rd_check(CSR_COUNTER_BASE + 12'd4 * 12'(EV_FETCH_ERRORS), 32'h0, "counter reset");
+    rd_check(12'h0FC, 32'h0, "unmapped read");
+    wr(12'h0FC, 32'hFFFF_FFFF, 0);
+    rd_check(12'h0FC, 32'h0, "unmapped after write");
+    wr(CSR_ID, 32'h0, 0);
+    rd_check(CSR_ID, ATC_ID_VALUE, "ID after write");
+  endtask
+
+  // Start, latency and the status bits
+  task automatic test_start();
+    $display("[%0d] start and device latency", cycle);
+    wr(CSR_DEVICE_LATENCY, 32'd1, 1);
+    wr(CSR_DEVICE_LATENCY, 32'd13, 1);
+    rd_check(CSR_DEVICE_LATENCY, 32'd12, "latency kept after refusals");
+    wr(CSR_DEVICE_LATENCY, 32'd2, 0);
+    check_eq(32'(region.device_latency), 32'd2, "latency to units");
+    wr(CSR_DEVICE_LATENCY, 32'd5, 0);
+    check(!region.started, "not started before START");
+    wr(CSR_CTRL, 32'h1, 0);
+    check(region.started, "started after START");
+    wr(CSR_DEVICE_LATENCY, 32'd6, 1);
+    rd_check(CSR_DEVICE_LATENCY, 32'd5, "latency locked after START");
+    wr(CSR_CTRL, 32'h10, 0);
+    rd_check(CSR_CTRL, 32'h11, "START cannot be cleared");
+    check(region.scrub_enable, "scrub enable to units");
+    wr(CSR_CTRL, 32'h1, 0);
+    init.arb_done = 1'b1;
+    init.shadow_done = 1'b1;
+    init.trie_done = 1'b1;
+    rd_check(CSR_STATUS, 32'h06, "STATUS before init done");
+    init.free_done = 1'b1;
+    init.arb_error = 1'b1;
+    ring.idle = 1'b0;
+    ring.cpl_halted = 1'b1;
+    exec.busy = 1'b1;
+    rd_check(CSR_STATUS, 32'h3B, "STATUS with every source");
+    init.arb_error = 1'b0;
+    ring.idle = 1'b1;
+    exec.busy = 1'b0;
+    rd_check(CSR_ERR_STATUS, 32'h4, "CPL_WRITE_ERROR on halt");
+    ring.cpl_halted = 1'b0;
+    wr(CSR_ERR_STATUS, 32'h4, 0);
+    rd_check(CSR_ERR_STATUS, 32'h0, "ERR_STATUS cleared");
+    ring.fetch_error = 1'b1;
+    step(1);
+    ring.fetch_error = 1'b0;
+    rd_check(CSR_ERR_STATUS, 32'h8, "FETCH_ERROR on pulse");
+    wr(CSR_ERR_STATUS, 32'hF, 0);
+    wr(CSR_GLOBAL_FAIL_ACTION, 32'hDEAD_0001, 0);
+    check_eq(region.global_fail_action, 32'hDEAD_0001, "global fail action to units");
+  endtask
+
+  // Ring base and size locks
+  task automatic test_ring_config();
+    $display("[%0d] ring configuration", cycle);
+    wr(CSR_CMD_BASE_LO, 32'h1234_5678, 0);
+    rd_check(CSR_CMD_BASE_LO, 32'h1234_5640, "CMD_BASE_LO low bits zero");
+    wr(CSR_CMD_BASE_HI, 32'h0000_00AB, 0);
+    check(ring.cmd_base == 64'h0000_00AB_1234_5640, "cmd base to queue");
+    wr(CSR_CMD_LOG2_SIZE, 32'd3, 1);
+    wr(CSR_CMD_LOG2_SIZE, 32'd13, 1);
+    wr(CSR_CPL_LOG2_SIZE, 32'd3, 1);
+    wr(CSR_CPL_LOG2_SIZE, 32'd12, 0);
+    wr(CSR_CPL_LOG2_SIZE, 32'd4, 0);
+    wr(CSR_CMD_LOG2_SIZE, 32'd4, 0);
+    wr(CSR_CPL_BASE_LO, 32'h0000_1000, 0);
+    wr(CSR_CTRL, 32'h7, 0);
+    wr(CSR_CMD_BASE_LO, 32'h0, 1);
+    wr(CSR_CMD_BASE_HI, 32'h0, 1);
+    wr(CSR_CMD_LOG2_SIZE, 32'd5, 1);
+    wr(CSR_CPL_BASE_LO, 32'h0, 1);
+    wr(CSR_CPL_BASE_HI, 32'h0, 1);
+    wr(CSR_CPL_LOG2_SIZE, 32'd5, 1);
+    rd_check(CSR_CMD_BASE_LO, 32'h1234_5640, "CMD base kept while enabled");
+    rd_check(CSR_CPL_LOG2_SIZE, 32'd4, "CPL size kept while enabled");
+  endtask
+
+  // Directed producer and consumer index rules on a 16-entry ring
+  task automatic test_index_directed();
+    logic [31:0] data;
+    $display("[%0d] ring index rules, directed", cycle);
+    wr(CSR_CMD_PROD, 32'd10, 0);
+    wr(CSR_CMD_PROD, 32'd5, 1);
+    rd_check(CSR_CMD_PROD, 32'd10, "CMD_PROD kept after backward write");
+    rd_check(CSR_ERR_STATUS, 32'h1, "CMD_PROD_ILLEGAL set");
+    rd_check(CSR_FAULT_COUNT, 32'd1, "index fault queued");
+    rd_check(CSR_FAULT_HEAD0, 32'(FLT_CMD_PROD_ILLEGAL), "index fault code");
+    rd_check(CSR_FAULT_HEAD1, {16'd10, 16'd5}, "index fault detail");
+    rd_check(CSR_IRQ_STATUS, 32'h2, "fault interrupt cause");
+    rd_check(CSR_COUNTER_BASE + 12'd4 * 12'(EV_INDEX_ILLEGAL), 32'd1, "INDEX_ILLEGAL counted");
+    wr(CSR_CMD_PROD, 32'd17, 1);
+    wr(CSR_CMD_PROD, 32'd32, 1);
+    wr(CSR_CMD_PROD, 32'h0001_0003, 1);
+    wr(CSR_CMD_PROD, 32'd16, 0);
+    rd_check(CSR_FAULT_COUNT, 32'd4, "four index faults queued");
+    rd_check(CSR_COUNTER_BASE + 12'd4 * 12'(EV_INDEX_ILLEGAL), 32'd4, "four counted");
+    repeat (4) pulse_cmd_cons();
+    rd_check(CSR_CMD_CONS, 32'd4, "CMD_CONS advanced");
+    wr(CSR_CMD_PROD, 32'd20, 0);
+    wr(CSR_CMD_PROD, 32'd21, 1);
+    repeat (16) pulse_cmd_cons();
+    rd_check(CSR_CMD_CONS, 32'd20, "CMD_CONS at producer");
+    wr(CSR_CMD_PROD, 32'd3, 0);
+    rd_check(CSR_CMD_PROD, 32'd3, "CMD_PROD wrapped");
+    repeat (15) pulse_cmd_cons();
+    rd_check(CSR_CMD_CONS, 32'd3, "CMD_CONS wrapped");
+
+    // Consumer side, including the write that empties the ring
+    repeat (5) pulse_cpl_prod();
+    rd_check(CSR_CPL_PROD, 32'd5, "CPL_PROD advanced");
+    rd_check(CSR_IRQ_STATUS, 32'h3, "completion interrupt cause");
+    wr(CSR_CPL_CONS, 32'd6, 1);
+    rd_check(CSR_ERR_STATUS, 32'h3, "CPL_CONS_ILLEGAL set");
+    wr(CSR_CPL_CONS, 32'd2, 0);
+    wr(CSR_CPL_CONS, 32'd1, 1);
+    wr(CSR_CPL_CONS, 32'd5, 0);
+    rd_check(CSR_CPL_CONS, 32'd5, "ring emptied");
+    repeat (16) pulse_cpl_prod();
+    wr(CSR_CPL_CONS, 32'd21, 0);
+    rd_check(CSR_CPL_CONS, 32'd21, "CPL_CONS after wrap of the producer");
+
+    // Enabling a ring clears its indices
+    wr(CSR_CTRL, 32'h1, 0);
+    wr(CSR_CTRL, 32'h7, 0);
+    rd_check(CSR_CMD_PROD, 32'd0, "CMD_PROD cleared by enable");
+    rd_check(CSR_CMD_CONS, 32'd0, "CMD_CONS cleared by enable");
+    rd_check(CSR_CPL_PROD, 32'd0, "CPL_PROD cleared by enable");
+    rd_check(CSR_CPL_CONS, 32'd0, "CPL_CONS cleared by enable");
+
+    // Drain the index faults
+    axil_read(CSR_FAULT_COUNT, data);
+    repeat (data) wr(CSR_FAULT_POP, 32'h0, 0);
+    rd_check(CSR_FAULT_COUNT, 32'd0, "fault queue drained");
+    wr(CSR_FAULT_POP, 32'h0, 0);
+    rd_check(CSR_FAULT_COUNT, 32'd0, "pop of an empty queue");
+    rd_check(CSR_FAULT_HEAD0, 32'd0, "empty head");
+    wr(CSR_ERR_STATUS, 32'hF, 0);
+    wr(CSR_IRQ_STATUS, 32'h3, 0);
+    rd_check(CSR_IRQ_STATUS, 32'h0, "IRQ_STATUS cleared");
+  endtask
+
+  // Random host writes against random queue progress at several ring sizes
+  task automatic test_index_random(input int log2_size);
+    int unsigned size;
+    int unsigned cmd_prod;
+    int unsigned cmd_cons;
+    int unsigned cpl_prod;
+    int unsigned cpl_cons;
+    int unsigned value;
+    int unsigned illegal;
+    int unsigned queued;
+    int unsigned dropped;
+    logic [31:0] data;
+    $display("[%0d] ring index rules, random, %0d entries", cycle, 1 << log2_size);
+    size = 1 << log2_size;
+    wr(CSR_CTRL, 32'h1, 0);
+    wr(CSR_CMD_LOG2_SIZE, 32'(log2_size), 0);
+    wr(CSR_CPL_LOG2_SIZE, 32'(log2_size), 0);
+    wr(CSR_CTRL, 32'h7, 0);
+    axil_read(CSR_COUNTER_BASE + 12'd4 * 12'(EV_INDEX_ILLEGAL), data);
+    illegal = data;
+    queued  = 0;
+    dropped = 0;
+    wr(CSR_FAULT_OVERFLOW, 32'h0, 0);
+    cmd_prod = 0;
+    cmd_cons = 0;
+    cpl_prod = 0;
+    cpl_cons = 0;
+    for (int n = 0; n < RANDOM_INDEX_STEPS; n++) begin
+      unique case ($urandom_range(
+          0, 5
+      ))
+        0, 1: begin
+          value = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 2 * size + 4) :
+              (cmd_prod + $urandom_range(0, size / 2)) % (2 * size);
+          if (prod_ok(value, cmd_prod, cmd_cons, size)) begin
+            wr(CSR_CMD_PROD, value, 0);
+            cmd_prod = value;
+          end else begin
+            wr(CSR_CMD_PROD, value, 1);
+            illegal++;
+            if (queued < FAULT_DEPTH) queued++;
+            else dropped++;
+          end
+        end
+        2: begin
+          if (cmd_cons != cmd_prod) begin
+            pulse_cmd_cons();
+            cmd_cons = (cmd_cons + 1) % (2 * size);
+          end
+          if (((cpl_prod + 2 * size - cpl_cons) % (2 * size)) < size) begin
+            pulse_cpl_prod();
+            cpl_prod = (cpl_prod + 1) % (2 * size);
+          end
+        end
+        3, 4: begin
+          value = ($urandom_range(0, 3) == 0) ?
+              $urandom_range(0, 2 * size + 4) : (cpl_cons + $urandom_range(0, size)) % (2 * size);
+          if (cons_ok(value, cpl_cons, cpl_prod, size)) begin
+            wr(CSR_CPL_CONS, value, 0);
+            cpl_cons = value;
+          end else begin
+            wr(CSR_CPL_CONS, value, 1);
+            illegal++;
+            if (queued < FAULT_DEPTH) queued++;
+            else dropped++;
+          end
+        end
+        default: begin
+          rd_check(CSR_CMD_PROD, cmd_prod, "CMD_PROD");
+          rd_check(CSR_CMD_CONS, cmd_cons, "CMD_CONS");
+          rd_check(CSR_CPL_PROD, cpl_prod, "CPL_PROD");
+          rd_check(CSR_CPL_CONS, cpl_cons, "CPL_CONS");
+        end
+      endcase
+      if ((n % 64) == 63) begin
+        rd_check(CSR_FAULT_COUNT, queued, "index faults queued");
+        repeat (queued) wr(CSR_FAULT_POP, 32'h0, 0);
+        queued = 0;
+      end
+    end
+    rd_check(CSR_COUNTER_BASE + 12'd4 * 12'(EV_INDEX_ILLEGAL), illegal, "INDEX_ILLEGAL total");
+    rd_check(CSR_FAULT_OVERFLOW, dropped, "index faults dropped on a full queue");
+    rd_check(CSR_FAULT_COUNT, queued, "index faults queued at the end");
+    repeat (queued) wr(CSR_FAULT_POP, 32'h0, 0);
+    wr(CSR_FAULT_OVERFLOW, 32'h0, 0);
+    wr(CSR_COUNTER_BASE + 12'd4 * 12'(EV_INDEX_ILLEGAL), 32'h0, 0);
+    wr(CSR_ERR_STATUS, 32'hF, 0);
+    wr(CSR_IRQ_STATUS, 32'h3, 0);
+  endtask
+
+  // Region enable and disable interlocks
+  task automatic test_regions();
+    $display("[%0d] region interlocks", cycle);
+    wr(region_addr(0, CSR_REGION_BASE), 32'd0, 0);
+    wr(region_addr(0, CSR_REGION_SIZE), 32'd100, 0);
+    wr(region_addr(0, CSR_REGION_CFG), region_cfg(1, 0, 32), 0);
+    check(region.cfg[0].enable && region.cfg[0].key_width == 8'd32, "region 0 enabled");
+    wr(region_addr(0, CSR_REGION_BASE), 32'd10, 1);
+    wr(region_addr(0, CSR_REGION_SIZE), 32'd10, 1);
+    wr(region_addr(0, CSR_REGION_CFG), region_cfg(1, 1, 32), 1);
+    wr(region_addr(0, CSR_REGION_CFG), region_cfg(1, 0, 33), 1);
+    wr(region_addr(0, CSR_REGION_CFG), region_cfg(0, 0, 24), 1);
+    wr(region_addr(0, CSR_REGION_CFG), region_cfg(1, 0, 32), 0);
+    rd_check(region_addr(0, CSR_REGION_BASE), 32'd0, "base kept while enabled");
+    rd_check(region_addr(0, CSR_REGION_CFG), region_cfg(1, 0, 32), "cfg kept while enabled");
+    wr(region_addr(0, CSR_REGION_DEFAULT_ACTION), 32'hA0A0_0000, 0);
+    wr(region_addr(0, CSR_REGION_FAIL_ACTION), 32'hF0F0_0000, 0);
+    check(
+        region.cfg[0].default_action == 32'hA0A0_0000 && region.cfg[0].fail_action == 32'hF0F0_0000,
+        "actions written while enabled");
+
+    // Overlap and range rules
+    wr(region_addr(1, CSR_REGION_BASE), 32'd50, 0);
+    wr(region_addr(1, CSR_REGION_SIZE), 32'd10, 0);
+    wr(region_addr(1, CSR_REGION_CFG), region_cfg(1, 1, 140), 1);
+    wr(region_addr(1, CSR_REGION_BASE), 32'd99, 0);
+    wr(region_addr(1, CSR_REGION_CFG), region_cfg(1, 1, 140), 1);
+    wr(region_addr(1, CSR_REGION_BASE), 32'd100, 0);
+    wr(region_addr(1, CSR_REGION_CFG), region_cfg(1, 1, 140), 0);
+    wr(region_addr(2, CSR_REGION_BASE), 32'd4000, 0);
+    wr(region_addr(2, CSR_REGION_CFG), region_cfg(1, 0, 32), 1);
+    wr(region_addr(2, CSR_REGION_SIZE), 32'd97, 0);
+    wr(region_addr(2, CSR_REGION_CFG), region_cfg(1, 0, 32), 1);
+    wr(region_addr(2, CSR_REGION_SIZE), 32'd96, 0);
+    wr(region_addr(2, CSR_REGION_CFG), region_cfg(1, 0, 0), 1);
+    wr(region_addr(2, CSR_REGION_CFG), region_cfg(1, 1, 141), 1);
+    wr(region_addr(2, CSR_REGION_CFG), region_cfg(1, 0, 129), 1);
+    wr(region_addr(2, CSR_REGION_CFG), region_cfg(1, 0, 128), 0);
+    wr(region_addr(3, CSR_REGION_BASE), 32'd4095, 0);
+    wr(region_addr(3, CSR_REGION_SIZE), 32'd1, 0);
+    wr(region_addr(3, CSR_REGION_CFG), region_cfg(1, 1, 8), 1);
+    wr(region_addr(3, CSR_REGION_BASE), 32'd3999, 0);
+    wr(region_addr(3, CSR_REGION_CFG), region_cfg(1, 1, 8), 0);
+    rd_check(region_addr(3, CSR_REGION_CFG), region_cfg(1, 1, 8), "region 3 cfg");
+
+    // Disable only when empty and not executing
+    usage.used_count[1] = USED_W'(3);
+    wr(region_addr(1, CSR_REGION_CFG), region_cfg(0, 1, 140), 1);
+    rd_check(region_addr(1, CSR_REGION_STATUS), 32'(3) << 16, "USED field");
+    usage.used_count[1] = '0;
+    exec.busy = 1'b1;
+    exec.region = 3'd1;
+    wr(region_addr(1, CSR_REGION_CFG), region_cfg(0, 1, 140), 1);
+    wr(region_addr(2, CSR_REGION_CFG), region_cfg(0, 0, 128), 0);
+    exec.busy = 1'b0;
+    wr(region_addr(1, CSR_REGION_CFG), region_cfg(0, 1, 140), 0);
+    check(!region.cfg[1].enable && region.cfg[0].enable && region.cfg[3].enable,
+          "only region 1 disabled");
+    wr(region_addr(1, CSR_REGION_BASE), 32'd60, 0);
+    wr(region_addr(1, CSR_REGION_CFG), region_cfg(1, 1, 140), 1);
+    wr(region_addr(0, CSR_REGION_CFG), region_cfg(0, 0, 32), 0);
+    wr(region_addr(1, CSR_REGION_CFG), region_cfg(1, 1, 140), 0);
+
+    // Status flags
+    src_degrade[2] = 8'h04;
+    src_fail_close[5] = 8'h04;
+    override.flush = 8'h08;
+    step(1);
+    src_degrade[2] = '0;
+    src_fail_close[5] = '0;
+    rd_check(region_addr(2, CSR_REGION_STATUS), 32'h3, "degraded and fail-closed");
+    rd_check(region_addr(3, CSR_REGION_STATUS), 32'h4, "flush active");
+    check(region.degraded == 8'h04 && region.fail_closed == 8'h04, "flags to units");
+    src_recover[5] = 8'h04;
+    src_degrade[0] = 8'h04;
+    step(1);
+    src_recover[5] = '0;
+    src_degrade[0] = '0;
+    rd_check(region_addr(2, CSR_REGION_STATUS), 32'h1, "set wins over recover");
+    src_recover[6] = 8'h04;
+    step(1);
+    src_recover[6] = '0;
+    override.flush = '0;
+    rd_check(region_addr(2, CSR_REGION_STATUS), 32'h0, "recovered");
+  endtask
+
+  // Fault queue arbitration, overflow and pop
+  task automatic test_fault_queue();
+    atc_fault_t expected[$];
+    atc_fault_t rec;
+    bit seen[int];
+    logic [31:0] head0;
+    logic [31:0] head1;
+    int found;
+    $display("[%0d] fault queue", cycle);
+    wr(CSR_IRQ_ENABLE, 32'h2, 0);
+    check(!irq_fault, "no fault interrupt yet");
+    for (int k = 0; k < SOURCES; k++) begin
+      src_rec[k] = make_record(8'(k + 1), 32'(100 + k));
+    end
+    src_valid = '1;
+    for (int n = 0; n < 32; n++) begin
+      @(negedge clk);
+      check($countones(src_ready) == 1, "one grant per cycle");
+      for (int k = 0; k < SOURCES; k++) begin
+        if (src_ready[k]) begin
+          expected.push_back(src_rec[k]);
+        end
+      end
+      @(posedge clk);
+      #1;
+      for (int k = 0; k < SOURCES; k++) begin
+        if (src_ready[k]) begin
+          src_rec[k] = make_record(8'(k + 1), 32'(200 + n * 8 + k));
+        end
+      end
+    end
+    src_valid = '0;
+    step(1);
+    check(irq_fault, "fault interrupt raised");
+    rd_check(CSR_FAULT_COUNT, 32'd32, "queue full");
+    found = 0;
+    foreach (expected[i]) begin
+      if (!seen.exists(int'(expected[i].code))) begin
+        seen[int'(expected[i].code)] = 1;
+        found++;
+      end
+    end
+    check(found == SOURCES, "every source served");
+
+    // Overflow on a full queue plus drop pulses
+    send_record(4, make_record(8'h0C, 32'h5555));
+    src_drop = 7'b0010101;
+    step(1);
+    src_drop = '0;
+    rd_check(CSR_FAULT_OVERFLOW, 32'd4, "overflow counts full drop and pulses");
+    rd_check(CSR_FAULT_COUNT, 32'd32, "queue still full");
+
+    // Pop in order
+    for (int n = 0; n < 32; n++) begin
+      rec = expected.pop_front();
+      axil_read(CSR_FAULT_HEAD0, head0);
+      axil_read(CSR_FAULT_HEAD1, head1);
+      check_eq(head0, head0_of(rec), $sformatf("head0 of record %0d", n));
+      check_eq(head1, rec.detail, $sformatf("head1 of record %0d", n));
+      wr(CSR_FAULT_POP, 32'h0, 0);
+    end
+    rd_check(CSR_FAULT_COUNT, 32'd0, "queue empty");
+    wr(CSR_FAULT_OVERFLOW, 32'h1234, 0);
+    rd_check(CSR_FAULT_OVERFLOW, 32'd0, "overflow cleared");
+    wr(CSR_IRQ_STATUS, 32'h2, 0);
+    step(1);
+    check(!irq_fault, "fault interrupt cleared");
+    wr(CSR_IRQ_ENABLE, 32'h0, 0);
+  endtask
+
+  // Event counters from every source
+  task automatic test_counters();
+    int unsigned expected[EVENT_COUNT];
+    logic [31:0] data;
+    $display("[%0d] event counters", cycle);
+    for (int i = 0; i < EVENT_COUNT; i++) begin
+      wr(CSR_COUNTER_BASE + 12'd4 * 12'(i), 32'h0, 0);
+      expected[i] = 0;
+    end
+    for (int n = 0; n < 300; n++) begin
+      for (int k = 0; k < SOURCES; k++) begin
+        src_events[k] = EVENT_COUNT'($urandom()) & EVENT_COUNT'($urandom());
+      end
+      for (int i = 0; i < EVENT_COUNT; i++) begin
+        bit any;
+        any = 0;
+        for (int k = 0; k < SOURCES; k++) any |= src_events[k][i];
+        if (any) expected[i]++;
+      end
+      step(1);
+    end
+    src_events = '0;
+    for (int i = 0; i < EVENT_COUNT; i++) begin
+      rd_check(CSR_COUNTER_BASE + 12'd4 * 12'(i), expected[i], $sformatf("counter %0d", i));
+    end
+    wr(CSR_COUNTER_BASE + 12'd4 * 12'(EV_MOVES), 32'hFFFF, 0);
+    rd_check(CSR_COUNTER_BASE + 12'd4 * 12'(EV_MOVES), 32'h0, "counter cleared");
+    axil_read(CSR_COUNTER_BASE + 12'd4 * 12'(EV_SEARCHES), data);
+    check_eq(data, expected[EV_SEARCHES], "other counter kept");
+    rd_check(CSR_COUNTER_BASE + 12'd4 * 12'(EVENT_COUNT), 32'h0, "past the last counter");
+  endtask
+
+  // Completion interrupt line
+  task automatic test_irq();
+    $display("[%0d] interrupt lines", cycle);
+    wr(CSR_IRQ_STATUS, 32'h3, 0);
+    wr(CSR_IRQ_ENABLE, 32'h1, 0);
+    pulse_cpl_prod();
+    step(1);
+    check(irq_completion && !irq_fault, "completion interrupt");
+    wr(CSR_IRQ_ENABLE, 32'h0, 0);
+    step(1);
+    check(!irq_completion, "completion interrupt masked");
+    rd_check(CSR_IRQ_STATUS, 32'h1, "cause kept while masked");
+    wr(CSR_IRQ_STATUS, 32'h1, 0);
+  endtask
+
+  // Reset during a write and a read, then access at once
+  task automatic test_reset_under_traffic();
+    $display("[%0d] reset under traffic", cycle);
+    wr(CSR_GLOBAL_FAIL_ACTION, 32'h1111_2222, 0);
+    fork
+      begin
+        logic [1:0] resp;
+        axil_write(CSR_GLOBAL_FAIL_ACTION, 32'h3333_4444, ORDER_AW_FIRST, resp);
+      end
+      begin
+        step(1);
+        rst_n = 1'b0;
+        step(2);
+      end
+    join_any
+    disable fork;
+    idle_inputs();
+    rst_n = 1'b0;
+    step(2);
+    rst_n = 1'b1;
+    rd_check(CSR_GLOBAL_FAIL_ACTION, 32'h0, "register reset under traffic");
+    rd_check(CSR_CTRL, 32'h0, "CTRL reset under traffic");
+    wr(CSR_DEVICE_LATENCY, 32'd7, 0);
+    rd_check(CSR_DEVICE_LATENCY, 32'd7, "write after reset");
+  endtask
+
+  initial begin
+    cycle  = 0;
+    checks = 0;
+    errors = 0;
+    idle_inputs();
+    do_reset();
+    test_reset_values();
+    test_start();
+    test_ring_config();
+    test_index_directed();
+    test_index_random(4);
+    test_index_random(5);
+    test_index_random(12);
+    test_regions();
+    test_fault_queue();
+    test_counters();
+    test_irq();
+    test_reset_under_traffic();
+    step(5);
+    if (errors == 0) begin
+      $display("PASS: %0d checks", checks);
+    end else begin
+      $display("FAIL: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

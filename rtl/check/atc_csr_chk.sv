@@ -1,0 +1,121 @@
+// Register file checker
+
+module atc_csr_chk
+  import atc_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               s_axil_awready,
+    input logic                               s_axil_wready,
+    input logic                               s_axil_bvalid,
+    input logic                               s_axil_bready,
+    input logic [                  1:0]       s_axil_bresp,
+    input logic                               s_axil_arready,
+    input logic                               s_axil_rvalid,
+    input logic                               s_axil_rready,
+    input logic [      AXIL_DATA_W-1:0]       s_axil_rdata,
+    input logic [                  1:0]       s_axil_rresp,
+    input logic                               irq_completion,
+    input logic                               irq_fault,
+    input logic                               cmd_enable,
+    input logic [                  3:0]       cmd_log2_size,
+    input logic [     RING_INDEX_W-1:0]       cmd_prod,
+    input logic [     RING_INDEX_W-1:0]       cmd_cons,
+    input logic                               cpl_enable,
+    input logic [                  3:0]       cpl_log2_size,
+    input logic [     RING_INDEX_W-1:0]       cpl_prod,
+    input logic [     RING_INDEX_W-1:0]       cpl_cons,
+    input logic [      EVENT_COUNT-1:0]       unit_events,
+    input logic                               index_illegal,
+    input logic [      EVENT_COUNT-1:0][31:0] counter_value,
+    input logic [      EVENT_COUNT-1:0]       counter_clear,
+    input logic [                  7:0]       source_ready,
+    input logic                               record_push,
+    input logic                               record_pop,
+    input logic [$clog2(FAULT_DEPTH):0]       fault_count,
+    input logic [                  1:0]       irq_status
+);
+
+  localparam logic [$clog2(FAULT_DEPTH):0] QUEUE_FULL = ($clog2(FAULT_DEPTH) + 1)'(FAULT_DEPTH);
+
+  logic [ EVENT_COUNT-1:0] expected_events;
+  logic [RING_INDEX_W-1:0] cmd_size;
+  logic [RING_INDEX_W-1:0] cpl_size;
+  logic [RING_INDEX_W-1:0] cmd_pending;
+  logic [RING_INDEX_W-1:0] cpl_pending;
+
+  assign expected_events = unit_events | (EVENT_COUNT'(index_illegal) << EV_INDEX_ILLEGAL);
+  assign cmd_size = RING_INDEX_W'(1) << cmd_log2_size;
+  assign cpl_size = RING_INDEX_W'(1) << cpl_log2_size;
+  assign cmd_pending = (cmd_prod - cmd_cons) & ((cmd_size << 1) - RING_INDEX_W'(1));
+  assign cpl_pending = (cpl_prod - cpl_cons) & ((cpl_size << 1) - RING_INDEX_W'(1));
+
+  // Accept and answer nothing in reset
+  reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+      !s_axil_awready && !s_axil_wready && !s_axil_arready && !s_axil_bvalid && !s_axil_rvalid &&
+      !irq_completion && !irq_fault);
+
+  // Hold each response until taken
+  b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+  r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+
+  // Take one write and one read at a time
+  one_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> !s_axil_awready && !s_axil_wready);
+  one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
+  legal_bresp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_bvalid |-> s_axil_bresp == AXI_RESP_OKAY || s_axil_bresp == AXI_RESP_SLVERR);
+
+  // Keep ring indices inside their window
+  cmd_window :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_enable |-> cmd_pending <= cmd_size);
+  cpl_window :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_enable |-> cpl_pending <= cpl_size);
+
+  // Grant one fault record per cycle and never hold more than the queue
+  one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(source_ready));
+  queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_count <= QUEUE_FULL);
+  queue_step :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> fault_count == $past(
+      fault_count
+  ) + ($clog2(
+      FAULT_DEPTH
+  ) + 1)'($past(
+      record_push
+  )) - ($clog2(
+      FAULT_DEPTH
+  ) + 1)'($past(
+      record_pop
+  )));
+  fault_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) record_push |=> irq_status[IRQ_FAULT]);
+
+  // Count every event cycle exactly once
+  for (genvar i = 0; i < EVENT_COUNT; i++) begin : g_counter
+    counter_step :
+    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> counter_value[i] == ($past(
+        counter_clear[i]
+    ) ? 32'd0 : $past(
+        counter_value[i]
+    )) + 32'($past(
+        expected_events[i]
+    )));
+  end
+
+endmodule
