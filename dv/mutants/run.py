@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Apply each drawn fault to a copy of the project and run its test."""
 
+import re
 import shutil
 import subprocess
 import sys
@@ -10,11 +11,35 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
+EQUIVALENCE = """[gold]
+read_slang {root}/rtl/atc_pkg.sv {root}/{path} --top {module}
+prep -top {module}
+
+[gate]
+read_slang {root}/rtl/atc_pkg.sv {copy}/{path} --top {module}
+prep -top {module}
+
+[strategy sby]
+use sby
+depth 10
+engine smtbmc bitwuzla
+"""
+
+
+def proved_equivalent(copy, path):
+    # A survivor may still be a fault that changes nothing: ask eqy
+    module = re.search(r"^module\s+(\w+)", (ROOT / path).read_text(), re.M).group(1)
+    config = copy / "equivalence.eqy"
+    config.write_text(EQUIVALENCE.format(root=ROOT, copy=copy, path=path, module=module))
+    result = subprocess.run(["eqy", "-f", config.name, "-d", "equivalence"], cwd=copy,
+                            capture_output=True, text=True)
+    (copy / "equivalence.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
 def main():
     rows = [row.split("\t") for row in TABLE.read_text().splitlines()[1:]]
-    survivors, unbuilt = [], []
+    survivors, unbuilt, equivalent = [], [], []
     for ident, unit, path, line, kind, old, new, test in rows:
         copy = WORK / ident
         shutil.rmtree(copy, ignore_errors=True)
@@ -50,12 +75,16 @@ def main():
             continue
         result = subprocess.run(["make", "-s", test], cwd=copy, capture_output=True, text=True)
         (copy / "run.log").write_text(result.stdout + result.stderr)
-        if result.returncode == 0:
+        if result.returncode == 0 and proved_equivalent(copy, path):
+            print(f"{ident} {unit} {kind}: survived {test}, proved equivalent")
+            equivalent.append(ident)
+        elif result.returncode == 0:
             print(f"{ident} {unit} {kind}: SURVIVED ({test})")
             survivors.append(ident)
         else:
             print(f"{ident} {unit} {kind}: killed by {test}")
-    print(f"{len(rows)} faults, {len(survivors)} survived, {len(unbuilt)} did not build or lost their line")
+    print(f"{len(rows)} faults, {len(survivors)} survived, {len(equivalent)} proved equivalent, "
+          f"{len(unbuilt)} did not build or lost their line")
     sys.exit(1 if survivors or unbuilt else 0)
 
 
