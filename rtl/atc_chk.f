@@ -16,3 +16,5 @@ rtl/check/atc_csr_chk.sv
 rtl/check/atc_csr_bind.sv
 rtl/check/atc_cmdq_chk.sv
 rtl/check/atc_cmdq_bind.sv
+rtl/check/atc_trie_chk.sv
+rtl/check/atc_trie_bind.sv

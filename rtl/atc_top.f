@@ -18,6 +18,9 @@ rtl/atc_shadow_handle.sv
 rtl/atc_shadow_action.sv
 rtl/atc_shadow_report.sv
 rtl/atc_shadow.sv
+rtl/atc_trie_compare.sv
+rtl/atc_trie_nodes.sv
+rtl/atc_trie_engine.sv
 rtl/atc_trie.sv
 rtl/atc_free_find_first.sv
 rtl/atc_free_find.sv
