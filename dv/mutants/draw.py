@@ -31,7 +31,7 @@ OPERATORS = [
     (r"- 1\b", "- 2"),
     (r"1'b1", "1'b0"),
     (r"1'b0", "1'b1"),
-    (r"\bif \(", "if (!"),
+    (r"\bif \((.*)\) begin", r"if (!(\1)) begin"),
 ]
 
 CONTROL = re.compile(r"\bif \(|\bcase\b|state|valid|ready|busy|done|enable|grant")
@@ -84,7 +84,7 @@ def main():
     control, data = candidates(args.unit)
     share = SHARE[args.unit]
     picked = shuffled(control, args.seed)[: (share + 1) // 2] + shuffled(data, args.seed)[: share // 2]
-    next_id = len(rows)
+    next_id = 1 + max((int(row.split("\t")[0][1:]) for row in rows[1:]), default=0)
     for path, number, text in picked:
         new = mutate(text)
         kind = "control" if CONTROL.search(text) else "data"
