@@ -106,10 +106,19 @@ module atc_csr_chk
   fault_irq :
   assert property (@(posedge clk) disable iff (!rst_n) record_push |=> irq_status[IRQ_FAULT]);
 
+  // Hold the checks off for two edges after a reset, since the disable condition
+  // can be judged after the edge that ends a one-cycle reset
+  logic [1:0] reset_history_q;
+
+  always_ff @(posedge clk) begin
+    reset_history_q <= {reset_history_q[0], rst_n};
+  end
+
   // Count every event cycle exactly once
   for (genvar i = 0; i < EVENT_COUNT; i++) begin : g_counter
+
     counter_step :
-    assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> counter_value[i] == ($past(
+    assert property (@(posedge clk) disable iff (!rst_n || (reset_history_q != 2'b11)) 1'b1 |=> counter_value[i] == ($past(
         counter_clear[i]
     ) ? 32'd0 : $past(
         counter_value[i]

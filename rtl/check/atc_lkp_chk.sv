@@ -45,7 +45,16 @@ module atc_lkp_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+
+  // Hold the checks off for two edges after a reset, since the disable condition
+  // can be judged after the edge that ends a one-cycle reset
+  logic [1:0] reset_history_q;
+
+  always_ff @(posedge clk) begin
+    reset_history_q <= {reset_history_q[0], rst_n};
+  end
+
+  default disable iff (!rst_n || (reset_history_q != 2'b11));
 
   // Track accepted requests and their tags
   logic             accept;

@@ -171,8 +171,17 @@ module atc_shadow_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !init.shadow_done |-> !(check_port.entry_req_ready || shuf_port.entry_req_ready ||
                               check_port.handle_req_ready || shuf_port.handle_req_ready));
+
+  // Hold the checks off for two edges after a reset, since the disable condition
+  // can be judged after the edge that ends a one-cycle reset
+  logic [1:0] reset_history_q;
+
+  always_ff @(posedge clk) begin
+    reset_history_q <= {reset_history_q[0], rst_n};
+  end
+
   a_init_stays_done :
-  assert property (@(posedge clk) disable iff (!rst_n) init.shadow_done |=> init.shadow_done);
+  assert property (@(posedge clk) disable iff (!rst_n || (reset_history_q != 2'b11)) init.shadow_done |=> init.shadow_done);
 
   // Keep ready low in reset, and every valid from its second cycle
   a_reset_no_ready :

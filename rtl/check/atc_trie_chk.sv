@@ -78,8 +78,16 @@ module atc_trie_chk
   a_free_nodes_range :
   assert property (@(posedge clk) disable iff (!rst_n) free_nodes <= (NODE_W + 1)'(NODE_COUNT));
 
+  // Hold the checks off for two edges after a reset, since the disable condition
+  // can be judged after the edge that ends a one-cycle reset
+  logic [1:0] reset_history_q;
+
+  always_ff @(posedge clk) begin
+    reset_history_q <= {reset_history_q[0], rst_n};
+  end
+
   a_free_nodes_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || (reset_history_q != 2'b11)) $past(
       trie_done
   ) && (outstanding_q == '0) && $past(
       outstanding_q == '0
