@@ -1,0 +1,381 @@
+# Block constants and record layouts
+
+from dataclasses import dataclass, field
+from enum import IntEnum
+
+SLOT_COUNT = 4096
+KEY_WIDTH = 140
+WORD_W = KEY_WIDTH + 4
+TABLE_COUNT = 8
+REGION_COUNT = 8
+HANDLE_COUNT = 4096
+NODE_COUNT = 8192
+PRIORITY_COUNT = 256
+ROUTE_KEY_MAX = 128
+SLOT_PERIOD = 16
+DEVICE_LATENCY_MIN = 2
+DEVICE_LATENCY_MAX = 12
+LOOKUP_EXTRA = 4
+LOOKUP_LATENCY_MAX = DEVICE_LATENCY_MAX + 6
+RING_LOG2_MIN = 4
+RING_LOG2_MAX = 12
+DESC_BYTES = 64
+ACTION_MASK = (1 << 32) - 1
+KEY_MASK = (1 << KEY_WIDTH) - 1
+WORD64 = (1 << 64) - 1
+
+
+class Opcode(IntEnum):
+    INSERT = 0x01
+    DELETE = 0x02
+    MODIFY_ACTION = 0x03
+    READ = 0x04
+    FLUSH_REGION = 0x05
+    FENCE = 0x06
+
+
+class Reason(IntEnum):
+    OK = 0x00
+    RESERVED_BITS = 0x01
+    UNKNOWN_OPCODE = 0x02
+    HANDLE_RANGE = 0x03
+    UNKNOWN_HANDLE = 0x04
+    DUPLICATE_HANDLE = 0x05
+    TABLE_INVALID = 0x06
+    PREFIX_TOO_LONG = 0x07
+    KEY_OUTSIDE_MASK = 0x08
+    MASK_NONCONTIG = 0x09
+    DUPLICATE_PREFIX = 0x0A
+    REGION_FULL = 0x0B
+    TRIE_FULL = 0x0C
+    REGION_DEGRADED = 0x0D
+    FETCH_ERROR = 0x0E
+    HANDLE_REGION = 0x0F
+    NO_PLACEMENT = 0x10
+    UNSUPPORTED = 0x11
+    DEVICE_ERROR = 0x20
+    ECC_ERROR = 0x21
+
+
+class Status(IntEnum):
+    OK = 0
+    KEY_PARITY = 1
+    DEVICE_ERROR = 2
+    NO_TABLE = 3
+    ECC = 4
+    FAIL_CLOSED = 5
+
+
+class Csr(IntEnum):
+    ID = 0x000
+    VERSION = 0x004
+    CTRL = 0x008
+    STATUS = 0x00C
+    DEVICE_LATENCY = 0x010
+    GLOBAL_FAIL_ACTION = 0x014
+    CMD_BASE_LO = 0x020
+    CMD_BASE_HI = 0x024
+    CMD_LOG2_SIZE = 0x028
+    CMD_PROD = 0x02C
+    CMD_CONS = 0x030
+    CPL_BASE_LO = 0x040
+    CPL_BASE_HI = 0x044
+    CPL_LOG2_SIZE = 0x048
+    CPL_PROD = 0x04C
+    CPL_CONS = 0x050
+    ERR_STATUS = 0x060
+    IRQ_STATUS = 0x064
+    IRQ_ENABLE = 0x068
+    FAULT_COUNT = 0x070
+    FAULT_OVERFLOW = 0x074
+    FAULT_HEAD0 = 0x078
+    FAULT_HEAD1 = 0x07C
+    FAULT_POP = 0x080
+    COUNTER_BASE = 0x200
+
+
+REGION_CSR_BASE = 0x100
+REGION_CSR_STRIDE = 0x20
+
+
+class RegionCsr(IntEnum):
+    CFG = 0x00
+    BASE = 0x04
+    SIZE = 0x08
+    DEFAULT_ACTION = 0x0C
+    FAIL_ACTION = 0x10
+    STATUS = 0x14
+
+
+def region_csr(region, reg):
+    return REGION_CSR_BASE + REGION_CSR_STRIDE * region + int(reg)
+
+
+CTRL_START = 1 << 0
+CTRL_CMD_ENABLE = 1 << 1
+CTRL_CPL_ENABLE = 1 << 2
+CTRL_QUIESCE = 1 << 3
+CTRL_SCRUB_ENABLE = 1 << 4
+
+STATUS_INIT_DONE = 1 << 0
+STATUS_STARTED = 1 << 1
+STATUS_IDLE = 1 << 2
+STATUS_CPL_HALTED = 1 << 3
+STATUS_INIT_ERROR = 1 << 4
+STATUS_EXEC_BUSY = 1 << 5
+
+ERR_CMD_PROD_ILLEGAL = 1 << 0
+ERR_CPL_CONS_ILLEGAL = 1 << 1
+ERR_CPL_WRITE_ERROR = 1 << 2
+ERR_FETCH_ERROR = 1 << 3
+
+IRQ_COMPLETION = 1 << 0
+IRQ_FAULT = 1 << 1
+
+FAULT_CMD_PROD_ILLEGAL = 0x0D
+FAULT_CPL_CONS_ILLEGAL = 0x0E
+FAULT_FETCH_ERROR = 0x0F
+FAULT_INVALIDATE_FAILED = 0x0B
+
+COUNTER_COMMANDS_OK = 11
+COUNTER_COMMANDS_REJECTED = 12
+COUNTER_INDEX_ILLEGAL = 18
+COUNTER_FETCH_ERRORS = 19
+
+RESP_OKAY = 0
+RESP_SLVERR = 2
+RESP_DECERR = 3
+
+# Fields each opcode uses; every other descriptor bit is reserved for it
+OPCODE_FIELDS = {
+    Opcode.INSERT: {"table", "handle", "priority", "action", "key", "mask"},
+    Opcode.DELETE: {"table", "handle"},
+    Opcode.MODIFY_ACTION: {"table", "handle", "action"},
+    Opcode.READ: {"table", "handle"},
+    Opcode.FLUSH_REGION: {"table"},
+    Opcode.FENCE: set(),
+}
+
+
+def region_cfg_word(enable, acl, key_width):
+    return (int(bool(enable)) << 0) | (int(bool(acl)) << 1) | ((key_width & 0xFF) << 8)
+
+
+def key_parity(key, table):
+    """Parity bit that makes {key, table, parity} even."""
+    return (bin(key & KEY_MASK).count("1") + bin(table & 7).count("1")) & 1
+
+
+def prefix_key_mask(key_width, prefix, length):
+    """Key and mask of a route prefix, top-aligned in key[key_width-1:0].
+
+    prefix holds the top `length` bits of the route key as an integer.
+    """
+    if length == 0:
+        return 0, 0
+    shift = key_width - length
+    key = (prefix & ((1 << length) - 1)) << shift
+    mask = ((1 << length) - 1) << shift
+    return key, mask
+
+
+@dataclass
+class Descriptor:
+    """A command descriptor as the host writes it (eight 64-bit words)."""
+
+    words: list = field(default_factory=lambda: [0] * 8)
+
+    @classmethod
+    def build(cls, opcode, table=0, handle=0, priority=0, action=0, key=0, mask=0):
+        words = [0] * 8
+        words[0] = (opcode & 0xFF) | ((table & 0xFF) << 8) | ((handle & 0xFFFF) << 16)
+        words[0] |= (priority & 0xFF) << 32
+        words[1] = action & ACTION_MASK
+        for base, value in ((2, key), (5, mask)):
+            words[base] = value & WORD64
+            words[base + 1] = (value >> 64) & WORD64
+            words[base + 2] = (value >> 128) & 0xFFF
+        return cls(words)
+
+    @classmethod
+    def insert(cls, table, handle, key, mask, action, priority=0):
+        return cls.build(Opcode.INSERT, table, handle, priority, action, key, mask)
+
+    @classmethod
+    def delete(cls, table, handle):
+        return cls.build(Opcode.DELETE, table, handle)
+
+    @classmethod
+    def modify(cls, table, handle, action):
+        return cls.build(Opcode.MODIFY_ACTION, table, handle, action=action)
+
+    @classmethod
+    def read(cls, table, handle):
+        return cls.build(Opcode.READ, table, handle)
+
+    @classmethod
+    def flush(cls, table):
+        return cls.build(Opcode.FLUSH_REGION, table)
+
+    @classmethod
+    def fence(cls):
+        return cls.build(Opcode.FENCE)
+
+    @classmethod
+    def from_bytes(cls, data):
+        return cls([int.from_bytes(data[8 * i:8 * i + 8], "little") for i in range(8)])
+
+    def to_bytes(self):
+        return b"".join((w & WORD64).to_bytes(8, "little") for w in self.words)
+
+    def copy(self):
+        return Descriptor(list(self.words))
+
+    def set_bit(self, word, bit, value=1):
+        if value:
+            self.words[word] |= 1 << bit
+        else:
+            self.words[word] &= ~(1 << bit)
+        return self
+
+    @property
+    def opcode(self):
+        return self.words[0] & 0xFF
+
+    @property
+    def table(self):
+        return (self.words[0] >> 8) & 0xFF
+
+    @property
+    def handle(self):
+        return (self.words[0] >> 16) & 0xFFFF
+
+    @property
+    def priority(self):
+        return (self.words[0] >> 32) & 0xFF
+
+    @property
+    def action(self):
+        return self.words[1] & ACTION_MASK
+
+    @property
+    def key(self):
+        return self.words[2] | (self.words[3] << 64) | ((self.words[4] & 0xFFF) << 128)
+
+    @property
+    def mask(self):
+        return self.words[5] | (self.words[6] << 64) | ((self.words[7] & 0xFFF) << 128)
+
+    def fixed_reserved_set(self):
+        """True when a bit reserved for every opcode is set."""
+        return bool(
+            (self.words[0] >> 40)
+            or (self.words[1] >> 32)
+            or (self.words[4] >> 12)
+            or (self.words[7] >> 12)
+        )
+
+    def unused_fields_set(self, opcode):
+        used = OPCODE_FIELDS[Opcode(opcode)]
+        values = {
+            "table": self.table,
+            "handle": self.handle,
+            "priority": self.priority,
+            "action": self.action,
+            "key": self.key,
+            "mask": self.mask,
+        }
+        return any(value for name, value in values.items() if name not in used)
+
+    def __str__(self):
+        try:
+            name = Opcode(self.opcode).name
+        except ValueError:
+            name = f"opcode 0x{self.opcode:02x}"
+        text = f"{name} table {self.table} handle {self.handle}"
+        if self.opcode == Opcode.INSERT:
+            text += f" prio {self.priority} key 0x{self.key:x} mask 0x{self.mask:x}"
+        if self.opcode in (Opcode.INSERT, Opcode.MODIFY_ACTION):
+            text += f" action 0x{self.action:08x}"
+        return text
+
+
+@dataclass
+class Completion:
+    """A 64-byte completion record as read from the completion ring."""
+
+    index: int = 0
+    opcode: int = 0
+    reason: int = 0
+    handle: int = 0
+    slot: int = 0
+    moves: int = 0
+    priority: int = 0
+    action: int = 0
+    key: int = 0
+    mask: int = 0
+    spare_bits: int = 0
+
+    @classmethod
+    def from_bytes(cls, data):
+        words = [int.from_bytes(data[8 * i:8 * i + 8], "little") for i in range(8)]
+        key = words[2] | (words[3] << 64) | ((words[4] & 0xFFF) << 128)
+        mask = words[5] | (words[6] << 64) | ((words[7] & 0xFFF) << 128)
+        spare = ((words[1] >> 24) & 0xFF) | ((words[4] >> 12) << 8) | ((words[7] >> 12) << 60)
+        return cls(
+            index=words[0] & 0xFFFF,
+            opcode=(words[0] >> 16) & 0xFF,
+            reason=(words[0] >> 24) & 0xFF,
+            handle=(words[0] >> 32) & 0xFFFF,
+            slot=(words[0] >> 48) & 0xFFFF,
+            moves=words[1] & 0xFFFF,
+            priority=(words[1] >> 16) & 0xFF,
+            action=(words[1] >> 32) & ACTION_MASK,
+            key=key,
+            mask=mask,
+            spare_bits=spare,
+        )
+
+    def to_bytes(self):
+        words = [0] * 8
+        words[0] = (self.index & 0xFFFF) | ((self.opcode & 0xFF) << 16)
+        words[0] |= ((self.reason & 0xFF) << 24) | ((self.handle & 0xFFFF) << 32)
+        words[0] |= (self.slot & 0xFFFF) << 48
+        words[1] = (self.moves & 0xFFFF) | ((self.priority & 0xFF) << 16)
+        words[1] |= (self.action & ACTION_MASK) << 32
+        for base, value in ((2, self.key), (5, self.mask)):
+            words[base] = value & WORD64
+            words[base + 1] = (value >> 64) & WORD64
+            words[base + 2] = (value >> 128) & 0xFFF
+        return b"".join(w.to_bytes(8, "little") for w in words)
+
+    def __str__(self):
+        try:
+            reason = Reason(self.reason).name
+        except ValueError:
+            reason = f"0x{self.reason:02x}"
+        return (
+            f"index {self.index} opcode 0x{self.opcode:02x} reason {reason} "
+            f"handle {self.handle} slot {self.slot} moves {self.moves}"
+        )
+
+
+def ring_distance(new, old, size):
+    """(new - old) mod 2*size."""
+    return (new - old) % (2 * size)
+
+
+def cmd_prod_legal(new, old, cons, size):
+    """Legality of a host write of CMD_PROD."""
+    if new >= 2 * size:
+        return False
+    pending_new = ring_distance(new, cons, size)
+    pending_old = ring_distance(old, cons, size)
+    return pending_old <= pending_new <= size
+
+
+def cpl_cons_legal(new, old, prod, size):
+    """Legality of a host write of CPL_CONS."""
+    if new >= 2 * size:
+        return False
+    return ring_distance(new, old, size) <= ring_distance(prod, old, size)

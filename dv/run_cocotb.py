@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+"""Build and run one cocotb test module on the simulator, then judge results.xml.
+
+The simulator command comes from the environment: ATC_SIM (the command),
+ATC_SIM_ARGS (its cocotb VPI arguments), and optionally ATC_SIM_SEED_ARG and
+ATC_SIM_RANDOM_INIT_ARGS. The project Makefile sets them. A module whose name
+ends in _random_init always runs from random initial design state.
+"""
+
+import argparse
+import os
+import shlex
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def expand_file_list(path, seen=None):
+    """Flatten a .f list into absolute paths (paths are relative to the repository)."""
+    seen = seen if seen is not None else set()
+    lines = []
+    with open(path) as handle:
+        for raw in handle:
+            line = raw.split("//")[0].strip()
+            if not line:
+                continue
+            if line.startswith("-f "):
+                nested = os.path.join(ROOT, line[3:].strip())
+                if nested in seen:
+                    continue
+                seen.add(nested)
+                lines += expand_file_list(nested, seen)
+            elif line.startswith("+incdir+"):
+                lines.append("+incdir+" + os.path.join(ROOT, line[len("+incdir+"):]))
+            elif line.startswith(("-", "+")):
+                lines.append(line)
+            else:
+                lines.append(os.path.join(ROOT, line))
+    return lines
+
+
+def cocotb_setting(option):
+    result = subprocess.run(
+        [sys.executable, "-m", "cocotb_tools.config", option], capture_output=True, text=True, check=True
+    )
+    return result.stdout.strip()
+
+
+def judge(results_path):
+    """Return (passed, failed, names of failures) from a cocotb results file."""
+    tree = ElementTree.parse(results_path)
+    passed, failed, failures = 0, 0, []
+    for case in tree.iter("testcase"):
+        bad = case.find("failure") is not None or case.find("error") is not None
+        if case.find("skipped") is not None:
+            bad = True
+        if bad:
+            failed += 1
+            failures.append(case.get("name"))
+        else:
+            passed += 1
+    return passed, failed, failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--module", required=True, help="test module in dv/tests, e.g. test_lookup")
+    parser.add_argument("--top", default="atc_tb")
+    parser.add_argument("--files", default="dv/tb/atc_tb.f", help="file list, relative to the repository")
+    parser.add_argument("--build", default=None, help="build folder (default build/top/<module>)")
+    parser.add_argument("--testcase", default=None, help="run only tests whose name matches this regex")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--random-init", action="store_true", help="start the design from random state")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit in seconds")
+    args = parser.parse_args()
+
+    simulator = os.environ.get("ATC_SIM")
+    simulator_args = os.environ.get("ATC_SIM_ARGS")
+    if not simulator or not simulator_args:
+        print("FAIL: ATC_SIM and ATC_SIM_ARGS must name the simulator and its cocotb arguments")
+        return 2
+
+    build = os.path.abspath(args.build or os.path.join(ROOT, "build", "top", args.module))
+    os.makedirs(build, exist_ok=True)
+    file_list = os.path.join(build, "files.f")
+    with open(file_list, "w") as handle:
+        handle.write("\n".join(expand_file_list(os.path.join(ROOT, args.files))) + "\n")
+    results = os.path.join(build, "results.xml")
+    if os.path.exists(results):
+        os.remove(results)
+
+    # cocotb settings
+    env = dict(os.environ)
+    env["COCOTB_TEST_MODULES"] = args.module
+    env["COCOTB_TOPLEVEL"] = args.top
+    env["COCOTB_RESULTS_FILE"] = results
+    env["COCOTB_RANDOM_SEED"] = str(args.seed)
+    env["PYGPI_PYTHON_BIN"] = sys.executable
+    env["GPI_USERS"] = cocotb_setting("--libpython") + ";" + cocotb_setting("--pygpi-entry-point")
+    if args.testcase:
+        env["COCOTB_TEST_FILTER"] = args.testcase
+    paths = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")]
+    env["PYTHONPATH"] = os.pathsep.join(paths + [env.get("PYTHONPATH", "")]).rstrip(os.pathsep)
+
+    command = shlex.split(simulator) + shlex.split(simulator_args)
+    seed_arg = os.environ.get("ATC_SIM_SEED_ARG")
+    if seed_arg:
+        command += [seed_arg, str(args.seed)]
+    if args.random_init or args.module.endswith("_random_init"):
+        random_args = os.environ.get("ATC_SIM_RANDOM_INIT_ARGS")
+        if not random_args:
+            print("FAIL: --random-init needs ATC_SIM_RANDOM_INIT_ARGS")
+            return 2
+        command += shlex.split(random_args)
+    command += ["-f", file_list, "--top", args.top]
+
+    print(f"run {args.module} on {args.top} in {build}", flush=True)
+    started = time.time()
+    log_path = os.path.join(build, "sim.log")
+    sim_errors = []
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(command, cwd=build, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        try:
+            for line in process.stdout:
+                log.write(line)
+                if line.startswith(("ERROR:", "FATAL:")):
+                    sim_errors.append(line.strip())
+                sys.stdout.write(line)
+                sys.stdout.flush()
+            code = process.wait(timeout=args.timeout)
+        except subprocess.TimeoutExpired:
+            process.kill()
+            print(f"FAIL: {args.module} ran past {args.timeout} s")
+            return 1
+    elapsed = time.time() - started
+
+    if not os.path.exists(results):
+        print(f"FAIL: {args.module} wrote no results (simulator exit {code})")
+        return 1
+    passed, failed, failures = judge(results)
+    print(f"{args.module}: simulator exit {code}, {elapsed:.0f} s")
+    for name in failures:
+        print(f"  failed: {name}")
+    if passed + failed == 0:
+        print(f"FAIL: {args.module} ran no test")
+        return 1
+    for line in sim_errors[:10]:
+        print(f"  simulator: {line}")
+    if len(sim_errors) > 10:
+        print(f"  simulator: {len(sim_errors) - 10} more errors in {log_path}")
+    if code != 0 and failed == 0:
+        # An $error or assertion in the simulation fails the run even when
+        # every cocotb test passed.
+        failed = 1
+        print("  failed: simulator exit status")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,562 @@
+// Top-level testbench
+
+module atc_tb;
+
+  import atc_pkg::*;
+
+  localparam int POOL_DEPTH = 16384;
+  localparam int POOL_W = WORD_W;
+  localparam int SLOT_W = $clog2(SLOT_COUNT);
+  localparam int WINDOW = SLOT_PERIOD;
+  localparam realtime CLOCK_HALF_PERIOD = 7.8125;
+  localparam string POOL_FILE = "lookup_pool.hex";
+  localparam string REQUEST_LOG = "lookup_requests.log";
+  localparam string RESULT_LOG = "lookup_results.log";
+  localparam string OP_LOG = "tcam_ops.log";
+
+  // Clock, reset and cycle count
+  logic                  clk;
+  logic                  rst_n;
+  logic [          63:0] cycle;
+  logic [          63:0] watchdog_limit;
+
+  // Settings written by the tests
+  logic [           3:0] device_latency;
+  logic [           4:0] expected_latency;
+
+  // AXI4-Lite subordinate
+  logic                  s_axil_awvalid;
+  logic                  s_axil_awready;
+  logic [          11:0] s_axil_awaddr;
+  logic [           2:0] s_axil_awprot;
+  logic                  s_axil_wvalid;
+  logic                  s_axil_wready;
+  logic [          31:0] s_axil_wdata;
+  logic [           3:0] s_axil_wstrb;
+  logic                  s_axil_bvalid;
+  logic                  s_axil_bready;
+  logic [           1:0] s_axil_bresp;
+  logic                  s_axil_arvalid;
+  logic                  s_axil_arready;
+  logic [          11:0] s_axil_araddr;
+  logic [           2:0] s_axil_arprot;
+  logic                  s_axil_rvalid;
+  logic                  s_axil_rready;
+  logic [          31:0] s_axil_rdata;
+  logic [           1:0] s_axil_rresp;
+
+  // AXI4 manager
+  logic                  m_axi_awvalid;
+  logic                  m_axi_awready;
+  logic [           0:0] m_axi_awid;
+  logic [          63:0] m_axi_awaddr;
+  logic [           7:0] m_axi_awlen;
+  logic [           2:0] m_axi_awsize;
+  logic [           1:0] m_axi_awburst;
+  logic                  m_axi_awlock;
+  logic [           3:0] m_axi_awcache;
+  logic [           2:0] m_axi_awprot;
+  logic [           3:0] m_axi_awqos;
+  logic                  m_axi_wvalid;
+  logic                  m_axi_wready;
+  logic [          63:0] m_axi_wdata;
+  logic [           7:0] m_axi_wstrb;
+  logic                  m_axi_wlast;
+  logic                  m_axi_bvalid;
+  logic                  m_axi_bready;
+  logic [           0:0] m_axi_bid;
+  logic [           1:0] m_axi_bresp;
+  logic                  m_axi_arvalid;
+  logic                  m_axi_arready;
+  logic [           0:0] m_axi_arid;
+  logic [          63:0] m_axi_araddr;
+  logic [           7:0] m_axi_arlen;
+  logic [           2:0] m_axi_arsize;
+  logic [           1:0] m_axi_arburst;
+  logic                  m_axi_arlock;
+  logic [           3:0] m_axi_arcache;
+  logic [           2:0] m_axi_arprot;
+  logic [           3:0] m_axi_arqos;
+  logic                  m_axi_rvalid;
+  logic                  m_axi_rready;
+  logic [           0:0] m_axi_rid;
+  logic [          63:0] m_axi_rdata;
+  logic [           1:0] m_axi_rresp;
+  logic                  m_axi_rlast;
+
+  // Lookup request and result
+  logic                  lookup_valid;
+  logic                  lookup_ready;
+  logic [ KEY_WIDTH-1:0] lookup_key;
+  logic [   TABLE_W-1:0] lookup_table;
+  logic                  lookup_parity;
+  logic [     TAG_W-1:0] lookup_tag;
+  logic                  result_valid;
+  logic                  result_hit;
+  logic [    SLOT_W-1:0] result_slot;
+  logic [  ACTION_W-1:0] result_action;
+  logic [     TAG_W-1:0] result_tag;
+  logic [  STATUS_W-1:0] result_status;
+
+  // TCAM bus
+  logic                  tcam_cmd_valid;
+  logic [ TCAM_OP_W-1:0] tcam_cmd_op;
+  logic [    SLOT_W-1:0] tcam_cmd_index;
+  logic [TCAM_TAG_W-1:0] tcam_cmd_tag;
+  logic [    WORD_W-1:0] tcam_cmd_data;
+  logic                  tcam_cmd_word_sel;
+  logic                  tcam_cmd_parity;
+  logic                  tcam_rsp_valid;
+  logic [TCAM_TAG_W-1:0] tcam_rsp_tag;
+  logic                  tcam_rsp_hit;
+  logic [    SLOT_W-1:0] tcam_rsp_index;
+  logic [    WORD_W-1:0] tcam_rsp_data;
+  logic                  tcam_rsp_entry_valid;
+  logic                  tcam_rsp_parity_error;
+
+  logic                  irq_completion;
+  logic                  irq_fault;
+
+  // Device fault injection and backdoor
+  logic [          31:0] fault_seq;
+  logic [           2:0] fault_kind;
+  logic [    SLOT_W-1:0] fault_slot;
+  logic [           1:0] fault_field;
+  logic [           7:0] fault_bit;
+  logic [           2:0] fault_op;
+  logic                  fault_any_op;
+  logic                  fault_index_only;
+  logic                  fault_perform;
+  logic [TCAM_TAG_W-1:0] fault_tag;
+  logic [           7:0] fault_count;
+  logic [           3:0] fault_pending;
+  logic [          63:0] fault_fired_cycle;
+  logic [    SLOT_W-1:0] peek_slot;
+  logic [    WORD_W-1:0] peek_data;
+  logic [    WORD_W-1:0] peek_mask;
+  logic                  peek_valid;
+  logic                  peek_parity_ok;
+  logic [          31:0] dev_search_count;
+  logic [          31:0] dev_write_data_count;
+  logic [          31:0] dev_write_mask_valid_count;
+  logic [          31:0] dev_read_count;
+  logic [          31:0] dev_invalidate_count;
+  logic [          31:0] dev_parity_discard_count;
+  logic [          31:0] dev_fault_fired_count;
+
+  // Lookup driver controls
+  logic                  drv_enable;
+  logic [          31:0] drv_count;
+  logic [           8:0] drv_rate;
+  logic                  drv_random;
+  logic [          31:0] drv_seed;
+  logic [          31:0] drv_pool_size;
+  logic [          31:0] drv_issued;
+  logic [          31:0] pool_load_seq;
+  logic [          31:0] pool_loaded_size;
+  logic [          31:0] log_flush_seq;
+
+  // Check counters
+  logic [          31:0] stat_accepted;
+  logic [          31:0] stat_results;
+  logic [          31:0] stat_windows;
+  logic [          31:0] stat_window_errors;
+  logic [          31:0] stat_latency_errors;
+  logic [          31:0] stat_reset_errors;
+  logic [          31:0] check_errors;
+
+  assign check_errors = stat_window_errors + stat_latency_errors + stat_reset_errors;
+
+  // Design under test
+  atc_top dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .s_axil_awvalid       (s_axil_awvalid),
+      .s_axil_awready       (s_axil_awready),
+      .s_axil_awaddr        (s_axil_awaddr),
+      .s_axil_awprot        (s_axil_awprot),
+      .s_axil_wvalid        (s_axil_wvalid),
+      .s_axil_wready        (s_axil_wready),
+      .s_axil_wdata         (s_axil_wdata),
+      .s_axil_wstrb         (s_axil_wstrb),
+      .s_axil_bvalid        (s_axil_bvalid),
+      .s_axil_bready        (s_axil_bready),
+      .s_axil_bresp         (s_axil_bresp),
+      .s_axil_arvalid       (s_axil_arvalid),
+      .s_axil_arready       (s_axil_arready),
+      .s_axil_araddr        (s_axil_araddr),
+      .s_axil_arprot        (s_axil_arprot),
+      .s_axil_rvalid        (s_axil_rvalid),
+      .s_axil_rready        (s_axil_rready),
+      .s_axil_rdata         (s_axil_rdata),
+      .s_axil_rresp         (s_axil_rresp),
+      .m_axi_awvalid        (m_axi_awvalid),
+      .m_axi_awready        (m_axi_awready),
+      .m_axi_awid           (m_axi_awid),
+      .m_axi_awaddr         (m_axi_awaddr),
+      .m_axi_awlen          (m_axi_awlen),
+      .m_axi_awsize         (m_axi_awsize),
+      .m_axi_awburst        (m_axi_awburst),
+      .m_axi_awlock         (m_axi_awlock),
+      .m_axi_awcache        (m_axi_awcache),
+      .m_axi_awprot         (m_axi_awprot),
+      .m_axi_awqos          (m_axi_awqos),
+      .m_axi_wvalid         (m_axi_wvalid),
+      .m_axi_wready         (m_axi_wready),
+      .m_axi_wdata          (m_axi_wdata),
+      .m_axi_wstrb          (m_axi_wstrb),
+      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_bvalid         (m_axi_bvalid),
+      .m_axi_bready         (m_axi_bready),
+      .m_axi_bid            (m_axi_bid),
+      .m_axi_bresp          (m_axi_bresp),
+      .m_axi_arvalid        (m_axi_arvalid),
+      .m_axi_arready        (m_axi_arready),
+      .m_axi_arid           (m_axi_arid),
+      .m_axi_araddr         (m_axi_araddr),
+      .m_axi_arlen          (m_axi_arlen),
+      .m_axi_arsize         (m_axi_arsize),
+      .m_axi_arburst        (m_axi_arburst),
+      .m_axi_arlock         (m_axi_arlock),
+      .m_axi_arcache        (m_axi_arcache),
+      .m_axi_arprot         (m_axi_arprot),
+      .m_axi_arqos          (m_axi_arqos),
+      .m_axi_rvalid         (m_axi_rvalid),
+      .m_axi_rready         (m_axi_rready),
+      .m_axi_rid            (m_axi_rid),
+      .m_axi_rdata          (m_axi_rdata),
+      .m_axi_rresp          (m_axi_rresp),
+      .m_axi_rlast          (m_axi_rlast),
+      .lookup_valid         (lookup_valid),
+      .lookup_ready         (lookup_ready),
+      .lookup_key           (lookup_key),
+      .lookup_table         (lookup_table),
+      .lookup_parity        (lookup_parity),
+      .lookup_tag           (lookup_tag),
+      .result_valid         (result_valid),
+      .result_hit           (result_hit),
+      .result_slot          (result_slot),
+      .result_action        (result_action),
+      .result_tag           (result_tag),
+      .result_status        (result_status),
+      .tcam_cmd_valid       (tcam_cmd_valid),
+      .tcam_cmd_op          (tcam_cmd_op),
+      .tcam_cmd_index       (tcam_cmd_index),
+      .tcam_cmd_tag         (tcam_cmd_tag),
+      .tcam_cmd_data        (tcam_cmd_data),
+      .tcam_cmd_word_sel    (tcam_cmd_word_sel),
+      .tcam_cmd_parity      (tcam_cmd_parity),
+      .tcam_rsp_valid       (tcam_rsp_valid),
+      .tcam_rsp_tag         (tcam_rsp_tag),
+      .tcam_rsp_hit         (tcam_rsp_hit),
+      .tcam_rsp_index       (tcam_rsp_index),
+      .tcam_rsp_data        (tcam_rsp_data),
+      .tcam_rsp_entry_valid (tcam_rsp_entry_valid),
+      .tcam_rsp_parity_error(tcam_rsp_parity_error),
+      .irq_completion       (irq_completion),
+      .irq_fault            (irq_fault)
+  );
+
+  // TCAM device
+  atc_tcam_model #(
+      .OP_LOG(OP_LOG)
+  ) device (
+      .clk                   (clk),
+      .latency               (device_latency),
+      .cmd_valid             (tcam_cmd_valid),
+      .cmd_op                (tcam_cmd_op),
+      .cmd_index             (tcam_cmd_index),
+      .cmd_tag               (tcam_cmd_tag),
+      .cmd_data              (tcam_cmd_data),
+      .cmd_word_sel          (tcam_cmd_word_sel),
+      .cmd_parity            (tcam_cmd_parity),
+      .rsp_valid             (tcam_rsp_valid),
+      .rsp_tag               (tcam_rsp_tag),
+      .rsp_hit               (tcam_rsp_hit),
+      .rsp_index             (tcam_rsp_index),
+      .rsp_data              (tcam_rsp_data),
+      .rsp_entry_valid       (tcam_rsp_entry_valid),
+      .rsp_parity_error      (tcam_rsp_parity_error),
+      .fault_seq             (fault_seq),
+      .fault_kind            (fault_kind),
+      .fault_slot            (fault_slot),
+      .fault_field           (fault_field),
+      .fault_bit             (fault_bit),
+      .fault_op              (fault_op),
+      .fault_any_op          (fault_any_op),
+      .fault_index_only      (fault_index_only),
+      .fault_perform         (fault_perform),
+      .fault_tag             (fault_tag),
+      .fault_count           (fault_count),
+      .fault_pending         (fault_pending),
+      .fault_fired_cycle     (fault_fired_cycle),
+      .peek_slot             (peek_slot),
+      .peek_data             (peek_data),
+      .peek_mask             (peek_mask),
+      .peek_valid            (peek_valid),
+      .peek_parity_ok        (peek_parity_ok),
+      .search_count          (dev_search_count),
+      .write_data_count      (dev_write_data_count),
+      .write_mask_valid_count(dev_write_mask_valid_count),
+      .read_count            (dev_read_count),
+      .invalidate_count      (dev_invalidate_count),
+      .parity_discard_count  (dev_parity_discard_count),
+      .fault_fired_count     (dev_fault_fired_count)
+  );
+
+  // Start values of everything the tests drive
+  initial begin
+    clk = 1'b0;
+    rst_n = 1'b0;
+    cycle = '0;
+    watchdog_limit = 64'd20_000_000;
+    device_latency = 4'(DEVICE_LATENCY_MAX);
+    expected_latency = 5'(DEVICE_LATENCY_MAX + LOOKUP_EXTRA);
+    {s_axil_awvalid, s_axil_awaddr, s_axil_awprot, s_axil_wvalid, s_axil_wdata, s_axil_wstrb} = '0;
+    {s_axil_bready, s_axil_arvalid, s_axil_araddr, s_axil_arprot, s_axil_rready} = '0;
+    {m_axi_awready, m_axi_wready, m_axi_bvalid, m_axi_bid, m_axi_bresp} = '0;
+    {m_axi_arready, m_axi_rvalid, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast} = '0;
+    {fault_seq, fault_kind, fault_slot, fault_field, fault_bit} = '0;
+    {fault_op, fault_any_op, fault_index_only, fault_perform, fault_tag, fault_count, peek_slot} = '0;
+    drv_enable = 1'b0;
+    drv_count = '0;
+    drv_rate = 9'd256;
+    drv_random = 1'b0;
+    drv_seed = 32'd1;
+    drv_pool_size = '0;
+    pool_load_seq = '0;
+    log_flush_seq = '0;
+  end
+
+  always #(CLOCK_HALF_PERIOD) clk = ~clk;
+
+  // Count cycles and stop a hung run
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= watchdog_limit) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lookup driver
+
+  logic [POOL_W-1:0] pool         [POOL_DEPTH];
+  logic [      31:0] expect_seq   [         $];
+  logic [      63:0] expect_cycle [         $];
+  logic [      31:0] pool_seen;
+  logic [      31:0] pool_cursor;
+  logic [      31:0] pool_index;
+  logic [      31:0] seq_next;
+  logic [      31:0] random_state;
+  logic              drv_enable_q;
+  logic [      31:0] flush_seen;
+  int                request_file;
+  int                result_file;
+
+  initial begin
+    request_file = $fopen(REQUEST_LOG, "w");
+    result_file = $fopen(RESULT_LOG, "w");
+    pool_seen = '0;
+    pool_loaded_size = '0;
+    pool_cursor = '0;
+    pool_index = '0;
+    seq_next = '0;
+    random_state = 32'h1;
+    drv_enable_q = 1'b0;
+    drv_issued = '0;
+    flush_seen = '0;
+    lookup_valid = 1'b0;
+    lookup_key = '0;
+    lookup_table = '0;
+    lookup_parity = 1'b0;
+    lookup_tag = '0;
+  end
+
+  function automatic logic [31:0] next_random(logic [31:0] state);
+    logic [31:0] value;
+    value = state;
+    value = value ^ (value << 13);
+    value = value ^ (value >> 17);
+    value = value ^ (value << 5);
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    logic accepted;
+    logic more;
+    logic [POOL_W-1:0] entry;
+
+    // Load a new pool
+    if (pool_load_seq !== pool_seen) begin
+      pool_seen = pool_load_seq;
+      $readmemh(POOL_FILE, pool, 0, int'(drv_pool_size) - 1);
+      pool_loaded_size = drv_pool_size;
+      pool_cursor = '0;
+    end
+
+    // Flush the logs for a read from Python
+    if (log_flush_seq !== flush_seen) begin
+      flush_seen = log_flush_seq;
+      $fflush(request_file);
+      $fflush(result_file);
+    end
+
+    // Restart counts and the random stream on enable
+    if (drv_enable && !drv_enable_q) begin
+      drv_issued   = '0;
+      random_state = (drv_seed == 0) ? 32'h1 : drv_seed;
+    end
+    drv_enable_q = drv_enable;
+
+    // Log the request taken in this cycle
+    accepted = lookup_valid && lookup_ready === 1'b1;
+    if (accepted) begin
+      $fdisplay(request_file, "Q %0d %0d %0d", seq_next, pool_index, cycle);
+      stat_accepted = stat_accepted + 1;
+      expect_seq.push_back(seq_next);
+      expect_cycle.push_back(cycle);
+      seq_next   = seq_next + 1;
+      drv_issued = drv_issued + 1;
+    end
+
+    // Present the next request, or hold the one not yet taken
+    more = drv_enable && pool_loaded_size != 0 && (drv_count == 0 || drv_issued < drv_count);
+    if (!more) begin
+      lookup_valid <= 1'b0;
+    end else if (accepted || !lookup_valid) begin
+      random_state = next_random(random_state);
+      if (drv_rate >= 9'd256 || {1'b0, random_state[7:0]} < drv_rate) begin
+        if (drv_random) begin
+          random_state = next_random(random_state);
+          pool_index   = random_state % pool_loaded_size;
+        end else begin
+          pool_index  = pool_cursor;
+          pool_cursor = (pool_cursor + 1 >= pool_loaded_size) ? '0 : pool_cursor + 1;
+        end
+        entry = pool[pool_index];
+        lookup_valid <= 1'b1;
+        lookup_key <= entry[KEY_WIDTH-1:0];
+        lookup_table <= entry[KEY_WIDTH+:TABLE_W];
+        lookup_parity <= ^{entry[KEY_WIDTH-1:0], entry[KEY_WIDTH+:TABLE_W]} ^ entry[POOL_W-1];
+        lookup_tag <= seq_next[TAG_W-1:0];
+      end else begin
+        lookup_valid <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Result collector and lookup checks
+
+  logic [WINDOW-1:0] eligible_history;
+  logic [WINDOW-1:0] accept_history;
+  logic init_seen;
+  logic rst_n_q;
+  logic [31:0] cycles_since_reset;
+
+  initial begin
+    eligible_history = '0;
+    accept_history = '0;
+    init_seen = 1'b0;
+    rst_n_q = 1'b0;
+    cycles_since_reset = '0;
+    stat_accepted = '0;
+    stat_results = '0;
+    stat_windows = '0;
+    stat_window_errors = '0;
+    stat_latency_errors = '0;
+    stat_reset_errors = '0;
+  end
+
+  always @(posedge clk) begin
+    logic [31:0] seq;
+    logic [63:0] issued;
+    logic outputs_idle;
+    logic valid_idle;
+
+    // Valid and ready outputs are low while rst_n is held low. In the cycle
+    // after any reset edge, even of a one-cycle reset, the valid outputs and
+    // lookup_ready are low too (the readies of idle AXI subordinates may rise).
+    outputs_idle = {lookup_ready, result_valid, tcam_cmd_valid, irq_completion, irq_fault,
+                    m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready,
+                    s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready,
+                    s_axil_rvalid} === '0;
+    valid_idle = {lookup_ready, result_valid, tcam_cmd_valid, irq_completion, irq_fault,
+                  m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, s_axil_bvalid,
+                  s_axil_rvalid} === '0;
+    if (cycle > 0 && !rst_n_q && (rst_n !== 1'b1 ? !outputs_idle : !valid_idle)) begin
+      stat_reset_errors = stat_reset_errors + 1;
+      $error("cycle %0d: output high after a reset edge: lookup_ready %b result_valid %b %s %b",
+             cycle, lookup_ready, result_valid,
+             "tcam_cmd_valid, irq, m_axi aw/w/b/ar/r, s_axil aw/w/b/ar/r", {
+             tcam_cmd_valid, irq_completion, irq_fault, m_axi_awvalid, m_axi_wvalid, m_axi_bready,
+             m_axi_arvalid, m_axi_rready, s_axil_awready, s_axil_wready, s_axil_bvalid,
+             s_axil_arready, s_axil_rvalid});
+    end
+
+    // lookup_ready stays low until a start-up sweep over every slot can have ended
+    if (rst_n !== 1'b1) cycles_since_reset = '0;
+    else if (cycles_since_reset != '1) cycles_since_reset = cycles_since_reset + 1;
+    if (lookup_ready === 1'b1 && cycles_since_reset < 32'(SLOT_COUNT)) begin
+      stat_reset_errors = stat_reset_errors + 1;
+      $error("cycle %0d: lookup_ready high %0d cycles after reset", cycle, cycles_since_reset);
+    end
+
+    if (rst_n !== 1'b1) begin
+      // Forget everything in flight at reset
+      if (rst_n_q) $fdisplay(request_file, "X %0d", cycle);
+      expect_seq.delete();
+      expect_cycle.delete();
+      eligible_history = '0;
+      accept_history = '0;
+      init_seen = 1'b0;
+    end else begin
+      if (lookup_ready === 1'b1 && !init_seen) begin
+        init_seen = 1'b1;
+        $fdisplay(request_file, "I %0d", cycle);
+      end
+
+      // 15 of any 16 cycles accept while the request is held valid
+      eligible_history = {eligible_history[WINDOW-2:0], init_seen && lookup_valid};
+      accept_history   = {accept_history[WINDOW-2:0], lookup_valid && lookup_ready === 1'b1};
+      if (eligible_history == '1) begin
+        stat_windows = stat_windows + 1;
+        if ($countones(accept_history) != WINDOW - 1) begin
+          stat_window_errors = stat_window_errors + 1;
+          $error("cycle %0d: %0d of %0d cycles accepted", cycle, $countones(accept_history),
+                 WINDOW);
+        end
+      end
+
+      // Result, checked for tag and latency
+      if (result_valid !== 1'b0) begin
+        stat_results = stat_results + 1;
+        $fdisplay(result_file, "R %0d %0d %0d %0d %0d %0d", cycle, result_tag, result_hit,
+                  result_slot, result_action, result_status);
+        if (result_valid !== 1'b1) begin
+          stat_latency_errors = stat_latency_errors + 1;
+          $error("cycle %0d: result_valid unknown", cycle);
+        end else if (expect_seq.size() == 0) begin
+          stat_latency_errors = stat_latency_errors + 1;
+          $error("cycle %0d: result tag %0d with no request outstanding", cycle, result_tag);
+        end else begin
+          seq = expect_seq.pop_front();
+          issued = expect_cycle.pop_front();
+          if (result_tag !== seq[TAG_W-1:0] || cycle - issued != 64'(expected_latency)) begin
+            stat_latency_errors = stat_latency_errors + 1;
+            $error("cycle %0d: result tag %0d latency %0d, expected tag %0d latency %0d", cycle,
+                   result_tag, cycle - issued, seq[TAG_W-1:0], expected_latency);
+          end
+        end
+      end
+    end
+    rst_n_q = rst_n === 1'b1;
+  end
+
+  final begin
+    $fflush(request_file);
+    $fflush(result_file);
+  end
+
+endmodule

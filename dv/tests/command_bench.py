@@ -1,0 +1,465 @@
+# Command-path bench on top of the environment
+
+import logging
+import random
+from dataclasses import dataclass
+from pathlib import Path
+
+from cocotb.triggers import ClockCycles
+
+from atc_defs import (
+    CTRL_START,
+    DESC_BYTES,
+    KEY_MASK,
+    RESP_DECERR,
+    RESP_OKAY,
+    Csr,
+    Descriptor,
+    Reason,
+    RegionCsr,
+    prefix_key_mask,
+    region_cfg_word,
+    region_csr,
+)
+from atc_model import AtcModel
+from atc_ordering import OrderingChecker, SearchRecord
+from env import AtcEnv
+from env.records import PoolEntry, search_word, tcam_mask_word
+
+CASES = Path(__file__).resolve().parent / "cases"
+
+# Margin on the observed command windows, in cycles, for sampling skew
+WINDOW_MARGIN = 2
+
+# Errors logged in full before the rest are only counted
+LOG_LIMIT = 40
+
+
+@dataclass
+class RegionSpec:
+    region: int
+    base: int
+    size: int
+    key_width: int
+    acl: bool = False
+    default_action: int = 0
+    fail_action: int = 0
+
+
+@dataclass
+class RuleSpec:
+    """One rule of a rule set file, with a key that hits it."""
+
+    table: int
+    handle: int
+    key: int
+    mask: int
+    action: int
+    priority: int = 0
+    length: int = -1
+    probe_key: int = 0
+
+    def insert(self, handle=None, action=None):
+        return Descriptor.insert(
+            self.table,
+            self.handle if handle is None else handle,
+            self.key,
+            self.mask,
+            self.action if action is None else action,
+            self.priority,
+        )
+
+    def delete(self):
+        return Descriptor.delete(self.table, self.handle)
+
+    def read(self):
+        return Descriptor.read(self.table, self.handle)
+
+    def entry(self, bad_parity=False):
+        return PoolEntry(self.probe_key, self.table, bad_parity)
+
+
+def assign_probes(rules, rng, key_width):
+    """Give every rule a lookup key inside it, random where its mask is zero."""
+    for rule in rules:
+        free = ~rule.mask & ((1 << key_width) - 1)
+        rule.probe_key = rule.key | (rng.getrandbits(key_width) & free)
+    return rules
+
+
+def load_route_rules(name, table, key_width):
+    rules = []
+    for line in (CASES / name).read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        handle, prefix, length, action = line.split()
+        key, mask = prefix_key_mask(key_width, int(prefix, 16), int(length))
+        rules.append(RuleSpec(table, int(handle), key, mask, int(action, 16), 0, int(length)))
+    return rules
+
+
+def load_acl_rules(name, table):
+    rules = []
+    for line in (CASES / name).read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        handle, priority, key, mask, action = line.split()
+        rules.append(
+            RuleSpec(table, int(handle), int(key, 16), int(mask, 16), int(action, 16), int(priority))
+        )
+    return rules
+
+
+class CommandBench:
+    """Drives commands and searches through the environment and checks both
+    against the reference model."""
+
+    def __init__(self, dut, name, latency=12, seed=1, budget=3_000_000, axi_pause=0.0,
+                 axil_pause=0.0):
+        self.dut = dut
+        self.log = logging.getLogger(f"cocotb.{name}")
+        self.rng = random.Random(seed)
+        self.seed = seed
+        self.env = AtcEnv(dut, latency=latency, seed=seed, axi_pause=axi_pause,
+                          axil_pause=axil_pause)
+        self.model = AtcModel()
+        self.checker = OrderingChecker(self.model)
+        self.budget = budget
+        self.errors = []
+        self.commands_checked = 0
+        self.observed_windows = 0
+        self.check_errors_before = 0
+        self.reasons = {}
+        self.read_log = []
+        self.write_log = []
+        self.cons_log = []
+        self.read_cursor = 0
+        self.cpl_write_cursor = 0
+        self.last_batch = None
+        self.last_windows = []
+        self._decerr_ranges = []
+        self._decerr_pending = 0
+        self._hook_memory()
+
+    # Memory hooks
+
+    def _hook_memory(self):
+        env = self.env
+        read_inner = env.ram.read_if._read
+        write_inner = env.ram.write_if._write
+        send_inner = env.ram.read_if.r_channel.send
+
+        async def read(address, length):
+            self.read_log.append((env.cycle, address))
+            for item in self._decerr_ranges:
+                low, high, left = item
+                if low <= address < high and left != 0:
+                    item[2] = left - 1
+                    self._decerr_pending += 1
+                    raise IOError(f"injected DECERR at 0x{address:x}")
+            return await read_inner(address, length)
+
+        async def write(address, data):
+            self.write_log.append((env.cycle, address))
+            return await write_inner(address, data)
+
+        # AxiRam answers a failed read with SLVERR; turn the marked ones into DECERR
+        async def send(beat):
+            if self._decerr_pending:
+                self._decerr_pending -= 1
+                beat.rresp = RESP_DECERR
+            await send_inner(beat)
+
+        env.ram.read_if._read = read
+        env.ram.write_if._write = write
+        env.ram.read_if.r_channel.send = send
+
+    def inject_decerr(self, address, length=8, count=1):
+        """Answer DECERR to the next `count` read beats in [address, address+length)."""
+        self._decerr_ranges.append([address, address + length, count])
+
+    # Errors
+
+    def fail(self, messages):
+        for message in messages:
+            if len(self.errors) < LOG_LIMIT:
+                self.log.error("%s", message)
+            self.errors.append(message)
+
+    def expect(self, condition, message):
+        if not condition:
+            self.fail([message])
+
+    def finish(self):
+        """Final checks of a test: testbench checks and every mismatch seen."""
+        self.fail(self.checker.check())
+        checks = self.env.check_errors() - self.check_errors_before
+        if checks:
+            self.fail([f"testbench checks flagged {checks} violations {self.env.lookups.stats()}"])
+        reasons = ", ".join(f"{name} {count}" for name, count in sorted(self.reasons.items()))
+        self.log.info("completions: %s", reasons)
+        self.log.info(
+            "searches: %d hits, %d issued inside a command window, %d of them saw the new table",
+            self.checker.hits,
+            self.checker.in_window,
+            self.checker.new_in_window,
+        )
+        self.log.info(
+            "command windows from observed fetch and completion beats: %d of %d",
+            self.observed_windows,
+            self.commands_checked,
+        )
+        self.log.info(
+            "%d commands and %d searches checked, %d mismatches",
+            self.commands_checked,
+            self.checker.checked,
+            len(self.errors),
+        )
+        if self.errors:
+            raise AssertionError(f"{len(self.errors)} mismatches, first: {self.errors[0]}")
+
+    # Bring-up
+
+    async def bring_up(self, regions, pool=(), global_fail_action=0xEEEE0000, cmd_log2=6,
+                       cpl_log2=6, start=True):
+        env = self.env
+        self.model.set_key_pool([(entry.table, entry.key) for entry in pool])
+
+        # Count only the testbench check failures from this test on
+        await ClockCycles(self.dut.clk, 1)
+        self.check_errors_before = env.check_errors()
+        await env.reset()
+        env.set_watchdog(env.cycle + self.budget)
+        await self._discard_old_lookups()
+        if not start:
+            return
+        await self.start()
+        await self.csr_write(Csr.GLOBAL_FAIL_ACTION, global_fail_action)
+        for spec in regions:
+            await self.configure(spec)
+        await self.setup_rings(cmd_log2, cpl_log2)
+
+    async def start(self):
+        env = self.env
+        await env.start()
+        self.model.csr_write(Csr.DEVICE_LATENCY, env.latency, RESP_OKAY)
+        self.model.csr_write(Csr.CTRL, CTRL_START, RESP_OKAY)
+
+    async def _discard_old_lookups(self):
+        # The testbench logs of earlier tests in this simulation are still in
+        # the files; read them once and forget their unmatched requests.
+        await self.env.lookups.read()
+        self.env.lookups._outstanding.clear()
+
+    async def setup_rings(self, cmd_log2=6, cpl_log2=6):
+        await self.env.setup_rings(cmd_log2=cmd_log2, cpl_log2=cpl_log2)
+        self.read_log.clear()
+        self.write_log.clear()
+        self.cons_log.clear()
+        self.read_cursor = 0
+        self.cpl_write_cursor = 0
+
+    async def configure(self, spec, enable=True):
+        await self.csr_write(region_csr(spec.region, RegionCsr.BASE), spec.base)
+        await self.csr_write(region_csr(spec.region, RegionCsr.SIZE), spec.size)
+        await self.csr_write(region_csr(spec.region, RegionCsr.DEFAULT_ACTION), spec.default_action)
+        await self.csr_write(region_csr(spec.region, RegionCsr.FAIL_ACTION), spec.fail_action)
+        await self.csr_write(
+            region_csr(spec.region, RegionCsr.CFG), region_cfg_word(False, spec.acl, spec.key_width)
+        )
+        if enable:
+            await self.csr_write(
+                region_csr(spec.region, RegionCsr.CFG),
+                region_cfg_word(True, spec.acl, spec.key_width),
+            )
+
+    async def csr_write(self, addr, value, exec_may_hold=False):
+        """Write a CSR, check its response against the model and apply it."""
+        start = self.env.cycle
+        resp = await self.env.csr_write_resp(addr, value)
+        self.fail(self.model.csr_write(addr, value, resp, start=start, end=self.env.cycle,
+                                       exec_may_hold=exec_may_hold))
+        return resp
+
+    # Commands
+
+    def _window(self, index, submit_cycle, fallback_end):
+        """Observed bounds of where one command may take effect."""
+        env = self.env
+        last_beat = env.cmd_entry_address(index) + DESC_BYTES - 8
+        start = submit_cycle
+        for position in range(self.read_cursor, len(self.read_log)):
+            cycle, address = self.read_log[position]
+            if address == last_beat and cycle >= submit_cycle:
+                start = cycle - WINDOW_MARGIN
+                self.read_cursor = position + 1
+                break
+        observed = start != submit_cycle
+        end = fallback_end
+        cpl_low = env.cpl_base
+        cpl_high = env.cpl_base + DESC_BYTES * env.cpl_size
+        for position in range(self.cpl_write_cursor, len(self.write_log)):
+            cycle, address = self.write_log[position]
+            if cpl_low <= address < cpl_high and (address - cpl_low) % DESC_BYTES == 0:
+                end = cycle + WINDOW_MARGIN
+                self.cpl_write_cursor = position + 1
+                self.observed_windows += observed
+                break
+        return start, end
+
+    def check_completions(self, descriptors, indices, completions, submit_cycle, collect_cycle,
+                          fetch_errors=(), device_fault=False):
+        """Check completions in order against the model, which applies each command."""
+        if len(completions) != len(descriptors):
+            self.fail([f"{len(completions)} completions for {len(descriptors)} commands"])
+        self.last_windows = []
+        for position, (desc, index, cpl) in enumerate(zip(descriptors, indices, completions)):
+            start, end = self._window(index, submit_cycle, collect_cycle)
+            self.last_windows.append((start, end))
+            self.fail(
+                self.model.step(
+                    desc,
+                    cpl,
+                    index,
+                    start=start,
+                    end=end,
+                    fetch_error=position in fetch_errors,
+                    device_fault=device_fault,
+                )
+            )
+            self.commands_checked += 1
+            try:
+                name = Reason(cpl.reason).name
+            except ValueError:
+                name = f"0x{cpl.reason:02x}"
+            self.reasons[name] = self.reasons.get(name, 0) + 1
+        return completions
+
+    def next_indices(self, count):
+        env = self.env
+        return [(env.cmd_prod + i) % (2 * env.cmd_size) for i in range(count)]
+
+    async def run(self, descriptors, pool=None, rate=1.0, random_order=True, fetch_errors=(),
+                  label=None):
+        """Submit commands with optional search traffic, collect and check all."""
+        env = self.env
+        descriptors = list(descriptors)
+        if label:
+            self.log.info("%s: %d commands", label, len(descriptors))
+        if pool is not None:
+            await self.start_searches(pool, rate, random_order)
+        indices = self.next_indices(len(descriptors))
+        submit_cycle = env.cycle
+        completions = await env.run_commands(descriptors)
+        collect_cycle = env.cycle
+        if pool is not None:
+            await self.stop_searches()
+        self.check_completions(descriptors, indices, completions, submit_cycle, collect_cycle,
+                               fetch_errors)
+        self.fail(self.checker.check())
+        return completions
+
+    # Searches
+
+    async def start_searches(self, pool, rate=1.0, random_order=True):
+        await self.env.lookups.load_pool(pool)
+        await self.env.lookups.start(rate=rate, random_order=random_order,
+                                     seed=self.rng.getrandbits(31) + 1)
+
+    async def stop_searches(self):
+        env = self.env
+        await env.lookups.stop()
+        await env.lookups.drain()
+        batch = await env.lookups.read()
+        self.add_batch(batch)
+        self.last_batch = batch
+        return batch
+
+    def add_batch(self, batch):
+        if batch.lost or batch.orphans or batch.pending:
+            self.fail([
+                f"lookups: {len(batch.lost)} lost, {len(batch.orphans)} results without a "
+                f"request, {len(batch.pending)} still pending"
+            ])
+        for request, result in batch.pairs():
+            entry = request.entry
+            if entry is None:
+                self.fail([f"search at cycle {request.cycle} has no pool entry"])
+                continue
+            self.checker.add(
+                SearchRecord(
+                    cycle=request.cycle,
+                    table=entry.table,
+                    key=entry.key,
+                    hit=result.hit,
+                    action=result.action,
+                    status=result.status,
+                    slot=result.slot,
+                    parity_ok=not entry.bad_parity,
+                    tag=result.tag,
+                )
+            )
+
+    async def search(self, pool, count=None, cycles=None, random_order=True):
+        """Searches with no command running, checked against the current table."""
+        await self.env.lookups.load_pool(pool)
+        batch = await self.env.lookups.run(count=count, cycles=cycles, random_order=random_order,
+                                           seed=self.rng.getrandbits(31) + 1)
+        self.add_batch(batch)
+        self.fail(self.checker.check())
+        return batch
+
+    # Whole-state checks
+
+    async def read_all(self, label="READ of every handle"):
+        """READ every handle the model holds; the model checks the contents."""
+        handles = sorted(self.model.handle_region.items())
+        if not handles:
+            return
+        descriptors = [Descriptor.read(region, handle) for handle, region in handles]
+        await self.run(descriptors, label=label)
+
+    async def check_device(self):
+        """Compare the device contents with the model's rules slot by slot."""
+        entries = await self.env.device.dump()
+        by_slot = {}
+        for region in range(len(self.model.rules)):
+            for rule in self.model.rules[region].values():
+                by_slot[rule.slot] = rule
+        mismatches = []
+        for entry in entries:
+            rule = by_slot.get(entry.slot)
+            if rule is None:
+                if entry.valid:
+                    mismatches.append(f"device slot {entry.slot} valid with no rule in the model")
+                continue
+            data = search_word(rule.key, rule.table)
+            mask = tcam_mask_word(rule.mask)
+            if not entry.valid or entry.data != data or entry.mask != mask:
+                mismatches.append(
+                    f"device slot {entry.slot}: valid {int(entry.valid)} data 0x{entry.data:x} "
+                    f"mask 0x{entry.mask:x}, expected handle {rule.handle} data 0x{data:x} "
+                    f"mask 0x{mask:x}"
+                )
+        self.fail(mismatches)
+        for region in range(len(self.model.rules)):
+            self.fail(self.model.ordering_errors(region))
+        self.log.info("device contents checked, %d rules", len(by_slot))
+
+    async def wait_cycles(self, count):
+        await ClockCycles(self.dut.clk, count)
+
+
+def rule_pool(rules, key_width, rng, extra_tables=(7,)):
+    """Lookup pool: a key inside every rule, misses, a bad-parity key and
+    keys of tables with no region."""
+    entries = [rule.entry() for rule in rules]
+    tables = sorted({rule.table for rule in rules})
+    for table in tables:
+        for _ in range(4):
+            entries.append(PoolEntry(rng.getrandbits(key_width), table))
+    if rules:
+        entries.append(rules[0].entry(bad_parity=True))
+    for table in extra_tables:
+        entries.append(PoolEntry(rng.getrandbits(64) & KEY_MASK, table))
+    return list(dict.fromkeys(entries))
