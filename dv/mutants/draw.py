@@ -76,14 +76,23 @@ def main():
     parser.add_argument("unit", choices=sorted(SHARE))
     parser.add_argument("--test", required=True, help="make target that must catch the faults")
     parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--top-up", type=int, default=0,
+                        help="draw this many more faults for a unit whose row left the table")
     args = parser.parse_args()
 
     rows = TABLE.read_text().splitlines(True) if TABLE.exists() else [HEADER]
-    if any(row.split("\t")[1] == args.unit for row in rows[1:]):
+    drawn = {(row.split("\t")[2], int(row.split("\t")[3])) for row in rows[1:] if row.split("\t")[1] == args.unit}
+    if drawn and not args.top_up:
         sys.exit(f"faults for {args.unit} were drawn already")
     control, data = candidates(args.unit)
-    share = SHARE[args.unit]
-    picked = shuffled(control, args.seed)[: (share + 1) // 2] + shuffled(data, args.seed)[: share // 2]
+    if args.top_up:
+        # Replace lost rows from the lines not drawn before, control lines first
+        fresh = [entry for entry in shuffled(control, args.seed) + shuffled(data, args.seed)
+                 if (entry[0], entry[1]) not in drawn]
+        picked = fresh[: args.top_up]
+    else:
+        share = SHARE[args.unit]
+        picked = shuffled(control, args.seed)[: (share + 1) // 2] + shuffled(data, args.seed)[: share // 2]
     next_id = 1 + max((int(row.split("\t")[0][1:]) for row in rows[1:]), default=0)
     for path, number, text in picked:
         new = mutate(text)

@@ -12,11 +12,11 @@ TABLE = Path(__file__).with_name("mutants.tsv")
 WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 EQUIVALENCE = """[gold]
-read_slang {root}/rtl/atc_pkg.sv {root}/{path} --top {module}
+read_slang {gold} --top {module}
 prep -top {module}
 
 [gate]
-read_slang {root}/rtl/atc_pkg.sv {copy}/{path} --top {module}
+read_slang {gate} --top {module}
 prep -top {module}
 
 [strategy sby]
@@ -26,11 +26,24 @@ engine smtbmc bitwuzla
 """
 
 
+def design_files(base):
+    # Expand the shipped file list into absolute paths under base
+    files = []
+    for line in (base / "rtl" / "atc_top.f").read_text().split():
+        if line == "-f":
+            continue
+        if line.endswith(".f"):
+            files += [str(base / name) for name in (base / line).read_text().split()]
+        else:
+            files.append(str(base / line))
+    return " ".join(files)
+
+
 def proved_equivalent(copy, path):
     # A survivor may still be a fault that changes nothing: ask eqy
     module = re.search(r"^module\s+(\w+)", (ROOT / path).read_text(), re.M).group(1)
     config = copy / "equivalence.eqy"
-    config.write_text(EQUIVALENCE.format(root=ROOT, copy=copy, path=path, module=module))
+    config.write_text(EQUIVALENCE.format(gold=design_files(ROOT), gate=design_files(copy), module=module))
     result = subprocess.run(["eqy", "-f", config.name, "-d", "equivalence"], cwd=copy,
                             capture_output=True, text=True)
     (copy / "equivalence.log").write_text(result.stdout + result.stderr)
@@ -39,6 +52,9 @@ def proved_equivalent(copy, path):
 
 def main():
     rows = [row.split("\t") for row in TABLE.read_text().splitlines()[1:]]
+    wanted = set(sys.argv[1:])
+    if wanted:
+        rows = [row for row in rows if row[0] in wanted]
     survivors, unbuilt, equivalent = [], [], []
     for ident, unit, path, line, kind, old, new, test in rows:
         copy = WORK / ident
