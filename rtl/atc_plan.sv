@@ -24,8 +24,9 @@ module atc_plan
   localparam int BASE_W = 12;
   localparam int SIZE_W = 13;
   localparam int BOUND_W = SIZE_W + 1;
-  localparam int SHIFT_W = $clog2(KEY_WIDTH_W + 1);
-  localparam int PRODUCT_W = SIZE_W + KEY_WIDTH_W;
+  localparam int WEIGHT_W = (KEY_WIDTH_W > PRIORITY_W) ? KEY_WIDTH_W : PRIORITY_W;
+  localparam int SHIFT_W = $clog2(WEIGHT_W + 1);
+  localparam int PRODUCT_W = SIZE_W + WEIGHT_W;
   localparam int TARGET_STAGES = 3;
   localparam int TARGET_AGE_W = $clog2(TARGET_STAGES + 1);
   localparam logic [BOUND_W-1:0] LAST_SLOT = BOUND_W'(SLOT_COUNT - 1);
@@ -68,7 +69,7 @@ module atc_plan
 
   // Target pipeline
   logic        [       SIZE_W-1:0] span_q;
-  logic        [  KEY_WIDTH_W-1:0] depth_q;
+  logic        [     WEIGHT_W-1:0] weight_q;
   logic        [      SHIFT_W-1:0] shift_q;
   logic        [    PRODUCT_W-1:0] product_q;
   logic        [      BOUND_W-1:0] target_q;
@@ -111,22 +112,28 @@ module atc_plan
     end
   end
 
-  // Compute the target as base + (size-1) * (width-len) / 2^ceil(log2(width)), one step a cycle
+  // Compute the target one step a cycle
+  // Route weight (width-len) over 2^ceil(log2(width)), ACL weight priority over 2^PRIORITY_W
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       span_q <= '0;
-      depth_q <= '0;
+      weight_q <= '0;
       shift_q <= '0;
       product_q <= '0;
       target_q <= '0;
       target_age <= '0;
     end else begin
       span_q <= size_q - 1'b1;
-      depth_q <= (KEY_WIDTH_W'(prefix_len_q) > key_width_q) ? '0 :
-          key_width_q - KEY_WIDTH_W'(prefix_len_q);
-      shift_q <= ceil_log2_width;
-      product_q <= span_q * depth_q;
-      target_q <= BOUND_W'(base_q) + BOUND_W'(product_q >> shift_q);
+      if (acl_q) begin
+        weight_q <= WEIGHT_W'(priority_q);
+        shift_q  <= SHIFT_W'(PRIORITY_W);
+      end else begin
+        weight_q <= (KEY_WIDTH_W'(prefix_len_q) > key_width_q) ? '0 :
+            WEIGHT_W'(key_width_q - KEY_WIDTH_W'(prefix_len_q));
+        shift_q <= ceil_log2_width;
+      end
+      product_q <= span_q * weight_q;
+      target_q  <= BOUND_W'(base_q) + BOUND_W'(product_q >> shift_q);
       if (cmd.valid && cmd.ready) begin
         target_age <= '0;
       end else if (target_age != TARGET_AGE_W'(TARGET_STAGES)) begin
@@ -290,14 +297,9 @@ module atc_plan
           state <= P_RANGES;
         end
 
-        // Split the window at the target once it is ready, and search an ACL window upward only
+        // Split the window at the target once it is ready
         P_RANGES: begin
-          if (acl_q) begin
-            up_lo_q <= SLOT_W'(lo_q);
-            up_ok_q <= !empty_q;
-            down_ok_q <= 1'b0;
-            state <= P_FIND_UP_REQ;
-          end else if (target_age == TARGET_AGE_W'(TARGET_STAGES)) begin
+          if (target_age == TARGET_AGE_W'(TARGET_STAGES)) begin
             up_lo_q <= SLOT_W'((target_q > lo_q) ? target_q : lo_q);
             up_ok_q <= !empty_q && (target_q <= hi_q);
             down_hi_q <= SLOT_W'(((target_q - 1'b1) < hi_q) ? target_q - 1'b1 : hi_q);
@@ -359,7 +361,7 @@ module atc_plan
   end
 
   // Trie walk request
-  assign trie.req_valid = (state == P_WALK_REQ);
+  assign trie.req_valid = rst_n && (state == P_WALK_REQ);
   assign trie.req_op = TRIE_WALK;
   assign trie.req_region = region_q;
   assign trie.req_prefix = prefix_q;
@@ -380,14 +382,14 @@ module atc_plan
     free.req_priority = priority_q;
     case (state)
       P_BAND_REQ: begin
-        free.req_valid = 1'b1;
+        free.req_valid = rst_n;
         free.req_op = FREE_BAND_WINDOW;
       end
       P_FIND_UP_REQ: begin
-        free.req_valid = up_ok_q;
+        free.req_valid = rst_n && up_ok_q;
       end
       P_FIND_DOWN_REQ: begin
-        free.req_valid = down_ok_q;
+        free.req_valid = rst_n && down_ok_q;
         free.req_lo = SLOT_W'(lo_q);
         free.req_hi = down_hi_q;
         free.req_first = 1'b0;
@@ -402,7 +404,7 @@ module atc_plan
   assign free.q_slot = '0;
 
   // Plan output
-  assign plan.valid = (state == P_OUTPUT);
+  assign plan.valid = rst_n && (state == P_OUTPUT);
   assign plan.index = index_q;
   assign plan.opcode = opcode_q;
   assign plan.reason = reason_q;

@@ -30,12 +30,20 @@ module atc_plan_chk
     input logic                      trie_req_ready,
     input atc_trie_op_e              trie_req_op,
     input logic                      trie_rsp_valid,
+    input logic                      trie_rsp_lo_valid,
+    input logic         [SLOT_W-1:0] trie_rsp_lo,
+    input logic                      trie_rsp_hi_valid,
+    input logic         [SLOT_W-1:0] trie_rsp_hi,
     input logic                      free_req_valid,
     input logic                      free_req_ready,
     input atc_free_op_e              free_req_op,
     input logic         [SLOT_W-1:0] free_req_lo,
     input logic         [SLOT_W-1:0] free_req_hi,
     input logic                      free_rsp_valid,
+    input logic                      free_rsp_lo_valid,
+    input logic         [SLOT_W-1:0] free_rsp_lo,
+    input logic                      free_rsp_hi_valid,
+    input logic         [SLOT_W-1:0] free_rsp_hi,
 
     input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg
 );
@@ -51,7 +59,12 @@ module atc_plan_chk
   logic        [    BOUND_W-1:0] region_last;
   logic                          trie_pending;
   logic                          free_pending;
+  logic                          band_pending;
   logic                          placed_ok;
+  logic                          window_lo_valid;
+  logic        [     SLOT_W-1:0] window_lo;
+  logic                          window_hi_valid;
+  logic        [     SLOT_W-1:0] window_hi;
 
   // Remember the command in flight
   always_ff @(posedge clk) begin
@@ -63,6 +76,11 @@ module atc_plan_chk
       held_region <= '0;
       trie_pending <= 1'b0;
       free_pending <= 1'b0;
+      band_pending <= 1'b0;
+      window_lo_valid <= 1'b0;
+      window_lo <= '0;
+      window_hi_valid <= 1'b0;
+      window_hi <= '0;
     end else begin
       if (cmd_valid && cmd_ready) begin
         held <= 1'b1;
@@ -82,6 +100,24 @@ module atc_plan_chk
         free_pending <= 1'b1;
       end else if (free_rsp_valid) begin
         free_pending <= 1'b0;
+      end
+      if (free_req_valid && free_req_ready) begin
+        band_pending <= (free_req_op == FREE_BAND_WINDOW);
+      end else if (free_rsp_valid) begin
+        band_pending <= 1'b0;
+      end
+
+      // Keep the last window given by the trie walk or the band table
+      if (trie_rsp_valid) begin
+        window_lo_valid <= trie_rsp_lo_valid;
+        window_lo <= trie_rsp_lo;
+        window_hi_valid <= trie_rsp_hi_valid;
+        window_hi <= trie_rsp_hi;
+      end else if (free_rsp_valid && band_pending) begin
+        window_lo_valid <= free_rsp_lo_valid;
+        window_lo <= free_rsp_lo;
+        window_hi_valid <= free_rsp_hi_valid;
+        window_hi <= free_rsp_hi;
       end
     end
   end
@@ -142,6 +178,10 @@ module atc_plan_chk
   assert property (@(posedge clk) !rst_n |-> !cmd_ready)
   else $error("plan: command ready during reset");
 
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !plan_valid && !trie_req_valid && !free_req_valid)
+  else $error("plan: request or plan offered during reset");
+
   // One command and one request at a time
   a_plan_has_command :
   assert property (@(posedge clk) disable iff (!rst_n) plan_valid |-> held)
@@ -193,5 +233,18 @@ module atc_plan_chk
       plan_valid && placed_ok |->
       (BOUND_W'(plan_target) >= region_first) && (BOUND_W'(plan_target) <= region_last))
   else $error("plan: target outside the region");
+
+  a_target_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && placed_ok |->
+      (!window_lo_valid || (plan_target > window_lo)) &&
+      (!window_hi_valid || (plan_target < window_hi)))
+  else $error("plan: target outside the placement window");
+
+  a_find_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_req_valid && (free_req_op == FREE_FIND) |->
+      (BOUND_W'(free_req_lo) >= region_first) && (BOUND_W'(free_req_hi) <= region_last))
+  else $error("plan: search range outside the region");
 
 endmodule
