@@ -12,11 +12,11 @@ TABLE = Path(__file__).with_name("mutants.tsv")
 WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 EQUIVALENCE = """[gold]
-read_slang {gold} --top {module}
+read_slang --allow-toplevel-iface-ports {gold} --top {module}
 prep -top {module}
 
 [gate]
-read_slang {gate} --top {module}
+read_slang --allow-toplevel-iface-ports {gate} --top {module}
 prep -top {module}
 
 [strategy sby]
