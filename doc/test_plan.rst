@@ -127,10 +127,9 @@ results are checked by the ordering checker. Rule sets come from
    * - test_acl_insert_delete
      - The same with 40 ACL rules (key width 104) with tied and distinct
        priorities and overlapping masks. Four fifths of the rules go in best
-       priority first. The rest go in out of order, and because the block
-       places an ACL rule in the first free slot of its window and has no
-       moves yet, most of those complete NO_PLACEMENT, which the model
-       confirms.
+       priority first. The rest go in out of order. The block has no moves
+       yet, so any of those whose legal window is full completes
+       NO_PLACEMENT, which the model confirms.
      - 1, 2, 3, 5
      -
    * - test_reason_codes_change_nothing
