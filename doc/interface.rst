@@ -425,7 +425,10 @@ size)``.
 
 You own ``CMD_PROD`` and ``CPL_CONS``. The block owns ``CMD_CONS`` and
 ``CPL_PROD``. Enabling a ring resets both of its indices to 0. Base and size
-can only be written while the ring is disabled.
+can only be written while the ring is disabled. Disable and re-enable the
+command ring only once every command fetched from it has completed
+(``CMD_CONS`` equals ``CMD_PROD``), because the completions of older commands
+would otherwise advance the new ring.
 
 The block checks every index you write. An index of twice the ring size or
 more is refused, and so is a write that breaks its rule:
@@ -1044,10 +1047,10 @@ FAULT_HEAD0 and FAULT_HEAD1, then write FAULT_POP.
      - Raised when
    * - 0x01
      - KEY_PARITY
-     - A lookup request had bad parity
+     - A lookup result had status KEY_PARITY
    * - 0x02
      - SEARCH_DEVICE_ERROR
-     - A search response had the parity flag
+     - A lookup result had status DEVICE_ERROR
    * - 0x03
      - MISSING_RSP
      - A device response was missing
