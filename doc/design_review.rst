@@ -26,7 +26,9 @@ First review
      - high
      - The action write waits until every search issued before the command
        entered execution has read its action.
-     - ``test_commands``: modify under searches for its own rule every cycle.
+     - ``test_modify_action_own_searches`` in ``test_commands``, and the
+       update engine checker's assertion that the action write comes at least
+       ``DEVICE_LATENCY_MAX + 6`` cycles after the command was taken.
    * - R2
      - Scrub reads a freshly written slot before the shadow commit and
        "repairs" a live rule away.
@@ -44,38 +46,42 @@ First review
      - Power-up RAM contents decode as ECC errors and degrade every region.
      - high
      - The start-up sweep writes a zero codeword into every protected word.
-     - ``test_lookup``: start from a random initial state, no ECC error or
-       degraded region afterwards.
+     - ``test_lookup_random_init``: start from random register and RAM
+       contents, no ECC error or degraded region afterwards.
    * - R5
      - A single ring index rule refuses the consumer write that empties the
        completion ring, and the block deadlocks.
      - high
      - Separate rules for the command producer and the completion consumer
        index.
-     - ``test_commands``: ring wrap at several sizes, illegal writes of each
-       index refused, legal ones taken.
+     - ``test_ring_index_rules`` in ``test_commands``, and the register file's
+       unit testbench with random index writes at 16, 32 and 4,096 entries.
    * - R6
      - A device write with a parity error may or may not have taken effect.
      - high
      - Nothing is committed on an uncertain outcome. INVALIDATE is reissued,
        the committing write is read back.
-     - ``test_commands``: fault injection on each op of an insert and a
-       delete. Moves and flush are not built.
+     - ``test_region_degraded_refuses_commands`` and
+       ``test_fail_closed_after_invalidate_failures`` (failing INVALIDATEs),
+       and the update engine's unit testbench (errors on every op of an insert
+       and a delete, with the write taken and not taken). Moves and flush are
+       not built.
    * - R7
      - AXI bursts in flight at reset finish after it and look like new ring
        entries.
      - high
      - The AXI side shares the reset. Quiesce and an idle status let software
        reset the block alone.
-     - ``test_lookup``: reset under traffic with host memory reset alongside,
-       and an access in the first cycle after it.
+     - ``test_reset_under_traffic`` and ``test_stale_responses_after_reset``
+       in ``test_lookup``: host memory reset alongside, and an access in the
+       first cycle after the reset.
    * - R8
      - A region is disabled and moved while its command waits past the syntax
        check, and the rule lands in another region.
      - high
      - The execute stage re-reads the region registers, and a disable is
        refused while the region holds rules or a command for it executes.
-     - ``test_commands``: disable and reconfigure with commands queued.
+     - ``test_region_disable_with_queued_commands`` in ``test_commands``.
    * - R9
      - During a scrub repair a search for a deny rule falls through to a
        permit rule.
@@ -101,7 +107,8 @@ First review
      - medium
      - A fast device model with per-table valid lists, SystemVerilog-side
        lookup traffic, and parameters for a small formal build.
-     - The device model's own test. Formal is not built.
+     - The TCAM device model's unit testbench and the full-rate lookup tests.
+       Formal is not built.
    * - R13
      - The ECC walk covered only two of five RAMs, so a second upset in the
        others became uncorrectable.
@@ -128,15 +135,15 @@ Second review
      - high
      - DELETE, MODIFY_ACTION and READ are refused with HANDLE_REGION when the
        handle's slot lies outside the descriptor's region.
-     - ``test_commands``: handle of another table.
+     - ``test_handle_region`` in ``test_commands``.
    * - S2
      - The device latency was needed by the start-up sweep before software
        could set it, and a later change made two results land in one cycle.
      - high
      - The device sweep waits for CTRL.START, and DEVICE_LATENCY is refused
        after START.
-     - ``test_commands``: latency write after START refused. ``test_lookup``
-       runs at latencies other than the reset value.
+     - ``test_device_latency_after_start`` in ``test_commands``. The lookup
+       tests run at latencies other than the reset value.
    * - S3
      - An array parity fault made every INVALIDATE of the slot fail, so a
        repair degraded the region, and a flipped parity bit alone was never
@@ -144,14 +151,17 @@ Second review
      - high
      - The device reports array parity only on SEARCH and READ. The scrub is
        to treat a READ parity error as a mismatch.
-     - Device model test. The scrub part is not built.
+     - The TCAM device model's unit testbench, and
+       ``test_array_parity_on_hit`` in ``test_lookup``. The scrub part is not
+       built.
    * - S4
      - A WRITE_MASK_VALID with a flipped bus bit widened a live rule for L
        cycles, or wrote another slot through a flipped index bit.
      - high
      - The device discards a command with bad command parity and changes
        nothing.
-     - Device model test of parity discard.
+     - The TCAM device model's unit testbench (a command with bad parity
+       changes nothing).
    * - S5
      - FLUSH_REGION trusted the free map and left a valid slot behind from a
        move whose source INVALIDATE failed.
