@@ -61,11 +61,11 @@ First review
      - high
      - Nothing is committed on an uncertain outcome. INVALIDATE is reissued,
        the committing write is read back.
-     - ``test_region_degraded_refuses_commands`` and
-       ``test_fail_closed_after_invalidate_failures`` (failing INVALIDATEs),
-       and the update engine's unit testbench (errors on every op of an insert
-       and a delete, with the write taken and not taken). Moves and flush are
-       not built.
+     - ``test_device_errors`` (errors and dropped responses on each write of
+       an insert, INVALIDATE retries),
+       ``test_region_degraded_refuses_commands`` and
+       ``test_fail_closed_after_invalidate_failures``, and the update engine's
+       unit testbench. Moves and flush are not built.
    * - R7
      - AXI bursts in flight at reset finish after it and look like new ring
        entries.

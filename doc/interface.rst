@@ -775,8 +775,10 @@ effect, so the block commits nothing on such an outcome.
   searches then return the fail action until the region is recovered
   (FLUSH_REGION, not built yet, or a reset).
 
-Every update command error counts ``UPDATE_DEVICE_ERROR`` and queues fault
-``UPDATE_DEVICE_ERROR``.
+Every failed device op of an update command counts ``UPDATE_DEVICE_ERROR``
+and queues fault ``UPDATE_DEVICE_ERROR``, once per attempt, so a DELETE whose
+INVALIDATE fails twice before a clean one counts two. An error that the
+command recovers from still counts.
 
 Rules for parts not built yet
 -----------------------------
@@ -1016,7 +1018,7 @@ write clears it. Counters are exact.
      - Rule moves
    * - 15
      - UPDATE_DEVICE_ERROR
-     - Update commands that met a device error
+     - Failed device ops of update commands, one per attempt
    * - 16
      - SCRUB_READS
      - Scrub reads (scrub not built yet)
@@ -1080,7 +1082,7 @@ FAULT_HEAD0 and FAULT_HEAD1, then write FAULT_POP.
      - An INVALIDATE failed four times and the region was degraded
    * - 0x0C
      - UPDATE_DEVICE_ERROR
-     - An update command met a device error
+     - A device op of an update command failed
    * - 0x0D
      - CMD_PROD_ILLEGAL
      - A CMD_PROD write was refused

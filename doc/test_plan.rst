@@ -252,6 +252,52 @@ between steps, since the environment does not check device contents on every
 cycle. Invariant 4 is checked through search results only: a slot reused too
 early would show as a wrong action.
 
+Device error tests
+------------------
+
+All tests are in ``dv/tests/test_device_errors.py`` (``make
+top-test_device_errors``). Each case arms one device fault, runs one command
+with searches at full rate for its own key and its ancestor's key, and checks
+the completion reason exactly, the device ops at the slot, the counters and
+the fault records, then READ of the handle, the same INSERT again and the
+device contents.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_insert_write_data_errors
+     - A /24 INSERT under its /8 ancestor whose WRITE_DATA gets the parity
+       flag with the op discarded, the flag with the op performed, or no
+       response with the op performed (L = 12): DEVICE_ERROR, no
+       WRITE_MASK_VALID, the slot invalidated and never hit, READ
+       UNKNOWN_HANDLE, and the same INSERT succeeds afterwards.
+       COMMANDS_FAILED, UPDATE_DEVICE_ERROR and MISSING_RSP exact, one
+       UPDATE_DEVICE_ERROR record and no other.
+     - 1, 3, 5
+     - R6
+   * - test_insert_write_mask_valid_errors
+     - The same for WRITE_MASK_VALID (L = 3). The slot is read back in every
+       case. Flag with the op discarded: DEVICE_ERROR and nothing changed.
+       Flag with the op performed, and no response with the op performed:
+       OK, the rule in the device and returned by READ and by searches.
+       Counters and records exact.
+     - 1, 3, 5
+     - R6
+   * - test_delete_invalidate_retries
+     - A DELETE whose INVALIDATE gets the parity flag, op discarded, once,
+       twice and three times, and one whose INVALIDATE response is dropped
+       once (L = 7): exactly one clean reissue after the failed attempts,
+       OK, the region neither degraded nor fail-closed. UPDATE_DEVICE_ERROR
+       and its record are exact after one failed attempt and only checked to
+       be non-zero after two or three, because the specification does not
+       say whether they count the command or each attempt.
+     - 1, 5
+     - R6 (INVALIDATE below four failures)
+
 Design review cases
 -------------------
 
@@ -271,7 +317,8 @@ Design review cases
    * - R5 ring index rules
      - test_ring_index_rules
    * - R6 device error with uncertain outcome
-     - test_region_degraded_refuses_commands for INVALIDATE; writes not covered
+     - test_region_degraded_refuses_commands, and the device error tests for
+       the writes of an insert and INVALIDATE retries
    * - R7 AXI transactions in flight at reset
      - test_reset_under_traffic (lookup-path tests)
    * - R8 region disabled with a command past the syntax check
@@ -353,8 +400,8 @@ These are reachable but not yet covered by a command-path test:
 - TRIE_FULL needs more than 4,090 route rules.
 - ECC_ERROR needs an uncorrectable error in a shadow RAM, which no port can
   inject.
-- Device errors on WRITE_DATA and WRITE_MASK_VALID of an insert, with and
-  without the op taking effect (the rest of review case R6).
+- A read-back after a failed WRITE_MASK_VALID that finds the slot valid with a
+  wrong mask, which needs a device fault that corrupts the written mask.
 - Review case R4 (random initial state) and R12 (CI run time) are runs, not
   tests of this plan.
 
