@@ -235,10 +235,15 @@ module atc_arb
     end
   end
 
+  logic cmd_valid_q;
+
+  // Keep the bus quiet in reset, also before the first edge clears the register
+  assign tcam_cmd_valid = rst_n && cmd_valid_q;
+
   // Load the bus command register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tcam_cmd_valid    <= 1'b0;
+      cmd_valid_q       <= 1'b0;
       tcam_cmd_op       <= TCAM_SEARCH;
       tcam_cmd_index    <= '0;
       tcam_cmd_tag      <= '0;
@@ -246,7 +251,7 @@ module atc_arb
       tcam_cmd_parity   <= 1'b0;
       tag_q             <= '0;
     end else begin
-      tcam_cmd_valid <= issue_valid;
+      cmd_valid_q <= issue_valid;
       if (issue_valid) begin
         tcam_cmd_op       <= issue_op;
         tcam_cmd_index    <= issue_index;

@@ -194,17 +194,22 @@ module atc_lkp
     end
   end
 
+  logic result_valid_q;
+
+  // Keep the result port quiet in reset, also before the first edge clears the register
+  assign result_valid = rst_n && result_valid_q;
+
   // Register the result
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      result_valid  <= 1'b0;
+      result_valid_q <= 1'b0;
       result_hit    <= 1'b0;
       result_slot   <= '0;
       result_action <= '0;
       result_tag    <= '0;
       result_status <= ST_OK;
     end else begin
-      result_valid <= response_valid_q;
+      result_valid_q <= response_valid_q;
       if (response_valid_q) begin
         result_hit    <= select_hit;
         result_slot   <= select_slot;
