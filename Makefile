@@ -63,6 +63,15 @@ top-%:
 mutants:
 	$(PYTHON) dv/mutants/run.py
 
+# Line and branch coverage of the RTL under Verilator
+COVERAGE_BUILD := $(BUILD)/coverage
+COVERAGE_JOBS ?= 4
+
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage.py --build $(COVERAGE_BUILD) --seed $(SEED) --jobs $(COVERAGE_JOBS) \
+	  --units "$(UNIT_TESTS)" --top-tests "$(TOP_TESTS)"
+
 # Model-check the ordering protocol (outside CI)
 MURPHI_MODELS := $(patsubst dv/murphi/%.m,%,$(wildcard dv/murphi/*.m))
 
