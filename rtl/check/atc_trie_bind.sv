@@ -16,6 +16,7 @@ bind atc_trie atc_trie_chk #(
     .chain_valid({shuf_port.chain_valid, plan_port.chain_valid}),
     .rsp_valid  ({shuf_port.rsp_valid, plan_port.rsp_valid}),
     .free_nodes (usage.free_nodes),
+    .ram_req    (u_engine.ram_req),
     .trie_done  (init.trie_done),
     .fault_valid(fault.rec_valid),
     .fault_ready(fault.rec_ready),

@@ -20,6 +20,7 @@ module atc_trie_chk
     input logic       [PORT_COUNT-1:0]                   chain_valid,
     input logic       [PORT_COUNT-1:0]                   rsp_valid,
     input logic       [      NODE_W:0]                   free_nodes,
+    input logic                                          ram_req,
     input logic                                          trie_done,
     input logic                                          fault_valid,
     input logic                                          fault_ready,
@@ -94,6 +95,11 @@ module atc_trie_chk
   ) |-> $stable(
       free_nodes
   ));
+
+  // Leave the node RAM alone while the trie is idle
+  a_ram_quiet_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trie_done && (outstanding_q == '0) && !(|req_valid) |-> !ram_req);
 
   // Hold a fault record until it is taken
   a_fault_hold :
