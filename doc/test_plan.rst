@@ -392,8 +392,15 @@ The following are not built in the block yet, so no test covers them:
   review cases R10 (insert rate, 90% full) and R11 (ACL insert through every
   band) wait for it.
 - FLUSH_REGION (completes UNSUPPORTED). The flush override status path is in
-  the model but not exercised.
-- The scrub, with review cases R2, R3, R9 and R13.
+  the model but not exercised. When it is built, its tests must cover review
+  cases S5 (a move whose source INVALIDATE failed four times leaves a valid
+  slot that the free map calls free: the flush must invalidate every slot of
+  the range and clear DEGRADED only on clean responses) and S6 (an
+  uncorrectable handle map, trie or band word in the region: after the flush
+  the ECC walk must find no error and no region may be degraded again).
+- The scrub, with review cases R2, R3, R9 and R13, and the scrub side of S3 (a
+  slot whose stored parity bit alone is flipped reads back with the parity
+  flag and must be repaired within one pass).
 
 These are reachable but not yet covered by a command-path test:
 
