@@ -73,13 +73,13 @@ def main():
         lines = target.read_text().splitlines(True)
         number = int(line)
         if number > len(lines) or lines[number - 1].strip() != old:
-            # Follow a line that moved, as long as its text is still unique
+            # Follow a line that moved to the nearest place with the same text
             matches = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
-            if len(matches) != 1:
+            if not matches:
                 print(f"{ident} {path}:{line} line is gone")
                 unbuilt.append(ident)
                 continue
-            number = matches[0]
+            number = min(matches, key=lambda match: abs(match - number))
         indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + new + "\n"
         target.write_text("".join(lines))
