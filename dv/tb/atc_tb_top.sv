@@ -8,7 +8,6 @@ module atc_tb;
   localparam int POOL_W = WORD_W;
   localparam int SLOT_W = $clog2(SLOT_COUNT);
   localparam int WINDOW = SLOT_PERIOD;
-  localparam realtime CLOCK_HALF_PERIOD = 7.8125;
   localparam string POOL_FILE = "lookup_pool.hex";
   localparam string REQUEST_LOG = "lookup_requests.log";
   localparam string RESULT_LOG = "lookup_results.log";
@@ -327,8 +326,6 @@ module atc_tb;
     pool_load_seq = '0;
     log_flush_seq = '0;
   end
-
-  always #(CLOCK_HALF_PERIOD) clk = ~clk;
 
   // Count cycles and stop a hung run
   always @(posedge clk) begin

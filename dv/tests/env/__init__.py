@@ -7,6 +7,7 @@ import warnings
 from dataclasses import dataclass, field
 
 import cocotb
+from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, RisingEdge, ReadOnly
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 
@@ -50,6 +51,10 @@ DUMP_FILE = "tcam_dump.hex"
 OP_LOG = "tcam_ops.log"
 POOL_DEPTH = 16384
 
+# Clock of 64 MHz, high for the odd picosecond
+CLOCK_PERIOD_PS = 15625
+CLOCK_HIGH_PS = 7813
+
 
 class EnvTimeout(Exception):
     """A wait in the environment ran past its cycle limit."""
@@ -61,6 +66,9 @@ class CsrError(AssertionError):
 
 _LOG_READERS = {}
 
+# Clock task, one for the whole test
+_CLOCK = {"task": None}
+
 # Request numbers of the testbench's control ports, kept for the whole run
 _SEQUENCES = {"fault": 0, "pool": 0, "flush": 0}
 
@@ -70,6 +78,14 @@ def _log_reader(name):
     if name not in _LOG_READERS:
         _LOG_READERS[name] = open(os.path.join(os.getcwd(), name))
     return _LOG_READERS[name]
+
+
+def _start_clock(dut):
+    """Start the clock unless an environment of this test already did."""
+    task = _CLOCK["task"]
+    if task is None or task.done():
+        clock = Clock(dut.clk, CLOCK_PERIOD_PS, "ps", period_high=CLOCK_HIGH_PS)
+        _CLOCK["task"] = clock.start(start_high=False)
 
 
 def _pause_generator(rng, busy):
@@ -493,11 +509,11 @@ class LookupTraffic:
 class AtcEnv:
     """The environment of one top-level test on the testbench top atc_tb.
 
-    The testbench generates the clock and holds the TCAM device model, the
-    lookup driver with its key pool and the result collector. This class
-    drives reset, the CSRs (AxiLiteMaster), host memory (AxiRam), the rings,
-    the device's fault injection (``device``), and exchanges lookup traffic
-    with the testbench in batches (``lookups``). Every wait has a cycle limit
+    The testbench holds the TCAM device model, the lookup driver with its key
+    pool and the result collector. This class drives the clock, reset, the
+    CSRs (AxiLiteMaster), host memory (AxiRam), the rings and the device's
+    fault injection (``device``), and exchanges lookup traffic with the
+    testbench in batches (``lookups``). Every wait has a cycle limit
     and raises EnvTimeout past it.
 
     Typical use::
@@ -524,6 +540,13 @@ class AtcEnv:
         self.sequence = _SEQUENCES
         self.rng = random.Random(seed)
         self.latency = latency
+
+        # Drive the clock from Python. Verilator reports an edge of a clock made
+        # in the testbench only after the flops on that edge have updated, so
+        # the AXI models would sample one edge late and lose handshakes under
+        # backpressure.
+        _start_clock(dut)
+
         for name in ("m_axi", "s_axil"):
             logging.getLogger(f"cocotb.{dut._name}.{name}").setLevel(logging.WARNING)
         warnings.filterwarnings("ignore", category=DeprecationWarning, module="cocotbext")
