@@ -9,7 +9,6 @@ SEED ?= 1
 RANDOM_INIT_SEED ?= 7
 
 RTL_FILES := rtl/atc_top.f
-CHECK_FILES := rtl/atc_chk.f
 UNIT_TESTS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 TOP_TESTS ?= $(patsubst dv/tests/%.py,%,$(wildcard dv/tests/test_*.py))
 
