@@ -16,6 +16,8 @@ rtl/interfaces/atc_trie_if.sv
 rtl/interfaces/atc_free_if.sv
 rtl/interfaces/atc_override_if.sv
 rtl/interfaces/atc_usage_if.sv
+rtl/interfaces/atc_walk_if.sv
+rtl/interfaces/atc_repair_if.sv
 rtl/ram/atc_ram_1p.sv
 rtl/ram/atc_ram_1r1w.sv
 rtl/atc_secded_enc.sv

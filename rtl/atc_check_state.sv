@@ -279,6 +279,12 @@ module atc_check_state
     end
   end
 
+  // Never flush from the check stage
+  assign shadow.flush_req_valid = 1'b0;
+  assign shadow.flush_req_region = '0;
+  logic unused_flush;
+  assign unused_flush = ^{shadow.flush_req_ready, shadow.flush_rsp_valid, shadow.flush_rsp_rebuilt};
+
   // Drive the handle map read
   always_comb begin
     shadow.entry_req_valid = 1'b0;

@@ -364,5 +364,7 @@ module atc_free
   assign shuf_port.rsp_hi_valid = rsp_hi_valid_q;
   assign shuf_port.rsp_hi = rsp_hi_q;
   assign shuf_port.rsp_uncorrectable = rsp_uncorrectable_q;
+  assign plan_port.rsp_priority = '0;
+  assign shuf_port.rsp_priority = '0;
 
 endmodule

@@ -46,7 +46,7 @@ package atc_pkg;
   localparam int OPCODE_W = 8;
   localparam int FAULT_CODE_W = 8;
   localparam int FAULT_DETAIL_W = 32;
-  localparam int EVENT_COUNT = 20;
+  localparam int EVENT_COUNT = 22;
   localparam int SCRUB_CREDIT_MAX = 4;
   localparam int SCRUB_CREDIT_PERIODS = 4;
 
@@ -170,7 +170,9 @@ package atc_pkg;
     EV_SCRUB_READS         = 16,  // atc_scrub
     EV_SCRUB_REPAIRS       = 17,  // atc_scrub
     EV_INDEX_ILLEGAL       = 18,  // atc_csr
-    EV_FETCH_ERRORS        = 19   // atc_cmdq
+    EV_FETCH_ERRORS        = 19,  // atc_cmdq
+    EV_SCRUB_MISMATCHES    = 20,  // atc_scrub
+    EV_SCRUB_PASSES        = 21   // atc_scrub
   } atc_event_e;
 
   // Trie operations
@@ -179,18 +181,49 @@ package atc_pkg;
     TRIE_INSERT   = 3'd1,
     TRIE_DELETE   = 3'd2,
     TRIE_SET_SLOT = 3'd3,
-    TRIE_MAX_DESC = 3'd4
+    TRIE_MAX_DESC = 3'd4,
+    TRIE_FLUSH    = 3'd5
   } atc_trie_op_e;
 
   // Free-map operations
-  typedef enum logic [2:0] {
-    FREE_FIND        = 3'd0,
-    FREE_ALLOC       = 3'd1,
-    FREE_RELEASE     = 3'd2,
-    FREE_BAND_WINDOW = 3'd3,
-    FREE_BAND_ADD    = 3'd4,
-    FREE_BAND_REMOVE = 3'd5
+  typedef enum logic [3:0] {
+    FREE_FIND        = 4'd0,
+    FREE_ALLOC       = 4'd1,
+    FREE_RELEASE     = 4'd2,
+    FREE_BAND_WINDOW = 4'd3,
+    FREE_BAND_ADD    = 4'd4,
+    FREE_BAND_REMOVE = 4'd5,
+    FREE_FLUSH_SLOT  = 4'd6,
+    FREE_FLUSH_BANDS = 4'd7,
+    FREE_BAND_NEXT   = 4'd8
   } atc_free_op_e;
+
+  // Protected RAMs of the ECC walk
+  localparam int WALK_ROW_W = 13;
+
+  typedef enum logic [2:0] {
+    WALK_SHADOW = 3'd0,
+    WALK_ACTION = 3'd1,
+    WALK_HANDLE = 3'd2,
+    WALK_TRIE   = 3'd3,
+    WALK_BAND   = 3'd4
+  } atc_walk_ram_e;
+
+  // Scrub mismatch causes, one bit each
+  localparam int SCRUB_CAUSE_W = 4;
+  localparam int CAUSE_DATA = 0;
+  localparam int CAUSE_MASK = 1;
+  localparam int CAUSE_VALID = 2;
+  localparam int CAUSE_PARITY = 3;
+
+  // Outcome of a scrub repair
+  typedef enum logic [2:0] {
+    REPAIR_AGREED      = 3'd0,
+    REPAIR_INVALIDATED = 3'd1,
+    REPAIR_REWRITTEN   = 3'd2,
+    REPAIR_FAILED      = 3'd3,
+    REPAIR_SKIPPED     = 3'd4
+  } atc_repair_e;
 
   // Region configuration, one per table id
   typedef struct packed {

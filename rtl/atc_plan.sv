@@ -368,6 +368,9 @@ module atc_plan
   assign trie.req_len = prefix_len_q;
   assign trie.req_slot = '0;
   assign trie.req_node = '0;
+  assign trie.req_count = '0;
+  logic unused_new_fields;
+  assign unused_new_fields = ^{trie.rsp_capped, free.rsp_priority};
 
   // Free map requests
   always_comb begin

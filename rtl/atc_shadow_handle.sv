@@ -146,5 +146,13 @@ module atc_shadow_handle
   assign check_port.handle_rsp_mapped        = rsp_map_q.mapped;
   assign shuf_port.handle_rsp_slot           = rsp_map_q.slot;
   assign check_port.handle_rsp_slot          = rsp_map_q.slot;
+  assign shuf_port.flush_req_ready = 1'b0;
+  logic unused_flush;
+  assign unused_flush = ^{shuf_port.flush_req_valid, shuf_port.flush_req_region, check_port.flush_req_valid, check_port.flush_req_region};
+  assign shuf_port.flush_rsp_valid = 1'b0;
+  assign shuf_port.flush_rsp_rebuilt = 1'b0;
+  assign check_port.flush_req_ready = 1'b0;
+  assign check_port.flush_rsp_valid = 1'b0;
+  assign check_port.flush_rsp_rebuilt = 1'b0;
 
 endmodule

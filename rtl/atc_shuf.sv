@@ -464,8 +464,13 @@ module atc_shuf
   // Publish the slot with ops in flight or state not yet committed
   assign override.flush = '0;
   assign override.repair = '0;
-  assign override.busy_valid = busy_q;
-  assign override.busy_slot = BUSY_SLOT_W'(work_slot_q);
+  assign override.busy_valid = {1'b0, busy_q};
+  assign override.busy_slot = {BUSY_SLOT_W'(0), BUSY_SLOT_W'(work_slot_q)};
+  assign shadow.flush_req_valid = 1'b0;
+  assign shadow.flush_req_region = '0;
+  assign trie.req_count = '0;
+  logic unused_new_fields;
+  assign unused_new_fields = ^{shadow.flush_req_ready, shadow.flush_rsp_valid, shadow.flush_rsp_rebuilt, trie.rsp_capped, free.rsp_priority};
 
   // Count commands and update op errors
   always_comb begin

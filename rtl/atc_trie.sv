@@ -174,5 +174,9 @@ module atc_trie
   assign shuf_port.rsp_full = rsp_full;
   assign plan_port.rsp_uncorrectable = rsp_uncorrectable;
   assign shuf_port.rsp_uncorrectable = rsp_uncorrectable;
+  assign plan_port.rsp_capped = 1'b0;
+  logic unused_count;
+  assign unused_count = ^{plan_port.req_count, shuf_port.req_count};
+  assign shuf_port.rsp_capped = 1'b0;
 
 endmodule

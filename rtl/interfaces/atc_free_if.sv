@@ -28,6 +28,7 @@ interface atc_free_if
   logic                          rsp_hi_valid;
   logic         [    SLOT_W-1:0] rsp_hi;
   logic                          rsp_uncorrectable;
+  logic         [PRIORITY_W-1:0] rsp_priority;
 
   // Quarantine query, combinational
   logic         [    SLOT_W-1:0] q_slot;
@@ -54,6 +55,7 @@ interface atc_free_if
       input rsp_hi_valid,
       input rsp_hi,
       input rsp_uncorrectable,
+      input rsp_priority,
       output q_slot,
       input q_busy,
       input q_full
@@ -78,6 +80,7 @@ interface atc_free_if
       output rsp_hi_valid,
       output rsp_hi,
       output rsp_uncorrectable,
+      output rsp_priority,
       input q_slot,
       output q_busy,
       output q_full

@@ -6,8 +6,11 @@ interface atc_override_if
 
   logic [REGION_COUNT-1:0] flush;
   logic [REGION_COUNT-1:0] repair;
-  logic                    busy_valid;
-  logic [            11:0] busy_slot;
+  localparam int BUSY_COUNT = 2;
+
+  // Slots the update engine is working on, source and target of a move
+  logic [BUSY_COUNT-1:0]       busy_valid;
+  logic [BUSY_COUNT-1:0][11:0] busy_slot;
 
   modport shuf(output flush, output repair, output busy_valid, output busy_slot);
   modport unit(input flush, input repair, input busy_valid, input busy_slot);

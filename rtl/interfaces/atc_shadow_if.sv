@@ -45,6 +45,13 @@ interface atc_shadow_if
   logic                  handle_rsp_mapped;
   logic [    SLOT_W-1:0] handle_rsp_slot;
 
+  // Region flush sweep
+  logic                  flush_req_valid;
+  logic                  flush_req_ready;
+  logic [  REGION_W-1:0] flush_req_region;
+  logic                  flush_rsp_valid;
+  logic                  flush_rsp_rebuilt;
+
   modport client(
       output entry_req_valid,
       input entry_req_ready,
@@ -77,7 +84,12 @@ interface atc_shadow_if
       input handle_rsp_valid,
       input handle_rsp_uncorrectable,
       input handle_rsp_mapped,
-      input handle_rsp_slot
+      input handle_rsp_slot,
+      output flush_req_valid,
+      input flush_req_ready,
+      output flush_req_region,
+      input flush_rsp_valid,
+      input flush_rsp_rebuilt
   );
 
   modport server(
@@ -112,7 +124,12 @@ interface atc_shadow_if
       output handle_rsp_valid,
       output handle_rsp_uncorrectable,
       output handle_rsp_mapped,
-      output handle_rsp_slot
+      output handle_rsp_slot,
+      input flush_req_valid,
+      output flush_req_ready,
+      input flush_req_region,
+      output flush_rsp_valid,
+      output flush_rsp_rebuilt
   );
 
 endinterface

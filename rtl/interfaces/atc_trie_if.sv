@@ -19,6 +19,7 @@ interface atc_trie_if
   logic         [PREFIX_LEN_W-1:0] req_len;
   logic         [      SLOT_W-1:0] req_slot;
   logic         [      NODE_W-1:0] req_node;
+  logic         [MOVE_COUNT_W-1:0] req_count;
 
   // Ancestor chain of a walk, streamed root first before rsp_valid
   logic                            chain_valid;
@@ -35,7 +36,7 @@ interface atc_trie_if
   logic         [      NODE_W-1:0] rsp_node;
   logic                            rsp_full;
   logic                            rsp_uncorrectable;
-
+  logic                            rsp_capped;
 
   modport client(
       output req_valid,
@@ -46,6 +47,7 @@ interface atc_trie_if
       output req_len,
       output req_slot,
       output req_node,
+      output req_count,
       input chain_valid,
       input chain_slot,
       input chain_node,
@@ -57,7 +59,8 @@ interface atc_trie_if
       input rsp_hi,
       input rsp_node,
       input rsp_full,
-      input rsp_uncorrectable
+      input rsp_uncorrectable,
+      input rsp_capped
   );
 
   modport server(
@@ -69,6 +72,7 @@ interface atc_trie_if
       input req_len,
       input req_slot,
       input req_node,
+      input req_count,
       output chain_valid,
       output chain_slot,
       output chain_node,
@@ -80,7 +84,8 @@ interface atc_trie_if
       output rsp_hi,
       output rsp_node,
       output rsp_full,
-      output rsp_uncorrectable
+      output rsp_uncorrectable,
+      output rsp_capped
   );
 
 endinterface
