@@ -15,6 +15,7 @@ module atc_free
     atc_usage_if.free   usage,
     atc_region_if.unit  region,
     atc_init_if.free    init,
+    atc_walk_if.owner   walk,
     atc_fault_if.source fault
 );
 
@@ -365,6 +366,15 @@ module atc_free
   assign shuf_port.rsp_hi = rsp_hi_q;
   assign shuf_port.rsp_uncorrectable = rsp_uncorrectable_q;
   assign plan_port.rsp_priority = '0;
+
+  // Hold the ECC walk port idle until the walk is built
+  assign walk.req_ready = 1'b0;
+  assign walk.rsp_valid = 1'b0;
+  assign walk.rsp_corrected = 1'b0;
+  assign walk.rsp_uncorrectable = 1'b0;
+  assign walk.rsp_dropped = 1'b0;
+  logic unused_walk;
+  assign unused_walk = ^{walk.req_valid, walk.req_ram, walk.req_row};
   assign shuf_port.rsp_priority = '0;
 
 endmodule

@@ -11,6 +11,8 @@ module atc_shadow
     input logic                rst_n,
           atc_shadow_if.server check_port,
           atc_shadow_if.server shuf_port,
+          atc_shadow_if.server scrub_port,
+          atc_walk_if.owner    walk,
           atc_action_if.bank   action,
           atc_region_if.unit   region,
           atc_init_if.shadow   init,
@@ -132,5 +134,55 @@ module atc_shadow
       .action_corrected    (action_ecc_corrected),
       .fault               (fault)
   );
+
+  // Hold the scrub and ECC walk ports idle until the scrub is built
+  assign scrub_port.entry_req_ready = 1'b0;
+  assign scrub_port.entry_rsp_valid = 1'b0;
+  assign scrub_port.entry_rsp_uncorrectable = 1'b0;
+  assign scrub_port.entry_rsp_entry_valid = 1'b0;
+  assign scrub_port.entry_rsp_region = '0;
+  assign scrub_port.entry_rsp_key = '0;
+  assign scrub_port.entry_rsp_mask = '0;
+  assign scrub_port.entry_rsp_action = '0;
+  assign scrub_port.entry_rsp_handle = '0;
+  assign scrub_port.entry_rsp_priority = '0;
+  assign scrub_port.entry_rsp_node = '0;
+  assign scrub_port.handle_req_ready = 1'b0;
+  assign scrub_port.handle_rsp_valid = 1'b0;
+  assign scrub_port.handle_rsp_uncorrectable = 1'b0;
+  assign scrub_port.handle_rsp_mapped = 1'b0;
+  assign scrub_port.handle_rsp_slot = '0;
+  assign scrub_port.flush_req_ready = 1'b0;
+  assign scrub_port.flush_rsp_valid = 1'b0;
+  assign scrub_port.flush_rsp_rebuilt = 1'b0;
+  assign walk.req_ready = 1'b0;
+  assign walk.rsp_valid = 1'b0;
+  assign walk.rsp_corrected = 1'b0;
+  assign walk.rsp_uncorrectable = 1'b0;
+  assign walk.rsp_dropped = 1'b0;
+  logic unused_scrub;
+  assign unused_scrub = ^{
+    scrub_port.entry_req_valid,
+    scrub_port.entry_req_write,
+    scrub_port.entry_req_slot,
+    scrub_port.entry_wr_valid,
+    scrub_port.entry_wr_region,
+    scrub_port.entry_wr_key,
+    scrub_port.entry_wr_mask,
+    scrub_port.entry_wr_action,
+    scrub_port.entry_wr_handle,
+    scrub_port.entry_wr_priority,
+    scrub_port.entry_wr_node,
+    scrub_port.handle_req_valid,
+    scrub_port.handle_req_write,
+    scrub_port.handle_req_handle,
+    scrub_port.handle_wr_mapped,
+    scrub_port.handle_wr_slot,
+    scrub_port.flush_req_valid,
+    scrub_port.flush_req_region,
+    walk.req_valid,
+    walk.req_ram,
+    walk.req_row
+  };
 
 endmodule

@@ -20,6 +20,7 @@ module atc_shuf
     atc_trie_if.client   trie,
     atc_free_if.client   free,
     atc_override_if.shuf override,
+    atc_repair_if.shuf   repair,
     atc_fault_if.source  fault
 );
 
@@ -469,6 +470,13 @@ module atc_shuf
   assign shadow.flush_req_valid = 1'b0;
   assign shadow.flush_req_region = '0;
   assign trie.req_count = '0;
+  // Take no repair until scrub repairs are built
+  assign repair.req_ready = 1'b0;
+  assign repair.done_valid = 1'b0;
+  assign repair.done_result = REPAIR_AGREED;
+  logic unused_repair;
+  assign unused_repair = ^{repair.req_valid, repair.req_slot, repair.req_cause};
+
   logic unused_new_fields;
   assign unused_new_fields = ^{shadow.flush_req_ready, shadow.flush_rsp_valid, shadow.flush_rsp_rebuilt, trie.rsp_capped, free.rsp_priority};
 

@@ -167,6 +167,15 @@ module atc_top
   atc_fault_if fault_free ();
   atc_fault_if fault_shuf ();
   atc_fault_if fault_cmdq ();
+  atc_fault_if fault_scrub ();
+  atc_repair_if #(.SLOT_COUNT(SLOT_COUNT)) repair ();
+  atc_walk_if shadow_walk ();
+  atc_walk_if trie_walk ();
+  atc_walk_if free_walk ();
+  atc_shadow_if #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .KEY_WIDTH (KEY_WIDTH)
+  ) scrub_shadow ();
 
   // Hold the scrub port idle until the scrub unit is built
   assign scrub_dev.req_valid = 1'b0;
@@ -174,6 +183,64 @@ module atc_top
   assign scrub_dev.req_index = '0;
   assign scrub_dev.req_data = '0;
   assign scrub_dev.req_word_sel = WORD_SEL_DATA;
+  assign repair.req_valid = 1'b0;
+  assign repair.req_slot = '0;
+  assign repair.req_cause = '0;
+  assign shadow_walk.req_valid = 1'b0;
+  assign shadow_walk.req_ram = WALK_SHADOW;
+  assign shadow_walk.req_row = '0;
+  assign trie_walk.req_valid = 1'b0;
+  assign trie_walk.req_ram = WALK_TRIE;
+  assign trie_walk.req_row = '0;
+  assign free_walk.req_valid = 1'b0;
+  assign free_walk.req_ram = WALK_BAND;
+  assign free_walk.req_row = '0;
+  assign scrub_shadow.entry_req_valid = 1'b0;
+  assign scrub_shadow.entry_req_write = 1'b0;
+  assign scrub_shadow.entry_req_slot = '0;
+  assign scrub_shadow.entry_wr_valid = 1'b0;
+  assign scrub_shadow.entry_wr_region = '0;
+  assign scrub_shadow.entry_wr_key = '0;
+  assign scrub_shadow.entry_wr_mask = '0;
+  assign scrub_shadow.entry_wr_action = '0;
+  assign scrub_shadow.entry_wr_handle = '0;
+  assign scrub_shadow.entry_wr_priority = '0;
+  assign scrub_shadow.entry_wr_node = '0;
+  assign scrub_shadow.handle_req_valid = 1'b0;
+  assign scrub_shadow.handle_req_write = 1'b0;
+  assign scrub_shadow.handle_req_handle = '0;
+  assign scrub_shadow.handle_wr_mapped = 1'b0;
+  assign scrub_shadow.handle_wr_slot = '0;
+  assign scrub_shadow.flush_req_valid = 1'b0;
+  assign scrub_shadow.flush_req_region = '0;
+  assign fault_scrub.rec_valid = 1'b0;
+  assign fault_scrub.rec = '0;
+  assign fault_scrub.rec_drop = 1'b0;
+  assign fault_scrub.event_strobe = '0;
+  assign fault_scrub.degrade = '0;
+  assign fault_scrub.fail_close = '0;
+  assign fault_scrub.recover = '0;
+  logic unused_scrub;
+  assign unused_scrub = ^{
+    repair.req_ready,
+    repair.done_valid,
+    repair.done_result,
+    shadow_walk.req_ready,
+    shadow_walk.rsp_valid,
+    shadow_walk.rsp_corrected,
+    shadow_walk.rsp_uncorrectable,
+    shadow_walk.rsp_dropped,
+    trie_walk.req_ready,
+    trie_walk.rsp_valid,
+    trie_walk.rsp_corrected,
+    trie_walk.rsp_uncorrectable,
+    trie_walk.rsp_dropped,
+    free_walk.req_ready,
+    free_walk.rsp_valid,
+    free_walk.rsp_corrected,
+    free_walk.rsp_uncorrectable,
+    free_walk.rsp_dropped
+  };
 
   // Register file
   atc_csr u_csr (
@@ -310,6 +377,7 @@ module atc_top
       .trie    (shuf_trie),
       .free    (shuf_free),
       .override(override),
+      .repair  (repair),
       .fault   (fault_shuf)
   );
 
@@ -322,6 +390,8 @@ module atc_top
       .rst_n     (rst_n),
       .check_port(check_shadow),
       .shuf_port (shuf_shadow),
+      .scrub_port(scrub_shadow),
+      .walk      (shadow_walk),
       .action    (action),
       .region    (region),
       .init      (init),
@@ -340,6 +410,7 @@ module atc_top
       .usage    (usage),
       .region   (region),
       .init     (init),
+      .walk     (trie_walk),
       .fault    (fault_trie)
   );
 
@@ -354,6 +425,7 @@ module atc_top
       .usage    (usage),
       .region   (region),
       .init     (init),
+      .walk     (free_walk),
       .fault    (fault_free)
   );
 

@@ -14,6 +14,7 @@ module atc_trie
           atc_usage_if.trie   usage,
           atc_region_if.unit  region,
           atc_init_if.trie    init,
+          atc_walk_if.owner   walk,
           atc_fault_if.source fault
 );
 
@@ -175,6 +176,15 @@ module atc_trie
   assign plan_port.rsp_uncorrectable = rsp_uncorrectable;
   assign shuf_port.rsp_uncorrectable = rsp_uncorrectable;
   assign plan_port.rsp_capped = 1'b0;
+  // Hold the ECC walk port idle until the walk is built
+  assign walk.req_ready = 1'b0;
+  assign walk.rsp_valid = 1'b0;
+  assign walk.rsp_corrected = 1'b0;
+  assign walk.rsp_uncorrectable = 1'b0;
+  assign walk.rsp_dropped = 1'b0;
+  logic unused_walk;
+  assign unused_walk = ^{walk.req_valid, walk.req_ram, walk.req_row};
+
   logic unused_count;
   assign unused_count = ^{plan_port.req_count, shuf_port.req_count};
   assign shuf_port.rsp_capped = 1'b0;

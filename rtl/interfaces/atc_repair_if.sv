@@ -8,12 +8,12 @@ interface atc_repair_if
 
   localparam int SLOT_W = $clog2(SLOT_COUNT);
 
-  logic                     req_valid;
-  logic                     req_ready;
-  logic [       SLOT_W-1:0] req_slot;
-  logic [SCRUB_CAUSE_W-1:0] req_cause;
-  logic                     done_valid;
-  atc_repair_e              done_result;
+  logic                            req_valid;
+  logic                            req_ready;
+  logic        [       SLOT_W-1:0] req_slot;
+  logic        [SCRUB_CAUSE_W-1:0] req_cause;
+  logic                            done_valid;
+  atc_repair_e                     done_result;
 
   modport scrub(
       output req_valid,

@@ -5,14 +5,14 @@ interface atc_walk_if
 ();
 
   // The owner reads the row, corrects it and writes it back with no other access in between
-  logic                      req_valid;
-  logic                      req_ready;
-  atc_walk_ram_e             req_ram;
-  logic         [WALK_ROW_W-1:0] req_row;
-  logic                      rsp_valid;
-  logic                      rsp_corrected;
-  logic                      rsp_uncorrectable;
-  logic                      rsp_dropped;
+  logic                           req_valid;
+  logic                           req_ready;
+  atc_walk_ram_e                  req_ram;
+  logic          [WALK_ROW_W-1:0] req_row;
+  logic                           rsp_valid;
+  logic                           rsp_corrected;
+  logic                           rsp_uncorrectable;
+  logic                           rsp_dropped;
 
   modport walker(
       output req_valid,

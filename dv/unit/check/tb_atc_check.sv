@@ -76,6 +76,30 @@ module tb_atc_check;
   );
 
   // The handle map comes from the shadow unit itself
+  atc_walk_if walk_shadow ();
+  assign walk_shadow.req_valid = 1'b0;
+  assign walk_shadow.req_ram = atc_pkg::WALK_SHADOW;
+  assign walk_shadow.req_row = '0;
+  atc_shadow_if scrub_shadow ();
+  assign scrub_shadow.entry_req_valid = 1'b0;
+  assign scrub_shadow.entry_req_write = 1'b0;
+  assign scrub_shadow.entry_req_slot = '0;
+  assign scrub_shadow.entry_wr_valid = 1'b0;
+  assign scrub_shadow.entry_wr_region = '0;
+  assign scrub_shadow.entry_wr_key = '0;
+  assign scrub_shadow.entry_wr_mask = '0;
+  assign scrub_shadow.entry_wr_action = '0;
+  assign scrub_shadow.entry_wr_handle = '0;
+  assign scrub_shadow.entry_wr_priority = '0;
+  assign scrub_shadow.entry_wr_node = '0;
+  assign scrub_shadow.handle_req_valid = 1'b0;
+  assign scrub_shadow.handle_req_write = 1'b0;
+  assign scrub_shadow.handle_req_handle = '0;
+  assign scrub_shadow.handle_wr_mapped = 1'b0;
+  assign scrub_shadow.handle_wr_slot = '0;
+  assign scrub_shadow.flush_req_valid = 1'b0;
+  assign scrub_shadow.flush_req_region = '0;
+
   atc_shadow #(
       .SLOT_COUNT(SLOTS),
       .KEY_WIDTH (KW_MAX)
@@ -87,6 +111,8 @@ module tb_atc_check;
       .action    (action),
       .region    (region),
       .init      (init),
+      .scrub_port(scrub_shadow),
+      .walk(walk_shadow),
       .fault     (fault)
   );
 

@@ -66,6 +66,11 @@ module tb_atc_free_env
   atc_init_if init ();
   atc_fault_if fault ();
 
+  atc_walk_if walk_free ();
+  assign walk_free.req_valid = 1'b0;
+  assign walk_free.req_ram = atc_pkg::WALK_SHADOW;
+  assign walk_free.req_row = '0;
+
   atc_free #(
       .SLOT_COUNT   (SLOT_COUNT),
       .RELEASE_DELAY(RELEASE_DELAY),
@@ -78,6 +83,7 @@ module tb_atc_free_env
       .usage    (usage),
       .region   (region),
       .init     (init),
+      .walk(walk_free),
       .fault    (fault)
   );
 

@@ -125,6 +125,11 @@ module tb_atc_plan;
       .free  (plan_free)
   );
 
+  atc_walk_if walk_free ();
+  assign walk_free.req_valid = 1'b0;
+  assign walk_free.req_ram = atc_pkg::WALK_SHADOW;
+  assign walk_free.req_row = '0;
+
   atc_free #(
       .SLOT_COUNT(TB_SLOT_COUNT)
   ) u_free (
@@ -135,6 +140,7 @@ module tb_atc_plan;
       .usage    (usage),
       .region   (region),
       .init     (init),
+      .walk(walk_free),
       .fault    (free_fault)
   );
 

@@ -89,6 +89,11 @@ module tb_atc_shuf #(
   atc_override_if override ();
   atc_fault_if fault ();
 
+  atc_repair_if repair ();
+  assign repair.req_valid = 1'b0;
+  assign repair.req_slot = '0;
+  assign repair.req_cause = '0;
+
   atc_shuf #(
       .SLOT_COUNT        (SC),
       .KEY_WIDTH         (KW),
@@ -106,6 +111,7 @@ module tb_atc_shuf #(
       .trie    (trie),
       .free    (free),
       .override(override),
+      .repair  (repair),
       .fault   (fault)
   );
 

@@ -88,6 +88,15 @@ module tb_atc_trie;
   atc_fault_if big_fault (), small_fault ();
 
   // Full-size trie
+  atc_walk_if walk_small ();
+  assign walk_small.req_valid = 1'b0;
+  assign walk_small.req_ram = atc_pkg::WALK_TRIE;
+  assign walk_small.req_row = '0;
+  atc_walk_if walk_big ();
+  assign walk_big.req_valid = 1'b0;
+  assign walk_big.req_ram = atc_pkg::WALK_SHADOW;
+  assign walk_big.req_row = '0;
+
   atc_trie #(
       .SLOT_COUNT(TB_SLOT_COUNT),
       .KEY_WIDTH (TB_KEY_WIDTH),
@@ -100,6 +109,7 @@ module tb_atc_trie;
       .usage    (big_usage),
       .region   (big_region),
       .init     (big_init),
+      .walk(walk_big),
       .fault    (big_fault)
   );
 
@@ -116,6 +126,7 @@ module tb_atc_trie;
       .usage    (small_usage),
       .region   (small_region),
       .init     (small_init),
+      .walk(walk_small),
       .fault    (small_fault)
   );
 
