@@ -357,8 +357,6 @@ module atc_check_state
       decision = RSN_REGION_FULL;
     end else if (is_route_insert && trie_full_q) begin
       decision = RSN_TRIE_FULL;
-    end else if (cur_opcode_q == OPC_FLUSH_REGION) begin
-      decision = RSN_UNSUPPORTED;
     end else begin
       decision = RSN_OK;
     end

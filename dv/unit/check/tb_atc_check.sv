@@ -318,7 +318,7 @@ module tb_atc_check;
       result.slot = map.slot;
       return result;
     end
-    result.reason = RSN_UNSUPPORTED;
+    result.reason = RSN_OK;
     return result;
   endfunction
 
@@ -663,7 +663,7 @@ module tb_atc_check;
     add("INSERT in degraded region", insert(2, 44, 32'h0A00_0000, top_mask(32, 8)),
         RSN_REGION_DEGRADED);
     add("DELETE in degraded region", by_handle(OPC_DELETE, 2, 12), RSN_REGION_DEGRADED);
-    add("FLUSH_REGION in degraded region", by_handle(OPC_FLUSH_REGION, 2, 0), RSN_UNSUPPORTED);
+    add("FLUSH_REGION in degraded region", by_handle(OPC_FLUSH_REGION, 2, 0), RSN_OK);
     add("READ in degraded region", by_handle(OPC_READ, 2, 12), RSN_OK);
     add("key bit at key width", insert(0, 45, 33'h1_0000_0000, top_mask(32, 8)),
         RSN_PREFIX_TOO_LONG);
@@ -690,7 +690,7 @@ module tb_atc_check;
     add("DELETE uncorrectable handle word", by_handle(OPC_DELETE, 0, 14), RSN_ECC_ERROR);
     add("INSERT uncorrectable handle word", insert(0, 14, 0, 0), RSN_ECC_ERROR);
     add("INSERT into a full region", insert(4, 48, 8'h80, 8'h80), RSN_REGION_FULL);
-    add("FLUSH_REGION", by_handle(OPC_FLUSH_REGION, 0, 0), RSN_UNSUPPORTED);
+    add("FLUSH_REGION", by_handle(OPC_FLUSH_REGION, 0, 0), RSN_OK);
     add("FLUSH_REGION of a disabled region", by_handle(OPC_FLUSH_REGION, 3, 0), RSN_TABLE_INVALID);
 
     // Accepted commands
