@@ -523,7 +523,7 @@ is reserved for that opcode and must be zero too.
    * - 5
      - FLUSH_REGION
      - table
-     - Removes every rule of the region. Not built yet: completes UNSUPPORTED.
+     - Removes every rule of the region and recovers a degraded region
    * - 6
      - FENCE
      - none
@@ -634,13 +634,6 @@ changes nothing.
    * - 0x0A
      - DUPLICATE_PREFIX
      - Route INSERT of a prefix the region already holds
-   * - 0x10
-     - NO_PLACEMENT
-     - No free slot in the legal window. Moves are not built yet, so this is a
-       known limit.
-   * - 0x11
-     - UNSUPPORTED
-     - FLUSH_REGION, not built yet
 
 Two more codes report a failure during execution rather than a rejection.
 
@@ -683,9 +676,32 @@ A new route prefix goes to a free slot above every existing longer prefix
 under it and below its nearest existing ancestor, preferring higher slots for
 shorter prefixes. A new ACL rule goes to a free slot after every rule of
 higher priority and before every rule of lower priority. Which free slot is
-picked is the block's choice. If no free slot lies in the legal window the
-command completes NO_PLACEMENT. Freed slots are reused only after their
-quarantine.
+picked is the block's choice. Freed slots are reused only after their
+quarantine, and a slot in quarantine counts as free for placement: the block
+waits for its release before it writes the slot.
+
+When the legal window holds no free slot, the block moves rules to open one.
+It never refuses an insert for lack of a slot while the region has a free slot
+anywhere. REGION_FULL is given only when every slot of the region is used.
+
+- Route region: only rules on the new prefix's chain move. Upward, the
+  ancestors that lie below the first free slot above the window each move up
+  one chain position, the highest into the free slot, and the new prefix takes
+  the old slot of its nearest ancestor. Downward, the max-descendant chain (the
+  highest rule under the new prefix, then the highest rule under that one, and
+  so on) down to the last free slot below the window moves down the same way,
+  and the new prefix takes the old slot of the highest rule under it. The
+  block takes the direction with fewer moves. An insert therefore moves at
+  most as many rules as its chain holds, 128 for a route region of key width
+  128.
+- ACL region: at most one rule moves per priority band. Upward, the first rule
+  of each band between the window and the nearest free slot above it moves to
+  the slot beyond its band, and downward the last rule of each band moves the
+  other way. The block takes the direction with fewer moves, so an insert
+  moves at most 255 rules.
+
+The completion's ``moves`` field gives the number of rules moved. Each move is
+counted in counter MOVES.
 
 Execution and ordering
 ----------------------
@@ -705,6 +721,15 @@ effect at one point in search order:
   either, and once any search has returned the new action, every later one
   does.
 - READ returns the rule from the block's shadow copy.
+- A move changes no search result. It copies a rule from slot s to slot t:
+  action at t, WRITE_DATA t, WRITE_MASK_VALID t, then INVALIDATE s, each step
+  after the clean response of the one before. While both copies are valid they
+  hold the same rule and action, so a search returns the same rule from
+  either. An INSERT with moves takes effect at its own rule's
+  WRITE_MASK_VALID, after the last move.
+- FLUSH_REGION takes effect when its flush override is set, before its first
+  INVALIDATE: searches of the region taken from then on miss with the default
+  action, which is the table after the flush.
 - FENCE completes ``DEVICE_LATENCY_MAX + 6`` cycles after it entered the
   execute stage.
 
@@ -712,7 +737,7 @@ So every search returns the table before or after the command that was
 running when it was taken, and never an older table than one some earlier
 search has seen. Results are compared by hit and action.
 
-A freed slot (after DELETE) is quarantined. Its action and device entry are
+A freed slot (after DELETE, a move, a flush or a repair) is quarantined. Its action and device entry are
 not written again until every search taken before its INVALIDATE has read its
 action.
 
@@ -754,8 +779,18 @@ Where requests meet on one resource, the outcome is:
    * - A register write and a command of the same region
      - Only the actions can change while the region is enabled, and a search
        samples the actions in the cycle it is taken.
-   * - Scrub against a move
-     - The scrub is not built yet.
+   * - Scrub against an insert, move, delete or repair of the same slot
+     - The scrub drops a comparison whose reads overlap the update's work on
+       the slot and reads the slot again later. It never repairs a slot on a
+       comparison that overlapped an update.
+   * - Scrub write-back of a corrected RAM word against a command's write
+     - The command's write wins. The write-back is a locked read, correct and
+       write, or is dropped when the word was written after the scrub read it.
+   * - Scrub repair and a command
+     - A repair runs between commands, never inside one.
+   * - A FLUSH_REGION and later commands or a region disable
+     - Commands behind the flush execute after its completion. A disable of
+       the region is refused while the flush is in the execute stage.
 
 Device errors during execution
 ------------------------------
@@ -772,29 +807,92 @@ effect, so the block commits nothing on such an outcome.
 - A failed INVALIDATE is reissued, up to four attempts. After the fourth
   failure the region is marked degraded and fail-closed, fault
   ``INVALIDATE_FAILED`` is queued and the command completes DEVICE_ERROR. Its
-  searches then return the fail action until the region is recovered
-  (FLUSH_REGION, not built yet, or a reset).
+  searches then return the fail action until the region is recovered by
+  FLUSH_REGION or a reset.
+- WRITE_DATA or WRITE_MASK_VALID of a move fails: the source stays valid, the
+  target is invalidated (with the retry rule) and quarantined, and the command
+  stops and completes DEVICE_ERROR. Moves finished before it stay, because
+  each left every search result unchanged. The completion's ``moves`` gives
+  the moves finished.
+- The INVALIDATE of a move's source fails four times: the region is degraded
+  and fail-closed, and the block keeps both copies accounted as used, since
+  both may be valid in the device. FLUSH_REGION invalidates both.
 
 Every failed device op of an update command counts ``UPDATE_DEVICE_ERROR``
 and queues fault ``UPDATE_DEVICE_ERROR``, once per attempt, so a DELETE whose
 INVALIDATE fails twice before a clean one counts two. An error that the
 command recovers from still counts.
 
-Rules for parts not built yet
------------------------------
+FLUSH_REGION
+------------
 
-FLUSH_REGION, rule moves and the scrub are not built yet. When they are, they
-must keep these rules, which their tests will check:
+FLUSH_REGION removes every rule of a region and is the way to recover a
+degraded or fail-closed region without a reset. It runs in the execute stage
+like any command:
 
-- FLUSH_REGION sets the region's flush override, so searches taken from then
-  on miss with the default action. It invalidates every slot of the region's
-  range, whatever the free map says, and clears DEGRADED and FAIL_CLOSED only
-  when every one of those INVALIDATE responses was clean.
-- FLUSH_REGION rewrites every unreadable handle map, trie node and band table
-  word of the region with a valid codeword. A handle word is rebuilt from the
-  shadow entries, and the trie free list is rebuilt by scanning the node RAM.
-- The scrub counts a READ response with the parity flag as a mismatch even
-  when the words agree, and repairs the slot.
+1. The region's flush override is set. Searches of the region taken from then
+   on miss with the default action.
+2. Every slot of ``[base, base + size)`` is invalidated, from the highest
+   down, whatever the block's free map says, with the retry rule of device
+   errors. Each slot is quarantined after its clean INVALIDATE and is free
+   after its release.
+3. The region's shadow entries, the handle map entries that point into it, its
+   trie nodes and its band table rows are cleared. Words that cannot be read
+   are not trusted: an unreadable handle map word is rebuilt from the shadow
+   entries, the region's trie nodes are found by sweeping the whole node RAM,
+   every unreadable word met is rewritten with a valid codeword, and the trie
+   node free list is rebuilt.
+4. If every INVALIDATE response was clean, DEGRADED and FAIL_CLOSED are
+   cleared, the override is dropped and the command completes OK. Otherwise
+   the region stays degraded and fail-closed, the override is dropped, and
+   the command completes DEVICE_ERROR.
+
+The completion is written after the last response. FLUSH_REGION is allowed on
+a degraded region. It takes about one reserved bus cycle per slot of the
+region at full search load.
+
+Scrub
+-----
+
+While ``CTRL.SCRUB_ENABLE`` is set and start-up is done, the scrub reads every
+device slot in turn, 0 to 4,095, with two READs (data word and mask word),
+and compares data, mask and valid with the block's shadow copy. A free slot
+must read invalid. A READ whose response has the parity flag is a mismatch
+even when the words agree. Each READ counts SCRUB_READS, and each finished
+pass counts SCRUB_PASSES.
+
+The scrub's reads use the bus cycles that updates leave: it earns one credit
+per four reserved cycles, which lets it take a reserved cycle ahead of
+updates, and it takes any reserved cycle that no update wants and any cycle
+with no search. A pass takes at most 10 ms at 64 MHz with searches on every
+cycle.
+
+A mismatch counts SCRUB_MISMATCHES and queues fault ``SCRUB_MISMATCH`` with
+the slot and the cause bits in the detail field (bit 0 data, bit 1 mask, bit
+2 valid, bit 3 parity). A slot of a degraded region is reported and never
+rewritten. Any other mismatch becomes a repair, which runs between commands:
+
+1. The slot is read again and compared with the shadow as it is then. If they
+   agree, nothing is done.
+2. A slot that should be free is invalidated, with the retry rule.
+3. A live rule is rewritten: the region is made fail-closed for searches,
+   then INVALIDATE, quarantine release, action write, WRITE_DATA and
+   WRITE_MASK_VALID, each after the clean response of the one before. The
+   fail-closed override is cleared when the last response is clean. So a
+   search of the region during a repair returns the fail action or the right
+   rule, never a lower one.
+
+Every finished repair queues fault ``SCRUB_REPAIR`` with the outcome in the
+detail field (0 agreed, 1 invalidated, 2 rewritten, 3 failed, 4 skipped), and
+an invalidated or rewritten slot counts SCRUB_REPAIRS. A repair whose device
+ops fail follows the device error rules, so after four failed INVALIDATEs the
+region is degraded and fail-closed.
+
+The scrub also walks every word of the five protected RAMs (shadow entries,
+action bank, handle map, trie nodes and band table). A corrected word is
+written back by a locked read, correct and write, and the write-back is
+dropped when the word was written after the scrub read it. An uncorrectable
+word is handled as any read of it is (see ECC).
 
 Registers
 ---------
@@ -957,7 +1055,7 @@ SLVERR while it holds rules or while the execute stage holds a command for it.
 
 A degraded region refuses every command but READ and FLUSH_REGION. A
 fail-closed region answers every search with its fail action. DEGRADED and
-FAIL_CLOSED clear only on recovery by FLUSH_REGION (not built yet) or reset.
+FAIL_CLOSED clear only on recovery by FLUSH_REGION or reset.
 
 Counters
 ~~~~~~~~
@@ -1021,16 +1119,22 @@ write clears it. Counters are exact.
      - Failed device ops of update commands, one per attempt
    * - 16
      - SCRUB_READS
-     - Scrub reads (scrub not built yet)
+     - Scrub device READs
    * - 17
      - SCRUB_REPAIRS
-     - Scrub repairs (scrub not built yet)
+     - Scrub repairs that invalidated or rewrote a slot
    * - 18
      - INDEX_ILLEGAL
      - Refused ring index writes
    * - 19
      - FETCH_ERRORS
      - Descriptor fetches with an error
+   * - 20
+     - SCRUB_MISMATCHES
+     - Scrub comparisons that found a mismatch
+   * - 21
+     - SCRUB_PASSES
+     - Finished scrub passes over every slot
 
 Fault queue
 ~~~~~~~~~~~
@@ -1097,10 +1201,10 @@ FAULT_HEAD0 and FAULT_HEAD1, then write FAULT_POP.
      - A completion write failed
    * - 0x11
      - SCRUB_REPAIR
-     - A slot was repaired (scrub not built yet)
+     - A scrub repair finished (detail: outcome)
    * - 0x12
      - SCRUB_MISMATCH
-     - A mismatch in a degraded region (scrub not built yet)
+     - The scrub found a mismatch (detail: cause bits)
    * - 0x13
      - INIT_SWEEP_ERROR
      - The start-up INVALIDATE sweep failed four passes
