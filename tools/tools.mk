@@ -7,12 +7,27 @@ SIM_COCOTB_ARGS = --timescale 1ns/1ps -vpi $(shell cocotb-config --lib-name-path
 SIM_RANDOM_INIT_ARGS = --two-state=random:$(RANDOM_INIT_SEED) --two-state-module atc_top
 SIM_SEED_ARG = --seed
 
-# Synthesis tool's design read: latches, loops, undriven and multiply driven nets refused
-ELAB := gatesyn lint --rules chip --no-latches
+# Synthesis tool's design read: latches, loops, undriven and multiply driven nets refused.
+# The SRAM macro models are trusted and their macros stay black boxes, as in synthesis.
+ELAB = gatesyn lint --rules chip --no-latches \
+  $(addprefix --ours ,$(RAM_MODEL_FILES)) $(addprefix --blackbox ,$(RAM_MACROS))
 
 # Synthesis, layout and equivalence
 SYNTH := gatesyn
 PNR_EXE := laypnr
 EQUIV := eqcheck
+
+# Slow corner libraries: standard cells first, since the first file sets the units
+PDK_ROOT ?= /opt/pdk
+SG13G2_REF := $(PDK_ROOT)/ihp-sg13g2/libs.ref
+SYNTH_LIBS = $(SG13G2_REF)/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  $(foreach macro,$(RAM_MACROS),$(SG13G2_REF)/sg13g2_sram/lib/$(macro)_slow_1p08V_125C.lib)
+SYNTH_LEFS = $(SG13G2_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
+  $(SG13G2_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
+  $(foreach macro,$(RAM_MACROS),$(SG13G2_REF)/sg13g2_sram/lef/$(macro).lef)
+SYNTH_THREADS ?= 2
+SYNTH_RUN = $(SYNTH) tools/synth.tcl top=$(TOP) reset=$(RESET) files=$(RTL_FILES) sdc=$(SDC_FILE) \
+  out=$(SYNTH_BUILD) threads=$(SYNTH_THREADS) $(addprefix lib=,$(SYNTH_LIBS)) $(addprefix lef=,$(SYNTH_LEFS))
+SYNTH_REPORT = $(PYTHON) tools/synth_report.py
 
 TOOL_VERSIONS := poppy gatesyn laypnr eqcheck
