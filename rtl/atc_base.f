@@ -18,7 +18,11 @@ rtl/interfaces/atc_override_if.sv
 rtl/interfaces/atc_usage_if.sv
 rtl/interfaces/atc_walk_if.sv
 rtl/interfaces/atc_repair_if.sv
+rtl/ram/atc_ram_1p_flops.sv
+rtl/ram/atc_ram_1p_macros.sv
 rtl/ram/atc_ram_1p.sv
+rtl/ram/atc_ram_1r1w_flops.sv
+rtl/ram/atc_ram_1r1w_macros.sv
 rtl/ram/atc_ram_1r1w.sv
 rtl/atc_secded_enc.sv
 rtl/atc_secded_dec.sv

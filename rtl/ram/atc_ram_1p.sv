@@ -13,17 +13,33 @@ module atc_ram_1p #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // Behavioral model, read data one cycle after the request
-  logic [WIDTH-1:0] mem[DEPTH];
+  localparam int FLOP_BITS_MAX = 4096;
 
-  always_ff @(posedge clk) begin
-    if (req) begin
-      if (write) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
-      end
-    end
+  // Small arrays stay as flops
+  if (DEPTH * WIDTH <= FLOP_BITS_MAX) begin : g_flops
+    atc_ram_1p_flops #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_flops (
+        .clk  (clk),
+        .req  (req),
+        .write(write),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
+  end else begin : g_macros
+    atc_ram_1p_macros #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macros (
+        .clk  (clk),
+        .req  (req),
+        .write(write),
+        .addr (addr),
+        .wdata(wdata),
+        .rdata(rdata)
+    );
   end
 
 endmodule

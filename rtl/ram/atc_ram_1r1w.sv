@@ -14,24 +14,35 @@ module atc_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata
 );
 
-  // Behavioral model, read data one cycle after the request
-  logic [WIDTH-1:0] mem[DEPTH];
+  localparam int FLOP_BITS_MAX = 4096;
 
-  always_ff @(posedge clk) begin
-    if (write) begin
-      mem[waddr] <= wdata;
-    end
-  end
-
-  // Forward a same-cycle write so the read sees the new value
-  always_ff @(posedge clk) begin
-    if (read) begin
-      if (write && (waddr == raddr)) begin
-        rdata <= wdata;
-      end else begin
-        rdata <= mem[raddr];
-      end
-    end
+  // Small arrays stay as flops
+  if (DEPTH * WIDTH <= FLOP_BITS_MAX) begin : g_flops
+    atc_ram_1r1w_flops #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_flops (
+        .clk  (clk),
+        .write(write),
+        .waddr(waddr),
+        .wdata(wdata),
+        .read (read),
+        .raddr(raddr),
+        .rdata(rdata)
+    );
+  end else begin : g_macros
+    atc_ram_1r1w_macros #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macros (
+        .clk  (clk),
+        .write(write),
+        .waddr(waddr),
+        .wdata(wdata),
+        .read (read),
+        .raddr(raddr),
+        .rdata(rdata)
+    );
   end
 
 endmodule
