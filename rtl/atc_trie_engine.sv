@@ -1,19 +1,21 @@
-// Trie walk and update engine
+// Trie walk and request engine
 
 module atc_trie_engine
   import atc_pkg::*;
 #(
-    parameter  int SLOT_COUNT   = atc_pkg::SLOT_COUNT,
-    parameter  int KEY_WIDTH    = atc_pkg::KEY_WIDTH,
-    parameter  int NODE_COUNT   = atc_pkg::NODE_COUNT,
-    localparam int SLOT_W       = $clog2(SLOT_COUNT),
-    localparam int PREFIX_W     = (KEY_WIDTH < ROUTE_KEY_MAX) ? KEY_WIDTH : ROUTE_KEY_MAX,
-    localparam int PREFIX_LEN_W = $clog2(PREFIX_W + 1),
-    localparam int NODE_ID_W    = $clog2(NODE_COUNT)
+    parameter  int  SLOT_COUNT   = atc_pkg::SLOT_COUNT,
+    parameter  int  KEY_WIDTH    = atc_pkg::KEY_WIDTH,
+    parameter  int  NODE_COUNT   = atc_pkg::NODE_COUNT,
+    parameter  type node_t       = logic,
+    localparam int  SLOT_W       = $clog2(SLOT_COUNT),
+    localparam int  PREFIX_W     = (KEY_WIDTH < ROUTE_KEY_MAX) ? KEY_WIDTH : ROUTE_KEY_MAX,
+    localparam int  PREFIX_LEN_W = $clog2(PREFIX_W + 1),
+    localparam int  NODE_ID_W    = $clog2(NODE_COUNT),
+    localparam int  COUNT_W      = NODE_W + 1
 ) (
     input  logic                            clk,
     input  logic                            rst_n,
-    output logic                            start_ready,
+    output logic                            idle,
     input  logic                            start,
     input  atc_trie_op_e                    start_op,
     input  logic         [    REGION_W-1:0] start_region,
@@ -21,6 +23,7 @@ module atc_trie_engine
     input  logic         [PREFIX_LEN_W-1:0] start_len,
     input  logic         [      SLOT_W-1:0] start_slot,
     input  logic         [   NODE_ID_W-1:0] start_node,
+    input  logic         [MOVE_COUNT_W-1:0] start_count,
     output logic                            done,
     output logic                            chain_valid,
     output logic         [      SLOT_W-1:0] chain_slot,
@@ -33,59 +36,58 @@ module atc_trie_engine
     output logic         [   NODE_ID_W-1:0] rsp_node,
     output logic                            rsp_full,
     output logic                            rsp_uncorrectable,
-    output logic         [        NODE_W:0] free_nodes,
-    output logic                            trie_done,
+    output logic                            rsp_capped,
+    // Node store
+    output logic                            read_req,
+    output logic         [   NODE_ID_W-1:0] read_addr,
+    output logic                            write_req,
+    output logic         [   NODE_ID_W-1:0] write_addr,
+    output node_t                           write_node,
+    input  node_t                           read_node,
+    input  logic                            read_uncorrectable,
+    // Free list
+    input  logic                            free_head_valid,
+    input  logic         [   NODE_ID_W-1:0] free_head,
+    input  logic         [     COUNT_W-1:0] free_count,
+    output logic                            pop,
+    output logic                            pop_second,
+    output logic                            pop_next_valid,
+    output logic         [   NODE_ID_W-1:0] pop_next,
+    output logic                            push,
+    output logic         [   NODE_ID_W-1:0] push_node,
+    output logic                            drop_list,
+    // Flush sweep
+    output logic                            flush_start,
+    output logic         [    REGION_W-1:0] flush_region,
+    input  logic                            flush_done,
+    input  logic                            flush_uncorrectable,
+    // Faults
     output logic                            fault_valid,
+    output logic                            fault_region_valid,
     output logic         [    REGION_W-1:0] fault_region,
     output logic         [   NODE_ID_W-1:0] fault_node
 );
 
-  localparam int COUNT_W = NODE_W + 1;
-  localparam int CHILD_COUNT = 2;
-  localparam int STACK_DEPTH = PREFIX_W + 1;
-  localparam int STACK_PTR_W = $clog2(STACK_DEPTH + 1);
+  localparam int DEPTH_MAX = PREFIX_W + 1;
+  localparam int DEPTH_W = $clog2(DEPTH_MAX + 1);
   localparam int POP_MAX = 2;
 
-  // Node word, also the free-list link (child 0) while the node is free
-  typedef struct packed {
-    logic [REGION_W-1:0]                   region;
-    logic                                  is_prefix;
-    logic [PREFIX_LEN_W-1:0]               len;
-    logic [SLOT_W-1:0]                     slot;
-    logic [CHILD_COUNT-1:0]                child_valid;
-    logic [CHILD_COUNT-1:0][NODE_ID_W-1:0] child;
-    logic [CHILD_COUNT-1:0]                max_valid;
-    logic [CHILD_COUNT-1:0][SLOT_W-1:0]    child_max;
-    logic [PREFIX_W-1:0]                   prefix;
-  } node_t;
-
-  localparam int NODE_DATA_W = $bits(node_t);
-
-  // Slot with a valid bit
-  typedef struct packed {
-    logic              valid;
-    logic [SLOT_W-1:0] slot;
-  } slot_max_t;
-
-  typedef enum logic [4:0] {
-    ST_INIT,
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_FETCH,
     ST_FETCH_LOAD,
+    ST_ROOT,
     ST_READ,
     ST_LOAD,
     ST_COMPARE,
     ST_STEP,
     ST_TERM,
-    ST_POP_READ,
-    ST_POP_LOAD,
-    ST_WRITE_NEW,
-    ST_WRITE_BRANCH,
-    ST_WRITE_TERM,
-    ST_FREE_TERM,
-    ST_UP_READ,
-    ST_UP_LOAD,
-    ST_UP_WRITE,
+    ST_DESC_READ,
+    ST_DESC_LOAD,
+    ST_DESC_CHECK,
+    ST_DESC_DONE,
+    ST_PATH,
+    ST_FLUSH,
     ST_RESPOND
   } state_e;
 
@@ -98,23 +100,12 @@ module atc_trie_engine
     END_DIVERGE
   } end_e;
 
-  // Path update, either a new subtree maximum or a child to remove
-  typedef enum logic {
-    UPD_SET,
-    UPD_REMOVE
-  } update_e;
-
   state_e                                         state_q;
   end_e                                           end_q;
-  logic                                           trie_done_q;
-  logic         [   NODE_ID_W-1:0]                init_index_q;
 
-  // Roots and free list
+  // Roots
   logic         [REGION_COUNT-1:0]                root_valid_q;
   logic         [REGION_COUNT-1:0][NODE_ID_W-1:0] root_id_q;
-  logic                                           free_head_valid_q;
-  logic         [   NODE_ID_W-1:0]                free_head_q;
-  logic         [     COUNT_W-1:0]                free_count_q;
 
   // Request
   atc_trie_op_e                                   op_q;
@@ -123,10 +114,12 @@ module atc_trie_engine
   logic         [PREFIX_LEN_W-1:0]                len_q;
   logic         [      SLOT_W-1:0]                slot_q;
   logic         [   NODE_ID_W-1:0]                target_q;
+  logic         [MOVE_COUNT_W-1:0]                count_q;
 
   // Walk
   logic         [   NODE_ID_W-1:0]                cur_q;
   node_t                                          node_q;
+  logic         [     DEPTH_W-1:0]                depth_q;
   logic                                           cmp_match_q;
   logic         [PREFIX_LEN_W-1:0]                cmp_first_q;
   logic                                           cmp_shorter_q;
@@ -134,22 +127,14 @@ module atc_trie_engine
   logic                                           cmp_key_bit_q;
   logic                                           cmp_node_bit_q;
   logic                                           branch_bit_q;
-  logic         [ STACK_DEPTH-1:0][NODE_ID_W-1:0] stack_id_q;
-  logic         [ STACK_DEPTH-1:0]                stack_dir_q;
-  logic         [ STACK_PTR_W-1:0]                stack_ptr_q;
   logic                                           hi_valid_q;
   logic         [      SLOT_W-1:0]                hi_slot_q;
   logic         [   NODE_ID_W-1:0]                hi_node_q;
 
-  // Allocation and path update
-  logic         [     POP_MAX-1:0][NODE_ID_W-1:0] alloc_q;
-  logic                                           pop_last_q;
-  logic                                           pop_second_q;
-  logic         [   NODE_ID_W-1:0]                pop_next_q;
-  update_e                                        update_q;
-  logic                                           replace_q;
-  logic         [   NODE_ID_W-1:0]                replace_id_q;
-  slot_max_t                                      update_max_q;
+  // Max-descendant chain
+  logic         [      SLOT_W-1:0]                desc_target_q;
+  logic                                           desc_skip_q;
+  logic         [MOVE_COUNT_W-1:0]                desc_count_q;
 
   // Response and chain
   logic                                           chain_valid_q;
@@ -163,16 +148,7 @@ module atc_trie_engine
   logic         [   NODE_ID_W-1:0]                rsp_node_q;
   logic                                           rsp_full_q;
   logic                                           rsp_uncorrectable_q;
-
-  // Node store port
-  logic                                           ram_req;
-  logic                                           ram_write;
-  logic         [   NODE_ID_W-1:0]                ram_addr;
-  node_t                                          ram_wnode;
-  logic         [ NODE_DATA_W-1:0]                ram_rdata;
-  logic         [   NODE_ID_W-1:0]                ram_addr_q;
-  node_t                                          read_node;
-  logic                                           read_uncorrectable;
+  logic                                           rsp_capped_q;
 
   // Compare results
   logic                                           cmp_match;
@@ -184,72 +160,51 @@ module atc_trie_engine
   logic                                           probe_key_bit;
   logic         [    PREFIX_W-1:0]                probe_key_prefix;
 
-
-  // Derived node values
+  // Walk step and chain values
+  logic                                           start_read;
+  logic                                           depth_full;
+  logic                                           next_read;
   logic                                           step_descend;
   logic                                           step_child_valid;
   logic         [   NODE_ID_W-1:0]                step_child;
-  logic         [ STACK_PTR_W-1:0]                stack_top;
-  logic         [   NODE_ID_W-1:0]                stack_top_id;
-  logic                                           stack_top_dir;
-  node_t                                          leaf_node;
-  node_t                                          branch_node;
-  node_t                                          term_node;
-  node_t                                          up_node;
-  node_t                                          free_node;
-  node_t                                          init_node;
-  slot_max_t                                      node_max;
-  slot_max_t                                      node_children_max;
-  slot_max_t                                      term_max;
-  slot_max_t                                      up_max;
-  slot_max_t                                      above_max;
   logic                                           target_found;
-  logic                                           fault_raise;
+  logic                                           node_max_valid;
+  logic         [      SLOT_W-1:0]                node_max;
+  logic                                           below_max_valid;
+  logic         [      SLOT_W-1:0]                below_max;
+  logic                                           first_valid;
+  logic         [      SLOT_W-1:0]                first_slot;
+  logic                                           desc_found;
+  logic                                           desc_goal_valid;
+  logic         [      SLOT_W-1:0]                desc_goal;
+  logic                                           desc_pick;
+  logic                                           desc_child_valid;
+  logic                                           desc_more;
+  logic                                           desc_continue;
 
-  // Larger of two optional slots
-  function automatic slot_max_t max_of(slot_max_t first, slot_max_t second);
-    if (!first.valid) return second;
-    if (second.valid && (second.slot > first.slot)) return second;
-    return first;
-  endfunction
+  // Faults
+  logic         [   NODE_ID_W-1:0]                read_addr_q;
+  logic                                           read_live;
+  logic                                           read_broken;
+  logic                                           walk_fault;
+  logic                                           walk_broken;
 
-  // Highest slot in a node's subtree, optionally with its own slot
-  function automatic slot_max_t subtree_max(logic own_valid, logic [SLOT_W-1:0] own_slot,
-                                            logic [CHILD_COUNT-1:0] child_valid,
-                                            logic [CHILD_COUNT-1:0][SLOT_W-1:0] child_slot);
-    slot_max_t best;
-    best.valid = own_valid;
-    best.slot  = own_slot;
-    for (int child = 0; child < CHILD_COUNT; child++) begin
-      best = max_of(best, '{valid: child_valid[child], slot: child_slot[child]});
-    end
-    return best;
-  endfunction
-
-  // Free-list word linking to the next free node
-  function automatic node_t free_word(logic next_valid, logic [NODE_ID_W-1:0] next);
-    node_t word;
-    word = '0;
-    word.child_valid[0] = next_valid;
-    word.child[0] = next;
-    return word;
-  endfunction
-
-  // Store nodes with SECDED
-  atc_trie_nodes #(
-      .NODE_COUNT(NODE_COUNT),
-      .DATA_W    (NODE_DATA_W)
-  ) u_nodes (
-      .clk          (clk),
-      .req          (ram_req),
-      .write        (ram_write),
-      .addr         (ram_addr),
-      .wdata        (ram_wnode),
-      .rdata        (ram_rdata),
-      .uncorrectable(read_uncorrectable)
-  );
-
-  assign read_node = node_t'(ram_rdata);
+  // Path update
+  logic                                           path_start;
+  logic                                           path_done;
+  logic                                           path_failed;
+  logic         [   NODE_ID_W-1:0]                path_new_node;
+  logic                                           path_root_write;
+  logic                                           path_root_valid;
+  logic         [   NODE_ID_W-1:0]                path_root_id;
+  logic                                           path_read_req;
+  logic         [   NODE_ID_W-1:0]                path_read_addr;
+  logic                                           path_write_req;
+  logic         [   NODE_ID_W-1:0]                path_write_addr;
+  node_t                                          path_write_node;
+  logic                                           path_fault;
+  logic                                           path_fault_region_valid;
+  logic         [   NODE_ID_W-1:0]                path_fault_node;
 
   // Compare the loaded node with the key
   atc_trie_compare #(
@@ -270,222 +225,182 @@ module atc_trie_engine
       .key_prefix_at_probe(probe_key_prefix)
   );
 
-  assign start_ready = state_q == ST_IDLE;
+  // Subtree maxima of the loaded node
+  atc_trie_maxima #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .node_t    (node_t)
+  ) u_maxima (
+      .node         (node_q),
+      .subtree_valid(node_max_valid),
+      .subtree      (node_max),
+      .below_valid  (below_max_valid),
+      .below        (below_max)
+  );
 
-  // Decode the walk step
+  // Node allocation, writes and the path update back to the root
+  atc_trie_path #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .PREFIX_W  (PREFIX_W),
+      .NODE_COUNT(NODE_COUNT),
+      .node_t    (node_t)
+  ) u_path (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .clear             (start),
+      .push              ((state_q == ST_STEP) && step_descend && step_child_valid && !depth_full),
+      .push_id           (cur_q),
+      .push_direction    (cmp_key_bit_q),
+      .start             (path_start),
+      .op                (op_q),
+      .end_empty         (end_q == END_EMPTY),
+      .end_exact         (end_q == END_EXACT),
+      .end_above         (end_q == END_ABOVE),
+      .end_add_leaf      (end_q == END_ADD_LEAF),
+      .end_diverge       (end_q == END_DIVERGE),
+      .region            (region_q),
+      .key               (key_q),
+      .key_len           (len_q),
+      .slot              (slot_q),
+      .node              (node_q),
+      .node_id           (cur_q),
+      .key_bit           (cmp_key_bit_q),
+      .node_bit          (cmp_node_bit_q),
+      .branch_bit        (branch_bit_q),
+      .branch_len        (cmp_first_q),
+      .branch_prefix     (probe_key_prefix),
+      .done              (path_done),
+      .failed            (path_failed),
+      .new_node          (path_new_node),
+      .root_write        (path_root_write),
+      .root_valid        (path_root_valid),
+      .root_id           (path_root_id),
+      .read_req          (path_read_req),
+      .read_addr         (path_read_addr),
+      .write_req         (path_write_req),
+      .write_addr        (path_write_addr),
+      .write_node        (path_write_node),
+      .read_node         (read_node),
+      .read_uncorrectable(read_uncorrectable),
+      .free_head_valid   (free_head_valid),
+      .free_head         (free_head),
+      .pop               (pop),
+      .pop_second        (pop_second),
+      .pop_next_valid    (pop_next_valid),
+      .pop_next          (pop_next),
+      .push_free         (push),
+      .push_free_node    (push_node),
+      .drop_list         (drop_list),
+      .fault_valid       (path_fault),
+      .fault_region_valid(path_fault_region_valid),
+      .fault_node        (path_fault_node)
+  );
+
+  assign idle = state_q == ST_IDLE;
+
+  // Read the root or the node named by a new request
+  assign start_read = (start_op == TRIE_DELETE) || (start_op == TRIE_SET_SLOT) ||
+      (((start_op == TRIE_WALK) || (start_op == TRIE_MAX_DESC) ||
+        ((start_op == TRIE_INSERT) && (free_count >= COUNT_W'(POP_MAX)))) &&
+       root_valid_q[start_region]);
+
+  // Decode the walk step, and the child read that it will need a cycle ahead
+  assign depth_full = depth_q == DEPTH_W'(DEPTH_MAX);
+  assign next_read = cmp_match && cmp_shorter && node_q.child_valid[cmp_key_bit] && !depth_full;
   assign step_descend = cmp_match_q && cmp_shorter_q;
   assign step_child_valid = node_q.child_valid[cmp_key_bit_q];
   assign step_child = node_q.child[cmp_key_bit_q];
-  assign stack_top = stack_ptr_q - 1'b1;
-  // Read the top of the path stack, an empty stack reads entry 0
-  always_comb begin
-    stack_top_id  = stack_id_q[0];
-    stack_top_dir = stack_dir_q[0];
-    for (int entry = 1; entry < STACK_DEPTH; entry++) begin
-      if (stack_top == STACK_PTR_W'(entry)) begin
-        stack_top_id  = stack_id_q[entry];
-        stack_top_dir = stack_dir_q[entry];
-      end
-    end
-  end
-
   assign target_found = (end_q == END_EXACT) && (cur_q == target_q) && node_q.is_prefix;
-  assign node_max = subtree_max(node_q.is_prefix, node_q.slot, node_q.max_valid, node_q.child_max);
-  assign node_children_max = subtree_max(1'b0, node_q.slot, node_q.max_valid, node_q.child_max);
-  assign above_max = max_of(node_max, '{valid: 1'b1, slot: slot_q});
 
-  // Build the new prefix node
+  // Take the first entry of the max-descendant chain where the walk stopped
+  assign first_valid = (end_q == END_ABOVE) ? node_max_valid :
+      (end_q == END_EXACT) && below_max_valid;
+  assign first_slot = (end_q == END_ABOVE) ? node_max : below_max;
+
+  // Find the node holding the target slot, or after it the next lower maximum
+  assign desc_found = node_q.is_prefix && (node_q.slot == desc_target_q) && !desc_skip_q;
+  assign desc_goal_valid = !desc_found || below_max_valid;
+  assign desc_goal = desc_found ? below_max : desc_target_q;
+  assign desc_pick = node_q.child_valid[1] && node_q.max_valid[1] &&
+      (node_q.child_max[1] == desc_goal);
+  assign desc_child_valid = desc_goal_valid && node_q.child_valid[desc_pick] &&
+      node_q.max_valid[desc_pick] && (node_q.child_max[desc_pick] == desc_goal);
+
+  // Go on down the chain while entries stay above the bound and the count allows
+  assign desc_more = below_max_valid && (below_max > slot_q);
+  assign desc_continue = !desc_found || (desc_more && (desc_count_q + 1'b1 != count_q));
+
+  // Drive the node store, or hand it to the path update; the store registers
+  // each access, so a read is issued two cycles before its data is loaded
   always_comb begin
-    leaf_node = '0;
-    leaf_node.region = region_q;
-    leaf_node.is_prefix = 1'b1;
-    leaf_node.len = len_q;
-    leaf_node.slot = slot_q;
-    leaf_node.prefix = key_q;
-    if (end_q == END_ABOVE) begin
-      leaf_node.child_valid[cmp_node_bit_q] = 1'b1;
-      leaf_node.child[cmp_node_bit_q] = cur_q;
-      leaf_node.max_valid[cmp_node_bit_q] = node_max.valid;
-      leaf_node.child_max[cmp_node_bit_q] = node_max.slot;
-    end
-  end
-
-  // Build the branch node over the new leaf and the walked node
-  always_comb begin
-    branch_node = '0;
-    branch_node.region = region_q;
-    branch_node.len = cmp_first_q;
-    branch_node.prefix = probe_key_prefix;
-    branch_node.child_valid = '1;
-    branch_node.child[branch_bit_q] = alloc_q[0];
-    branch_node.max_valid[branch_bit_q] = 1'b1;
-    branch_node.child_max[branch_bit_q] = slot_q;
-    branch_node.child[!branch_bit_q] = cur_q;
-    branch_node.max_valid[!branch_bit_q] = node_max.valid;
-    branch_node.child_max[!branch_bit_q] = node_max.slot;
-  end
-
-  // Change the node where the walk stopped
-  always_comb begin
-    term_node = node_q;
-    unique case (op_q)
-      TRIE_INSERT: begin
-        if (end_q == END_ADD_LEAF) begin
-          term_node.child_valid[cmp_key_bit_q] = 1'b1;
-          term_node.child[cmp_key_bit_q] = alloc_q[0];
-          term_node.max_valid[cmp_key_bit_q] = 1'b1;
-          term_node.child_max[cmp_key_bit_q] = slot_q;
-        end else begin
-          term_node.is_prefix = 1'b1;
-          term_node.slot = slot_q;
-        end
-      end
-      TRIE_SET_SLOT: begin
-        term_node.slot = slot_q;
-      end
-      default: begin
-        term_node.is_prefix = 1'b0;
-        term_node.slot = '0;
-      end
-    endcase
-    term_max =
-        subtree_max(term_node.is_prefix, term_node.slot, term_node.max_valid, term_node.child_max);
-  end
-
-  // Update one ancestor on the way back to the root
-  always_comb begin
-    up_node = node_q;
-    if (update_q == UPD_REMOVE) begin
-      up_node.child_valid[stack_top_dir] = 1'b0;
-      up_node.child[stack_top_dir] = '0;
-      up_node.max_valid[stack_top_dir] = 1'b0;
-      up_node.child_max[stack_top_dir] = '0;
-    end else begin
-      if (replace_q) begin
-        up_node.child_valid[stack_top_dir] = 1'b1;
-        up_node.child[stack_top_dir] = replace_id_q;
-      end
-      up_node.max_valid[stack_top_dir] = update_max_q.valid;
-      up_node.child_max[stack_top_dir] = update_max_q.slot;
-    end
-    up_max = subtree_max(up_node.is_prefix, up_node.slot, up_node.max_valid, up_node.child_max);
-  end
-
-  assign free_node = free_word(free_head_valid_q, free_head_q);
-  assign init_node = free_word(init_index_q != NODE_ID_W'(NODE_COUNT - 1), init_index_q + 1'b1);
-
-  // Drive the node store
-  always_comb begin
-    ram_req   = 1'b0;
-    ram_write = 1'b0;
-    ram_addr  = cur_q;
-    ram_wnode = free_node;
+    read_req   = 1'b0;
+    read_addr  = cur_q;
+    write_req  = path_write_req;
+    write_addr = path_write_addr;
+    write_node = path_write_node;
     unique case (state_q)
-      ST_INIT: begin
-        ram_req   = 1'b1;
-        ram_write = 1'b1;
-        ram_addr  = init_index_q;
-        ram_wnode = init_node;
+      ST_IDLE: begin
+        read_req = start && start_read;
+        read_addr = ((start_op == TRIE_DELETE) || (start_op == TRIE_SET_SLOT)) ?
+            start_node : root_id_q[start_region];
       end
-      ST_FETCH: begin
-        ram_req  = 1'b1;
-        ram_addr = target_q;
+      ST_ROOT: begin
+        read_req = 1'b1;
       end
-      ST_READ: begin
-        ram_req = 1'b1;
+      ST_COMPARE: begin
+        read_req  = next_read;
+        read_addr = node_q.child[cmp_key_bit];
       end
-      ST_STEP: begin
-        ram_req  = step_descend && step_child_valid;
-        ram_addr = step_child;
+      ST_DESC_CHECK: begin
+        read_req  = desc_continue && desc_child_valid && !depth_full;
+        read_addr = node_q.child[desc_pick];
       end
-      ST_POP_READ: begin
-        ram_req  = 1'b1;
-        ram_addr = pop_second_q ? pop_next_q : free_head_q;
-      end
-      ST_WRITE_NEW: begin
-        ram_req   = 1'b1;
-        ram_write = 1'b1;
-        ram_addr  = alloc_q[0];
-        ram_wnode = leaf_node;
-      end
-      ST_WRITE_BRANCH: begin
-        ram_req   = 1'b1;
-        ram_write = 1'b1;
-        ram_addr  = alloc_q[1];
-        ram_wnode = branch_node;
-      end
-      ST_WRITE_TERM: begin
-        ram_req   = 1'b1;
-        ram_write = 1'b1;
-        ram_wnode = term_node;
-      end
-      ST_FREE_TERM: begin
-        ram_req   = 1'b1;
-        ram_write = 1'b1;
-      end
-      ST_UP_READ: begin
-        ram_req  = stack_ptr_q != '0;
-        ram_addr = stack_top_id;
-      end
-      ST_UP_WRITE: begin
-        ram_req   = 1'b1;
-        ram_write = 1'b1;
-        ram_addr  = stack_top_id;
-        if ((update_q == UPD_SET) || node_q.is_prefix) begin
-          ram_wnode = up_node;
-        end
+      ST_PATH: begin
+        read_req  = path_read_req;
+        read_addr = path_read_addr;
       end
       default: begin
       end
     endcase
   end
 
-  // Report uncorrectable node words read by the engine
-  assign fault_raise = read_uncorrectable &&
-      ((state_q == ST_FETCH_LOAD) || (state_q == ST_LOAD) ||
-       (state_q == ST_POP_LOAD) || (state_q == ST_UP_LOAD));
+  // Check every node reached from a root: it must be live and of the walked region
+  assign read_live = read_node.is_prefix || (&read_node.child_valid);
+  assign read_broken = read_uncorrectable || !read_live || (read_node.region != region_q);
+  assign walk_fault = (((state_q == ST_LOAD) || (state_q == ST_DESC_LOAD)) && read_broken) ||
+      ((state_q == ST_FETCH_LOAD) && read_uncorrectable);
+
+  // A link that leads too deep or nowhere is reported as a broken node word
+  assign walk_broken =
+      ((state_q == ST_STEP) && step_descend && step_child_valid && depth_full) ||
+      ((state_q == ST_DESC_CHECK) && desc_continue && (!desc_child_valid || depth_full));
+
+  assign path_start = (state_q == ST_TERM) && (op_q != TRIE_WALK) && (op_q != TRIE_MAX_DESC) &&
+      ((op_q == TRIE_INSERT) ? !((end_q == END_EXACT) && node_q.is_prefix) : target_found);
 
   // Engine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q <= ST_INIT;
+      state_q <= ST_IDLE;
       end_q <= END_EMPTY;
-      trie_done_q <= 1'b0;
-      init_index_q <= '0;
       root_valid_q <= '0;
       root_id_q <= '0;
-      free_head_valid_q <= 1'b0;
-      free_head_q <= '0;
-      free_count_q <= '0;
       op_q <= TRIE_WALK;
-      stack_ptr_q <= '0;
+      region_q <= '0;
+      depth_q <= '0;
       hi_valid_q <= 1'b0;
-      pop_last_q <= 1'b0;
-      pop_second_q <= 1'b0;
-      update_q <= UPD_SET;
-      replace_q <= 1'b0;
+      desc_skip_q <= 1'b0;
+      desc_count_q <= '0;
       chain_valid_q <= 1'b0;
       rsp_duplicate_q <= 1'b0;
       rsp_lo_valid_q <= 1'b0;
       rsp_hi_valid_q <= 1'b0;
       rsp_full_q <= 1'b0;
       rsp_uncorrectable_q <= 1'b0;
+      rsp_capped_q <= 1'b0;
     end else begin
       chain_valid_q <= 1'b0;
 
       unique case (state_q)
-        // Thread every node onto the free list
-        ST_INIT: begin
-          init_index_q <= init_index_q + 1'b1;
-          if (init_index_q == NODE_ID_W'(NODE_COUNT - 1)) begin
-            trie_done_q <= 1'b1;
-            free_head_valid_q <= 1'b1;
-            free_head_q <= '0;
-            free_count_q <= COUNT_W'(NODE_COUNT);
-            state_q <= ST_IDLE;
-          end
-        end
-
         // Take a request
         ST_IDLE: begin
           if (start) begin
@@ -495,8 +410,10 @@ module atc_trie_engine
             len_q <= start_len;
             slot_q <= start_slot;
             target_q <= start_node;
-            stack_ptr_q <= '0;
+            count_q <= start_count;
+            depth_q <= '0;
             hi_valid_q <= 1'b0;
+            desc_count_q <= '0;
             rsp_duplicate_q <= 1'b0;
             rsp_lo_valid_q <= 1'b0;
             rsp_lo_q <= '0;
@@ -505,9 +422,10 @@ module atc_trie_engine
             rsp_node_q <= '0;
             rsp_full_q <= 1'b0;
             rsp_uncorrectable_q <= 1'b0;
+            rsp_capped_q <= 1'b0;
             unique case (start_op)
-              TRIE_WALK, TRIE_INSERT: begin
-                if ((start_op == TRIE_INSERT) && (free_count_q < COUNT_W'(POP_MAX))) begin
+              TRIE_WALK, TRIE_INSERT, TRIE_MAX_DESC: begin
+                if ((start_op == TRIE_INSERT) && (free_count < COUNT_W'(POP_MAX))) begin
                   rsp_full_q <= 1'b1;
                   state_q <= ST_RESPOND;
                 end else if (root_valid_q[start_region]) begin
@@ -521,6 +439,10 @@ module atc_trie_engine
               TRIE_DELETE, TRIE_SET_SLOT: begin
                 state_q <= ST_FETCH;
               end
+              TRIE_FLUSH: begin
+                root_valid_q[start_region] <= 1'b0;
+                state_q <= ST_FLUSH;
+              end
               default: begin
                 state_q <= ST_RESPOND;
               end
@@ -528,7 +450,7 @@ module atc_trie_engine
           end
         end
 
-        // Read the node to delete or renumber
+        // Wait for the node to delete or renumber
         ST_FETCH: begin
           state_q <= ST_FETCH_LOAD;
         end
@@ -541,11 +463,16 @@ module atc_trie_engine
             state_q <= ST_RESPOND;
           end else if (root_valid_q[region_q]) begin
             cur_q   <= root_id_q[region_q];
-            state_q <= ST_READ;
+            state_q <= ST_ROOT;
           end else begin
             end_q   <= END_EMPTY;
             state_q <= ST_TERM;
           end
+        end
+
+        // Read the root once the node is known
+        ST_ROOT: begin
+          state_q <= ST_READ;
         end
 
         // Walk one level
@@ -570,8 +497,8 @@ module atc_trie_engine
 
         ST_STEP: begin
           if (step_descend) begin
-            if (node_q.is_prefix && (op_q == TRIE_WALK)) begin
-              chain_valid_q <= 1'b1;
+            if (node_q.is_prefix) begin
+              chain_valid_q <= op_q == TRIE_WALK;
               chain_slot_q <= node_q.slot;
               chain_node_q <= cur_q;
               hi_valid_q <= 1'b1;
@@ -581,15 +508,9 @@ module atc_trie_engine
             if (!step_child_valid) begin
               end_q   <= END_ADD_LEAF;
               state_q <= ST_TERM;
-            end else if (stack_ptr_q == STACK_PTR_W'(STACK_DEPTH)) begin
-              // A path longer than the prefix width means a broken node link
-              rsp_uncorrectable_q <= 1'b1;
-              state_q <= ST_RESPOND;
-            end else begin
-              stack_id_q[stack_ptr_q] <= cur_q;
-              stack_dir_q[stack_ptr_q] <= cmp_key_bit_q;
-              stack_ptr_q <= stack_ptr_q + 1'b1;
-              cur_q <= step_child;
+            end else if (!depth_full) begin
+              depth_q <= depth_q + 1'b1;
+              cur_q   <= step_child;
               state_q <= ST_LOAD;
             end
           end else begin
@@ -604,162 +525,91 @@ module atc_trie_engine
           end
         end
 
-        // Act on where the walk stopped
+        // Answer a walk or start the chain, the change or nothing where the walk stopped
         ST_TERM: begin
           branch_bit_q <= probe_key_bit;
-          unique case (op_q)
-            TRIE_WALK: begin
-              rsp_hi_valid_q <= hi_valid_q;
-              rsp_hi_q <= hi_slot_q;
-              rsp_duplicate_q <= (end_q == END_EXACT) && node_q.is_prefix;
-              if (end_q == END_EXACT) begin
-                rsp_lo_valid_q <= node_children_max.valid;
-                rsp_lo_q <= node_children_max.slot;
-              end else if (end_q == END_ABOVE) begin
-                rsp_lo_valid_q <= node_max.valid;
-                rsp_lo_q <= node_max.slot;
-              end
-              if (((end_q == END_EXACT) && node_q.is_prefix) || !hi_valid_q) begin
-                rsp_node_q <= (end_q == END_EMPTY) ? '0 : cur_q;
-              end else begin
-                rsp_node_q <= hi_node_q;
-              end
-              state_q <= ST_RESPOND;
+          state_q <= path_start ? ST_PATH : ST_RESPOND;
+          if ((op_q == TRIE_WALK) || (op_q == TRIE_MAX_DESC)) begin
+            rsp_hi_valid_q <= hi_valid_q;
+            rsp_hi_q <= hi_slot_q;
+            rsp_duplicate_q <= (end_q == END_EXACT) && node_q.is_prefix;
+            rsp_lo_valid_q <= first_valid;
+            rsp_lo_q <= first_valid ? first_slot : '0;
+            if (((end_q == END_EXACT) && node_q.is_prefix) || !hi_valid_q) begin
+              rsp_node_q <= (end_q == END_EMPTY) ? '0 : cur_q;
+            end else begin
+              rsp_node_q <= hi_node_q;
             end
-            TRIE_INSERT: begin
-              update_q <= UPD_SET;
-              replace_q <= 1'b1;
-              update_max_q <= (end_q == END_EMPTY) ? '{valid: 1'b1, slot: slot_q} : above_max;
-              pop_second_q <= 1'b0;
-              pop_last_q <= end_q != END_DIVERGE;
-              if (end_q == END_EXACT) begin
-                rsp_node_q <= cur_q;
-                if (node_q.is_prefix) begin
-                  rsp_duplicate_q <= 1'b1;
-                  state_q <= ST_RESPOND;
-                end else begin
-                  state_q <= ST_WRITE_TERM;
-                end
+            if ((op_q == TRIE_MAX_DESC) && first_valid && (first_slot > slot_q)) begin
+              if (count_q == '0) begin
+                rsp_capped_q <= 1'b1;
               end else begin
-                state_q <= ST_POP_READ;
+                desc_target_q <= first_slot;
+                desc_skip_q <= end_q == END_EXACT;
+                state_q <= ST_DESC_CHECK;
               end
             end
-            default: begin
-              if (!target_found) begin
-                state_q <= ST_RESPOND;
-              end else if ((op_q == TRIE_SET_SLOT) || (&node_q.child_valid)) begin
-                state_q <= ST_WRITE_TERM;
-              end else begin
-                state_q <= ST_FREE_TERM;
-              end
-            end
-          endcase
-        end
-
-        // Take nodes off the free list
-        ST_POP_READ: begin
-          alloc_q[pop_second_q] <= pop_second_q ? pop_next_q : free_head_q;
-          state_q <= ST_POP_LOAD;
-        end
-
-        ST_POP_LOAD: begin
-          pop_next_q <= read_node.child[0];
-          if (!pop_last_q) begin
-            pop_last_q <= 1'b1;
-            pop_second_q <= 1'b1;
-            state_q <= ST_POP_READ;
-          end else begin
-            free_head_q <= read_node.child[0];
-            free_head_valid_q <= read_node.child_valid[0];
-            free_count_q <= free_count_q - (pop_second_q ? COUNT_W'(2) : COUNT_W'(1));
-            state_q <= ST_WRITE_NEW;
+          end else if ((op_q == TRIE_INSERT) && (end_q == END_EXACT)) begin
+            rsp_node_q <= cur_q;
+            rsp_duplicate_q <= node_q.is_prefix;
           end
         end
 
-        // Write the new nodes
-        ST_WRITE_NEW: begin
-          rsp_node_q   <= alloc_q[0];
-          replace_id_q <= alloc_q[0];
-          if (end_q == END_DIVERGE) begin
-            state_q <= ST_WRITE_BRANCH;
-          end else if (end_q == END_ADD_LEAF) begin
-            state_q <= ST_WRITE_TERM;
+        // Stream the max-descendant chain, one node read per step
+        ST_DESC_CHECK: begin
+          desc_skip_q <= 1'b0;
+          if (desc_found) begin
+            chain_valid_q <= 1'b1;
+            chain_slot_q  <= node_q.slot;
+            chain_node_q  <= cur_q;
+            desc_count_q  <= desc_count_q + 1'b1;
+            desc_target_q <= below_max;
+            rsp_capped_q  <= desc_more;
+          end
+          if (desc_continue) begin
+            depth_q <= depth_q + 1'b1;
+            cur_q   <= node_q.child[desc_pick];
+            state_q <= ST_DESC_READ;
           end else begin
-            state_q <= ST_UP_READ;
+            state_q <= ST_DESC_DONE;
           end
         end
 
-        ST_WRITE_BRANCH: begin
-          replace_id_q <= alloc_q[1];
-          state_q <= ST_UP_READ;
+        ST_DESC_READ: begin
+          state_q <= ST_DESC_LOAD;
         end
 
-        ST_WRITE_TERM: begin
-          update_q <= UPD_SET;
-          replace_q <= 1'b0;
-          update_max_q <= term_max;
-          state_q <= ST_UP_READ;
+        ST_DESC_LOAD: begin
+          node_q  <= read_node;
+          state_q <= ST_DESC_CHECK;
         end
 
-        // Return the deleted node, splicing its only child up
-        ST_FREE_TERM: begin
-          free_head_valid_q <= 1'b1;
-          free_head_q <= cur_q;
-          free_count_q <= free_count_q + 1'b1;
-          if (|node_q.child_valid) begin
-            update_q <= UPD_SET;
-            replace_q <= 1'b1;
-            replace_id_q <= node_q.child[node_q.child_valid[1]];
-            update_max_q <= '{
-                valid: node_q.max_valid[node_q.child_valid[1]],
-                slot: node_q.child_max[node_q.child_valid[1]]
-            };
-          end else begin
-            update_q  <= UPD_REMOVE;
-            replace_q <= 1'b0;
+        // Let the last chain entry go out ahead of the response
+        ST_DESC_DONE: begin
+          state_q <= ST_RESPOND;
+        end
+
+        // Wait for the path update
+        ST_PATH: begin
+          if (path_root_write) begin
+            root_valid_q[region_q] <= path_root_valid;
+            root_id_q[region_q] <= path_root_id;
           end
-          state_q <= ST_UP_READ;
-        end
-
-        // Update the path back to the root
-        ST_UP_READ: begin
-          if (stack_ptr_q == '0) begin
-            if (update_q == UPD_REMOVE) begin
-              root_valid_q[region_q] <= 1'b0;
-            end else if (replace_q) begin
-              root_valid_q[region_q] <= 1'b1;
-              root_id_q[region_q] <= replace_id_q;
+          if (path_done) begin
+            rsp_uncorrectable_q <= path_failed;
+            if ((op_q == TRIE_INSERT) && (end_q != END_EXACT)) begin
+              rsp_node_q <= path_new_node;
             end
             state_q <= ST_RESPOND;
-          end else begin
-            state_q <= ST_UP_LOAD;
           end
         end
 
-        ST_UP_LOAD: begin
-          node_q  <= read_node;
-          state_q <= ST_UP_WRITE;
-        end
-
-        ST_UP_WRITE: begin
-          stack_ptr_q <= stack_top;
-          update_q <= UPD_SET;
-          if ((update_q == UPD_REMOVE) && !node_q.is_prefix) begin
-            // A branch left with one child is spliced out and freed
-            free_head_valid_q <= 1'b1;
-            free_head_q <= stack_top_id;
-            free_count_q <= free_count_q + 1'b1;
-            replace_q <= 1'b1;
-            replace_id_q <= node_q.child[!stack_top_dir];
-            update_max_q <= '{
-                valid: node_q.max_valid[!stack_top_dir],
-                slot: node_q.child_max[!stack_top_dir]
-            };
-          end else begin
-            replace_q <= 1'b0;
-            update_max_q <= up_max;
+        // Sweep the node RAM for a flush
+        ST_FLUSH: begin
+          if (flush_done) begin
+            rsp_uncorrectable_q <= flush_uncorrectable;
+            state_q <= ST_RESPOND;
           end
-          state_q <= ST_UP_READ;
         end
 
         ST_RESPOND: begin
@@ -771,8 +621,8 @@ module atc_trie_engine
         end
       endcase
 
-      // Abort on an uncorrectable node word
-      if (fault_raise) begin
+      // Abort on an unreadable or broken node word
+      if (walk_fault || walk_broken) begin
         rsp_uncorrectable_q <= 1'b1;
         state_q <= ST_RESPOND;
       end
@@ -781,12 +631,15 @@ module atc_trie_engine
 
   // Remember the address of the last read for the fault record
   always_ff @(posedge clk) begin
-    if (ram_req) begin
-      ram_addr_q <= ram_addr;
+    if (read_req) begin
+      read_addr_q <= read_addr;
     end
   end
 
-  // Report the result, occupancy and faults
+  assign flush_start = start && (start_op == TRIE_FLUSH);
+  assign flush_region = start_region;
+
+  // Report the result and faults
   assign done = state_q == ST_RESPOND;
   assign chain_valid = chain_valid_q;
   assign chain_slot = chain_slot_q;
@@ -799,10 +652,10 @@ module atc_trie_engine
   assign rsp_node = rsp_node_q;
   assign rsp_full = rsp_full_q;
   assign rsp_uncorrectable = rsp_uncorrectable_q;
-  assign free_nodes = free_count_q;
-  assign trie_done = trie_done_q;
-  assign fault_valid = fault_raise;
+  assign rsp_capped = rsp_capped_q;
+  assign fault_valid = walk_fault || walk_broken || path_fault;
+  assign fault_region_valid = !path_fault || path_fault_region_valid;
   assign fault_region = region_q;
-  assign fault_node = ram_addr_q;
+  assign fault_node = path_fault ? path_fault_node : walk_broken ? cur_q : read_addr_q;
 
 endmodule

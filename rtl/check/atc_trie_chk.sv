@@ -5,58 +5,123 @@ module atc_trie_chk
 #(
     parameter  int NODE_COUNT   = atc_pkg::NODE_COUNT,
     parameter  int PREFIX_W     = ROUTE_KEY_MAX,
+    parameter  int SLOT_W       = $clog2(atc_pkg::SLOT_COUNT),
     localparam int PREFIX_LEN_W = $clog2(PREFIX_W + 1),
     localparam int PORT_COUNT   = 2
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic       [PORT_COUNT-1:0]                   req_valid,
-    input logic       [PORT_COUNT-1:0]                   req_ready,
-    input logic       [PORT_COUNT-1:0][             2:0] req_op,
-    input logic       [PORT_COUNT-1:0][    REGION_W-1:0] req_region,
-    input logic       [PORT_COUNT-1:0][    PREFIX_W-1:0] req_prefix,
-    input logic       [PORT_COUNT-1:0][PREFIX_LEN_W-1:0] req_len,
-    input logic       [PORT_COUNT-1:0][      NODE_W-1:0] req_node,
-    input logic       [PORT_COUNT-1:0]                   chain_valid,
-    input logic       [PORT_COUNT-1:0]                   rsp_valid,
-    input logic       [      NODE_W:0]                   free_nodes,
-    input logic                                          ram_req,
-    input logic                                          trie_done,
-    input logic                                          fault_valid,
-    input logic                                          fault_ready,
-    input atc_fault_t                                    fault_rec
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic          [PORT_COUNT-1:0]                   req_valid,
+    input logic          [PORT_COUNT-1:0]                   req_ready,
+    input logic          [PORT_COUNT-1:0][             2:0] req_op,
+    input logic          [PORT_COUNT-1:0][    REGION_W-1:0] req_region,
+    input logic          [PORT_COUNT-1:0][    PREFIX_W-1:0] req_prefix,
+    input logic          [PORT_COUNT-1:0][PREFIX_LEN_W-1:0] req_len,
+    input logic          [PORT_COUNT-1:0][      NODE_W-1:0] req_node,
+    input logic          [PORT_COUNT-1:0][      SLOT_W-1:0] req_slot,
+    input logic          [PORT_COUNT-1:0][MOVE_COUNT_W-1:0] req_count,
+    input logic          [PORT_COUNT-1:0]                   chain_valid,
+    input logic          [PORT_COUNT-1:0][      SLOT_W-1:0] chain_slot,
+    input logic          [PORT_COUNT-1:0]                   rsp_valid,
+    input logic          [PORT_COUNT-1:0]                   rsp_capped,
+    input logic          [      NODE_W:0]                   free_nodes,
+    input logic                                             ram_req,
+    input logic                                             sweep_ram_req,
+    input logic                                             walk_ram_req,
+    input logic                                             store_read_req,
+    input logic                                             store_read_bank,
+    input logic                                             store_write_req,
+    input logic                                             store_write_bank,
+    input logic                                             walk_req_valid,
+    input logic                                             walk_req_ready,
+    input atc_walk_ram_e                                    walk_req_ram,
+    input logic          [WALK_ROW_W-1:0]                   walk_req_row,
+    input logic                                             walk_rsp_valid,
+    input logic                                             walk_rsp_corrected,
+    input logic                                             walk_rsp_uncorrectable,
+    input logic                                             walk_rsp_dropped,
+    input logic          [           2:0]                   fault_sources,
+    input logic                                             trie_done,
+    input logic                                             fault_valid,
+    input logic                                             fault_ready,
+    input atc_fault_t                                       fault_rec
 );
 
-  // Longest legal request: a walk and a path update over the deepest path
-  localparam int RESPONSE_MAX = 6 * (PREFIX_W + 2) + 16;
-  localparam int WAIT_W = $clog2(RESPONSE_MAX + 2);
+  // Longest legal request: a walk and a path update over the deepest path, or a flush sweep
+  localparam int RESPONSE_MAX = 7 * (PREFIX_W + 2) + 16;
+  localparam int FLUSH_MAX = NODE_COUNT + 16;
+  localparam int WAIT_W = $clog2(((RESPONSE_MAX > FLUSH_MAX) ? RESPONSE_MAX : FLUSH_MAX) + 2);
+  localparam int WALK_RSP_MAX = 3;
 
   logic [PORT_COUNT-1:0] accept;
   logic [PORT_COUNT-1:0] outstanding_q;
   logic [PORT_COUNT-1:0] walk_q;
+  logic [PORT_COUNT-1:0] desc_q;
+  logic [PORT_COUNT-1:0] flush_q;
+  logic [PORT_COUNT-1:0][SLOT_W-1:0] bound_q;
+  logic [PORT_COUNT-1:0][MOVE_COUNT_W-1:0] count_q;
+  logic [PORT_COUNT-1:0][MOVE_COUNT_W-1:0] beats_q;
+  logic [PORT_COUNT-1:0] last_valid_q;
+  logic [PORT_COUNT-1:0][SLOT_W-1:0] last_slot_q;
   logic [WAIT_W-1:0] wait_q;
+  logic walk_outstanding_q;
+  logic [1:0] walk_wait_q;
+  logic walk_grant;
 
   assign accept = req_valid & req_ready;
+  assign walk_grant = walk_req_valid && walk_req_ready;
 
   // Track the request in flight per port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding_q <= '0;
       walk_q <= '0;
+      desc_q <= '0;
+      flush_q <= '0;
+      beats_q <= '0;
+      last_valid_q <= '0;
       wait_q <= '0;
     end else begin
       for (int port = 0; port < PORT_COUNT; port++) begin
         if (accept[port]) begin
           outstanding_q[port] <= 1'b1;
           walk_q[port] <= req_op[port] == TRIE_WALK;
+          desc_q[port] <= req_op[port] == TRIE_MAX_DESC;
+          flush_q[port] <= req_op[port] == TRIE_FLUSH;
+          bound_q[port] <= req_slot[port];
+          count_q[port] <= req_count[port];
+          beats_q[port] <= '0;
+          last_valid_q[port] <= 1'b0;
         end else if (rsp_valid[port]) begin
           outstanding_q[port] <= 1'b0;
+        end
+        if (chain_valid[port]) begin
+          beats_q[port] <= beats_q[port] + 1'b1;
+          last_valid_q[port] <= 1'b1;
+          last_slot_q[port] <= chain_slot[port];
         end
       end
       if (|accept || |rsp_valid) begin
         wait_q <= '0;
       end else if (|outstanding_q) begin
         wait_q <= wait_q + 1'b1;
+      end
+    end
+  end
+
+  // Track the one ECC walk request in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_outstanding_q <= 1'b0;
+      walk_wait_q <= '0;
+    end else begin
+      if (walk_grant) begin
+        walk_outstanding_q <= 1'b1;
+        walk_wait_q <= '0;
+      end else if (walk_rsp_valid) begin
+        walk_outstanding_q <= 1'b0;
+      end else if (walk_outstanding_q) begin
+        walk_wait_q <= walk_wait_q + 1'b1;
       end
     end
   end
@@ -73,7 +138,8 @@ module atc_trie_chk
 
   // Bound the response time
   a_response_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) wait_q <= WAIT_W'(RESPONSE_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_q <= WAIT_W'((flush_q & outstanding_q) != '0 ? FLUSH_MAX : RESPONSE_MAX));
 
   // Keep the free-node count in range and still between requests
   a_free_nodes_range :
@@ -100,6 +166,59 @@ module atc_trie_chk
   a_ram_quiet_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       trie_done && (outstanding_q == '0) && !(|req_valid) |-> !ram_req);
+
+  // Give the node RAM to one user at a time, and the ECC walk none while a request runs
+  a_store_one_user :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ram_req, sweep_ram_req, walk_ram_req}
+  ));
+
+  // Never read and write one node bank in the same cycle, since the write would win
+  a_store_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_read_req && store_write_req |-> store_read_bank != store_write_bank);
+
+  a_walk_locked_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_ram_req |-> (outstanding_q == '0) && !(|accept));
+
+  a_sweep_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_ram_req && trie_done |-> (flush_q & outstanding_q) != '0);
+
+  // Hold an ECC walk request until it is taken, and keep one outstanding
+  a_walk_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && !walk_req_ready |=> walk_req_valid && $stable(
+      walk_req_ram
+  ) && $stable(
+      walk_req_row
+  ));
+
+  a_walk_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_grant |-> !walk_outstanding_q);
+
+  a_walk_rsp_once :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid |-> walk_outstanding_q);
+
+  a_walk_rsp_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid |=> !walk_rsp_valid);
+
+  a_walk_rsp_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_outstanding_q |-> walk_wait_q < 2'(WALK_RSP_MAX));
+
+  a_walk_rsp_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (walk_rsp_corrected || walk_rsp_uncorrectable || walk_rsp_dropped) |->
+      walk_rsp_valid && !(walk_rsp_corrected && walk_rsp_uncorrectable));
+
+  // Raise at most one node fault at a time, since they share one record
+  a_fault_sources_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fault_sources));
+
+  a_walk_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !walk_req_ready && !walk_rsp_valid);
 
   // Hold a fault record until it is taken
   a_fault_hold :
@@ -128,12 +247,12 @@ module atc_trie_chk
     // Accept legal prefixes only
     a_req_len :
     assert property (@(posedge clk) disable iff (!rst_n)
-        accept[port] && (req_op[port] inside {TRIE_WALK, TRIE_INSERT}) |->
+        accept[port] && (req_op[port] inside {TRIE_WALK, TRIE_INSERT, TRIE_MAX_DESC}) |->
         req_len[port] <= PREFIX_LEN_W'(PREFIX_W));
 
     a_req_prefix_clean :
     assert property (@(posedge clk) disable iff (!rst_n)
-        accept[port] && (req_op[port] inside {TRIE_WALK, TRIE_INSERT}) |->
+        accept[port] && (req_op[port] inside {TRIE_WALK, TRIE_INSERT, TRIE_MAX_DESC}) |->
         (req_prefix[port] & ~({PREFIX_W{1'b1}} << (PREFIX_W - int'(req_len[port])))) == '0);
 
     // Answer each request exactly once
@@ -143,10 +262,29 @@ module atc_trie_chk
     a_no_accept_in_flight :
     assert property (@(posedge clk) disable iff (!rst_n) accept[port] |-> !outstanding_q[port]);
 
-    // Stream the chain of a walk before its response
+    // Stream the chain of a walk or max-descendant request before its response
     a_chain_in_walk :
     assert property (@(posedge clk) disable iff (!rst_n)
-        chain_valid[port] |-> outstanding_q[port] && walk_q[port] && !rsp_valid[port]);
+        chain_valid[port] |-> outstanding_q[port] && (walk_q[port] || desc_q[port]) &&
+        !rsp_valid[port]);
+
+    // Keep the max-descendant chain above the bound, falling, and within the count
+    a_desc_above_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chain_valid[port] && desc_q[port] |-> chain_slot[port] > bound_q[port]);
+
+    a_desc_falling :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chain_valid[port] && desc_q[port] && last_valid_q[port] |->
+        chain_slot[port] < last_slot_q[port]);
+
+    a_desc_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        chain_valid[port] && desc_q[port] |-> beats_q[port] < count_q[port]);
+
+    a_capped_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_valid[port] && rsp_capped[port] |-> desc_q[port] && (beats_q[port] == count_q[port]));
   end
 
 endmodule

@@ -27,6 +27,8 @@ module tb_atc_trie;
   localparam int WORD_CODE_W = 72;
   localparam logic [31:0] UPSET_ONE = 32'h0000_0020;
   localparam logic [31:0] UPSET_TWO = 32'h0002_0020;
+  localparam logic [REGION_W-1:0] SPARE_REGION = 3'd7;
+  localparam int CODE_WORD_W = 72;
 
   // Regions of the two reference models
   localparam logic [REGION_W-1:0] MODEL_REGION[MODEL_COUNT] = '{3'd2, 3'd5};
@@ -45,6 +47,7 @@ module tb_atc_trie;
     int node;
     bit full;
     bit uncorrectable;
+    bit capped;
     int latency;
     int chain_slot[$];
     int chain_node[$];
@@ -53,6 +56,11 @@ module tb_atc_trie;
   logic clk;
   logic rst_n;
   int full_count;
+  int desc_count;
+  int flush_cycles;
+  longint walk_grant_cycle;
+  longint last_accept_cycle;
+  longint last_rsp_cycle;
   int duplicate_count;
   longint op_cycles[TRIE_MAX_DESC+1];
   int op_count[TRIE_MAX_DESC+1];
@@ -72,6 +80,7 @@ module tb_atc_trie;
   logic [PREFIX_LEN_W-1:0] drv_len;
   logic [TB_SLOT_W-1:0] drv_slot;
   logic [NODE_W-1:0] drv_node;
+  logic [MOVE_COUNT_W-1:0] drv_count;
   int dut_sel;
   int port_sel;
   bit drive_now;
@@ -87,15 +96,18 @@ module tb_atc_trie;
   atc_init_if big_init (), small_init ();
   atc_fault_if big_fault (), small_fault ();
 
-  // Full-size trie
+  // ECC walk driver on the small trie, idle on the full-size one
+  logic walk_valid;
+  atc_walk_ram_e walk_ram;
+  logic [WALK_ROW_W-1:0] walk_row;
   atc_walk_if walk_small ();
-  assign walk_small.req_valid = 1'b0;
-  assign walk_small.req_ram = atc_pkg::WALK_TRIE;
-  assign walk_small.req_row = '0;
+  assign walk_small.req_valid = walk_valid;
+  assign walk_small.req_ram   = walk_ram;
+  assign walk_small.req_row   = walk_row;
   atc_walk_if walk_big ();
   assign walk_big.req_valid = 1'b0;
-  assign walk_big.req_ram = atc_pkg::WALK_SHADOW;
-  assign walk_big.req_row = '0;
+  assign walk_big.req_ram   = atc_pkg::WALK_SHADOW;
+  assign walk_big.req_row   = '0;
 
   atc_trie #(
       .SLOT_COUNT(TB_SLOT_COUNT),
@@ -109,7 +121,7 @@ module tb_atc_trie;
       .usage    (big_usage),
       .region   (big_region),
       .init     (big_init),
-      .walk(walk_big),
+      .walk     (walk_big),
       .fault    (big_fault)
   );
 
@@ -126,7 +138,7 @@ module tb_atc_trie;
       .usage    (small_usage),
       .region   (small_region),
       .init     (small_init),
-      .walk(walk_small),
+      .walk     (walk_small),
       .fault    (small_fault)
   );
 
@@ -185,6 +197,10 @@ module tb_atc_trie;
   assign big_shuf.req_node = drv_node;
   assign small_plan.req_node = drv_node;
   assign small_shuf.req_node = drv_node;
+  assign big_plan.req_count = drv_count;
+  assign big_shuf.req_count = drv_count;
+  assign small_plan.req_count = drv_count;
+  assign small_shuf.req_count = drv_count;
 
   // Selected port outputs
   logic sel_ready;
@@ -200,6 +216,7 @@ module tb_atc_trie;
   logic [NODE_W-1:0] sel_rsp_node;
   logic sel_rsp_full;
   logic sel_rsp_uncorrectable;
+  logic sel_rsp_capped;
   logic [3:0] all_rsp_valid;
   logic [3:0] all_chain_valid;
   logic [3:0] sel_onehot;
@@ -222,6 +239,7 @@ module tb_atc_trie;
         sel_rsp_node = big_plan.rsp_node;
         sel_rsp_full = big_plan.rsp_full;
         sel_rsp_uncorrectable = big_plan.rsp_uncorrectable;
+        sel_rsp_capped = big_plan.rsp_capped;
       end
       2'b01: begin
         sel_ready = big_shuf.req_ready;
@@ -237,6 +255,7 @@ module tb_atc_trie;
         sel_rsp_node = big_shuf.rsp_node;
         sel_rsp_full = big_shuf.rsp_full;
         sel_rsp_uncorrectable = big_shuf.rsp_uncorrectable;
+        sel_rsp_capped = big_shuf.rsp_capped;
       end
       2'b10: begin
         sel_ready = small_plan.req_ready;
@@ -252,6 +271,7 @@ module tb_atc_trie;
         sel_rsp_node = small_plan.rsp_node;
         sel_rsp_full = small_plan.rsp_full;
         sel_rsp_uncorrectable = small_plan.rsp_uncorrectable;
+        sel_rsp_capped = small_plan.rsp_capped;
       end
       default: begin
         sel_ready = small_shuf.req_ready;
@@ -267,6 +287,7 @@ module tb_atc_trie;
         sel_rsp_node = small_shuf.rsp_node;
         sel_rsp_full = small_shuf.rsp_full;
         sel_rsp_uncorrectable = small_shuf.rsp_uncorrectable;
+        sel_rsp_capped = small_shuf.rsp_capped;
       end
     endcase
   end
@@ -302,21 +323,47 @@ module tb_atc_trie;
     end
   end
 
-  // Count degrade pulses of the small trie
+  // Count degrade pulses, ECC events and the fault records of the small trie
+  localparam logic [EVENT_COUNT-1:0] ECC_EVENTS = (EVENT_COUNT'(1) << EV_ECC_CORRECTED) |
+      (EVENT_COUNT'(1) << EV_ECC_UNCORRECTABLE);
   int degrade_count[REGION_COUNT];
   int drop_count;
+  int corrected_events;
+  int uncorrectable_events;
+  atc_fault_t small_records[$];
   always @(posedge clk) begin
     if (rst_n) begin
       for (int r = 0; r < REGION_COUNT; r++) begin
         if (small_fault.degrade[r]) degrade_count[r]++;
       end
       if (small_fault.rec_drop) drop_count++;
-      if ((big_fault.degrade != '0) || big_fault.rec_valid) begin
+      if (small_fault.rec_valid && small_fault.rec_ready) small_records.push_back(small_fault.rec);
+      if (small_fault.event_strobe[EV_ECC_CORRECTED]) corrected_events++;
+      if (small_fault.event_strobe[EV_ECC_UNCORRECTABLE]) uncorrectable_events++;
+      if ((small_fault.event_strobe & ~ECC_EVENTS) != '0) begin
         errors++;
-        $error("unexpected fault from the full-size trie");
+        $error("small trie strobes an event other than the ECC ones");
+      end
+      if ((big_fault.degrade != '0) || big_fault.rec_valid || (big_fault.event_strobe != '0)) begin
+        errors++;
+        $error("unexpected fault or event from the full-size trie");
       end
     end
   end
+
+  // Let the event tallies drain, then compare the counts since a mark
+  task automatic events_check(int corrected_mark, int uncorrectable_mark, int corrected,
+                              int uncorrectable, string what);
+    int corrected_seen;
+    int uncorrectable_seen;
+    repeat (8) @(negedge clk);
+    corrected_seen = corrected_events - corrected_mark;
+    uncorrectable_seen = uncorrectable_events - uncorrectable_mark;
+    check(corrected_seen == corrected, $sformatf(
+          "%s: %0d corrected events, expected %0d", what, corrected_seen, corrected));
+    check(uncorrectable_seen == uncorrectable, $sformatf(
+          "%s: %0d uncorrectable events, expected %0d", what, uncorrectable_seen, uncorrectable));
+  endtask
 
   // Compare one value and count the check
   function automatic void check(bit ok, string what);
@@ -410,6 +457,7 @@ module tb_atc_trie;
       if (sel_ready) break;
     end
     accepted = cycle;
+    last_accept_cycle = cycle;
     @(negedge clk);
     drv_valid  = 1'b0;
     drv_prefix = {PREFIX_W{1'b1}} ^ prefix;
@@ -429,6 +477,8 @@ module tb_atc_trie;
     rsp.node = int'(sel_rsp_node);
     rsp.full = sel_rsp_full;
     rsp.uncorrectable = sel_rsp_uncorrectable;
+    rsp.capped = sel_rsp_capped;
+    last_rsp_cycle = cycle;
     rsp.latency = int'(cycle - accepted);
     op_cycles[op] += longint'(rsp.latency);
     op_count[op]++;
@@ -570,6 +620,224 @@ module tb_atc_trie;
     end
   endtask
 
+  // Slot that no prefix of the model holds, so the max-descendant chain has no ties
+  function automatic int fresh_slot(int m);
+    int slot;
+    bit taken;
+    do begin
+      bit [MODEL_KEY_W-1:0] key;
+      slot  = $urandom_range(0, TB_SLOT_COUNT - 1);
+      taken = 0;
+      if (model[m].first(key) != 0) begin
+        do begin if (model[m][key].slot == slot) taken = 1;
+            end while (!taken && (model[m].next(key) != 0));
+      end
+    end while (taken);
+    return slot;
+  endfunction
+
+  // Max-descendant chain from the model: the highest slot under the prefix, then the
+  // highest under that one, kept while above the bound and within the count
+  task automatic model_desc(int m, bit [PREFIX_W-1:0] prefix, int len, int bound, int limit,
+                            output int slots[$], output int nodes[$], output bit capped);
+    bit [PREFIX_W-1:0] from_prefix;
+    int from_len;
+    slots.delete();
+    nodes.delete();
+    capped = 0;
+    from_prefix = prefix & lead_mask(len);
+    from_len = len;
+    forever begin
+      bit [MODEL_KEY_W-1:0] key;
+      bit [MODEL_KEY_W-1:0] best_key;
+      bit found;
+      int best_slot;
+      found = 0;
+      best_slot = -1;
+      if (model[m].first(key) != 0) begin
+        do begin
+          int key_len;
+          key_len = int'(key[PREFIX_LEN_W-1:0]);
+          if ((key_len > from_len) && ((key[MODEL_KEY_W-1-:PREFIX_W] & lead_mask(
+                  from_len
+              )) == from_prefix) && (model[m][key].slot > best_slot)) begin
+            best_slot = model[m][key].slot;
+            best_key = key;
+            found = 1;
+          end
+        end while (model[m].next(
+            key
+        ) != 0);
+      end
+      if (!found || (best_slot <= bound)) break;
+      if (slots.size() == limit) begin
+        capped = 1;
+        break;
+      end
+      slots.push_back(best_slot);
+      nodes.push_back(model[m][best_key].node);
+      from_prefix = best_key[MODEL_KEY_W-1-:PREFIX_W];
+      from_len = int'(best_key[PREFIX_LEN_W-1:0]);
+    end
+  endtask
+
+  // Ask for the max-descendant chain and compare it with the model
+  task automatic desc_check(int m, bit [PREFIX_W-1:0] prefix, int len, int bound, int limit,
+                            int port);
+    response_t rsp;
+    int expect_slots[$];
+    int expect_nodes[$];
+    bit expect_capped;
+    prefix = prefix & lead_mask(len);
+    model_desc(m, prefix, len, bound, limit, expect_slots, expect_nodes, expect_capped);
+    port_sel  = port;
+    drv_count = MOVE_COUNT_W'(limit);
+    request(TRIE_MAX_DESC, int'(MODEL_REGION[m]), prefix, len, bound, 0, rsp);
+    desc_count++;
+    check(!rsp.uncorrectable && !rsp.full, "max-desc flags");
+    check(rsp.capped == expect_capped, $sformatf(
+          "max-desc /%0d %h bound %0d limit %0d capped %0b expected %0b",
+          len,
+          prefix,
+          bound,
+          limit,
+          rsp.capped,
+          expect_capped
+          ));
+    check(rsp.chain_slot.size() == expect_slots.size(), $sformatf(
+          "max-desc /%0d %h bound %0d limit %0d length %0d expected %0d",
+          len,
+          prefix,
+          bound,
+          limit,
+          rsp.chain_slot.size(),
+          expect_slots.size()
+          ));
+    if (rsp.chain_slot.size() == expect_slots.size()) begin
+      for (int i = 0; i < expect_slots.size(); i++) begin
+        check(rsp.chain_slot[i] == expect_slots[i], $sformatf(
+              "max-desc /%0d entry %0d slot %0d expected %0d",
+              len,
+              i,
+              rsp.chain_slot[i],
+              expect_slots[i]
+              ));
+        check(rsp.chain_node[i] == expect_nodes[i], $sformatf(
+              "max-desc /%0d entry %0d node %0d expected %0d",
+              len,
+              i,
+              rsp.chain_node[i],
+              expect_nodes[i]
+              ));
+      end
+    end
+  endtask
+
+  // Flip one stored bit of a node word in the small trie's RAM model
+  task automatic flip_small(int node, int position);
+    if ((node % 2) == 0) begin
+      dut_small.u_nodes.g_bank[0].u_ram.backdoor.flip(node / 2, position);
+    end else begin
+      dut_small.u_nodes.g_bank[1].u_ram.backdoor.flip(node / 2, position);
+    end
+  endtask
+
+  // One ECC walk request on the small trie
+  task automatic walk_row_check(int row, output bit corrected, output bit uncorrectable);
+    @(negedge clk);
+    walk_valid = 1'b1;
+    walk_ram   = WALK_TRIE;
+    walk_row   = WALK_ROW_W'(row);
+    do @(posedge clk); while (!walk_small.req_ready);
+    walk_grant_cycle = cycle;
+    @(negedge clk);
+    walk_valid = 1'b0;
+    do @(posedge clk); while (!walk_small.rsp_valid);
+    corrected = walk_small.rsp_corrected;
+    uncorrectable = walk_small.rsp_uncorrectable;
+    check(!walk_small.rsp_dropped, "no write-back dropped under the lock");
+    check(cycle - walk_grant_cycle == 3, "walk answers three cycles after the grant");
+  endtask
+
+  // Walk every row of the small trie and count what was found
+  task automatic walk_all_rows(output int corrected_count, output int uncorrectable_count);
+    corrected_count = 0;
+    uncorrectable_count = 0;
+    for (int row = 0; row < SMALL_NODE_COUNT; row++) begin
+      bit corrected;
+      bit uncorrectable;
+      walk_row_check(row, corrected, uncorrectable);
+      corrected_count += int'(corrected);
+      uncorrectable_count += int'(uncorrectable);
+    end
+  endtask
+
+  // Check the one record queued since the mark
+  task automatic record_check(int mark, int node, bit region_valid, int region, string what);
+    repeat (3) @(negedge clk);
+    check(small_records.size() == mark + 1, $sformatf(
+          "%s: %0d records, expected one", what, small_records.size() - mark));
+    if (small_records.size() == mark + 1) begin
+      check(small_records[mark].code == FLT_ECC_TRIE, {what, ": record code"});
+      check(int'(small_records[mark].detail) == node, $sformatf(
+            "%s: record node %0d expected %0d", what, small_records[mark].detail, node));
+      check(small_records[mark].region_valid == region_valid, {what, ": record region valid"});
+      if (region_valid)
+        check(int'(small_records[mark].region) == region, {what, ": record region"});
+    end
+  endtask
+
+  // Flush a region and forget its prefixes
+  task automatic flush_check(int region, bit expect_uncorrectable, string what);
+    response_t rsp;
+    port_sel = PORT_SHUF;
+    request(TRIE_FLUSH, region, '0, 0, 0, 0, rsp);
+    check(rsp.uncorrectable == expect_uncorrectable, $sformatf(
+          "%s: flush uncorrectable %0b expected %0b", what, rsp.uncorrectable, expect_uncorrectable
+          ));
+    check(rsp.chain_slot.size() == 0 && !rsp.full, {what, ": flush flags"});
+    check(rsp.latency <= node_count(dut_sel) + 8, $sformatf(
+          "%s: flush took %0d cycles for %0d nodes", what, rsp.latency, node_count(dut_sel)));
+    flush_cycles = rsp.latency;
+    for (int m = 0; m < MODEL_COUNT; m++) begin
+      if (int'(MODEL_REGION[m]) == region) model[m].delete();
+    end
+  endtask
+
+  // Walk and max-descendant checks along a prefix after a move
+  task automatic move_checks(int m, bit [PREFIX_W-1:0] prefix, int len_max);
+    int latency;
+    int len;
+    len = $urandom_range(0, len_max);
+    walk_check(m, prefix, len_max, PORT_PLAN, latency);
+    walk_check(m, prefix, len, PORT_PLAN, latency);
+    desc_check(m, prefix, 0, 0, MOVE_MAX, PORT_PLAN);
+    desc_check(m, prefix, len, $urandom_range(900, 1010), $urandom_range(0, len_max), PORT_PLAN);
+  endtask
+
+  // Random bound and count for a max-descendant query
+  task automatic desc_random(int m, bit [PREFIX_W-1:0] prefix, int len, int port);
+    int bound;
+    int limit;
+    unique case ($urandom_range(
+        0, 3
+    ))
+      0: bound = 0;
+      1: bound = $urandom_range(0, TB_SLOT_COUNT - 1);
+      2: bound = $urandom_range(0, TB_SLOT_COUNT / 4);
+      default: bound = $urandom_range(TB_SLOT_COUNT / 2, TB_SLOT_COUNT - 1);
+    endcase
+    unique case ($urandom_range(
+        0, 3
+    ))
+      0: limit = 0;
+      1: limit = $urandom_range(1, 3);
+      2: limit = $urandom_range(4, 12);
+      default: limit = MOVE_MAX;
+    endcase
+    desc_check(m, prefix, len, bound, limit, port);
+  endtask
+
   // Delete or renumber the k-th prefix of a model
   task automatic pick_entry(int m, output bit [MODEL_KEY_W-1:0] key);
     int index;
@@ -624,6 +892,7 @@ module tb_atc_trie;
       end
       idle_gap();
       walk_check(m, prefix, len, ($urandom_range(0, 4) == 0) ? PORT_SHUF : PORT_PLAN, latency);
+      desc_random(m, prefix, len, ($urandom_range(0, 4) == 0) ? PORT_SHUF : PORT_PLAN);
     end
   endtask
 
@@ -651,13 +920,13 @@ module tb_atc_trie;
         bit [PREFIX_W-1:0] prefix;
         int len;
         random_prefix(m, prefix, len);
-        insert_check(m, prefix, len, $urandom_range(0, TB_SLOT_COUNT - 1), PORT_SHUF);
+        insert_check(m, prefix, len, fresh_slot(m), PORT_SHUF);
       end else if (choice < 80) begin
         pick_entry(m, key);
         delete_check(m, key, PORT_SHUF);
       end else begin
         pick_entry(m, key);
-        set_slot_check(m, key, $urandom_range(0, TB_SLOT_COUNT - 1), PORT_SHUF);
+        set_slot_check(m, key, fresh_slot(m), PORT_SHUF);
       end
       check_free_nodes($sformatf("op %0d", op));
       walk_some(m, walks);
@@ -671,6 +940,277 @@ module tb_atc_trie;
   // Wait for both start-up sweeps
   task automatic wait_init();
     while (!(big_init.trie_done && small_init.trie_done)) @(negedge clk);
+  endtask
+
+  // Fill both regions of the small trie with a few prefixes
+  task automatic fill_small(int count);
+    for (int i = 0; i < count; i++) begin
+      bit [PREFIX_W-1:0] prefix;
+      int len;
+      int m;
+      m = i % MODEL_COUNT;
+      if (free_nodes(DUT_SMALL) < 4) break;
+      random_prefix(m, prefix, len);
+      insert_check(m, prefix, len, fresh_slot(m), PORT_SHUF);
+    end
+    check_free_nodes("small trie filled");
+  endtask
+
+  // Prefix of one model entry
+  function automatic bit [PREFIX_W-1:0] key_prefix(bit [MODEL_KEY_W-1:0] key);
+    return key[MODEL_KEY_W-1-:PREFIX_W];
+  endfunction
+
+  function automatic int key_len(bit [MODEL_KEY_W-1:0] key);
+    return int'(key[PREFIX_LEN_W-1:0]);
+  endfunction
+
+  // ECC walk of the node words, and flushes that meet unreadable words
+  task automatic ecc_tests();
+    bit [MODEL_KEY_W-1:0] key;
+    bit corrected;
+    bit uncorrectable;
+    int corrected_count;
+    int uncorrectable_count;
+    int node;
+    int mark;
+    int corrected_mark;
+    int uncorrectable_mark;
+    int degrade_before[REGION_COUNT];
+    response_t rsp;
+
+    $display("[%0t] ECC walk of the node words", $time);
+    dut_sel = DUT_SMALL;
+    fill_small(6);
+    walk_all_rows(corrected_count, uncorrectable_count);
+    check(corrected_count == 0 && uncorrectable_count == 0, "clean RAM walks clean");
+
+    // Single-bit error in a live node is written back and counted once
+    corrected_mark = corrected_events;
+    uncorrectable_mark = uncorrectable_events;
+    pick_entry(1, key);
+    node = model[1][key].node;
+    flip_small(node, CODE_WORD_W + 11);
+    walk_row_check(node, corrected, uncorrectable);
+    check(corrected && !uncorrectable, "single-bit error corrected and written back");
+    walk_row_check(node, corrected, uncorrectable);
+    check(!corrected && !uncorrectable, "word clean after its write-back");
+    walk_some(1, 3);
+    events_check(corrected_mark, uncorrectable_mark, 1, 0, "walk write-back");
+
+    // Every corrected codeword of a node counts at every read: the request's
+    // walk reads the node once and does not rewrite it, the ECC walk does
+    corrected_mark = corrected_events;
+    pick_entry(1, key);
+    node = model[1][key].node;
+    flip_small(node, 3);
+    flip_small(node, 2 * CODE_WORD_W + 20);
+    port_sel = PORT_PLAN;
+    request(TRIE_WALK, int'(MODEL_REGION[1]), key_prefix(key), key_len(key), 0, 0, rsp);
+    check(rsp.duplicate && !rsp.uncorrectable, "walk through two corrected words");
+    events_check(corrected_mark, uncorrectable_mark, 2, 0, "request reads two corrected words");
+    walk_row_check(node, corrected, uncorrectable);
+    check(corrected && !uncorrectable, "two corrected words written back");
+    walk_row_check(node, corrected, uncorrectable);
+    check(!corrected && !uncorrectable, "two words clean after the write-back");
+    events_check(corrected_mark, uncorrectable_mark, 4, 0, "ECC walk of two corrected words");
+
+    // Single-bit error in a free node is written back too
+    corrected_mark = corrected_events;
+    node = int'(dut_small.u_free.head);
+    flip_small(node, 2 * CODE_WORD_W + 70);
+    walk_row_check(node, corrected, uncorrectable);
+    check(corrected && !uncorrectable, "single-bit error of a free node written back");
+    walk_all_rows(corrected_count, uncorrectable_count);
+    check(corrected_count == 0 && uncorrectable_count == 0, "RAM clean after the write-backs");
+    events_check(corrected_mark, uncorrectable_mark, 1, 0, "free node write-back");
+
+    // Double-bit error is reported without a region and left alone
+    corrected_mark = corrected_events;
+    uncorrectable_mark = uncorrectable_events;
+    degrade_before = degrade_count;
+    mark = small_records.size();
+    flip_small(node, 5);
+    flip_small(node, 9);
+    walk_row_check(node, corrected, uncorrectable);
+    check(!corrected && uncorrectable, "double-bit error reported by the walk");
+    record_check(mark, node, 1'b0, 0, "walk of an unreadable word");
+    check(degrade_count == degrade_before, "walk of an unreadable word degrades nothing");
+    walk_row_check(node, corrected, uncorrectable);
+    check(uncorrectable, "unreadable word is not rewritten by the walk");
+
+    // A flush of any region rewrites it and puts it back on the free list
+    repeat (3) @(negedge clk);
+    mark = small_records.size();
+    flush_check(int'(SPARE_REGION), 1'b1, "flush over an unreadable free node");
+    record_check(mark, node, 1'b0, 0, "flush over an unreadable free node");
+    check(degrade_count == degrade_before, "flush degrades nothing");
+    check_free_nodes("unreadable free node recovered");
+    walk_all_rows(corrected_count, uncorrectable_count);
+    check(corrected_count == 0 && uncorrectable_count == 0, "RAM clean after the flush");
+    events_check(corrected_mark, uncorrectable_mark, 0, 3, "two walks and a flush sweep");
+    walk_some(0, 2);
+    walk_some(1, 2);
+
+    // Unreadable live node: a walk of its region degrades the region, the flush frees it
+    pick_entry(1, key);
+    node = model[1][key].node;
+    flip_small(node, 2 * CODE_WORD_W + 1);
+    flip_small(node, 2 * CODE_WORD_W + 2);
+    mark = small_records.size();
+    port_sel = PORT_PLAN;
+    request(TRIE_WALK, int'(MODEL_REGION[1]), key_prefix(key), key_len(key), 0, 0, rsp);
+    check(rsp.uncorrectable, "walk through an unreadable node fails");
+    repeat (2) @(negedge clk);
+    check(degrade_count[MODEL_REGION[1]] == degrade_before[MODEL_REGION[1]] + 1,
+          "walk through an unreadable node degrades its region");
+    check(
+        small_records.size() == mark + 1 && small_records[mark].region_valid &&
+            (small_records[mark].region == MODEL_REGION[1]),
+        "record names the walked region");
+    degrade_before = degrade_count;
+    flush_check(int'(MODEL_REGION[1]), 1'b1, "flush of the degraded region");
+    check_free_nodes("degraded region flushed");
+    walk_some(0, 3);
+    walk_all_rows(corrected_count, uncorrectable_count);
+    check(corrected_count == 0 && uncorrectable_count == 0, "RAM clean after the region flush");
+
+    // A flush frees an unreadable node of another region, whose next walk then fails
+    if (model[0].num() != 0) begin
+      pick_entry(0, key);
+      node = model[0][key].node;
+      flip_small(node, 7);
+      flip_small(node, 8);
+      flush_check(int'(MODEL_REGION[1]), 1'b1, "flush over another region's unreadable node");
+      request(TRIE_WALK, int'(MODEL_REGION[0]), key_prefix(key), key_len(key), 0, 0, rsp);
+      check(rsp.uncorrectable, "walk to a node freed by another flush fails");
+      repeat (2) @(negedge clk);
+      check(degrade_count[MODEL_REGION[0]] == degrade_before[MODEL_REGION[0]] + 1,
+            "freed node degrades the region that still links to it");
+      flush_check(int'(MODEL_REGION[0]), 1'b0, "flush of the broken region");
+      check_free_nodes("broken region flushed");
+    end
+    check(free_nodes(DUT_SMALL) == SMALL_NODE_COUNT, "small free list full after the ECC tests");
+  endtask
+
+  // Unreadable free-list word met by an insert
+  task automatic free_list_tests();
+    bit [MODEL_KEY_W-1:0] key;
+    bit [PREFIX_W-1:0] prefix;
+    int len;
+    int node;
+    int mark;
+    int used_before;
+    int corrected_count;
+    int uncorrectable_count;
+    int degrade_before[REGION_COUNT];
+    response_t rsp;
+
+    $display("[%0t] unreadable free-list word", $time);
+    dut_sel = DUT_SMALL;
+    fill_small(5);
+    degrade_before = degrade_count;
+    node = int'(dut_small.u_free.head);
+    flip_small(node, CODE_WORD_W + 30);
+    flip_small(node, CODE_WORD_W + 31);
+
+    // The insert fails with nothing changed, the rest of the list is set aside
+    do begin
+      random_prefix(1, prefix, len);
+    end while (model[1].exists(
+        model_key(prefix, len)
+    ));
+    mark = small_records.size();
+    port_sel = PORT_SHUF;
+    request(TRIE_INSERT, int'(MODEL_REGION[1]), prefix, len, fresh_slot(1), 0, rsp);
+    check(rsp.uncorrectable && !rsp.full && !rsp.duplicate, "insert over an unreadable free word");
+    record_check(mark, node, 1'b0, 0, "unreadable free-list word");
+    check(degrade_count == degrade_before, "unreadable free-list word degrades nothing");
+    check(free_nodes(DUT_SMALL) == 0, "free list set aside");
+    walk_some(1, 2);
+    walk_some(0, 2);
+
+    // Later inserts are refused as full until deletes return nodes
+    insert_check(1, prefix, len, fresh_slot(1), PORT_SHUF);
+    check(full_count != 0, "insert refused while the list is set aside");
+    used_before = model_nodes();
+    pick_entry(0, key);
+    delete_check(0, key, PORT_SHUF);
+    check(free_nodes(DUT_SMALL) == used_before - model_nodes(),
+          "a delete returns its nodes to the set-aside list");
+    if (free_nodes(DUT_SMALL) >= 2) begin
+      random_prefix(0, prefix, len);
+      insert_check(0, prefix, len, fresh_slot(0), PORT_SHUF);
+    end
+
+    // A flush of any route region, here an unused one, rebuilds the list
+    flush_check(int'(SPARE_REGION), 1'b0, "flush rebuilds the free list");
+    check_free_nodes("free list rebuilt");
+    walk_all_rows(corrected_count, uncorrectable_count);
+    check(corrected_count == 0 && uncorrectable_count == 0, "RAM clean after the rebuild");
+    random_ops(60, 1);
+    delete_all();
+    check(free_nodes(DUT_SMALL) == SMALL_NODE_COUNT, "small free list full after rebuilding");
+  endtask
+
+  // The ECC walk never writes back over a newer engine write
+  task automatic lock_tests();
+    bit [MODEL_KEY_W-1:0] key;
+    bit corrected;
+    bit uncorrectable;
+    int node;
+    longint first_rsp;
+    response_t rsp;
+
+    $display("[%0t] ECC walk against engine writes", $time);
+    dut_sel = DUT_SMALL;
+    fill_small(6);
+
+    // Walk and renumbering issued together: the engine goes first and rewrites the word
+    pick_entry(1, key);
+    node = model[1][key].node;
+    flip_small(node, 40);
+    fork
+      set_slot_check(1, key, fresh_slot(1), PORT_SHUF);
+      walk_row_check(node, corrected, uncorrectable);
+    join
+    check(walk_grant_cycle > last_rsp_cycle, "walk waits for the request in flight");
+    check(!corrected && !uncorrectable, "walk reads the engine's newer word");
+    move_checks(1, key_prefix(key), key_len(key));
+
+    // Walk first: the request waits for the write-back, then its own write stands
+    pick_entry(1, key);
+    node = model[1][key].node;
+    flip_small(node, 41);
+    fork
+      walk_row_check(node, corrected, uncorrectable);
+      begin
+        @(negedge clk);
+        set_slot_check(1, key, fresh_slot(1), PORT_SHUF);
+      end
+    join
+    check(last_accept_cycle > walk_grant_cycle + 3, "request waits for the write-back");
+    check(corrected && !uncorrectable, "walk wrote back its correction first");
+    move_checks(1, key_prefix(key), key_len(key));
+    walk_row_check(node, corrected, uncorrectable);
+    check(!corrected && !uncorrectable, "node clean after both writes");
+
+    // A waiting walk gets its turn between two back-to-back requests
+    pick_entry(0, key);
+    fork
+      begin
+        set_slot_check(0, key, fresh_slot(0), PORT_SHUF);
+        first_rsp = last_rsp_cycle;
+        set_slot_check(0, key, fresh_slot(0), PORT_SHUF);
+      end
+      begin
+        @(negedge clk);
+        walk_row_check(int'(model[0][key].node), corrected, uncorrectable);
+      end
+    join
+    check((walk_grant_cycle > first_rsp) && (walk_grant_cycle < last_accept_cycle),
+          "walk served between two requests");
+    move_checks(0, key_prefix(key), key_len(key));
   endtask
 
   int seed;
@@ -703,6 +1243,10 @@ module tb_atc_trie;
     drv_len = '0;
     drv_slot = '0;
     drv_node = '0;
+    drv_count = '0;
+    walk_valid = 1'b0;
+    walk_ram = WALK_TRIE;
+    walk_row = '0;
     dut_sel = DUT_BIG;
     port_sel = PORT_PLAN;
     small_fault_ready = 1'b1;
@@ -753,9 +1297,37 @@ module tb_atc_trie;
     check_free_nodes("delete in the wrong region");
     walk_check(0, bases[0][0], CHAIN_LEN_MAX, PORT_PLAN, latency_long);
 
-    // Move planner query answers with nothing
-    request(TRIE_MAX_DESC, int'(MODEL_REGION[0]), '0, 0, 0, 0, rsp);
-    check(!rsp.lo_valid && !rsp.hi_valid && !rsp.duplicate && !rsp.full, "max-desc answers empty");
+    // Max-descendant chain of the nested chain, bounded and capped
+    $display("[%0t] max-descendant chain", $time);
+    for (int len = 0; len <= CHAIN_LEN_MAX; len += 4) begin
+      desc_check(0, bases[0][0], len, 0, MOVE_MAX, PORT_PLAN);
+      desc_check(0, bases[0][0], len, 980, MOVE_MAX, PORT_PLAN);
+      desc_check(0, bases[0][0], len, 1000 - CHAIN_LEN_MID, MOVE_MAX, PORT_SHUF);
+      desc_check(0, bases[0][0], len, 0, 5, PORT_PLAN);
+      desc_check(0, bases[0][0], len, 0, 1, PORT_PLAN);
+      desc_check(0, bases[0][0], len, 990, 0, PORT_PLAN);
+    end
+    begin
+      bit [PREFIX_W-1:0] off;
+      off = bases[0][0];
+      off[PREFIX_W-1-25] ^= 1'b1;
+      desc_check(0, off, 26, 0, MOVE_MAX, PORT_PLAN);
+      desc_check(0, bases[0][0], CHAIN_LEN_MAX + 8, 0, MOVE_MAX, PORT_PLAN);
+      desc_check(1, bases[1][0], 0, 0, MOVE_MAX, PORT_PLAN);
+    end
+
+    // Shift the whole chain up one position into the free slot above it, highest
+    // first, then back down lowest first, checking after every move
+    $display("[%0t] chain moves up and down", $time);
+    for (int len = 0; len <= CHAIN_LEN_MAX; len++) begin
+      set_slot_check(0, model_key(bases[0][0] & lead_mask(len), len), 1000 - len + 1, PORT_SHUF);
+      move_checks(0, bases[0][0], CHAIN_LEN_MAX);
+    end
+    for (int len = CHAIN_LEN_MAX; len >= 0; len--) begin
+      set_slot_check(0, model_key(bases[0][0] & lead_mask(len), len), 1000 - len, PORT_SHUF);
+      move_checks(0, bases[0][0], CHAIN_LEN_MAX);
+    end
+    check_free_nodes("chain moves");
 
     // Delete the middle of the chain, then the rest
     delete_check(0, any_key, PORT_SHUF);
@@ -768,6 +1340,17 @@ module tb_atc_trie;
     // Random traffic on both regions
     $display("[%0t] random traffic, %0d operations", $time, RANDOM_OPS);
     random_ops(RANDOM_OPS, 3);
+    // Flush one region of the full-size trie, the other keeps its prefixes
+    $display("[%0t] flush of region %0d with %0d prefixes, %0d kept in region %0d", $time,
+             MODEL_REGION[0], model[0].num(), model[1].num(), MODEL_REGION[1]);
+    flush_check(int'(MODEL_REGION[0]), 1'b0, "full-size flush");
+    $display("flush sweep of %0d nodes took %0d cycles", BIG_NODE_COUNT, flush_cycles);
+    check_free_nodes("after the flush");
+    walk_some(0, 4);
+    walk_some(1, 8);
+    flush_check(int'(MODEL_REGION[0]), 1'b0, "flush of an empty region");
+    check_free_nodes("after the empty flush");
+    random_ops(150, 2);
     $display("[%0t] deleting %0d prefixes", $time, model[0].num() + model[1].num());
     delete_all();
     check(free_nodes(DUT_BIG) == BIG_NODE_COUNT, "free list full again after deleting all");
@@ -803,22 +1386,22 @@ module tb_atc_trie;
       node = int'(dut_small.u_engine.root_id_q[MODEL_REGION[region_index]]);
 
       // Flip one bit of every node word read: corrected, nothing reported
-      force dut_small.u_engine.u_nodes.g_word[0].u_dec.code =
-          dut_small.u_engine.u_nodes.u_ram.rdata[WORD_CODE_W-1:0] ^
+      force dut_small.u_nodes.g_word[0].u_dec.code =
+          dut_small.u_nodes.ram_rdata[WORD_CODE_W-1:0] ^
           WORD_CODE_W'(UPSET_ONE);
       walk_some(region_index, 3);
       check(degrade_count[MODEL_REGION[region_index]] == 0, "corrected upset degrades nothing");
       check(!small_fault.rec_valid, "corrected upset queues no record");
 
       // Flip two bits of one word: the root read fails
-      force dut_small.u_engine.u_nodes.g_word[0].u_dec.code =
-          dut_small.u_engine.u_nodes.u_ram.rdata[WORD_CODE_W-1:0] ^
+      force dut_small.u_nodes.g_word[0].u_dec.code =
+          dut_small.u_nodes.ram_rdata[WORD_CODE_W-1:0] ^
           WORD_CODE_W'(UPSET_TWO);
       small_fault_ready = 1'b0;
       port_sel = PORT_PLAN;
       request(TRIE_WALK, int'(MODEL_REGION[region_index]), '0, 0, 0, 0, rsp);
       check(rsp.uncorrectable, "double-bit upset reported on the response");
-      @(negedge clk);
+      repeat (2) @(negedge clk);
       check(
           small_fault.rec_valid && (small_fault.rec.code == FLT_ECC_TRIE) &&
             small_fault.rec.region_valid &&
@@ -833,12 +1416,18 @@ module tb_atc_trie;
       small_fault_ready = 1'b1;
       repeat (2) @(negedge clk);
       check(!small_fault.rec_valid, "fault record taken");
-      release dut_small.u_engine.u_nodes.g_word[0].u_dec.code;
+      release dut_small.u_nodes.g_word[0].u_dec.code;
       walk_some(region_index, 3);
     end
     delete_all();
     check_free_nodes("small trie emptied");
     check(free_nodes(DUT_SMALL) == SMALL_NODE_COUNT, "small free list full again");
+    ecc_tests();
+    free_list_tests();
+    lock_tests();
+    delete_all();
+    flush_check(int'(SPARE_REGION), 1'b0, "small trie rebuilt");
+    check(free_nodes(DUT_SMALL) == SMALL_NODE_COUNT, "small free list full after the tests");
 
     // Reset in the middle of an insert
     $display("[%0t] reset under traffic", $time);
@@ -871,13 +1460,62 @@ module tb_atc_trie;
     check(free_nodes(DUT_BIG) == BIG_NODE_COUNT, "free list full after the reset");
     random_ops(20, 1);
 
+    // Reset in the middle of a flush, with an ECC walk request waiting on the small trie
+    $display("[%0t] reset in the middle of a flush", $time);
+    for (int i = 0; i < 20; i++) begin
+      bit [PREFIX_W-1:0] prefix;
+      int len;
+      random_prefix(0, prefix, len);
+      insert_check(0, prefix, len, fresh_slot(0), PORT_SHUF);
+    end
+    @(negedge clk);
+    drv_valid = 1'b1;
+    drv_op = TRIE_FLUSH;
+    drv_region = MODEL_REGION[0];
+    port_sel = PORT_SHUF;
+    do @(posedge clk); while (!sel_ready);
+    @(negedge clk);
+    drv_valid  = 1'b0;
+    walk_valid = 1'b1;
+    walk_ram   = WALK_TRIE;
+    walk_row   = WALK_ROW_W'(SMALL_NODE_COUNT - 1);
+    repeat (BIG_NODE_COUNT / 2) @(negedge clk);
+    check(dut_big.flush_busy, "flush sweep still running");
+    rst_n = 1'b0;
+    #1;
+    check(
+        !big_shuf.req_ready && !big_plan.req_ready && !big_shuf.rsp_valid &&
+            !walk_small.req_ready && !walk_small.rsp_valid,
+        "quiet as soon as reset is asserted");
+    repeat (2) @(negedge clk);
+    check(!walk_small.req_ready && !walk_small.rsp_valid, "ECC walk port quiet in reset");
+    rst_n = 1'b1;
+    for (int m = 0; m < MODEL_COUNT; m++) model[m].delete();
+    fork
+      begin
+        drive_now = 1'b1;
+        walk_check(0, bases[0][0], IPV4_LEN_MAX, PORT_PLAN, start_latency);
+      end
+      begin
+        do @(posedge clk); while (!walk_small.req_ready);
+        check(small_init.trie_done, "ECC walk waits for the start-up sweep");
+        @(negedge clk);
+        walk_valid = 1'b0;
+        do @(posedge clk); while (!walk_small.rsp_valid);
+        check(!walk_small.rsp_corrected && !walk_small.rsp_uncorrectable,
+              "walk after reset finds a clean word");
+      end
+    join
+    check(free_nodes(DUT_BIG) == BIG_NODE_COUNT, "free list full after the reset in a flush");
+    random_ops(20, 1);
+
     // Drop every ready in the first cycle of a reset taken while idle
     @(negedge clk);
     rst_n = 1'b0;
     #1;
     check(
         (big_plan.req_ready || big_shuf.req_ready || small_plan.req_ready ||
-           small_shuf.req_ready) == 1'b0,
+           small_shuf.req_ready || walk_small.req_ready) == 1'b0,
         "ready low as soon as reset is asserted");
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
