@@ -61,12 +61,19 @@ module atc_free
   atc_free_op_e                                  s3_op;
   owner_e                                        s3_owner;
   logic            [       SLOT_W-1:0]           s3_slot;
+  logic                                          s4_valid;
+  atc_free_op_e                                  s4_op;
+  owner_e                                        s4_owner;
+  logic            [       SLOT_W-1:0]           s4_slot;
   logic                                          pipe_empty;
 
   // Free map and counts
   logic            [   SLOT_COUNT-1:0]           used_map;
   logic            [ REGION_COUNT-1:0][SLOT_W:0] used_count;
   logic                                          s1_slot_used;
+  logic                                          map_alloc;
+  logic                                          map_release;
+  logic                                          map_flip;
 
   // Search
   logic                                          find_out_valid;
@@ -86,6 +93,8 @@ module atc_free
   logic                                          band_hi_valid;
   logic            [       SLOT_W-1:0]           band_hi;
   logic                                          band_uncorrectable;
+  logic                                          band_found;
+  logic            [   PRIORITY_W-1:0]           band_priority;
   owner_e                                        band_owner;
 
   // Quarantine; the pop and count outputs are read only by the bound checker
@@ -106,13 +115,19 @@ module atc_free
   logic                                          rsp_hi_valid_q;
   logic            [       SLOT_W-1:0]           rsp_hi_q;
   logic                                          rsp_uncorrectable_q;
+  logic            [   PRIORITY_W-1:0]           rsp_priority_q;
 
   // Region configuration is not needed here, because every request names its region
   atc_region_cfg_t [ REGION_COUNT-1:0]           unused_region_cfg;
   assign unused_region_cfg = region.cfg;
 
   function automatic logic is_band_op(atc_free_op_e op);
-    return (op == FREE_BAND_WINDOW) || (op == FREE_BAND_ADD) || (op == FREE_BAND_REMOVE);
+    return (op == FREE_BAND_WINDOW) || (op == FREE_BAND_ADD) || (op == FREE_BAND_REMOVE) ||
+        (op == FREE_BAND_NEXT) || (op == FREE_FLUSH_BANDS);
+  endfunction
+
+  function automatic logic is_release_op(atc_free_op_e op);
+    return (op == FREE_RELEASE) || (op == FREE_FLUSH_SLOT);
   endfunction
 
   // Decide whether an operation can be taken this cycle
@@ -120,7 +135,7 @@ module atc_free
                                     logic fifo_full, logic band_ready);
     logic take;
     take = reset_n && !engine_busy;
-    if ((op == FREE_RELEASE) && fifo_full) begin
+    if (is_release_op(op) && fifo_full) begin
       take = 1'b0;
     end
     if (is_band_op(op) && !band_ready) begin
@@ -196,42 +211,45 @@ module atc_free
     end
   end
 
-  // Apply allocations and releases; a repeated one changes nothing
+  // Apply allocations, releases and flushes; a repeated one changes nothing
   assign s1_slot_used = used_map[s1_slot];
+  assign map_alloc = (s1_op == FREE_ALLOC) && !s1_slot_used;
+  assign map_release = is_release_op(s1_op) && s1_slot_used;
+  assign map_flip = s1_valid && (map_alloc || map_release);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       used_map   <= '0;
       used_count <= '0;
-    end else if (s1_valid) begin
-      if ((s1_op == FREE_ALLOC) && !s1_slot_used) begin
-        used_map[s1_slot] <= 1'b1;
-        used_count[s1_region] <= used_count[s1_region] + 1'b1;
-      end
-      if ((s1_op == FREE_RELEASE) && s1_slot_used) begin
-        used_map[s1_slot] <= 1'b0;
+    end else if (map_flip) begin
+      used_map[s1_slot] <= !s1_slot_used;
+      if (s1_slot_used) begin
         used_count[s1_region] <= used_count[s1_region] - 1'b1;
+      end else begin
+        used_count[s1_region] <= used_count[s1_region] + 1'b1;
       end
     end
   end
 
   assign usage.used_count = used_count;
 
-  // Search the map in three stages
+  // Search the map in four stages
   atc_free_find #(
       .SLOT_COUNT(SLOT_COUNT)
   ) u_find (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .used_map (used_map),
-      .in_valid (s1_valid && (s1_op == FREE_FIND)),
-      .in_lo    (s1_lo),
-      .in_hi    (s1_hi),
-      .in_first (s1_first),
-      .in_used  (s1_used),
-      .out_valid(find_out_valid),
-      .out_found(find_out_found),
-      .out_slot (find_out_slot)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .used_map     (used_map),
+      .map_flip     (map_flip),
+      .map_flip_slot(s1_slot),
+      .in_valid     (s1_valid && (s1_op == FREE_FIND)),
+      .in_lo        (s1_lo),
+      .in_hi        (s1_hi),
+      .in_first     (s1_first),
+      .in_used      (s1_used),
+      .out_valid    (find_out_valid),
+      .out_found    (find_out_found),
+      .out_slot     (find_out_slot)
   );
 
   // Carry every operation alongside the search so responses stay in order
@@ -245,6 +263,10 @@ module atc_free
       s3_op <= FREE_FIND;
       s3_owner <= OWNER_PLAN;
       s3_slot <= '0;
+      s4_valid <= 1'b0;
+      s4_op <= FREE_FIND;
+      s4_owner <= OWNER_PLAN;
+      s4_slot <= '0;
     end else begin
       s2_valid <= s1_valid;
       s2_op <= s1_op;
@@ -254,10 +276,14 @@ module atc_free
       s3_op <= s2_op;
       s3_owner <= s2_owner;
       s3_slot <= s2_slot;
+      s4_valid <= s3_valid;
+      s4_op <= s3_op;
+      s4_owner <= s3_owner;
+      s4_slot <= s3_slot;
     end
   end
 
-  assign pipe_empty = !s1_valid && !s2_valid && !s3_valid;
+  assign pipe_empty = !s1_valid && !s2_valid && !s3_valid && !s4_valid;
 
   // Band table engine
   atc_free_band #(
@@ -270,6 +296,7 @@ module atc_free
       .start_region      (sel_region),
       .start_priority    (sel_priority),
       .start_slot        (sel_slot),
+      .start_first       (sel_first),
       .busy              (band_busy),
       .sweep_done        (sweep_done),
       .find_valid        (band_find_valid),
@@ -286,6 +313,9 @@ module atc_free
       .done_hi_valid     (band_hi_valid),
       .done_hi           (band_hi),
       .done_uncorrectable(band_uncorrectable),
+      .done_found        (band_found),
+      .done_priority     (band_priority),
+      .walk              (walk),
       .fault             (fault)
   );
 
@@ -299,7 +329,7 @@ module atc_free
   ) u_quarantine (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (accept && (sel_op == FREE_RELEASE)),
+      .push     (accept && is_release_op(sel_op)),
       .push_slot(sel_slot),
       .query_a  (plan_port.q_slot),
       .busy_a   (plan_port.q_busy),
@@ -326,18 +356,20 @@ module atc_free
       rsp_hi_valid_q <= 1'b0;
       rsp_hi_q <= '0;
       rsp_uncorrectable_q <= 1'b0;
+      rsp_priority_q <= '0;
     end else begin
-      rsp_valid_q <= s3_valid || band_done;
+      rsp_valid_q <= s4_valid || band_done;
       rsp_lo_valid_q <= 1'b0;
       rsp_hi_valid_q <= 1'b0;
       rsp_uncorrectable_q <= 1'b0;
-      if (s3_valid) begin
-        rsp_owner_q <= s3_owner;
-        rsp_found_q <= (s3_op == FREE_FIND) && find_out_valid && find_out_found;
-        rsp_slot_q  <= (s3_op == FREE_FIND) ? find_out_slot : s3_slot;
+      if (s4_valid) begin
+        rsp_owner_q <= s4_owner;
+        rsp_found_q <= (s4_op == FREE_FIND) && find_out_valid && find_out_found;
+        rsp_slot_q  <= (s4_op == FREE_FIND) ? find_out_slot : s4_slot;
       end else if (band_done) begin
         rsp_owner_q <= band_owner;
-        rsp_found_q <= 1'b0;
+        rsp_found_q <= band_found;
+        rsp_priority_q <= band_priority;
         rsp_slot_q <= '0;
         rsp_lo_valid_q <= band_lo_valid;
         rsp_lo_q <= band_lo;
@@ -356,6 +388,7 @@ module atc_free
   assign plan_port.rsp_hi_valid = rsp_hi_valid_q;
   assign plan_port.rsp_hi = rsp_hi_q;
   assign plan_port.rsp_uncorrectable = rsp_uncorrectable_q;
+  assign plan_port.rsp_priority = rsp_priority_q;
 
   assign shuf_port.rsp_valid = rsp_valid_q && (rsp_owner_q == OWNER_SHUF);
   assign shuf_port.rsp_found = rsp_found_q;
@@ -365,16 +398,6 @@ module atc_free
   assign shuf_port.rsp_hi_valid = rsp_hi_valid_q;
   assign shuf_port.rsp_hi = rsp_hi_q;
   assign shuf_port.rsp_uncorrectable = rsp_uncorrectable_q;
-  assign plan_port.rsp_priority = '0;
-
-  // Hold the ECC walk port idle until the walk is built
-  assign walk.req_ready = 1'b0;
-  assign walk.rsp_valid = 1'b0;
-  assign walk.rsp_corrected = 1'b0;
-  assign walk.rsp_uncorrectable = 1'b0;
-  assign walk.rsp_dropped = 1'b0;
-  logic unused_walk;
-  assign unused_walk = ^{walk.req_valid, walk.req_ram, walk.req_row};
-  assign shuf_port.rsp_priority = '0;
+  assign shuf_port.rsp_priority = rsp_priority_q;
 
 endmodule

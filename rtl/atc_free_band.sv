@@ -14,6 +14,7 @@ module atc_free_band
     input  logic         [  REGION_W-1:0] start_region,
     input  logic         [PRIORITY_W-1:0] start_priority,
     input  logic         [    SLOT_W-1:0] start_slot,
+    input  logic                          start_first,
     output logic                          busy,
     output logic                          sweep_done,
 
@@ -25,14 +26,17 @@ module atc_free_band
     input  logic              find_rsp_found,
     input  logic [SLOT_W-1:0] find_rsp_slot,
 
-    input  logic              pipe_empty,
-    output logic              done,
-    output logic              done_lo_valid,
-    output logic [SLOT_W-1:0] done_lo,
-    output logic              done_hi_valid,
-    output logic [SLOT_W-1:0] done_hi,
-    output logic              done_uncorrectable,
+    input  logic                  pipe_empty,
+    output logic                  done,
+    output logic                  done_lo_valid,
+    output logic [    SLOT_W-1:0] done_lo,
+    output logic                  done_hi_valid,
+    output logic [    SLOT_W-1:0] done_hi,
+    output logic                  done_uncorrectable,
+    output logic                  done_found,
+    output logic [PRIORITY_W-1:0] done_priority,
 
+    atc_walk_if.owner   walk,
     atc_fault_if.source fault
 );
 
@@ -48,7 +52,7 @@ module atc_free_band
   localparam int BAND_DATA_W = $bits(band_t);
   localparam int BAND_CODE_W = BAND_DATA_W + atc_secded_check_w(BAND_DATA_W) + 1;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     B_SWEEP,
     B_IDLE,
     B_NEIGHBORS,
@@ -61,6 +65,13 @@ module atc_free_band
     B_FIND,
     B_FIND_WAIT,
     B_WRITE,
+    B_NEXT_READ,
+    B_NEXT_DATA,
+    B_FLUSH,
+    B_WALK_READ,
+    B_WALK_DATA,
+    B_WALK_WRITE,
+    B_WALK_DONE,
     B_DONE
   } band_state_e;
 
@@ -69,6 +80,7 @@ module atc_free_band
   logic         [      REGION_W-1:0]                     region_q;
   logic         [    PRIORITY_W-1:0]                     priority_q;
   logic         [        SLOT_W-1:0]                     slot_q;
+  logic                                                  first_q;
   logic         [   BAND_ADDR_W-1:0]                     sweep_addr;
   logic                                                  sweep_done_q;
 
@@ -76,7 +88,8 @@ module atc_free_band
   logic         [  REGION_COUNT-1:0][PRIORITY_COUNT-1:0] nonempty;
 
   // Neighbor search
-  logic         [PRIORITY_COUNT-1:0]                     row;
+  logic         [PRIORITY_COUNT-1:0]                     start_row;
+  logic         [PRIORITY_COUNT-1:0]                     start_below;
   logic         [PRIORITY_COUNT-1:0]                     below_bits;
   logic         [PRIORITY_COUNT-1:0]                     above_bits;
   logic                                                  below_found;
@@ -89,8 +102,8 @@ module atc_free_band
   logic         [    PRIORITY_W-1:0]                     below_q;
   logic                                                  above_valid_q;
   logic         [    PRIORITY_W-1:0]                     above_q;
-  logic         [        SLOT_W-1:0]                     lo_last_q;
-  logic         [        SLOT_W-1:0]                     hi_first_q;
+  logic         [        SLOT_W-1:0]                     bound_lo_q;
+  logic         [        SLOT_W-1:0]                     bound_hi_q;
 
   // Entry update
   band_t                                                 entry_q;
@@ -100,6 +113,16 @@ module atc_free_band
   logic         [        SLOT_W-1:0]                     find_lo_q;
   logic         [        SLOT_W-1:0]                     find_hi_q;
   logic                                                  find_lowest_q;
+
+  // Next band and flush
+  logic                                                  next_found_q;
+  logic         [    PRIORITY_W-1:0]                     next_priority_q;
+  logic         [    PRIORITY_W-1:0]                     flush_priority_q;
+
+  // ECC walk
+  logic                                                  walk_take;
+  logic                                                  walk_corrected_q;
+  logic                                                  walk_report;
 
   // RAM port
   logic                                                  ram_req;
@@ -111,7 +134,7 @@ module atc_free_band
   band_t                                                 read_entry;
   logic                                                  read_corrected;
   logic                                                  read_uncorrectable;
-  logic                                                  unused_read_corrected;
+  logic                                                  read_valid_q;
 
   // Fault reporting
   logic                                                  report;
@@ -123,10 +146,11 @@ module atc_free_band
   assign busy = (state != B_IDLE) && (state != B_SWEEP);
   assign sweep_done = sweep_done_q;
 
-  // Find the nearest non-empty bands on each side of the priority
-  assign row = nonempty[region_q];
-  assign below_bits = row & ~({PRIORITY_COUNT{1'b1}} << priority_q);
-  assign above_bits = row & (({PRIORITY_COUNT{1'b1}} << priority_q) << 1);
+  // Split the region's non-empty bands at the priority when the request is
+  // taken, since the region select, the shift and the 256-bit search do not
+  // fit in one cycle together. No band changes between the two cycles.
+  assign start_row = nonempty[start_region];
+  assign start_below = ~({PRIORITY_COUNT{1'b1}} << start_priority);
 
   atc_free_find_first #(
       .WIDTH(PRIORITY_COUNT)
@@ -177,9 +201,6 @@ module atc_free_band
       .code(new_code)
   );
 
-  // Write back a corrected word only with the next add or remove of its band
-  assign unused_read_corrected = read_corrected;
-
   // Drive the RAM port
   always_comb begin
     ram_req   = 1'b0;
@@ -204,9 +225,22 @@ module atc_free_band
       B_READ: begin
         ram_req = 1'b1;
       end
-      B_WRITE: begin
+      B_WRITE, B_WALK_WRITE: begin
         ram_req   = 1'b1;
         ram_write = 1'b1;
+      end
+      B_NEXT_READ: begin
+        ram_req  = next_found_q;
+        ram_addr = {region_q, next_priority_q};
+      end
+      B_FLUSH: begin
+        ram_req   = 1'b1;
+        ram_write = 1'b1;
+        ram_addr  = {region_q, flush_priority_q};
+        ram_wdata = '0;
+      end
+      B_WALK_READ: begin
+        ram_req = 1'b1;
       end
       default: begin
         ram_req = 1'b0;
@@ -222,12 +256,29 @@ module atc_free_band
 
   // Response
   assign done = (state == B_DONE) && pipe_empty;
-  assign done_lo_valid = (op_q == FREE_BAND_WINDOW) && below_valid_q && !uncorrectable_q;
-  assign done_lo = lo_last_q;
-  assign done_hi_valid = (op_q == FREE_BAND_WINDOW) && above_valid_q && !uncorrectable_q;
-  assign done_hi = hi_first_q;
+  assign done_lo_valid = ((op_q == FREE_BAND_WINDOW) && below_valid_q && !uncorrectable_q) ||
+      done_found;
+  assign done_lo = bound_lo_q;
+  assign done_hi_valid = ((op_q == FREE_BAND_WINDOW) && above_valid_q && !uncorrectable_q) ||
+      done_found;
+  assign done_hi = bound_hi_q;
   assign done_uncorrectable = uncorrectable_q;
-  assign report = done && uncorrectable_q;
+  assign done_found = (op_q == FREE_BAND_NEXT) && next_found_q && !uncorrectable_q;
+  assign done_priority = next_priority_q;
+  assign report = (done && uncorrectable_q) || walk_report;
+
+  // Take a walk request only when no port wants the engine
+  assign walk.req_ready = (state == B_IDLE) && !start && rst_n;
+  assign walk_take = walk.req_valid && walk.req_ready;
+  assign walk_report = (state == B_WALK_DATA) && read_uncorrectable;
+  assign walk.rsp_valid = (state == B_WALK_DONE);
+  assign walk.rsp_corrected = walk_corrected_q;
+  assign walk.rsp_uncorrectable = uncorrectable_q;
+  assign walk.rsp_dropped = 1'b0;
+
+  // Every row of this RAM is a band row, so the RAM select and the top row bits carry nothing
+  logic unused_walk;
+  assign unused_walk = ^{walk.req_ram, walk.req_row};
 
   // Sequence one band operation
   always_ff @(posedge clk) begin
@@ -236,7 +287,10 @@ module atc_free_band
       op_q <= FREE_FIND;
       region_q <= '0;
       priority_q <= '0;
+      below_bits <= '0;
+      above_bits <= '0;
       slot_q <= '0;
+      first_q <= 1'b0;
       sweep_addr <= '0;
       sweep_done_q <= 1'b0;
       nonempty <= '0;
@@ -244,8 +298,8 @@ module atc_free_band
       below_q <= '0;
       above_valid_q <= 1'b0;
       above_q <= '0;
-      lo_last_q <= '0;
-      hi_first_q <= '0;
+      bound_lo_q <= '0;
+      bound_hi_q <= '0;
       entry_q <= '0;
       new_q <= '0;
       uncorrectable_q <= 1'b0;
@@ -253,6 +307,10 @@ module atc_free_band
       find_lo_q <= '0;
       find_hi_q <= '0;
       find_lowest_q <= 1'b0;
+      next_found_q <= 1'b0;
+      next_priority_q <= '0;
+      flush_priority_q <= '0;
+      walk_corrected_q <= 1'b0;
     end else begin
       case (state)
         B_SWEEP: begin
@@ -268,11 +326,27 @@ module atc_free_band
             op_q <= start_op;
             region_q <= start_region;
             priority_q <= start_priority;
+            below_bits <= start_row & start_below;
+            above_bits <= start_row & ~start_below & ~(PRIORITY_COUNT'(1) << start_priority);
             slot_q <= start_slot;
+            first_q <= start_first;
             below_valid_q <= 1'b0;
             above_valid_q <= 1'b0;
             uncorrectable_q <= 1'b0;
-            state <= (start_op == FREE_BAND_WINDOW) ? B_NEIGHBORS : B_READ;
+            next_found_q <= 1'b0;
+            flush_priority_q <= '0;
+            case (start_op)
+              FREE_BAND_WINDOW, FREE_BAND_NEXT: state <= B_NEIGHBORS;
+              FREE_FLUSH_BANDS: state <= B_FLUSH;
+              default: state <= B_READ;
+            endcase
+          end else if (walk_take) begin
+            op_q <= FREE_FIND;
+            {region_q, priority_q} <= BAND_ADDR_W'(walk.req_row);
+            slot_q <= '0;
+            uncorrectable_q <= 1'b0;
+            walk_corrected_q <= 1'b0;
+            state <= B_WALK_READ;
           end
         end
 
@@ -281,7 +355,52 @@ module atc_free_band
           below_q <= below_index;
           above_valid_q <= above_found;
           above_q <= above_index;
-          state <= B_READ_LO;
+          next_found_q <= first_q ? above_found : below_found;
+          next_priority_q <= first_q ? above_index : below_index;
+          state <= (op_q == FREE_BAND_NEXT) ? B_NEXT_READ : B_READ_LO;
+        end
+
+        B_NEXT_READ: begin
+          state <= B_NEXT_DATA;
+        end
+
+        // Return the neighbor's bounds as they are stored
+        B_NEXT_DATA: begin
+          if (next_found_q) begin
+            bound_lo_q <= read_entry.first;
+            bound_hi_q <= read_entry.last;
+            uncorrectable_q <= read_uncorrectable;
+          end
+          state <= B_DONE;
+        end
+
+        // Write one zero row per cycle and forget the region's bands
+        B_FLUSH: begin
+          nonempty[region_q] <= '0;
+          flush_priority_q   <= flush_priority_q + 1'b1;
+          if (flush_priority_q == PRIORITY_W'(PRIORITY_COUNT - 1)) begin
+            state <= B_DONE;
+          end
+        end
+
+        B_WALK_READ: begin
+          state <= B_WALK_DATA;
+        end
+
+        // Write the corrected row back before any other access, leaving an uncorrectable one alone
+        B_WALK_DATA: begin
+          new_q <= read_entry;
+          uncorrectable_q <= read_uncorrectable;
+          walk_corrected_q <= read_corrected && !read_uncorrectable;
+          state <= (read_corrected && !read_uncorrectable) ? B_WALK_WRITE : B_WALK_DONE;
+        end
+
+        B_WALK_WRITE: begin
+          state <= B_WALK_DONE;
+        end
+
+        B_WALK_DONE: begin
+          state <= B_IDLE;
         end
 
         B_READ_LO: begin
@@ -291,7 +410,7 @@ module atc_free_band
         // Take the lower band's last slot while the upper band is read
         B_LO_DATA: begin
           if (below_valid_q) begin
-            lo_last_q <= read_entry.last;
+            bound_lo_q <= read_entry.last;
             uncorrectable_q <= read_uncorrectable;
           end
           state <= B_HI_DATA;
@@ -299,7 +418,7 @@ module atc_free_band
 
         B_HI_DATA: begin
           if (above_valid_q) begin
-            hi_first_q <= read_entry.first;
+            bound_hi_q <= read_entry.first;
             uncorrectable_q <= uncorrectable_q | read_uncorrectable;
           end
           state <= B_DONE;
@@ -421,7 +540,22 @@ module atc_free_band
   assign fault.rec_valid = rec_valid_q;
   assign fault.rec = rec_q;
   assign fault.rec_drop = rec_drop_q;
-  assign fault.event_strobe = '0;
+
+  // Count every band word read that was corrected or could not be read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= ram_req && !ram_write;
+    end
+  end
+
+  always_comb begin
+    fault.event_strobe = '0;
+    fault.event_strobe[EV_ECC_CORRECTED] = read_valid_q && read_corrected && !read_uncorrectable;
+    fault.event_strobe[EV_ECC_UNCORRECTABLE] = read_valid_q && read_uncorrectable;
+  end
+
   assign fault.degrade = degrade_q;
   assign fault.fail_close = '0;
   assign fault.recover = '0;

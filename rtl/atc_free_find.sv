@@ -8,6 +8,8 @@ module atc_free_find #(
     input logic rst_n,
 
     input logic [SLOT_COUNT-1:0] used_map,
+    input logic                  map_flip,
+    input logic [    SLOT_W-1:0] map_flip_slot,
 
     input logic              in_valid,
     input logic [SLOT_W-1:0] in_lo,
@@ -40,6 +42,18 @@ module atc_free_find #(
   logic                   group_found;
   logic [  GROUP_LOG-1:0] group_index;
   logic [GROUP_COUNT-1:0] group_onehot;
+  logic                   pick_valid;
+  logic                   pick_found;
+  logic [  GROUP_LOG-1:0] pick_index;
+  logic [GROUP_COUNT-1:0] pick_onehot;
+  logic [  GROUP_LOG-1:0] pick_lo_group;
+  logic [  GROUP_LOG-1:0] pick_hi_group;
+  logic [  INNER_LOG-1:0] pick_lo_inner;
+  logic [  INNER_LOG-1:0] pick_hi_inner;
+  logic                   pick_first;
+  logic                   pick_used;
+  logic                   pick_flip;
+  logic [     SLOT_W-1:0] pick_flip_slot;
   logic [    INNER_W-1:0] group_word;
   logic                   word_valid;
   logic                   word_group_found;
@@ -127,20 +141,56 @@ module atc_free_find #(
       .onehot(group_onehot)
   );
 
-  // Select the group word and trim it at the range edges
+  // Register the chosen group, and the map change made in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+      pick_found <= 1'b0;
+      pick_index <= '0;
+      pick_onehot <= '0;
+      pick_lo_group <= '0;
+      pick_hi_group <= '0;
+      pick_lo_inner <= '0;
+      pick_hi_inner <= '0;
+      pick_first <= 1'b0;
+      pick_used <= 1'b0;
+      pick_flip <= 1'b0;
+      pick_flip_slot <= '0;
+    end else begin
+      pick_valid <= summary_valid;
+      pick_found <= group_found;
+      pick_index <= group_index;
+      pick_onehot <= group_onehot;
+      pick_lo_group <= summary_lo_group;
+      pick_hi_group <= summary_hi_group;
+      pick_lo_inner <= summary_lo_inner;
+      pick_hi_inner <= summary_hi_inner;
+      pick_first <= summary_first;
+      pick_used <= summary_used;
+      pick_flip <= map_flip;
+      pick_flip_slot <= map_flip_slot;
+    end
+  end
+
+  // Select the group word as the summary saw it and trim it at the range edges.
+  // The operation behind the search has changed one bit of the map since, so
+  // that bit is turned back.
   always_comb begin
     logic [INNER_W-1:0] raw_word;
     logic [INNER_W-1:0] match_word;
     raw_word = '0;
     for (int group = 0; group < GROUP_COUNT; group++) begin
-      raw_word = raw_word | ({INNER_W{group_onehot[group]}} & used_map[group*INNER_W+:INNER_W]);
+      raw_word = raw_word | ({INNER_W{pick_onehot[group]}} & used_map[group*INNER_W+:INNER_W]);
     end
-    match_word = summary_used ? raw_word : ~raw_word;
-    if (group_index == summary_lo_group) begin
-      match_word = match_word & mask_from(summary_lo_inner);
+    if (pick_flip && (pick_flip_slot[SLOT_W-1:INNER_LOG] == pick_index)) begin
+      raw_word[pick_flip_slot[INNER_LOG-1:0]] = !raw_word[pick_flip_slot[INNER_LOG-1:0]];
     end
-    if (group_index == summary_hi_group) begin
-      match_word = match_word & mask_upto(summary_hi_inner);
+    match_word = pick_used ? raw_word : ~raw_word;
+    if (pick_index == pick_lo_group) begin
+      match_word = match_word & mask_from(pick_lo_inner);
+    end
+    if (pick_index == pick_hi_group) begin
+      match_word = match_word & mask_upto(pick_hi_inner);
     end
     group_word = match_word;
   end
@@ -154,11 +204,11 @@ module atc_free_find #(
       word_bits <= '0;
       word_first <= 1'b0;
     end else begin
-      word_valid <= summary_valid;
-      word_group_found <= group_found;
-      word_group <= group_index;
+      word_valid <= pick_valid;
+      word_group_found <= pick_found;
+      word_group <= pick_index;
       word_bits <= group_word;
-      word_first <= summary_first;
+      word_first <= pick_first;
     end
   end
 

@@ -11,43 +11,43 @@ module atc_free_find_first #(
     output logic [  WIDTH-1:0] onehot
 );
 
-  logic [WIDTH-1:0] ordered;
-  logic [WIDTH-1:0] seen_before;
-  logic [WIDTH-1:0] first_hot;
+  logic [  WIDTH-1:0] seen_below;
+  logic [  WIDTH-1:0] seen_above;
+  logic [  WIDTH-1:0] lowest_hot;
+  logic [  WIDTH-1:0] highest_hot;
+  logic [INDEX_W-1:0] lowest_index;
+  logic [INDEX_W-1:0] highest_index;
 
-  // Reverse the vector to search from the top
+  // Mark every position with a set bit below it, and every one with a set bit
+  // above it, as log-depth prefix ORs. Both directions are searched and the
+  // direction picks only the result, so it reaches no more than the last select.
   always_comb begin
-    for (int position = 0; position < WIDTH; position++) begin
-      ordered[position] = lowest ? bits[position] : bits[WIDTH-1-position];
-    end
-  end
-
-  // Mark every position with a set bit below it, as a log-depth prefix OR
-  always_comb begin
-    seen_before = ordered << 1;
+    seen_below = bits << 1;
+    seen_above = bits >> 1;
     for (int span = 1; span < WIDTH; span = span * 2) begin
-      seen_before = seen_before | (seen_before << span);
+      seen_below = seen_below | (seen_below << span);
+      seen_above = seen_above | (seen_above >> span);
     end
-    first_hot = ordered & ~seen_before;
+    lowest_hot  = bits & ~seen_below;
+    highest_hot = bits & ~seen_above;
   end
 
-  // Restore the original order
+  // Encode both one-hot positions
   always_comb begin
+    lowest_index  = '0;
+    highest_index = '0;
     for (int position = 0; position < WIDTH; position++) begin
-      onehot[position] = lowest ? first_hot[position] : first_hot[WIDTH-1-position];
-    end
-  end
-
-  // Encode the one-hot position
-  always_comb begin
-    index = '0;
-    for (int position = 0; position < WIDTH; position++) begin
-      if (onehot[position]) begin
-        index = index | INDEX_W'(position);
+      if (lowest_hot[position]) begin
+        lowest_index = lowest_index | INDEX_W'(position);
+      end
+      if (highest_hot[position]) begin
+        highest_index = highest_index | INDEX_W'(position);
       end
     end
   end
 
-  assign found = |bits;
+  assign onehot = lowest ? lowest_hot : highest_hot;
+  assign index  = lowest ? lowest_index : highest_index;
+  assign found  = |bits;
 
 endmodule

@@ -36,6 +36,11 @@ module atc_free_chk
     input logic         [PRIORITY_W-1:0] shuf_req_priority,
     input logic                          shuf_rsp_valid,
 
+    input logic [SLOT_W-1:0] plan_q_slot,
+    input logic              plan_q_busy,
+    input logic [SLOT_W-1:0] shuf_q_slot,
+    input logic              shuf_q_busy,
+
     input logic                                      q_full,
     input logic                                      queue_pop,
     input logic         [      SLOT_W-1:0]           queue_pop_slot,
@@ -43,8 +48,18 @@ module atc_free_chk
     input logic                                      stage_valid,
     input atc_free_op_e                              stage_op,
     input logic         [    REGION_W-1:0]           stage_region,
+    input logic         [      SLOT_W-1:0]           stage_slot,
     input logic                                      stage_slot_used,
-    input logic         [REGION_COUNT-1:0][SLOT_W:0] used_count
+    input logic         [REGION_COUNT-1:0][SLOT_W:0] used_count,
+
+    input logic                           walk_req_valid,
+    input logic                           walk_req_ready,
+    input atc_walk_ram_e                  walk_req_ram,
+    input logic          [WALK_ROW_W-1:0] walk_req_row,
+    input logic                           walk_rsp_valid,
+    input logic                           walk_rsp_corrected,
+    input logic                           walk_rsp_uncorrectable,
+    input logic                           walk_rsp_dropped
 );
 
   localparam int PTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
@@ -55,9 +70,6 @@ module atc_free_chk
   logic                               shuf_accept;
   logic                               release_accept;
   logic [     SLOT_W-1:0]             release_slot;
-  logic                               alloc_accept;
-  logic [     SLOT_W-1:0]             alloc_slot;
-  logic                               alloc_quarantined;
   logic [     TIME_W-1:0]             now;
   logic [QUEUE_DEPTH-1:0]             model_valid;
   logic [QUEUE_DEPTH-1:0][SLOT_W-1:0] model_slot;
@@ -66,27 +78,18 @@ module atc_free_chk
   logic [      PTR_W-1:0]             model_read;
   logic [  PENDING_W-1:0]             plan_pending;
   logic [  PENDING_W-1:0]             shuf_pending;
+  logic                               walk_pending;
 
   assign plan_accept = plan_req_valid && plan_req_ready;
   assign shuf_accept = shuf_req_valid && shuf_req_ready;
-  assign release_accept = (plan_accept && (plan_req_op == FREE_RELEASE)) ||
-      (shuf_accept && (shuf_req_op == FREE_RELEASE));
+  assign release_accept = (plan_accept && ((plan_req_op == FREE_RELEASE) ||
+      (plan_req_op == FREE_FLUSH_SLOT))) || (shuf_accept && ((shuf_req_op == FREE_RELEASE) ||
+      (shuf_req_op == FREE_FLUSH_SLOT)));
   assign release_slot = plan_accept ? plan_req_slot : shuf_req_slot;
-  assign alloc_accept = (plan_accept && (plan_req_op == FREE_ALLOC)) ||
-      (shuf_accept && (shuf_req_op == FREE_ALLOC));
-  assign alloc_slot = plan_accept ? plan_req_slot : shuf_req_slot;
 
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(QUEUE_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
-
-  // Look the allocated slot up in the model quarantine
-  always_comb begin
-    alloc_quarantined = 1'b0;
-    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      alloc_quarantined = alloc_quarantined | (model_valid[entry] && (model_slot[entry] == alloc_slot));
-    end
-  end
 
   // Keep a timestamped copy of the quarantine and the outstanding requests
   always_ff @(posedge clk) begin
@@ -99,6 +102,7 @@ module atc_free_chk
       model_read <= '0;
       plan_pending <= '0;
       shuf_pending <= '0;
+      walk_pending <= 1'b0;
     end else begin
       now <= now + 1'b1;
       if (queue_pop) begin
@@ -113,6 +117,11 @@ module atc_free_chk
       end
       plan_pending <= plan_pending + PENDING_W'(plan_accept) - PENDING_W'(plan_rsp_valid);
       shuf_pending <= shuf_pending + PENDING_W'(shuf_accept) - PENDING_W'(shuf_rsp_valid);
+      if (walk_req_valid && walk_req_ready) begin
+        walk_pending <= 1'b1;
+      end else if (walk_rsp_valid) begin
+        walk_pending <= 1'b0;
+      end
     end
   end
 
@@ -204,10 +213,6 @@ module atc_free_chk
       queue_pop)
   else $error("free: slot held past its release");
 
-  a_alloc_not_quarantined :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_accept |-> !alloc_quarantined)
-  else $error("free: allocation of a quarantined slot");
-
   // Map and counts
   a_alloc_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -225,10 +230,113 @@ module atc_free_chk
       used_count[stage_region] != '0)
   else $error("free: used count underflow");
 
+  // Keep a map of used slots with the region that allocated each, from the requests alone
+  logic [  SLOT_COUNT-1:0]               model_used;
+  logic [  SLOT_COUNT-1:0][REGION_W-1:0] model_owner;
+  logic [REGION_COUNT-1:0][    SLOT_W:0] model_count;
+  logic                                  model_busy_plan;
+  logic                                  model_busy_shuf;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_used  <= '0;
+      model_owner <= '0;
+      model_count <= '0;
+    end else if (stage_valid) begin
+      if ((stage_op == FREE_ALLOC) && !model_used[stage_slot]) begin
+        model_used[stage_slot] <= 1'b1;
+        model_owner[stage_slot] <= stage_region;
+        model_count[stage_region] <= model_count[stage_region] + 1'b1;
+      end else if (((stage_op == FREE_RELEASE) || (stage_op == FREE_FLUSH_SLOT)) &&
+                   model_used[stage_slot]) begin
+        model_used[stage_slot] <= 1'b0;
+        model_count[model_owner[stage_slot]] <= model_count[model_owner[stage_slot]] - 1'b1;
+      end
+    end
+  end
+
+  // Find the queried slots among the held releases
+  always_comb begin
+    model_busy_plan = 1'b0;
+    model_busy_shuf = 1'b0;
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      model_busy_plan |= model_valid[entry] && (model_slot[entry] == plan_q_slot);
+      model_busy_shuf |= model_valid[entry] && (model_slot[entry] == shuf_q_slot);
+    end
+  end
+
+  a_map_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid |-> stage_slot_used == model_used[stage_slot])
+  else $error("free: map differs from the allocations and releases");
+
+  a_release_own_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && ((stage_op == FREE_RELEASE) || (stage_op == FREE_FLUSH_SLOT)) &&
+      model_used[stage_slot] |-> stage_region == model_owner[stage_slot])
+  else $error("free: slot released in a region that did not allocate it");
+
+  a_used_count_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) used_count == model_count)
+  else $error("free: used count differs from the used slots");
+
+  // Every map operation is answered on its own port five cycles after it was taken
+  a_plan_map_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_accept && ((plan_req_op == FREE_FIND) || (plan_req_op == FREE_ALLOC) ||
+      (plan_req_op == FREE_RELEASE) || (plan_req_op == FREE_FLUSH_SLOT)) |-> ##5 plan_rsp_valid)
+  else $error("free: plan map operation not answered in time");
+
+  a_shuf_map_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shuf_accept && ((shuf_req_op == FREE_FIND) || (shuf_req_op == FREE_ALLOC) ||
+      (shuf_req_op == FREE_RELEASE) || (shuf_req_op == FREE_FLUSH_SLOT)) |-> ##5 shuf_rsp_valid)
+  else $error("free: shuf map operation not answered in time");
+
+  // A released slot is busy from the cycle after its release until it is due
+  a_plan_busy_window :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_q_busy == model_busy_plan)
+  else $error("free: plan quarantine query wrong");
+
+  a_shuf_busy_window :
+  assert property (@(posedge clk) disable iff (!rst_n) shuf_q_busy == model_busy_shuf)
+  else $error("free: shuf quarantine query wrong");
+
   a_count_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid && (stage_op == FREE_ALLOC) && !stage_slot_used |->
       used_count[stage_region] != (SLOT_W + 1)'(SLOT_COUNT))
   else $error("free: used count overflow");
+
+  // ECC walk, one band row at a time
+  a_walk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid && !walk_req_ready |=> walk_req_valid && $stable(
+      {walk_req_ram, walk_req_row}
+  ))
+  else $error("free: walk request changed while waiting");
+
+  a_walk_band_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_req_valid |-> (walk_req_ram == WALK_BAND) &&
+      (32'(walk_req_row) < REGION_COUNT * PRIORITY_COUNT))
+  else $error("free: walk of a row outside the band table");
+
+  a_walk_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_pending |-> !walk_req_ready)
+  else $error("free: second walk request taken");
+
+  a_walk_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_rsp_valid |-> walk_pending)
+  else $error("free: walk response with nothing outstanding");
+
+  a_walk_rsp_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_rsp_valid |-> !(walk_rsp_corrected && walk_rsp_uncorrectable) && !walk_rsp_dropped)
+  else $error("free: walk response with conflicting outcomes");
+
+  a_walk_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !walk_req_ready)
+  else $error("free: walk ready during reset");
 
 endmodule

@@ -1,4 +1,5 @@
 -f rtl/atc_base.f
+-f rtl/ram/atc_ram_models.f
 rtl/atc_free_find_first.sv
 rtl/atc_free_find.sv
 rtl/atc_free_quarantine.sv

@@ -23,8 +23,8 @@ module tb_atc_free_env
   localparam int ROUTE_SIZE = SLOT_COUNT / 2;
   localparam int ACL_BASE = ROUTE_SIZE;
   localparam int SPARE_BASE = ACL_BASE + ACL_SIZE;
-  localparam int RSP_LATENCY = 3;
-  localparam int QUEUE_MAX = 64;
+  localparam int RSP_LATENCY = 4;
+  localparam int QUEUE_MAX = 1024;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int BAND_DATA_W = 3 * SLOT_W + 1;
   localparam int BAND_CODE_W = BAND_DATA_W + atc_secded_check_w(BAND_DATA_W) + 1;
@@ -53,6 +53,7 @@ module tb_atc_free_env
     bit           hi_valid;
     int           hi;
     bit           unc;
+    int           prio;
     int           due;
   } tb_exp_t;
 
@@ -67,9 +68,6 @@ module tb_atc_free_env
   atc_fault_if fault ();
 
   atc_walk_if walk_free ();
-  assign walk_free.req_valid = 1'b0;
-  assign walk_free.req_ram = atc_pkg::WALK_SHADOW;
-  assign walk_free.req_row = '0;
 
   atc_free #(
       .SLOT_COUNT   (SLOT_COUNT),
@@ -83,43 +81,78 @@ module tb_atc_free_env
       .usage    (usage),
       .region   (region),
       .init     (init),
-      .walk(walk_free),
+      .walk     (walk_free),
       .fault    (fault)
   );
 
   // Reference state
-  bit             model_used      [    SLOT_COUNT];
-  int             model_band      [    SLOT_COUNT];
-  int             model_count     [  REGION_COUNT];
-  int             visible_count   [  REGION_COUNT];
-  int             band_count      [PRIORITY_COUNT];
-  int             quarantine_slot [     QUEUE_MAX];
-  int             quarantine_time [     QUEUE_MAX];
-  int             quarantine_head;
-  int             quarantine_tail;
-  tb_exp_t        expect_queue    [             2] [QUEUE_MAX];
-  int             expect_head     [             2];
-  int             expect_tail     [             2];
-  tb_op_t         program_queue   [     QUEUE_MAX];
-  int             program_head;
-  int             program_tail;
-  logic    [31:0] random_state;
-  int             cycle;
-  int             ops_done;
-  int             records_taken;
-  int             drops_seen;
-  int             degrades_seen;
-  int             responses_seen;
-  bit             rec_ready_hold;
-  int             finds_found;
-  int             finds_missed;
-  int             edge_removes;
-  int             full_windows;
-  int             release_stalls;
+  bit                        model_used                [    SLOT_COUNT];
+  int                        model_band                [    SLOT_COUNT];
+  int                        model_count               [  REGION_COUNT];
+  int                        visible_count             [  REGION_COUNT];
+  int                        band_count                [PRIORITY_COUNT];
+  int                        quarantine_slot           [     QUEUE_MAX];
+  int                        quarantine_time           [     QUEUE_MAX];
+  int                        quarantine_head;
+  int                        quarantine_tail;
+  tb_exp_t                   expect_queue              [             2] [QUEUE_MAX];
+  int                        expect_head               [             2];
+  int                        expect_tail               [             2];
+  tb_op_t                    program_queue             [     QUEUE_MAX];
+  int                        program_head;
+  int                        program_tail;
+  logic    [           31:0] random_state;
+  int                        cycle;
+  int                        ops_done;
+  int                        records_taken;
+  int                        drops_seen;
+  int                        degrades_seen;
+  int                        corrected_seen;
+  int                        uncorrectable_seen;
+  int                        responses_seen;
+  bit                        rec_ready_hold;
+  int                        finds_found;
+  int                        finds_missed;
+  int                        edge_removes;
+  int                        full_windows;
+  int                        release_stalls;
+  int                        nexts_found;
+  int                        nexts_missed;
+  int                        flush_slots_used;
+  int                        flush_slots_free;
+  int                        quarantined_allocs;
+
+  // ECC walk driver
+  bit                        walk_enable;
+  bit                        walk_pending;
+  bit                        walk_answered;
+  bit                        walk_accepting;
+  bit                        walk_force;
+  int                        walk_force_row;
+  bit                        walk_expect_corrected;
+  bit                        walk_expect_uncorrectable;
+  int                        walks_done;
+  int                        walk_wait_cycles;
+  int                        insert_slot;
+
+  // Stored band row, decoded for the write-back checks
+  logic    [BAND_CODE_W-1:0] probe_code;
+  logic    [BAND_DATA_W-1:0] probe_data;
+  logic                      probe_corrected;
+  logic                      probe_uncorrectable;
+
+  atc_secded_dec #(
+      .DATA_W(BAND_DATA_W)
+  ) u_probe_dec (
+      .code         (probe_code),
+      .data         (probe_data),
+      .corrected    (probe_corrected),
+      .uncorrectable(probe_uncorrectable)
+  );
 
   // Stimulus ownership
-  int             drive_port;
-  tb_op_t         drive_op;
+  int     drive_port;
+  tb_op_t drive_op;
 
   // Free-running clock and cycle count
   initial begin
@@ -229,6 +262,30 @@ module tb_atc_free_env
     end
   endfunction
 
+  // Reference search for the nearest non-empty band beyond a priority
+  function automatic void model_next(input int prio, input bit toward_lower, output bit found,
+                                     output int next_prio);
+    found = 1'b0;
+    next_prio = 0;
+    if (toward_lower) begin
+      for (int other = prio + 1; other < PRIORITY_COUNT; other++) begin
+        if (band_count[other] != 0) begin
+          found = 1'b1;
+          next_prio = other;
+          return;
+        end
+      end
+    end else begin
+      for (int other = prio - 1; other >= 0; other--) begin
+        if (band_count[other] != 0) begin
+          found = 1'b1;
+          next_prio = other;
+          return;
+        end
+      end
+    end
+  endfunction
+
   // Quarantine as seen in the current cycle
   function automatic bit model_busy(int slot);
     for (
@@ -320,7 +377,11 @@ module tb_atc_free_env
 
   // Queue a random ACL insert inside its legal window
   function automatic void plan_acl_insert();
-    int prio;
+    void'(plan_acl_insert_at(draw(8) == 0 ? draw(PRIORITY_COUNT) : 100 + draw(12), 1'b1));
+  endfunction
+
+  // Queue an ACL insert of one priority, optionally without its band update
+  function automatic bit plan_acl_insert_at(int prio, bit with_band);
     bit lo_valid;
     int lo;
     bit hi_valid;
@@ -329,7 +390,6 @@ module tb_atc_free_env
     int last;
     int candidates;
     int chosen;
-    prio = draw(8) == 0 ? draw(PRIORITY_COUNT) : 100 + draw(12);
     model_window(prio, lo_valid, lo, hi_valid, hi);
     first = lo_valid ? lo + 1 : ACL_BASE;
     last = hi_valid ? hi - 1 : SPARE_BASE - 1;
@@ -337,32 +397,60 @@ module tb_atc_free_env
     for (int position = first; position <= last; position++) begin
       if (!model_used[position] && !model_busy(position)) candidates++;
     end
-    if (candidates == 0) return;
+    if (candidates == 0) return 1'b0;
     chosen = draw(candidates);
     for (int position = first; position <= last; position++) begin
       if (!model_used[position] && !model_busy(position)) begin
         if (chosen == 0) begin
           push_program(make_op(FREE_ALLOC, position, ACL_REGION, 0));
-          push_program(make_op(FREE_BAND_ADD, position, ACL_REGION, prio));
-          return;
+          if (with_band) push_program(make_op(FREE_BAND_ADD, position, ACL_REGION, prio));
+          insert_slot = position;
+          return 1'b1;
         end
         chosen--;
       end
     end
+    return 1'b0;
+  endfunction
+
+  // Band edge: the first or last slot of a band with more than one slot
+  function automatic bit band_edge(int position);
+    int prio;
+    int first;
+    int last;
+    prio = model_band[position];
+    if ((prio == NO_BAND) || (band_count[prio] < 2)) return 1'b0;
+    first = band_first(prio);
+    last  = band_last(prio);
+    return (position == first) || (position == last);
+  endfunction
+
+  // Slot that an ACL delete may take
+  function automatic bit delete_candidate(int position, bit edge_only);
+    if (model_band[position] == NO_BAND) return 1'b0;
+    return !edge_only || band_edge(position);
   endfunction
 
   // Queue a random ACL delete, in either order
   function automatic void plan_acl_delete();
     int candidates;
     int chosen;
+    bit edge_only;
+    // Take a band edge half the time when there is one
+    edge_only = 1'b0;
+    if (draw(2) == 0) begin
+      for (int position = ACL_BASE; position < SPARE_BASE; position++) begin
+        if (band_edge(position)) edge_only = 1'b1;
+      end
+    end
     candidates = 0;
     for (int position = ACL_BASE; position < SPARE_BASE; position++) begin
-      if (model_band[position] != NO_BAND) candidates++;
+      if (delete_candidate(position, edge_only)) candidates++;
     end
     if (candidates == 0) return;
     chosen = draw(candidates);
     for (int position = ACL_BASE; position < SPARE_BASE; position++) begin
-      if (model_band[position] != NO_BAND) begin
+      if (delete_candidate(position, edge_only)) begin
         if (chosen == 0) begin
           if (draw(2) == 0) begin
             push_program(make_op(FREE_RELEASE, position, ACL_REGION, 0));
@@ -390,16 +478,72 @@ module tb_atc_free_env
     end
   endfunction
 
+  // Queue a region flush of the ACL region: every slot from the top down, then its bands
+  function automatic void plan_acl_flush();
+    for (int position = SPARE_BASE - 1; position >= ACL_BASE; position--) begin
+      push_program(make_op(FREE_FLUSH_SLOT, position, ACL_REGION, 0));
+    end
+    push_program(make_op(FREE_FLUSH_BANDS, 0, ACL_REGION, 0));
+  endfunction
+
+  // Queue a band search in either direction
+  function automatic void plan_band_next();
+    tb_op_t made;
+    made = make_op(FREE_BAND_NEXT, 0, ACL_REGION, draw(PRIORITY_COUNT));
+    if (draw(4) == 0) made.prio = 100 + draw(12);
+    if (draw(8) == 0) made.region = SPARE_REGION;
+    made.first = draw(2) == 1;
+    push_program(made);
+  endfunction
+
+  // Priority of a window request, half the time one between two bands when there is one
+  function automatic int window_priority();
+    int between[$];
+    bit below;
+    if (draw(2) == 0) begin
+      below = 1'b0;
+      for (int prio = 0; prio < PRIORITY_COUNT; prio++) begin
+        if (below) begin
+          for (int other = prio + 1; other < PRIORITY_COUNT; other++) begin
+            if (band_count[other] != 0) begin
+              between.push_back(prio);
+              break;
+            end
+          end
+        end
+        if (band_count[prio] != 0) below = 1'b1;
+      end
+    end
+    if (between.size() == 0) return draw(PRIORITY_COUNT);
+    return between[draw(between.size())];
+  endfunction
+
   // Generate the next random action
   function automatic void plan_action();
     int slot;
     int choice;
-    choice = draw(100);
-    if (choice < 35) begin
+    choice = draw(120);
+    if (choice >= 100) begin
+      if (choice < 110) begin
+        plan_band_next();
+      end else if (choice < 116) begin
+        slot = route_slot();
+        push_program(make_op(FREE_FLUSH_SLOT, slot, region_of(slot), 0));
+      end else if (choice < 118) begin
+        push_program(make_op(FREE_FLUSH_BANDS, 0, draw(2) == 0 ? SPARE_REGION : ROUTE_REGION, 0));
+      end else if (draw(8) == 0) begin
+        plan_acl_flush();
+      end
+    end else if (choice < 35) begin
       push_program(make_find());
     end else if (choice < 62) begin
       slot = route_slot();
-      if (!model_used[slot] && !model_busy(slot)) begin
+      if ((quarantine_head != quarantine_tail) && (draw(3) == 0)) begin
+        slot = quarantine_slot[(quarantine_tail+QUEUE_MAX-1)%QUEUE_MAX];
+        if (region_of(slot) == ACL_REGION) slot = route_slot();
+      end
+      if (!model_used[slot] && (!model_busy(slot) || draw(2) == 0)) begin
+        if (model_busy(slot)) quarantined_allocs++;
         push_program(make_op(FREE_ALLOC, slot, region_of(slot), 0));
       end
     end else if (choice < 75) begin
@@ -412,7 +556,7 @@ module tb_atc_free_env
     end else if (choice < 93) begin
       plan_acl_delete();
     end else if (choice < 98) begin
-      push_program(make_op(FREE_BAND_WINDOW, 0, ACL_REGION, draw(PRIORITY_COUNT)));
+      push_program(make_op(FREE_BAND_WINDOW, 0, ACL_REGION, window_priority()));
     end else begin
       plan_release_burst();
     end
@@ -429,6 +573,7 @@ module tb_atc_free_env
     expected.hi_valid = 1'b0;
     expected.hi = 0;
     expected.unc = 1'b0;
+    expected.prio = 0;
     expected.due = accept_cycle + RSP_LATENCY;
     case (op.op)
       FREE_FIND: begin
@@ -450,6 +595,41 @@ module tb_atc_free_env
         quarantine_slot[quarantine_tail] = op.slot;
         quarantine_time[quarantine_tail] = accept_cycle;
         quarantine_tail = (quarantine_tail + 1) % QUEUE_MAX;
+      end
+      FREE_FLUSH_SLOT: begin
+        expected.slot = op.slot;
+        if (model_used[op.slot]) begin
+          model_used[op.slot] = 1'b0;
+          model_count[op.region]--;
+          flush_slots_used++;
+        end else begin
+          flush_slots_free++;
+        end
+        quarantine_slot[quarantine_tail] = op.slot;
+        quarantine_time[quarantine_tail] = accept_cycle;
+        quarantine_tail = (quarantine_tail + 1) % QUEUE_MAX;
+      end
+      FREE_BAND_NEXT: begin
+        if (op.region == ACL_REGION) begin
+          model_next(op.prio, op.first, expected.found, expected.prio);
+        end
+        if (expected.found) begin
+          expected.lo = band_first(expected.prio);
+          expected.hi = band_last(expected.prio);
+          nexts_found++;
+        end else begin
+          nexts_missed++;
+        end
+        expected.due = -1;
+      end
+      FREE_FLUSH_BANDS: begin
+        if (op.region == ACL_REGION) begin
+          for (int position = ACL_BASE; position < SPARE_BASE; position++) begin
+            model_band[position] = NO_BAND;
+          end
+          for (int prio = 0; prio < PRIORITY_COUNT; prio++) band_count[prio] = 0;
+        end
+        expected.due = -1;
       end
       FREE_BAND_WINDOW: begin
         model_window(op.prio, expected.lo_valid, expected.lo, expected.hi_valid, expected.hi);
@@ -514,6 +694,7 @@ module tb_atc_free_env
     logic    hi_valid;
     logic [SLOT_W-1:0] hi;
     logic    unc;
+    logic [PRIORITY_W-1:0] prio;
     if (port == PLAN) begin
       found = plan_free.rsp_found;
       slot = plan_free.rsp_slot;
@@ -522,6 +703,7 @@ module tb_atc_free_env
       hi_valid = plan_free.rsp_hi_valid;
       hi = plan_free.rsp_hi;
       unc = plan_free.rsp_uncorrectable;
+      prio = plan_free.rsp_priority;
     end else begin
       found = shuf_free.rsp_found;
       slot = shuf_free.rsp_slot;
@@ -530,6 +712,7 @@ module tb_atc_free_env
       hi_valid = shuf_free.rsp_hi_valid;
       hi = shuf_free.rsp_hi;
       unc = shuf_free.rsp_uncorrectable;
+      prio = shuf_free.rsp_priority;
     end
     responses_seen++;
     check(expect_head[port] != expect_tail[port], "response with nothing expected");
@@ -564,8 +747,25 @@ module tb_atc_free_env
                 "BAND_WINDOW hi %0d, expected %0d", hi, expected.hi));
         end
       end
-      FREE_BAND_ADD, FREE_BAND_REMOVE: begin
+      FREE_BAND_ADD, FREE_BAND_REMOVE, FREE_FLUSH_BANDS: begin
         check(unc == expected.unc, $sformatf("%s uncorrectable flag", expected.op.name()));
+      end
+      FREE_RELEASE, FREE_FLUSH_SLOT, FREE_ALLOC: begin
+        check(int'(slot) == expected.slot, $sformatf(
+              "%s slot %0d, expected %0d", expected.op.name(), slot, expected.slot));
+      end
+      FREE_BAND_NEXT: begin
+        check(unc == expected.unc, "BAND_NEXT uncorrectable flag");
+        check(found == expected.found, $sformatf(
+              "BAND_NEXT found %0d, expected %0d", found, expected.found));
+        check(lo_valid == expected.found && hi_valid == expected.found, "BAND_NEXT bound flags");
+        if (expected.found) begin
+          check(int'(prio) == expected.prio, $sformatf(
+                "BAND_NEXT priority %0d, expected %0d", prio, expected.prio));
+          check(int'(lo) == expected.lo && int'(hi) == expected.hi, $sformatf(
+                "BAND_NEXT first %0d last %0d, expected %0d %0d", lo, hi, expected.lo, expected.hi
+                ));
+        end
       end
       default: ;
     endcase
@@ -600,16 +800,62 @@ module tb_atc_free_env
 
   // Watch responses, faults and degrade pulses once per cycle
   task automatic observe();
+    logic [EVENT_COUNT-1:0] other_events;
     if (plan_free.rsp_valid) check_response(PLAN);
     if (shuf_free.rsp_valid) check_response(SHUF);
     check(!(plan_free.rsp_valid && shuf_free.rsp_valid), "responses on both ports");
+    if (walk_free.rsp_valid) begin
+      check(walk_pending, "walk response with none outstanding");
+      check(walk_free.rsp_corrected == walk_expect_corrected, $sformatf(
+            "walk corrected %0d, expected %0d", walk_free.rsp_corrected, walk_expect_corrected));
+      check(walk_free.rsp_uncorrectable == walk_expect_uncorrectable, $sformatf(
+            "walk uncorrectable %0d, expected %0d",
+            walk_free.rsp_uncorrectable,
+            walk_expect_uncorrectable
+            ));
+      check(!walk_free.rsp_dropped, "walk write-back dropped by a locked engine");
+      walk_pending  = 1'b0;
+      walk_answered = 1'b1;
+      walks_done++;
+    end
     if (fault.rec_drop) drops_seen++;
     if (fault.degrade != '0) begin
       check(fault.degrade == REGION_COUNT'(1 << ACL_REGION), "degrade names the ACL region");
       degrades_seen++;
     end
-    check(fault.event_strobe == '0 && fault.fail_close == '0 && fault.recover == '0,
+    if (fault.event_strobe[EV_ECC_CORRECTED]) corrected_seen++;
+    if (fault.event_strobe[EV_ECC_UNCORRECTABLE]) uncorrectable_seen++;
+    other_events = fault.event_strobe;
+    other_events[EV_ECC_CORRECTED] = 1'b0;
+    other_events[EV_ECC_UNCORRECTABLE] = 1'b0;
+    check(other_events == '0 && fault.fail_close == '0 && fault.recover == '0,
           "no other fault outputs");
+  endtask
+
+  // Offer random walk requests alongside the port traffic
+  task automatic drive_walk();
+    if (walk_free.req_valid && walk_accepting) begin
+      walk_free.req_valid = 1'b0;
+      walk_pending = 1'b1;
+    end else if (walk_free.req_valid) begin
+      walk_wait_cycles++;
+      check(walk_wait_cycles < 2000, "walk request starved");
+    end else if (walk_force) begin
+      walk_free.req_valid = 1'b1;
+      walk_free.req_ram = WALK_BAND;
+      walk_free.req_row = WALK_ROW_W'(walk_force_row);
+      walk_force = 1'b0;
+      walk_wait_cycles = 0;
+    end else if (walk_enable && !walk_pending && (draw(6) == 0)) begin
+      walk_free.req_valid = 1'b1;
+      walk_free.req_ram = WALK_BAND;
+      walk_free.req_row = WALK_ROW_W'(draw(REGION_COUNT * PRIORITY_COUNT));
+      walk_expect_corrected = 1'b0;
+      walk_expect_uncorrectable = 1'b0;
+      walk_wait_cycles = 0;
+    end
+    #1;
+    walk_accepting = walk_free.req_valid && walk_free.req_ready;
   endtask
 
   // Run one cycle: observe, drive, and note an acceptance at the coming edge
@@ -627,6 +873,7 @@ module tb_atc_free_env
     drive_request(SHUF, drive_port == SHUF, drive_op);
     fault.rec_ready = rec_ready_hold ? 1'b0 : (draw(4) != 0);
     check_cycle_outputs();
+    drive_walk();
     if (fault.rec_valid && fault.rec_ready) begin
       check(fault.rec.code == FLT_ECC_BAND, "fault code");
       check(fault.rec.region == REGION_W'(ACL_REGION) && fault.rec.region_valid, "fault region");
@@ -652,7 +899,8 @@ module tb_atc_free_env
   task automatic drain();
     int waited;
     waited = 0;
-    while ((program_head != program_tail) || (drive_port != NO_PORT) ||
+    while ((program_head != program_tail) || (drive_port != NO_PORT) || walk_pending ||
+           walk_free.req_valid || walk_force ||
            (expect_head[PLAN] != expect_tail[PLAN]) || (expect_head[SHUF] != expect_tail[SHUF])) begin
       step();
       waited++;
@@ -717,6 +965,9 @@ module tb_atc_free_env
     tb_op_t probe;
     @(negedge clk);
     rst_n = 1'b0;
+    walk_free.req_valid = 1'b0;
+    walk_pending = 1'b0;
+    walk_accepting = 1'b0;
     drive_request(PLAN, 1'b1, make_find());
     drive_request(SHUF, 1'b0, make_find());
     repeat (3) begin
@@ -752,6 +1003,8 @@ module tb_atc_free_env
     int records_before;
     int degrades_before;
     int drops_before;
+    int corrected_before;
+    int uncorrectable_before;
     prio = -1;
     for (int other = 0; other < PRIORITY_COUNT - 1; other++) begin
       if (band_count[other] != 0) begin
@@ -772,18 +1025,22 @@ module tb_atc_free_env
     check(prio >= 0, "a band exists for the ECC test");
     if (prio < 0) return;
     address = ACL_REGION * PRIORITY_COUNT + prio;
-    saved   = dut.u_band.u_ram.mem[address];
+    saved   = dut.u_band.u_ram.backdoor.peek(address);
     $display("%s: ECC test on band %0d", NAME, prio);
 
-    // Correct a single flipped bit
-    dut.u_band.u_ram.mem[address] = saved ^ BAND_CODE_W'(1 << 3);
+    // Correct a single flipped bit, counted once for the one read of the row
+    corrected_before = corrected_seen;
+    uncorrectable_before = uncorrectable_seen;
+    dut.u_band.u_ram.backdoor.poke(address, saved ^ BAND_CODE_W'(1 << 3));
     push_program(make_op(FREE_BAND_WINDOW, 0, ACL_REGION, prio + 1));
     drain();
+    check(corrected_seen == corrected_before + 1 && uncorrectable_seen == uncorrectable_before,
+          "window read of a corrected word counts one corrected event");
 
     // Detect a double flip on a window query
-    records_before = records_taken;
+    records_before  = records_taken;
     degrades_before = degrades_seen;
-    dut.u_band.u_ram.mem[address] = saved ^ BAND_CODE_W'(3 << 4);
+    dut.u_band.u_ram.backdoor.poke(address, saved ^ BAND_CODE_W'(3 << 4));
     expect_uncorrectable(make_op(FREE_BAND_WINDOW, 0, ACL_REGION, prio + 1));
     check(records_taken == records_before + 1, "one fault record per uncorrectable word");
     check(degrades_seen == degrades_before + 1, "one degrade pulse per uncorrectable word");
@@ -797,11 +1054,13 @@ module tb_atc_free_env
     rec_ready_hold = 1'b0;
     repeat (8) step();
     check(records_taken == records_before + 2, "pending record taken once ready returns");
+    check(corrected_seen == corrected_before + 1 && uncorrectable_seen == uncorrectable_before + 3,
+          "window, add and remove each count the unreadable word");
 
     // Restore the word; the failed add and remove must have left it alone
-    check(dut.u_band.u_ram.mem[address] == (saved ^ BAND_CODE_W'(3 << 4)),
+    check(dut.u_band.u_ram.backdoor.peek(address) == (saved ^ BAND_CODE_W'(3 << 4)),
           "uncorrectable word not rewritten");
-    dut.u_band.u_ram.mem[address] = saved;
+    dut.u_band.u_ram.backdoor.poke(address, saved);
     push_program(make_op(FREE_BAND_WINDOW, 0, ACL_REGION, prio + 1));
     push_program(make_op(FREE_BAND_WINDOW, 0, ACL_REGION, prio == 0 ? 0 : prio - 1));
     drain();
@@ -850,6 +1109,110 @@ module tb_atc_free_env
     drain();
   endtask
 
+  // Check a stored band row against the model, clean
+  task automatic check_row(int prio, string what);
+    probe_code = dut.u_band.u_ram.backdoor.peek(ACL_REGION * PRIORITY_COUNT + prio);
+    #1;
+    check(!probe_corrected && !probe_uncorrectable, {what, ": row holds a clean codeword"});
+    check(int'(probe_data[2*SLOT_W+:SLOT_W+1]) == band_count[prio], $sformatf(
+          "%s: row count %0d, expected %0d", what, probe_data[2*SLOT_W+:SLOT_W+1], band_count[prio]
+          ));
+    if (band_count[prio] != 0) begin
+      check(int'(probe_data[SLOT_W+:SLOT_W]) == band_first(prio
+            ) && int'(probe_data[0+:SLOT_W]) == band_last(prio), {what, ": row first and last"});
+    end
+  endtask
+
+  // Present one walk request and wait for its answer
+  task automatic walk_one(int row, bit corrected, bit uncorrectable);
+    walk_expect_corrected = corrected;
+    walk_expect_uncorrectable = uncorrectable;
+    walk_answered = 1'b0;
+    walk_force = 1'b1;
+    walk_force_row = row;
+    while (!walk_answered) step();
+  endtask
+
+  // Walk a band row with one and two flipped bits, and against a newer band update
+  task automatic walk_ecc_test();
+    int prio;
+    int address;
+    int records_before;
+    int degrades_before;
+    int corrected_before;
+    int uncorrectable_before;
+    logic [BAND_CODE_W-1:0] saved;
+    walk_enable = 1'b0;
+    drain();
+    plan_acl_flush();
+    drain();
+    prio = 105;
+    if (band_count[prio] == 0) begin
+      void'(plan_acl_insert_at(prio, 1'b1));
+      drain();
+    end
+    check(band_count[prio] != 0, "walk test band exists");
+    address = ACL_REGION * PRIORITY_COUNT + prio;
+    saved   = dut.u_band.u_ram.backdoor.peek(address);
+
+    $display("%s: walk corrects and writes back a single-bit error", NAME);
+    corrected_before = corrected_seen;
+    uncorrectable_before = uncorrectable_seen;
+    dut.u_band.u_ram.backdoor.poke(address, saved ^ BAND_CODE_W'(1 << 5));
+    walk_one(address, 1'b1, 1'b0);
+    check(dut.u_band.u_ram.backdoor.peek(address) == saved, "corrected row written back");
+    walk_one(address, 1'b0, 1'b0);
+    dut.u_band.u_ram.backdoor.poke(7 * PRIORITY_COUNT + 3, dut.u_band.u_ram.backdoor.peek(
+                                   7 * PRIORITY_COUNT + 3) ^ BAND_CODE_W'(1 << 2));
+    walk_one(7 * PRIORITY_COUNT + 3, 1'b1, 1'b0);
+    check(dut.u_band.u_ram.backdoor.peek(7 * PRIORITY_COUNT + 3) == '0,
+          "empty row written back as zero");
+    check(corrected_seen == corrected_before + 2 && uncorrectable_seen == uncorrectable_before,
+          "two walk corrections count two corrected events");
+
+    $display("%s: walk reports a double-bit error", NAME);
+    records_before  = records_taken;
+    degrades_before = degrades_seen;
+    dut.u_band.u_ram.backdoor.poke(address, saved ^ BAND_CODE_W'(3 << 6));
+    walk_one(address, 1'b0, 1'b1);
+    repeat (4) step();
+    check(uncorrectable_seen == uncorrectable_before + 1, "walk counts one uncorrectable event");
+    check(records_taken == records_before + 1, "walk queues one record for an uncorrectable row");
+    check(degrades_seen == degrades_before + 1, "walk degrades the row's region");
+    check(dut.u_band.u_ram.backdoor.peek(address) == (saved ^ BAND_CODE_W'(3 << 6)),
+          "uncorrectable row left alone by the walk");
+    dut.u_band.u_ram.backdoor.poke(address, saved);
+
+    $display("%s: walk taken first, band add of the same row waits and survives", NAME);
+    dut.u_band.u_ram.backdoor.poke(address, saved ^ BAND_CODE_W'(1 << 9));
+    walk_expect_corrected = 1'b1;
+    walk_expect_uncorrectable = 1'b0;
+    walk_answered = 1'b0;
+    walk_force = 1'b1;
+    walk_force_row = address;
+    check(plan_acl_insert_at(prio, 1'b1), "slot for the band add");
+    while (!walk_pending && !walk_answered) step();
+    drain();
+    check(walk_answered, "walk answered");
+    check_row(prio, "add after walk");
+    walk_one(address, 1'b0, 1'b0);
+
+    $display("%s: band add taken first, walk of the same row waits", NAME);
+    saved = dut.u_band.u_ram.backdoor.peek(address);
+    dut.u_band.u_ram.backdoor.poke(address, saved ^ BAND_CODE_W'(1 << 11));
+    check(plan_acl_insert_at(prio, 1'b0), "slot for the second band add");
+    drain();
+    push_program(make_op(FREE_BAND_ADD, insert_slot, ACL_REGION, prio));
+    walk_expect_corrected = 1'b0;
+    walk_expect_uncorrectable = 1'b0;
+    walk_answered = 1'b0;
+    walk_force = 1'b1;
+    walk_force_row = address;
+    drain();
+    check(walk_answered, "walk answered after the add");
+    check_row(prio, "walk after add");
+  endtask
+
   // Main sequence
   initial begin
     finished = 1'b0;
@@ -860,6 +1223,8 @@ module tb_atc_free_env
     records_taken = 0;
     drops_seen = 0;
     degrades_seen = 0;
+    corrected_seen = 0;
+    uncorrectable_seen = 0;
     responses_seen = 0;
     rec_ready_hold = 1'b0;
     finds_found = 0;
@@ -867,6 +1232,24 @@ module tb_atc_free_env
     edge_removes = 0;
     full_windows = 0;
     release_stalls = 0;
+    nexts_found = 0;
+    nexts_missed = 0;
+    flush_slots_used = 0;
+    flush_slots_free = 0;
+    quarantined_allocs = 0;
+    walk_enable = 1'b0;
+    walk_pending = 1'b0;
+    walk_answered = 1'b0;
+    walk_accepting = 1'b0;
+    walk_force = 1'b0;
+    walk_force_row = 0;
+    walks_done = 0;
+    walk_wait_cycles = 0;
+    insert_slot = 0;
+    probe_code = '0;
+    walk_free.req_valid = 1'b0;
+    walk_free.req_ram = WALK_BAND;
+    walk_free.req_row = '0;
     random_state = SEED;
     drive_op = make_op(FREE_FIND, 0, 0, 0);
     clear_model();
@@ -884,7 +1267,8 @@ module tb_atc_free_env
     $display("%s: back-to-back releases", NAME);
     quarantine_fill();
 
-    $display("%s: random traffic, %0d actions", NAME, OP_COUNT);
+    $display("%s: random traffic with band walks, %0d actions", NAME, OP_COUNT);
+    walk_enable = 1'b1;
     for (int action = 0; action < OP_COUNT; action++) begin
       if (action == OP_COUNT / 2) begin
         drain();
@@ -893,6 +1277,7 @@ module tb_atc_free_env
         plan_action();
         repeat (2) step();
         reset_under_traffic();
+        walk_enable = 1'b1;
       end
       if ((program_head == program_tail) && (drive_port == NO_PORT)) plan_action();
       step();
@@ -901,15 +1286,27 @@ module tb_atc_free_env
         $display("%s: %0d actions, %0d ops, %0d checks", NAME, action, ops_done, checks);
       end
     end
+    walk_enable = 1'b0;
     drain();
 
+    check(corrected_seen == 0 && uncorrectable_seen == 0, "clean band words count no ECC event");
     $display("%s: band table ECC", NAME);
     ecc_test();
+    drain();
+    walk_ecc_test();
     drain();
     $display(
         "%s: %0d searches found, %0d missed, %0d band edge removes, %0d two-sided windows, %0d release stalls",
         NAME, finds_found, finds_missed, edge_removes, full_windows, release_stalls);
+    $display(
+        "%s: %0d band searches found, %0d missed, %0d used and %0d free slots flushed, %0d quarantined allocations, %0d walks",
+        NAME, nexts_found, nexts_missed, flush_slots_used, flush_slots_free, quarantined_allocs,
+        walks_done);
     check(finds_found > 0 && finds_missed > 0, "searches both hit and missed");
+    check(nexts_found > 0 && nexts_missed > 0, "band searches both found and missed");
+    check(flush_slots_used > 0 && flush_slots_free > 0, "used and free slots flushed");
+    check(quarantined_allocs > 0, "quarantined slot allocated");
+    check(walks_done > 100, "walks ran alongside the traffic");
     check(edge_removes > 0, "band first or last removed");
     check(full_windows > 0, "window with bands on both sides");
     check((RELEASE_DELAY <= QUEUE_DEPTH) || (release_stalls > 0),
