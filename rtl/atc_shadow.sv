@@ -24,12 +24,15 @@ module atc_shadow
   localparam int ENTRY_W = 1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W + 2 * KEY_WIDTH;
   localparam int WORD_COUNT = (ENTRY_W + 63) / 64;
 
-  logic                  sweep_active_q;
-  logic                  init_done_q;
-  logic                  port_open;
-  logic [   SWEEP_W-1:0] sweep_index_q;
-  logic                  sweep_entry;
-  logic                  sweep_handle;
+  logic               sweep_active_q;
+  logic               init_done_q;
+  logic               port_open;
+  logic [SWEEP_W-1:0] sweep_index_q;
+  logic               sweep_entry;
+  logic               sweep_handle;
+
+  localparam int ROW_W = WORD_COUNT * 64;
+  localparam int MAP_W = 1 + SLOT_W;
 
   logic                  entry_ecc_valid;
   logic [WORD_COUNT-1:0] entry_ecc_corrected;
@@ -38,10 +41,58 @@ module atc_shadow
   logic                  entry_ecc_region_known;
   logic [  REGION_W-1:0] entry_ecc_region;
   logic                  handle_ecc_valid;
+  logic                  handle_ecc_repair;
   logic                  handle_ecc_corrected;
   logic                  handle_ecc_uncorrectable;
   logic [  HANDLE_W-1:0] handle_ecc_index;
   logic                  action_ecc_corrected;
+  logic                  backlog_high;
+  logic                  port_hold;
+
+  // Entry and handle RAM reads as decoded
+  logic [     ROW_W-1:0] entry_read_row;
+  logic [WORD_COUNT-1:0] entry_read_corrected;
+  logic [WORD_COUNT-1:0] entry_read_uncorrectable;
+  logic                  entry_read_valid;
+  logic [  HANDLE_W-1:0] entry_read_handle;
+  logic [     MAP_W-1:0] handle_read_data;
+  logic                  handle_read_corrected;
+  logic                  handle_read_uncorrectable;
+  logic                  action_read_corrected;
+  logic                  action_read_uncorrectable;
+
+  // Flush sweep
+  logic                  flush_busy;
+  logic                  flush_entry_req;
+  logic                  flush_entry_write;
+  logic [    SLOT_W-1:0] flush_entry_slot;
+  logic [     ROW_W-1:0] flush_entry_wdata;
+  logic                  flush_handle_req;
+  logic                  flush_handle_write;
+  logic [  HANDLE_W-1:0] flush_handle_index;
+  logic [     MAP_W-1:0] flush_handle_wdata;
+  logic                  flush_action_write;
+  logic [    SLOT_W-1:0] flush_action_slot;
+
+  // ECC walk
+  logic                  walk_busy;
+  logic                  walk_active;
+  logic                  walk_entry_req;
+  logic                  walk_entry_write;
+  logic [    SLOT_W-1:0] walk_entry_slot;
+  logic [     ROW_W-1:0] walk_entry_wdata;
+  logic                  walk_handle_req;
+  logic                  walk_handle_write;
+  logic [  HANDLE_W-1:0] walk_handle_index;
+  logic [     MAP_W-1:0] walk_handle_wdata;
+  logic                  walk_action_read;
+  logic                  walk_action_write;
+  logic [    SLOT_W-1:0] walk_action_slot;
+  logic [  ACTION_W-1:0] walk_action_data;
+  logic                  walk_action_fault;
+  logic [    SLOT_W-1:0] walk_action_fault_slot;
+  logic                  walk_action_fault_known;
+  logic [  REGION_W-1:0] walk_action_fault_region;
 
   // Sweep every word with the zero codeword after reset
   always_ff @(posedge clk) begin
@@ -65,53 +116,166 @@ module atc_shadow
   // Take no request while in reset, including its first cycle
   assign port_open = init_done_q && rst_n;
 
+  // Hold the ports while a sweep or walk owns the RAMs, or while the ECC tallies catch up
+  assign port_hold = flush_busy || walk_busy || backlog_high;
+
+  // Region flush sweeps on the shuffler's port
+  atc_shadow_flush #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .WORD_COUNT(WORD_COUNT)
+  ) u_flush (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_done           (init_done_q),
+      .pause               (backlog_high),
+      .walk_active         (walk_active),
+      .req_valid           (shuf_port.flush_req_valid),
+      .req_ready           (shuf_port.flush_req_ready),
+      .req_region          (shuf_port.flush_req_region),
+      .rsp_valid           (shuf_port.flush_rsp_valid),
+      .rsp_rebuilt         (shuf_port.flush_rsp_rebuilt),
+      .region_cfg          (region.cfg),
+      .busy                (flush_busy),
+      .entry_req           (flush_entry_req),
+      .entry_write         (flush_entry_write),
+      .entry_slot          (flush_entry_slot),
+      .entry_wdata         (flush_entry_wdata),
+      .entry_uncorrectable (entry_read_uncorrectable),
+      .entry_valid         (entry_read_valid),
+      .entry_handle        (entry_read_handle),
+      .handle_req          (flush_handle_req),
+      .handle_write        (flush_handle_write),
+      .handle_index        (flush_handle_index),
+      .handle_wdata        (flush_handle_wdata),
+      .handle_rdata        (handle_read_data),
+      .handle_uncorrectable(handle_read_uncorrectable),
+      .action_busy         (action.wr_valid),
+      .action_write        (flush_action_write),
+      .action_slot         (flush_action_slot)
+  );
+
+  // ECC walk of the entries, the handle map and the action bank
+  atc_shadow_walk #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .WORD_COUNT(WORD_COUNT)
+  ) u_walk (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .init_done                (init_done_q),
+      .pause                    (backlog_high),
+      .flush_busy               (flush_busy),
+      .flush_request            (shuf_port.flush_req_valid),
+      .walk                     (walk),
+      .busy                     (walk_busy),
+      .active                   (walk_active),
+      .region_cfg               (region.cfg),
+      .entry_req                (walk_entry_req),
+      .entry_write              (walk_entry_write),
+      .entry_slot               (walk_entry_slot),
+      .entry_wdata              (walk_entry_wdata),
+      .entry_rdata              (entry_read_row),
+      .entry_corrected          (entry_read_corrected),
+      .entry_uncorrectable      (entry_read_uncorrectable),
+      .handle_req               (walk_handle_req),
+      .handle_write             (walk_handle_write),
+      .handle_index             (walk_handle_index),
+      .handle_wdata             (walk_handle_wdata),
+      .handle_rdata             (handle_read_data),
+      .handle_corrected         (handle_read_corrected),
+      .handle_uncorrectable     (handle_read_uncorrectable),
+      .lookup_read              (action.rd_valid),
+      .action_write             (action.wr_valid),
+      .action_write_slot        (action.wr_slot),
+      .action_walk_read         (walk_action_read),
+      .action_walk_write        (walk_action_write),
+      .action_walk_slot         (walk_action_slot),
+      .action_walk_data         (walk_action_data),
+      .action_rdata             (action.rd_action),
+      .action_corrected         (action_read_corrected),
+      .action_uncorrectable     (action_read_uncorrectable),
+      .action_fault             (walk_action_fault),
+      .action_fault_slot        (walk_action_fault_slot),
+      .action_fault_region_known(walk_action_fault_known),
+      .action_fault_region      (walk_action_fault_region)
+  );
+
   // Shadow entries
   atc_shadow_entry #(
       .SLOT_COUNT(SLOT_COUNT),
       .KEY_WIDTH (KEY_WIDTH)
   ) u_entry (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .init_done        (port_open),
-      .sweep_write      (sweep_entry),
-      .sweep_slot       (SLOT_W'(sweep_index_q)),
-      .check_port       (check_port),
-      .shuf_port        (shuf_port),
-      .ecc_valid        (entry_ecc_valid),
-      .ecc_corrected    (entry_ecc_corrected),
-      .ecc_uncorrectable(entry_ecc_uncorrectable),
-      .ecc_slot         (entry_ecc_slot),
-      .ecc_region_known (entry_ecc_region_known),
-      .ecc_region       (entry_ecc_region)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (port_open),
+      .hold              (port_hold),
+      .sweep_write       (sweep_entry),
+      .sweep_slot        (SLOT_W'(sweep_index_q)),
+      .check_port        (check_port),
+      .shuf_port         (shuf_port),
+      .scrub_port        (scrub_port),
+      .maint_req         (flush_entry_req || walk_entry_req),
+      .maint_write       (flush_busy ? flush_entry_write : walk_entry_write),
+      .maint_slot        (flush_busy ? flush_entry_slot : walk_entry_slot),
+      .maint_wdata       (flush_busy ? flush_entry_wdata : walk_entry_wdata),
+      .read_row          (entry_read_row),
+      .read_corrected    (entry_read_corrected),
+      .read_uncorrectable(entry_read_uncorrectable),
+      .read_entry_valid  (entry_read_valid),
+      .read_handle       (entry_read_handle),
+      .ecc_valid         (entry_ecc_valid),
+      .ecc_corrected     (entry_ecc_corrected),
+      .ecc_uncorrectable (entry_ecc_uncorrectable),
+      .ecc_slot          (entry_ecc_slot),
+      .ecc_region_known  (entry_ecc_region_known),
+      .ecc_region        (entry_ecc_region)
   );
 
   // Handle map
   atc_shadow_handle #(
       .SLOT_COUNT(SLOT_COUNT)
   ) u_handle (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .init_done        (port_open),
-      .sweep_write      (sweep_handle),
-      .sweep_handle     (HANDLE_W'(sweep_index_q)),
-      .check_port       (check_port),
-      .shuf_port        (shuf_port),
-      .ecc_valid        (handle_ecc_valid),
-      .ecc_corrected    (handle_ecc_corrected),
-      .ecc_uncorrectable(handle_ecc_uncorrectable),
-      .ecc_handle       (handle_ecc_index)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .init_done         (port_open),
+      .hold              (port_hold),
+      .sweep_write       (sweep_handle),
+      .sweep_handle      (HANDLE_W'(sweep_index_q)),
+      .check_port        (check_port),
+      .shuf_port         (shuf_port),
+      .maint_req         (flush_handle_req || walk_handle_req),
+      .maint_write       (flush_busy ? flush_handle_write : walk_handle_write),
+      .maint_repair      (flush_busy),
+      .maint_handle      (flush_busy ? flush_handle_index : walk_handle_index),
+      .maint_wdata       (flush_busy ? flush_handle_wdata : walk_handle_wdata),
+      .read_data         (handle_read_data),
+      .read_corrected    (handle_read_corrected),
+      .read_uncorrectable(handle_read_uncorrectable),
+      .ecc_valid         (handle_ecc_valid),
+      .ecc_repair        (handle_ecc_repair),
+      .ecc_corrected     (handle_ecc_corrected),
+      .ecc_uncorrectable (handle_ecc_uncorrectable),
+      .ecc_handle        (handle_ecc_index)
   );
 
   // Action bank
   atc_shadow_action #(
       .SLOT_COUNT(SLOT_COUNT)
   ) u_action (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .sweep_write  (sweep_entry),
-      .sweep_slot   (SLOT_W'(sweep_index_q)),
-      .action       (action),
-      .ecc_corrected(action_ecc_corrected)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sweep_write       (sweep_entry),
+      .sweep_slot        (SLOT_W'(sweep_index_q)),
+      .action            (action),
+      .flush_write       (flush_action_write),
+      .flush_slot        (flush_action_slot),
+      .walk_read         (walk_action_read),
+      .walk_read_slot    (walk_action_slot),
+      .walk_write        (walk_action_write),
+      .walk_write_slot   (walk_action_slot),
+      .walk_write_action (walk_action_data),
+      .read_corrected    (action_read_corrected),
+      .read_uncorrectable(action_read_uncorrectable),
+      .ecc_corrected     (action_ecc_corrected)
   );
 
   // Events, records and degrade requests
@@ -121,6 +285,7 @@ module atc_shadow
   ) u_report (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .region_cfg          (region.cfg),
       .entry_valid         (entry_ecc_valid),
       .entry_corrected     (entry_ecc_corrected),
       .entry_uncorrectable (entry_ecc_uncorrectable),
@@ -128,25 +293,20 @@ module atc_shadow
       .entry_region_known  (entry_ecc_region_known),
       .entry_region        (entry_ecc_region),
       .handle_valid        (handle_ecc_valid),
+      .handle_repair       (handle_ecc_repair),
       .handle_corrected    (handle_ecc_corrected),
       .handle_uncorrectable(handle_ecc_uncorrectable),
       .handle_index        (handle_ecc_index),
       .action_corrected    (action_ecc_corrected),
+      .action_uncorrectable(walk_action_fault),
+      .action_slot         (walk_action_fault_slot),
+      .action_region_known (walk_action_fault_known),
+      .action_region       (walk_action_fault_region),
+      .backlog_high        (backlog_high),
       .fault               (fault)
   );
 
-  // Hold the scrub and ECC walk ports idle until the scrub is built
-  assign scrub_port.entry_req_ready = 1'b0;
-  assign scrub_port.entry_rsp_valid = 1'b0;
-  assign scrub_port.entry_rsp_uncorrectable = 1'b0;
-  assign scrub_port.entry_rsp_entry_valid = 1'b0;
-  assign scrub_port.entry_rsp_region = '0;
-  assign scrub_port.entry_rsp_key = '0;
-  assign scrub_port.entry_rsp_mask = '0;
-  assign scrub_port.entry_rsp_action = '0;
-  assign scrub_port.entry_rsp_handle = '0;
-  assign scrub_port.entry_rsp_priority = '0;
-  assign scrub_port.entry_rsp_node = '0;
+  // The scrub port reads entries only, and the flush runs on the shuffler's port
   assign scrub_port.handle_req_ready = 1'b0;
   assign scrub_port.handle_rsp_valid = 1'b0;
   assign scrub_port.handle_rsp_uncorrectable = 1'b0;
@@ -155,24 +315,12 @@ module atc_shadow
   assign scrub_port.flush_req_ready = 1'b0;
   assign scrub_port.flush_rsp_valid = 1'b0;
   assign scrub_port.flush_rsp_rebuilt = 1'b0;
-  assign walk.req_ready = 1'b0;
-  assign walk.rsp_valid = 1'b0;
-  assign walk.rsp_corrected = 1'b0;
-  assign walk.rsp_uncorrectable = 1'b0;
-  assign walk.rsp_dropped = 1'b0;
-  logic unused_scrub;
-  assign unused_scrub = ^{
-    scrub_port.entry_req_valid,
-    scrub_port.entry_req_write,
-    scrub_port.entry_req_slot,
-    scrub_port.entry_wr_valid,
-    scrub_port.entry_wr_region,
-    scrub_port.entry_wr_key,
-    scrub_port.entry_wr_mask,
-    scrub_port.entry_wr_action,
-    scrub_port.entry_wr_handle,
-    scrub_port.entry_wr_priority,
-    scrub_port.entry_wr_node,
+  assign check_port.flush_req_ready = 1'b0;
+  assign check_port.flush_rsp_valid = 1'b0;
+  assign check_port.flush_rsp_rebuilt = 1'b0;
+
+  logic unused_flush_requests;
+  assign unused_flush_requests = ^{
     scrub_port.handle_req_valid,
     scrub_port.handle_req_write,
     scrub_port.handle_req_handle,
@@ -180,9 +328,8 @@ module atc_shadow
     scrub_port.handle_wr_slot,
     scrub_port.flush_req_valid,
     scrub_port.flush_req_region,
-    walk.req_valid,
-    walk.req_ram,
-    walk.req_row
+    check_port.flush_req_valid,
+    check_port.flush_req_region
   };
 
 endmodule

@@ -11,11 +11,21 @@ module atc_shadow_handle
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic                               init_done,
+    input  logic                               hold,
     input  logic                               sweep_write,
     input  logic                [HANDLE_W-1:0] sweep_handle,
            atc_shadow_if.server                check_port,
            atc_shadow_if.server                shuf_port,
+    input  logic                               maint_req,
+    input  logic                               maint_write,
+    input  logic                               maint_repair,
+    input  logic                [HANDLE_W-1:0] maint_handle,
+    input  logic                [   MAP_W-1:0] maint_wdata,
+    output logic                [   MAP_W-1:0] read_data,
+    output logic                               read_corrected,
+    output logic                               read_uncorrectable,
     output logic                               ecc_valid,
+    output logic                               ecc_repair,
     output logic                               ecc_corrected,
     output logic                               ecc_uncorrectable,
     output logic                [HANDLE_W-1:0] ecc_handle
@@ -26,8 +36,10 @@ module atc_shadow_handle
     logic [SLOT_W-1:0] slot;
   } map_t;
 
+  logic                  port_open;
   logic                  shuf_take;
   logic                  check_take;
+  logic                  select_req;
   logic                  select_write;
   logic [  HANDLE_W-1:0] select_handle;
   map_t                  write_map;
@@ -40,11 +52,11 @@ module atc_shadow_handle
   logic [MAP_CODE_W-1:0] ram_rdata;
 
   logic                  read_valid_q;
+  logic                  read_repair_q;
+  logic                  read_maint_q;
   logic                  read_to_shuf_q;
   logic [  HANDLE_W-1:0] read_handle_q;
   map_t                  read_map;
-  logic                  read_corrected;
-  logic                  read_uncorrectable;
 
   logic                  rsp_shuf_valid_q;
   logic                  rsp_check_valid_q;
@@ -52,19 +64,26 @@ module atc_shadow_handle
   map_t                  rsp_map_q;
 
   // Grant the shuffler first
-  assign shuf_port.handle_req_ready  = init_done;
-  assign check_port.handle_req_ready = init_done && !shuf_port.handle_req_valid;
-  assign shuf_take                   = init_done && shuf_port.handle_req_valid;
-  assign check_take                  = check_port.handle_req_valid && check_port.handle_req_ready;
+  assign port_open = init_done && !hold && !maint_req;
+  assign shuf_port.handle_req_ready = port_open;
+  assign check_port.handle_req_ready = port_open && !shuf_port.handle_req_valid;
+  assign shuf_take = shuf_port.handle_req_valid && shuf_port.handle_req_ready;
+  assign check_take = check_port.handle_req_valid && check_port.handle_req_ready;
 
-  // Select the granted request
+  // Select the granted request, the flush and walk first
   always_comb begin
-    if (shuf_take) begin
+    select_req = 1'b1;
+    if (maint_req) begin
+      select_write = maint_write;
+      select_handle = maint_handle;
+      write_map = maint_wdata;
+    end else if (shuf_take) begin
       select_write = shuf_port.handle_req_write;
       select_handle = shuf_port.handle_req_handle;
       write_map.mapped = shuf_port.handle_wr_mapped;
       write_map.slot = shuf_port.handle_wr_slot;
     end else begin
+      select_req = check_take;
       select_write = check_port.handle_req_write;
       select_handle = check_port.handle_req_handle;
       write_map.mapped = check_port.handle_wr_mapped;
@@ -80,7 +99,7 @@ module atc_shadow_handle
   );
 
   // Drive the RAM, the init sweep first
-  assign ram_req   = sweep_write || shuf_take || check_take;
+  assign ram_req   = sweep_write || select_req;
   assign ram_write = sweep_write || select_write;
   assign ram_addr  = sweep_write ? sweep_handle : select_handle;
   assign ram_wdata = sweep_write ? '0 : write_code;
@@ -101,27 +120,35 @@ module atc_shadow_handle
       .DATA_W(MAP_W)
   ) u_dec (
       .code         (ram_rdata),
-      .data         (read_map),
+      .data         (read_data),
       .corrected    (read_corrected),
       .uncorrectable(read_uncorrectable)
   );
+
+  assign read_map = map_t'(read_data);
 
   // Track reads to their port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid_q <= 1'b0;
+      read_repair_q <= 1'b0;
+      read_maint_q <= 1'b0;
       read_to_shuf_q <= 1'b0;
       rsp_shuf_valid_q <= 1'b0;
       rsp_check_valid_q <= 1'b0;
       ecc_valid <= 1'b0;
+      ecc_repair <= 1'b0;
       ecc_corrected <= 1'b0;
       ecc_uncorrectable <= 1'b0;
     end else begin
-      read_valid_q <= (shuf_take || check_take) && !select_write;
-      read_to_shuf_q <= shuf_take;
+      read_valid_q <= !sweep_write && select_req && !select_write;
+      read_repair_q <= maint_req && maint_repair;
+      read_maint_q <= maint_req;
+      read_to_shuf_q <= !maint_req && shuf_take;
       rsp_shuf_valid_q <= read_valid_q && read_to_shuf_q;
-      rsp_check_valid_q <= read_valid_q && !read_to_shuf_q;
+      rsp_check_valid_q <= read_valid_q && !read_to_shuf_q && !read_maint_q;
       ecc_valid <= read_valid_q;
+      ecc_repair <= read_valid_q && read_repair_q;
       ecc_corrected <= read_valid_q && read_corrected;
       ecc_uncorrectable <= read_valid_q && read_uncorrectable;
     end
@@ -146,13 +173,5 @@ module atc_shadow_handle
   assign check_port.handle_rsp_mapped        = rsp_map_q.mapped;
   assign shuf_port.handle_rsp_slot           = rsp_map_q.slot;
   assign check_port.handle_rsp_slot          = rsp_map_q.slot;
-  assign shuf_port.flush_req_ready = 1'b0;
-  logic unused_flush;
-  assign unused_flush = ^{shuf_port.flush_req_valid, shuf_port.flush_req_region, check_port.flush_req_valid, check_port.flush_req_region};
-  assign shuf_port.flush_rsp_valid = 1'b0;
-  assign shuf_port.flush_rsp_rebuilt = 1'b0;
-  assign check_port.flush_req_ready = 1'b0;
-  assign check_port.flush_rsp_valid = 1'b0;
-  assign check_port.flush_rsp_rebuilt = 1'b0;
 
 endmodule

@@ -7,78 +7,89 @@ module atc_shadow_report
     parameter  int WORD_COUNT = 6,
     localparam int SLOT_W     = $clog2(SLOT_COUNT)
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                entry_valid,
-    input logic               [WORD_COUNT-1:0] entry_corrected,
-    input logic               [WORD_COUNT-1:0] entry_uncorrectable,
-    input logic               [    SLOT_W-1:0] entry_slot,
-    input logic                                entry_region_known,
-    input logic               [  REGION_W-1:0] entry_region,
-    input logic                                handle_valid,
-    input logic                                handle_corrected,
-    input logic                                handle_uncorrectable,
-    input logic               [  HANDLE_W-1:0] handle_index,
-    input logic                                action_corrected,
-          atc_fault_if.source                  fault
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  atc_region_cfg_t    [REGION_COUNT-1:0] region_cfg,
+    input  logic                                  entry_valid,
+    input  logic               [  WORD_COUNT-1:0] entry_corrected,
+    input  logic               [  WORD_COUNT-1:0] entry_uncorrectable,
+    input  logic               [      SLOT_W-1:0] entry_slot,
+    input  logic                                  entry_region_known,
+    input  logic               [    REGION_W-1:0] entry_region,
+    input  logic                                  handle_valid,
+    input  logic                                  handle_repair,
+    input  logic                                  handle_corrected,
+    input  logic                                  handle_uncorrectable,
+    input  logic               [    HANDLE_W-1:0] handle_index,
+    input  logic                                  action_corrected,
+    input  logic                                  action_uncorrectable,
+    input  logic               [      SLOT_W-1:0] action_slot,
+    input  logic                                  action_region_known,
+    input  logic               [    REGION_W-1:0] action_region,
+    output logic                                  backlog_high,
+           atc_fault_if.source                    fault
 );
 
+  // A tally at or above half its range holds new reads until it drains
   localparam int PENDING_W = 8;
   localparam int INCREMENT_W = $clog2(WORD_COUNT + 3);
+  localparam int SOURCE_COUNT = 3;
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int QUEUE_COUNT_W = QUEUE_PTR_W + 1;
   localparam int FAULT_SLOT_W = 12;
+  localparam int RANGE_W = 14;
 
-  logic       [  INCREMENT_W-1:0] corrected_increment;
-  logic       [  INCREMENT_W-1:0] uncorrectable_increment;
-  logic       [  INCREMENT_W-1:0] drop_increment;
-  logic       [    PENDING_W-1:0] corrected_pending_q;
-  logic       [    PENDING_W-1:0] uncorrectable_pending_q;
-  logic       [    PENDING_W-1:0] drop_pending_q;
-  logic                           corrected_strobe;
-  logic                           uncorrectable_strobe;
-  logic                           drop_strobe;
-  logic       [    PENDING_W-1:0] corrected_pending_next;
-  logic       [    PENDING_W-1:0] uncorrectable_pending_next;
-  logic       [    PENDING_W-1:0] drop_pending_next;
+  logic       [  INCREMENT_W-1:0]                  corrected_increment;
+  logic       [  INCREMENT_W-1:0]                  uncorrectable_increment;
+  logic       [  INCREMENT_W-1:0]                  drop_increment;
+  logic       [    PENDING_W-1:0]                  corrected_pending_q;
+  logic       [    PENDING_W-1:0]                  uncorrectable_pending_q;
+  logic       [    PENDING_W-1:0]                  drop_pending_q;
+  logic                                            corrected_strobe;
+  logic                                            uncorrectable_strobe;
+  logic                                            drop_strobe;
+  logic       [    PENDING_W-1:0]                  corrected_pending_next;
+  logic       [    PENDING_W-1:0]                  uncorrectable_pending_next;
+  logic       [    PENDING_W-1:0]                  drop_pending_next;
 
-  logic                           entry_push;
-  logic                           handle_push;
-  atc_fault_t                     entry_record;
-  atc_fault_t                     handle_record;
-  atc_fault_t                     queue_q                    [QUEUE_DEPTH];
-  logic       [  QUEUE_PTR_W-1:0] write_ptr_q;
-  logic       [  QUEUE_PTR_W-1:0] read_ptr_q;
-  logic       [QUEUE_COUNT_W-1:0] count_q;
-  logic       [QUEUE_COUNT_W-1:0] space;
-  logic                           entry_accept;
-  logic                           handle_accept;
-  logic                           pop;
-  logic       [ REGION_COUNT-1:0] degrade_q;
+  logic       [ SOURCE_COUNT-1:0]                  push;
+  atc_fault_t [ SOURCE_COUNT-1:0]                  record;
+  logic       [ SOURCE_COUNT-1:0]                  accept;
+  logic       [ SOURCE_COUNT-1:0][QUEUE_PTR_W-1:0] offset;
+  atc_fault_t                                      queue_q                    [QUEUE_DEPTH];
+  logic       [  QUEUE_PTR_W-1:0]                  write_ptr_q;
+  logic       [  QUEUE_PTR_W-1:0]                  read_ptr_q;
+  logic       [QUEUE_COUNT_W-1:0]                  count_q;
+  logic       [QUEUE_COUNT_W-1:0]                  accept_count;
+  logic                                            pop;
+  logic       [ REGION_COUNT-1:0]                  degrade_next;
+  logic                                            slot_region_known;
+  logic       [     REGION_W-1:0]                  slot_region;
+  logic                                            shadow_region_known;
+  logic       [     REGION_W-1:0]                  shadow_region;
+  logic       [ REGION_COUNT-1:0]                  degrade_q;
 
   // Count every corrected and uncorrectable codeword
   always_comb begin
     corrected_increment = INCREMENT_W'(handle_corrected) + INCREMENT_W'(action_corrected);
-    uncorrectable_increment = INCREMENT_W'(handle_uncorrectable);
+    uncorrectable_increment = INCREMENT_W'(handle_uncorrectable) +
+        INCREMENT_W'(action_uncorrectable);
     for (int word = 0; word < WORD_COUNT; word++) begin
       corrected_increment += INCREMENT_W'(entry_corrected[word]);
       uncorrectable_increment += INCREMENT_W'(entry_uncorrectable[word]);
     end
   end
 
-  // Drain each tally one strobe per cycle, saturating the backlog
+  // Drain each tally one strobe per cycle
   function automatic logic [PENDING_W:0] tally(logic [PENDING_W-1:0] pending,
                                                logic [INCREMENT_W-1:0] increment);
-    logic [PENDING_W+1:0] total;
+    logic [PENDING_W-1:0] total;
     logic                 strobe;
-    total  = (PENDING_W + 2)'(pending) + (PENDING_W + 2)'(increment);
+    total  = pending + PENDING_W'(increment);
     strobe = total != '0;
-    total  = total - (PENDING_W + 2)'(strobe);
-    if (total > (PENDING_W + 2)'({PENDING_W{1'b1}})) begin
-      total = (PENDING_W + 2)'({PENDING_W{1'b1}});
-    end
-    return {strobe, total[PENDING_W-1:0]};
+    total  = total - PENDING_W'(strobe);
+    return {strobe, total};
   endfunction
 
   assign {corrected_strobe, corrected_pending_next} = tally(
@@ -94,35 +105,69 @@ module atc_shadow_report
       corrected_pending_q <= '0;
       uncorrectable_pending_q <= '0;
       drop_pending_q <= '0;
+      backlog_high <= 1'b0;
     end else begin
       corrected_pending_q <= corrected_pending_next;
       uncorrectable_pending_q <= uncorrectable_pending_next;
       drop_pending_q <= drop_pending_next;
+      backlog_high <= corrected_pending_next[PENDING_W-1] ||
+          uncorrectable_pending_next[PENDING_W-1] || drop_pending_next[PENDING_W-1];
     end
   end
 
-  // Build the records
-  assign entry_push  = entry_valid && (entry_uncorrectable != '0);
-  assign handle_push = handle_valid && handle_uncorrectable;
-
+  // Find the enabled region whose slot range holds the entry
   always_comb begin
-    entry_record = '0;
-    entry_record.code = FLT_ECC_SHADOW;
-    entry_record.region = entry_region;
-    entry_record.region_valid = entry_region_known;
-    entry_record.slot = FAULT_SLOT_W'(entry_slot);
-    entry_record.detail = FAULT_DETAIL_W'(entry_uncorrectable);
-    handle_record = '0;
-    handle_record.code = FLT_ECC_HANDLE;
-    handle_record.slot = FAULT_SLOT_W'(handle_index);
+    slot_region_known = 1'b0;
+    slot_region = '0;
+    for (int index = REGION_COUNT - 1; index >= 0; index--) begin
+      if (region_cfg[index].enable && (RANGE_W'(entry_slot) >= RANGE_W'(region_cfg[index].base)) &&
+          (RANGE_W'(entry_slot) < RANGE_W'(region_cfg[index].base) + RANGE_W'(region_cfg[index].size)))
+      begin
+        slot_region_known = 1'b1;
+        slot_region = REGION_W'(index);
+      end
+    end
   end
 
-  // Queue up to two records per cycle, entry first
-  assign space = QUEUE_COUNT_W'(QUEUE_DEPTH) - count_q;
-  assign entry_accept = entry_push && (space != '0);
-  assign handle_accept = handle_push && (space > QUEUE_COUNT_W'(entry_accept));
-  assign drop_increment = INCREMENT_W'(entry_push && !entry_accept) +
-      INCREMENT_W'(handle_push && !handle_accept);
+  // Take the region from the slot, or else from a clean region field
+  assign shadow_region_known = slot_region_known || entry_region_known;
+  assign shadow_region = slot_region_known ? slot_region : entry_region;
+
+  // Build the records
+  assign push[0] = entry_valid && (entry_uncorrectable != '0);
+  assign push[1] = handle_valid && handle_uncorrectable;
+  assign push[2] = action_uncorrectable;
+
+  always_comb begin
+    record = '0;
+    record[0].code = FLT_ECC_SHADOW;
+    record[0].region = shadow_region;
+    record[0].region_valid = shadow_region_known;
+    record[0].slot = FAULT_SLOT_W'(entry_slot);
+    record[0].detail = FAULT_DETAIL_W'(entry_uncorrectable);
+    record[1].code = FLT_ECC_HANDLE;
+    record[1].slot = FAULT_SLOT_W'(handle_index);
+    record[1].detail = FAULT_DETAIL_W'(handle_repair);
+    record[2].code = FLT_ECC_ACTION;
+    record[2].region = action_region;
+    record[2].region_valid = action_region_known;
+    record[2].slot = FAULT_SLOT_W'(action_slot);
+  end
+
+  // Queue up to three records per cycle in source order
+  always_comb begin
+    logic [QUEUE_COUNT_W-1:0] taken;
+    taken = '0;
+    for (int source = 0; source < SOURCE_COUNT; source++) begin
+      offset[source] = QUEUE_PTR_W'(taken);
+      accept[source] = push[source] && ((count_q + taken) < QUEUE_COUNT_W'(QUEUE_DEPTH));
+      taken = taken + QUEUE_COUNT_W'(accept[source]);
+    end
+    accept_count = taken;
+  end
+
+  assign drop_increment = INCREMENT_W'(push[0] && !accept[0]) +
+      INCREMENT_W'(push[1] && !accept[1]) + INCREMENT_W'(push[2] && !accept[2]);
   assign pop = fault.rec_valid && fault.rec_ready;
 
   always_ff @(posedge clk) begin
@@ -131,34 +176,40 @@ module atc_shadow_report
       read_ptr_q <= '0;
       count_q <= '0;
     end else begin
-      write_ptr_q <= write_ptr_q + QUEUE_PTR_W'(entry_accept) + QUEUE_PTR_W'(handle_accept);
+      write_ptr_q <= write_ptr_q + QUEUE_PTR_W'(accept_count);
       read_ptr_q <= read_ptr_q + QUEUE_PTR_W'(pop);
-      count_q <= count_q + QUEUE_COUNT_W'(entry_accept) + QUEUE_COUNT_W'(handle_accept) -
-          QUEUE_COUNT_W'(pop);
+      count_q <= count_q + accept_count - QUEUE_COUNT_W'(pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (entry_accept) begin
-      queue_q[write_ptr_q] <= entry_record;
-    end
-    if (handle_accept) begin
-      queue_q[write_ptr_q+QUEUE_PTR_W'(entry_accept)] <= handle_record;
+    for (int source = 0; source < SOURCE_COUNT; source++) begin
+      if (accept[source]) begin
+        queue_q[write_ptr_q+offset[source]] <= record[source];
+      end
     end
   end
 
-  // Degrade the entry's region, or every region when the word cannot tell
+  // Degrade the word's region, or every region when the word cannot tell
+  always_comb begin
+    degrade_next = '0;
+    if (push[0]) begin
+      degrade_next = shadow_region_known ? REGION_COUNT'(1) << shadow_region : '1;
+    end
+    if (push[2] && action_region_known) begin
+      degrade_next = degrade_next | (REGION_COUNT'(1) << action_region);
+    end
+    // A flush rebuilds the handle words it cannot read, so those degrade nothing
+    if (push[1] && !handle_repair) begin
+      degrade_next = '1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       degrade_q <= '0;
     end else begin
-      degrade_q <= '0;
-      if (entry_push) begin
-        degrade_q <= entry_region_known ? REGION_COUNT'(1) << entry_region : '1;
-      end
-      if (handle_push) begin
-        degrade_q <= '1;
-      end
+      degrade_q <= degrade_next;
     end
   end
 

@@ -2,14 +2,24 @@
 
 module atc_shadow_chk
   import atc_pkg::*;
-(
-    input logic                clk,
-    input logic                rst_n,
-          atc_shadow_if.server check_port,
-          atc_shadow_if.server shuf_port,
-          atc_action_if.bank   action,
-          atc_init_if.shadow   init,
-          atc_fault_if.source  fault
+#(
+    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+          atc_shadow_if.server       check_port,
+          atc_shadow_if.server       shuf_port,
+          atc_shadow_if.server       scrub_port,
+          atc_walk_if.owner          walk,
+          atc_action_if.bank         action,
+          atc_init_if.shadow         init,
+          atc_fault_if.source        fault,
+    input logic                [7:0] corrected_pending,
+    input logic                [7:0] uncorrectable_pending,
+    input logic                [7:0] drop_pending,
+    input logic                      flush_busy,
+    input logic                      walk_busy,
+    input logic                      flush_action_write
 );
 
   localparam int RSP_LATENCY = 2;
@@ -104,6 +114,122 @@ module atc_shadow_chk
       shuf_port.entry_rsp_valid
   ));
 
+  // Scrub entry port, reads only, behind the other two
+  a_scrub_entry_hold :
+  assert property (p_hold(scrub_port.entry_req_valid, scrub_port.entry_req_ready));
+  a_scrub_entry_stable :
+  assert property (p_stable(
+      scrub_port.entry_req_valid, scrub_port.entry_req_ready, scrub_port.entry_req_slot
+  ));
+  a_scrub_entry_answer :
+  assert property (p_answer(
+      scrub_port.entry_req_valid,
+      scrub_port.entry_req_ready,
+      scrub_port.entry_req_write,
+      scrub_port.entry_rsp_valid
+  ));
+  a_scrub_entry_asked :
+  assert property (p_asked(
+      scrub_port.entry_req_valid,
+      scrub_port.entry_req_ready,
+      scrub_port.entry_req_write,
+      scrub_port.entry_rsp_valid
+  ));
+  a_scrub_reads_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_port.entry_req_valid |-> !scrub_port.entry_req_write);
+  a_scrub_behind_others :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_port.entry_req_ready |-> !shuf_port.entry_req_valid && !check_port.entry_req_valid);
+  a_scrub_no_handle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !scrub_port.handle_req_valid && !scrub_port.flush_req_valid);
+
+  // Flush handshake, one sweep at a time, with every port held meanwhile
+  logic flush_pending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_pending_q <= 1'b0;
+    end else if (shuf_port.flush_req_valid && shuf_port.flush_req_ready) begin
+      flush_pending_q <= 1'b1;
+    end else if (shuf_port.flush_rsp_valid) begin
+      flush_pending_q <= 1'b0;
+    end
+  end
+
+  a_flush_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shuf_port.flush_req_valid && !shuf_port.flush_req_ready |=> shuf_port.flush_req_valid &&
+      $stable(
+      shuf_port.flush_req_region
+  ));
+  a_flush_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_pending_q |-> !shuf_port.flush_req_ready);
+  a_flush_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) shuf_port.flush_rsp_valid |-> flush_pending_q);
+  a_flush_rsp_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shuf_port.flush_rsp_valid |=> !shuf_port.flush_rsp_valid);
+  a_flush_holds_ports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_busy |-> !(check_port.entry_req_ready || shuf_port.entry_req_ready ||
+                       scrub_port.entry_req_ready || check_port.handle_req_ready ||
+                       shuf_port.handle_req_ready || walk.req_ready));
+
+  // ECC walk, one row at a time, locked against the entry and handle ports
+  logic walk_pending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_pending_q <= 1'b0;
+    end else if (walk.req_valid && walk.req_ready) begin
+      walk_pending_q <= 1'b1;
+    end else if (walk.rsp_valid) begin
+      walk_pending_q <= 1'b0;
+    end
+  end
+
+  a_walk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk.req_valid && !walk.req_ready |=> walk.req_valid && $stable(
+      {walk.req_ram, walk.req_row}
+  ));
+  a_walk_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk.req_valid |-> ((walk.req_ram == WALK_SHADOW) || (walk.req_ram == WALK_ACTION) ||
+                          (walk.req_ram == WALK_HANDLE)) && (32'(walk.req_row) < SLOT_COUNT) &&
+      (32'(walk.req_row) < HANDLE_COUNT));
+  a_walk_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_pending_q |-> !walk.req_ready);
+  a_walk_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) walk.rsp_valid |-> walk_pending_q);
+  a_walk_rsp_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) walk.rsp_valid |-> $onehot0(
+      {walk.rsp_corrected, walk.rsp_uncorrectable, walk.rsp_dropped}
+  ));
+  a_walk_locks_ports :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_busy |-> !(check_port.entry_req_ready || shuf_port.entry_req_ready ||
+                      scrub_port.entry_req_ready || check_port.handle_req_ready ||
+                      shuf_port.handle_req_ready));
+
+  // Never run a flush and a walk together, whichever RAM the walk reads
+  a_flush_walk_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(flush_pending_q && walk_pending_q));
+
+  // Clear action words only in a free cycle of the bank's write port
+  a_flush_action_write_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush_action_write |-> flush_pending_q && !action.wr_valid);
+
+  // Keep every ECC tally below its limit, so the counters stay exact
+  a_tallies_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (corrected_pending < 8'd224) && (uncorrectable_pending < 8'd224) && (drop_pending < 8'd224))
+  else $error("shadow: ECC tally close to overflow");
+
   // Handle map ports
   a_check_handle_hold :
   assert property (p_hold(check_port.handle_req_valid, check_port.handle_req_ready));
@@ -186,7 +312,8 @@ module atc_shadow_chk
   // Keep ready low in reset, and every valid from its second cycle
   a_reset_no_ready :
   assert property (@(posedge clk) !rst_n |-> !(check_port.entry_req_ready ||
-      shuf_port.entry_req_ready || check_port.handle_req_ready || shuf_port.handle_req_ready));
+      shuf_port.entry_req_ready || check_port.handle_req_ready || shuf_port.handle_req_ready ||
+      scrub_port.entry_req_ready || shuf_port.flush_req_ready || walk.req_ready));
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> rst_n || !(init.shadow_done || fault.rec_valid ||
       check_port.entry_rsp_valid || shuf_port.entry_rsp_valid || check_port.handle_rsp_valid ||
@@ -203,5 +330,16 @@ module atc_shadow_chk
       fault.rec_valid && !fault.rec_ready |=> fault.rec_valid && $stable(
       fault.rec
   ));
+
+  // Only the update engine flushes, and the scrub only reads entries
+  a_flush_from_shuf_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !check_port.flush_req_valid && !scrub_port.flush_req_valid)
+  else $error("shadow: flush request from the check stage or the scrub");
+
+  a_scrub_read_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(scrub_port.entry_req_valid && scrub_port.entry_req_write) && !scrub_port.handle_req_valid)
+  else $error("shadow: scrub port write or handle map request");
 
 endmodule

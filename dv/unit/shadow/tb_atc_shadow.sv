@@ -70,28 +70,10 @@ module tb_atc_shadow;
   atc_fault_if fault ();
 
   atc_walk_if walk_shadow ();
-  assign walk_shadow.req_valid = 1'b0;
-  assign walk_shadow.req_ram = atc_pkg::WALK_SHADOW;
-  assign walk_shadow.req_row = '0;
-  atc_shadow_if scrub_shadow ();
-  assign scrub_shadow.entry_req_valid = 1'b0;
-  assign scrub_shadow.entry_req_write = 1'b0;
-  assign scrub_shadow.entry_req_slot = '0;
-  assign scrub_shadow.entry_wr_valid = 1'b0;
-  assign scrub_shadow.entry_wr_region = '0;
-  assign scrub_shadow.entry_wr_key = '0;
-  assign scrub_shadow.entry_wr_mask = '0;
-  assign scrub_shadow.entry_wr_action = '0;
-  assign scrub_shadow.entry_wr_handle = '0;
-  assign scrub_shadow.entry_wr_priority = '0;
-  assign scrub_shadow.entry_wr_node = '0;
-  assign scrub_shadow.handle_req_valid = 1'b0;
-  assign scrub_shadow.handle_req_write = 1'b0;
-  assign scrub_shadow.handle_req_handle = '0;
-  assign scrub_shadow.handle_wr_mapped = 1'b0;
-  assign scrub_shadow.handle_wr_slot = '0;
-  assign scrub_shadow.flush_req_valid = 1'b0;
-  assign scrub_shadow.flush_req_region = '0;
+  atc_shadow_if #(
+      .SLOT_COUNT(SLOTS),
+      .KEY_WIDTH (KW)
+  ) scrub_shadow ();
 
   atc_shadow #(
       .SLOT_COUNT(SLOTS),
@@ -105,16 +87,17 @@ module tb_atc_shadow;
       .region    (region),
       .init      (init),
       .scrub_port(scrub_shadow),
-      .walk(walk_shadow),
+      .walk      (walk_shadow),
       .fault     (fault)
   );
 
   // Tie off the sources this unit does not use
-  assign init.arb_done = 1'b1;
+  assign init.arb_done  = 1'b1;
   assign init.arb_error = 1'b0;
   assign init.trie_done = 1'b1;
   assign init.free_done = 1'b1;
-  assign region.cfg = '0;
+  atc_region_cfg_t [REGION_COUNT-1:0] region_cfg;
+  assign region.cfg = region_cfg;
   assign region.global_fail_action = '0;
   assign region.device_latency = '0;
   assign region.started = 1'b0;
@@ -128,6 +111,8 @@ module tb_atc_shadow;
   logic [ACTION_W-1:0] action_model[SLOTS];
   entry_expect_t check_entry_q[$];
   entry_expect_t shuf_entry_q[$];
+  entry_expect_t scrub_entry_q[$];
+  map_expect_t scrub_map_q[$];
   map_expect_t check_map_q[$];
   map_expect_t shuf_map_q[$];
   bit entry_poison[SLOTS];
@@ -276,12 +261,19 @@ module tb_atc_shadow;
       end
       check_entry_q.delete();
       shuf_entry_q.delete();
+      scrub_entry_q.delete();
       check_map_q.delete();
       shuf_map_q.delete();
       action_expect_valid = 1'b0;
     end else begin
       score_port(shuf_port, shuf_entry_q, shuf_map_q);
       score_port(check_port, check_entry_q, check_map_q);
+      score_port(scrub_shadow, scrub_entry_q, scrub_map_q);
+      if (scrub_shadow.entry_req_valid && scrub_shadow.entry_req_ready) begin
+        check_true(!shuf_port.entry_req_valid && !check_port.entry_req_valid,
+                   "scrub read taken while another port asked");
+        check_true(!scrub_shadow.entry_req_write, "scrub port wrote");
+      end
       if (action_expect_valid) begin
         check_true(action.rd_uncorrectable == action_expect_poisoned, "action uncorrectable flag");
         if (!action_expect_poisoned) begin
@@ -333,6 +325,8 @@ module tb_atc_shadow;
     vif.handle_req_handle = '0;
     vif.handle_wr_mapped = 1'b0;
     vif.handle_wr_slot = '0;
+    vif.flush_req_valid = 1'b0;
+    vif.flush_req_region = '0;
   endtask
 
   function automatic logic [KW-1:0] random_key();
@@ -394,7 +388,8 @@ module tb_atc_shadow;
   endtask
 
   // Drive random traffic on one port, holding each request until taken
-  task automatic random_port(shadow_vif_t vif, int cycles, int slot_limit, int busy_percent);
+  task automatic random_port(shadow_vif_t vif, int cycles, int slot_limit, int busy_percent,
+                             bit read_only = 1'b0);
     for (int step = 0; step < cycles; step++) begin
       @(posedge clk);
       if (!rst_n) begin
@@ -404,7 +399,8 @@ module tb_atc_shadow;
       if (!vif.entry_req_valid || vif.entry_req_ready) begin
         #1;
         if ($urandom_range(0, 99) < busy_percent) begin
-          load_entry(vif, $urandom_range(0, 1), $urandom_range(0, slot_limit - 1));
+          load_entry(vif, read_only ? 1'b0 : 1'($urandom_range(0, 1)), $urandom_range(
+                     0, slot_limit - 1));
         end else begin
           vif.entry_req_valid = 1'b0;
         end
@@ -459,14 +455,16 @@ module tb_atc_shadow;
 
   // Fill the RAMs with garbage, as after power-up
   task automatic scramble_rams();
+    logic [ENTRY_WORDS*WORD_CODE_BITS+31:0] garbage;
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int part = 0; part < ENTRY_WORDS * WORD_CODE_BITS; part += 32) begin
-        dut.u_entry.u_ram.mem[slot][part+:32] = $urandom();
+        garbage[part+:32] = $urandom();
       end
-      dut.u_action.u_ram.mem[slot] = {$urandom(), $urandom()};
+      dut.u_entry.u_ram.backdoor.poke(slot, garbage[ENTRY_WORDS*WORD_CODE_BITS-1:0]);
+      dut.u_action.u_ram.backdoor.poke(slot, {$urandom(), $urandom()});
     end
     for (int handle = 0; handle < HANDLE_COUNT; handle++) begin
-      dut.u_handle.u_ram.mem[handle] = $urandom();
+      dut.u_handle.u_ram.backdoor.poke(handle, $urandom());
     end
   endtask
 
@@ -512,36 +510,36 @@ module tb_atc_shadow;
     int bad;
     bad = 0;
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (dut.u_entry.u_ram.mem[slot] != '0) bad++;
-      if (dut.u_action.u_ram.mem[slot] != '0) bad++;
+      if (dut.u_entry.u_ram.backdoor.peek(slot) != '0) bad++;
+      if (dut.u_action.u_ram.backdoor.peek(slot) != '0) bad++;
     end
     for (int handle = 0; handle < HANDLE_COUNT; handle++) begin
-      if (dut.u_handle.u_ram.mem[handle] != '0) bad++;
+      if (dut.u_handle.u_ram.backdoor.peek(handle) != '0) bad++;
     end
     check_true(bad == 0, $sformatf("%0d RAM words not swept", bad));
   endtask
 
   // Flip bits of one codeword in the RAM models
   task automatic flip_entry(int slot, int word, int first, int second);
-    dut.u_entry.u_ram.mem[slot][word*WORD_CODE_BITS+first] ^= 1'b1;
+    dut.u_entry.u_ram.backdoor.flip(slot, word * WORD_CODE_BITS + first);
     if (second >= 0) begin
-      dut.u_entry.u_ram.mem[slot][word*WORD_CODE_BITS+second] ^= 1'b1;
+      dut.u_entry.u_ram.backdoor.flip(slot, word * WORD_CODE_BITS + second);
       entry_poison[slot] = 1'b1;
     end
   endtask
 
   task automatic flip_handle(int handle, int first, int second);
-    dut.u_handle.u_ram.mem[handle][first] ^= 1'b1;
+    dut.u_handle.u_ram.backdoor.flip(handle, first);
     if (second >= 0) begin
-      dut.u_handle.u_ram.mem[handle][second] ^= 1'b1;
+      dut.u_handle.u_ram.backdoor.flip(handle, second);
       map_poison[handle] = 1'b1;
     end
   endtask
 
   task automatic flip_action(int slot, int first, int second);
-    dut.u_action.u_ram.mem[slot][first] ^= 1'b1;
+    dut.u_action.u_ram.backdoor.flip(slot, first);
     if (second >= 0) begin
-      dut.u_action.u_ram.mem[slot][second] ^= 1'b1;
+      dut.u_action.u_ram.backdoor.flip(slot, second);
       action_poison[slot] = 1'b1;
     end
   endtask
@@ -565,6 +563,569 @@ module tb_atc_shadow;
     #1 shuf_port.entry_req_valid = 1'b0;
   endtask
 
+  // Write an entry with a chosen handle through the shuffler port
+  task automatic write_entry_handle(int slot, int region_id, int handle);
+    @(posedge clk);
+    #1 load_entry(shuf_port, 1'b1, slot);
+    shuf_port.entry_wr_valid  = 1'b1;
+    shuf_port.entry_wr_region = REGION_W'(region_id);
+    shuf_port.entry_wr_handle = HANDLE_W'(handle);
+    do @(posedge clk); while (!(shuf_port.entry_req_valid && shuf_port.entry_req_ready));
+    #1 shuf_port.entry_req_valid = 1'b0;
+  endtask
+
+  task automatic write_map(int handle, bit mapped, int slot);
+    @(posedge clk);
+    #1 load_handle(shuf_port, 1'b1, handle);
+    shuf_port.handle_wr_mapped = mapped;
+    shuf_port.handle_wr_slot   = SLOT_BITS'(slot);
+    do @(posedge clk); while (!(shuf_port.handle_req_valid && shuf_port.handle_req_ready));
+    #1 shuf_port.handle_req_valid = 1'b0;
+  endtask
+
+  // Read back a range of entries and handles so the scoreboard compares them
+  task automatic read_back(int first_slot, int last_slot, int first_handle, int last_handle);
+    for (int slot = first_slot; slot <= last_slot; slot++) entry_op(check_port, 1'b0, slot);
+    for (int handle = first_handle; handle <= last_handle; handle++) begin
+      handle_op(check_port, 1'b0, handle);
+    end
+    wait_cycles(4);
+  endtask
+
+  // Run one ECC walk request and return its outcome
+  task automatic walk_row(atc_walk_ram_e ram, int row, output bit corrected,
+                          output bit uncorrectable, output bit dropped);
+    longint start;
+    @(posedge clk);
+    #1;
+    walk_shadow.req_valid = 1'b1;
+    walk_shadow.req_ram = ram;
+    walk_shadow.req_row = WALK_ROW_W'(row);
+    start = cycle;
+    do @(posedge clk); while (!(walk_shadow.req_valid && walk_shadow.req_ready));
+    #1 walk_shadow.req_valid = 1'b0;
+    do begin
+      @(posedge clk);
+      if (cycle - start > 200) $fatal(1, "walk of %s row %0d never answered", ram.name(), row);
+    end while (!walk_shadow.rsp_valid);
+    corrected = walk_shadow.rsp_corrected;
+    uncorrectable = walk_shadow.rsp_uncorrectable;
+    dropped = walk_shadow.rsp_dropped;
+  endtask
+
+  // Run a region flush on the shuffler port and time it
+  task automatic flush_region(int region_id, output bit rebuilt, output int cycles);
+    longint start;
+    @(posedge clk);
+    #1;
+    shuf_port.flush_req_valid  = 1'b1;
+    shuf_port.flush_req_region = REGION_W'(region_id);
+    do @(posedge clk); while (!(shuf_port.flush_req_valid && shuf_port.flush_req_ready));
+    start = cycle;
+    #1 shuf_port.flush_req_valid = 1'b0;
+    load_entry(check_port, 1'b0, 0);
+    do begin
+      @(posedge clk);
+      check_true(
+          !check_port.entry_req_ready && !shuf_port.handle_req_ready &&
+                 !scrub_shadow.entry_req_ready && !walk_shadow.req_ready,
+          "port open during a flush");
+      if (cycle - start > 3 * SLOTS + 3 * HANDLE_COUNT) $fatal(1, "flush never answered");
+    end while (!shuf_port.flush_rsp_valid);
+    rebuilt = shuf_port.flush_rsp_rebuilt;
+    cycles  = int'(cycle - start);
+    // Apply the flush to the model before the held read is taken
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if ((slot >= region_cfg[region_id].base) &&
+          (slot < region_cfg[region_id].base + region_cfg[region_id].size)) begin
+        entry_model[slot]  = '0;
+        entry_poison[slot] = 1'b0;
+      end
+    end
+    for (
+        int slot = region_cfg[region_id].base;
+        slot < region_cfg[region_id].base + region_cfg[region_id].size && slot < SLOTS;
+        slot++
+    ) begin
+      action_model[slot]  = '0;
+      action_poison[slot] = 1'b0;
+    end
+    for (int handle = 0; handle < HANDLE_COUNT; handle++) begin
+      if (map_model[handle].mapped && (map_model[handle].slot >= region_cfg[region_id].base) &&
+          (map_model[handle].slot < region_cfg[region_id].base + region_cfg[region_id].size)) begin
+        map_model[handle] = '0;
+      end
+    end
+    @(posedge clk);
+    #1 check_port.entry_req_valid = 1'b0;
+  endtask
+
+  // Flush a region: entries, handles, rebuild of unreadable handle words
+  task automatic flush_test();
+    bit rebuilt;
+    int cycles;
+    atc_fault_t record;
+    int handle_records;
+    int entry_records;
+    $display("shadow: flush of a clean region");
+    reset_and_sweep(3);
+    region_cfg = '0;
+    region_cfg[2].enable = 1'b1;
+    region_cfg[2].base = 12'd100;
+    region_cfg[2].size = 13'd50;
+    region_cfg[3].enable = 1'b1;
+    region_cfg[3].base = 12'd200;
+    region_cfg[3].size = 13'd16;
+    for (int slot = 90; slot < 220; slot++) begin
+      write_entry_handle(slot, (slot < 100 || slot >= 150) ? 1 : 2, slot + 1000);
+      write_map(slot + 1000, 1'b1, slot);
+    end
+    write_map(3000, 1'b1, 120);
+    clear_tallies();
+    flush_region(3, rebuilt, cycles);
+    $display("shadow: clean flush of 16 slots took %0d cycles", cycles);
+    check_true(!rebuilt, "clean flush reports a rebuild");
+    check_true(cycles <= HANDLE_COUNT + 2 * 16 + 16, $sformatf("clean flush took %0d cycles", cycles
+               ));
+    check_true(uncorrectable_seen == 0 && records_seen.size() == 0 && degrade_seen == '0,
+               "clean flush raised a fault");
+    for (int slot = 200; slot < 216; slot++) begin
+      check_true(dut.u_entry.u_ram.backdoor.peek(slot) == '0, "flushed entry is the zero codeword");
+    end
+    read_back(190, 219, 1190, 1219);
+    handle_op(check_port, 1'b0, 3000);
+
+    $display("shadow: flush with unreadable handle and entry words");
+    flip_handle(1095, 0, 5);
+    flip_handle(3000, 1, 2);
+    flip_handle(1120, 3, 4);
+    flip_entry(160, 2, 7, 8);
+    clear_tallies();
+    flush_region(2, rebuilt, cycles);
+    $display("shadow: rebuilding flush of 50 slots took %0d cycles", cycles);
+    check_true(rebuilt, "rebuilding flush does not say so");
+    check_true(cycles <= 2 * HANDLE_COUNT + SLOTS + 16, $sformatf(
+               "rebuilding flush took %0d cycles", cycles));
+    map_model[1095]   = '{1'b1, SLOT_BITS'(95)};
+    map_poison[1095]  = 1'b0;
+    map_model[3000]   = '0;
+    map_poison[3000]  = 1'b0;
+    map_model[1120]   = '0;
+    map_poison[1120]  = 1'b0;
+    entry_model[160]  = '0;
+    entry_poison[160] = 1'b0;
+    map_model[1160]   = map_model[1160];
+    wait_cycles(20);
+    check_true(uncorrectable_seen == 4, $sformatf(
+               "flush counted %0d uncorrectable words, expected 4", uncorrectable_seen));
+    check_true(degrade_seen == REGION_COUNT'(1 << 1), $sformatf(
+               "flush degrade %b, expected the unreadable entry's region only", degrade_seen));
+    handle_records = 0;
+    entry_records  = 0;
+    foreach (records_seen[index]) begin
+      record = records_seen[index];
+      if (record.code == FLT_ECC_HANDLE && record.detail == 1) handle_records++;
+      if (record.code == FLT_ECC_SHADOW && record.slot == 12'(160) && record.region_valid &&
+          record.region == 3'(1))
+        entry_records++;
+    end
+    check_true(handle_records == 3 && entry_records == 1, $sformatf(
+               "flush records: %0d handle, %0d entry", handle_records, entry_records));
+    for (int slot = 100; slot < 150; slot++) begin
+      check_true(dut.u_entry.u_ram.backdoor.peek(slot) == '0, "flushed entry is the zero codeword");
+    end
+    check_true(dut.u_entry.u_ram.backdoor.peek(160) == '0, "unreadable entry rewritten");
+    read_back(88, 165, 1088, 1165);
+    handle_op(check_port, 1'b0, 3000);
+    wait_cycles(4);
+    check_true(uncorrectable_seen == 4 && corrected_seen == 0,
+               "words left unreadable by the flush");
+
+    $display("shadow: reset in mid-flush and mid-walk, then a flush in the first cycle after");
+    @(posedge clk);
+    #1;
+    shuf_port.flush_req_valid = 1'b1;
+    shuf_port.flush_req_region = 3'd2;
+    walk_shadow.req_valid = 1'b1;
+    walk_shadow.req_ram = WALK_SHADOW;
+    walk_shadow.req_row = 12'd5;
+    do @(posedge clk); while (!(shuf_port.flush_req_valid && shuf_port.flush_req_ready));
+    #1 shuf_port.flush_req_valid = 1'b0;
+    wait_cycles(700);
+    check_true(dut.flush_busy && walk_shadow.req_valid, "flush running and the walk waiting");
+    fork
+      reset_and_sweep(2);
+      begin
+        @(negedge clk);
+        while (rst_n !== 1'b1 || !init.shadow_done) begin
+          check_true(
+              !shuf_port.flush_rsp_valid && !walk_shadow.rsp_valid &&
+                     !walk_shadow.req_ready && !shuf_port.flush_req_ready,
+              "flush or walk active across a reset");
+          @(negedge clk);
+        end
+      end
+    join
+    shuf_port.flush_req_valid = 1'b1;
+    #1;
+    check_true(shuf_port.flush_req_ready && !walk_shadow.req_ready,
+               "flush taken first in the first cycle after the sweep");
+    @(posedge clk);
+    #1 shuf_port.flush_req_valid = 1'b0;
+    do @(posedge clk); while (!shuf_port.flush_rsp_valid);
+    check_true(!shuf_port.flush_rsp_rebuilt, "flush after a reset found unreadable words");
+    do @(posedge clk); while (!(walk_shadow.req_valid && walk_shadow.req_ready));
+    #1 walk_shadow.req_valid = 1'b0;
+    do @(posedge clk); while (!walk_shadow.rsp_valid);
+    check_true(!walk_shadow.rsp_corrected && !walk_shadow.rsp_uncorrectable,
+               "walk after a reset found errors");
+    clear_model();
+    region_cfg = '0;
+  endtask
+
+  // Walk each RAM: corrections written back, losses reported, newer writes kept
+  task automatic walk_test();
+    bit corrected;
+    bit uncorrectable;
+    bit dropped;
+    logic [ENTRY_WORDS*WORD_CODE_BITS-1:0] saved_entry;
+    logic [HANDLE_CODE_BITS-1:0] saved_map;
+    logic [ACTION_CODE_BITS-1:0] saved_action;
+    $display("shadow: walk of an entry with one flipped bit");
+    clear_tallies();
+    write_known_entry(700, 3);
+    saved_entry = dut.u_entry.u_ram.backdoor.peek(700);
+    flip_entry(700, 3, 17, -1);
+    walk_row(WALK_SHADOW, 700, corrected, uncorrectable, dropped);
+    check_true(corrected && !uncorrectable && !dropped, "entry walk outcome for one bit");
+    check_true(dut.u_entry.u_ram.backdoor.peek(700) == saved_entry, "entry word written back");
+    walk_row(WALK_SHADOW, 700, corrected, uncorrectable, dropped);
+    check_true(!corrected && !uncorrectable && !dropped, "entry clean after the write-back");
+
+    $display("shadow: walk of an entry with two flipped bits");
+    flip_entry(700, 1, 3, 9);
+    walk_row(WALK_SHADOW, 700, corrected, uncorrectable, dropped);
+    check_true(!corrected && uncorrectable, "entry walk outcome for two bits");
+    wait_cycles(12);
+    check_true(corrected_seen == 1 && uncorrectable_seen == 1, "entry walk counts");
+    check_true(
+        records_seen.size() == 1 && records_seen[0].code == FLT_ECC_SHADOW &&
+               records_seen[0].slot == 12'(700) && degrade_seen == REGION_COUNT'(1 << 3),
+        "entry walk record and degrade");
+    write_known_entry(700, 3);
+
+    $display("shadow: entry write against a walk of the same slot");
+    write_known_entry(701, 4);
+    flip_entry(701, 2, 5, -1);
+    fork
+      walk_row(WALK_SHADOW, 701, corrected, uncorrectable, dropped);
+      write_known_entry(701, 5);
+    join
+    check_true(!corrected && !uncorrectable, "write taken in the walk's cycle goes first");
+    flip_entry(701, 4, 6, -1);
+    fork
+      walk_row(WALK_SHADOW, 701, corrected, uncorrectable, dropped);
+      begin
+        @(posedge clk);
+        write_known_entry(701, 6);
+      end
+    join
+    check_true(corrected && !uncorrectable, "walk taken first writes back");
+    read_back(700, 701, 0, -1);
+
+    $display("shadow: walk of the handle map");
+    clear_tallies();
+    write_map(900, 1'b1, 77);
+    saved_map = dut.u_handle.u_ram.backdoor.peek(900);
+    flip_handle(900, 4, -1);
+    walk_row(WALK_HANDLE, 900, corrected, uncorrectable, dropped);
+    check_true(corrected && !uncorrectable && !dropped, "handle walk outcome for one bit");
+    check_true(dut.u_handle.u_ram.backdoor.peek(900) == saved_map, "handle word written back");
+    flip_handle(900, 1, 8);
+    walk_row(WALK_HANDLE, 900, corrected, uncorrectable, dropped);
+    check_true(!corrected && uncorrectable, "handle walk outcome for two bits");
+    wait_cycles(12);
+    check_true(
+        records_seen.size() == 1 && records_seen[0].code == FLT_ECC_HANDLE &&
+               records_seen[0].detail == 0 && degrade_seen == '1,
+        "handle walk record and degrade");
+    write_map(900, 1'b1, 78);
+    flip_handle(900, 2, -1);
+    fork
+      walk_row(WALK_HANDLE, 900, corrected, uncorrectable, dropped);
+      begin
+        @(posedge clk);
+        write_map(900, 1'b1, 79);
+      end
+    join
+    check_true(corrected, "handle walk taken first writes back");
+    read_back(0, -1, 900, 900);
+
+    $display("shadow: walk of the action bank");
+    clear_tallies();
+    region_cfg = '0;
+    region_cfg[4].enable = 1'b1;
+    region_cfg[4].base = 12'd790;
+    region_cfg[4].size = 13'd20;
+    action_op(1'b1, 1'b0, 800);
+    saved_action = dut.u_action.u_ram.backdoor.peek(800);
+    flip_action(800, 9, -1);
+    fork
+      walk_row(WALK_ACTION, 800, corrected, uncorrectable, dropped);
+      begin
+        @(posedge clk);
+        #1;
+        action.rd_valid = 1'b1;
+        action.rd_slot  = SLOT_BITS'(801);
+        repeat (20) @(posedge clk);
+        #1 action.rd_valid = 1'b0;
+      end
+    join
+    check_true(corrected && !uncorrectable && !dropped, "action walk outcome for one bit");
+    check_true(dut.u_action.u_ram.backdoor.peek(800) == saved_action, "action word written back");
+    flip_action(800, 3, 20);
+    walk_row(WALK_ACTION, 800, corrected, uncorrectable, dropped);
+    check_true(!corrected && uncorrectable, "action walk outcome for two bits");
+    flip_action(2000, 5, 6);
+    walk_row(WALK_ACTION, 2000, corrected, uncorrectable, dropped);
+    check_true(uncorrectable, "action walk outside every region");
+    wait_cycles(12);
+    check_true(
+        records_seen.size() == 2 && records_seen[0].code == FLT_ECC_ACTION &&
+               records_seen[0].region_valid && records_seen[0].region == 3'(4) &&
+               records_seen[1].code == FLT_ECC_ACTION && !records_seen[1].region_valid,
+        "action walk records");
+    check_true(degrade_seen == REGION_COUNT'(1 << 4), "action walk degrades the owning region");
+    check_true(uncorrectable_seen == 2 && corrected_seen == 1, "action walk counts");
+    action_op(1'b1, 1'b0, 800);
+    action_op(1'b1, 1'b0, 2000);
+
+    $display("shadow: action write against a walk of the same slot");
+    flip_action(800, 11, -1);
+    fork
+      walk_row(WALK_ACTION, 800, corrected, uncorrectable, dropped);
+      begin
+        // Start writing in the cycle after the walk's read
+        repeat (3) @(posedge clk);
+        #1;
+        action.wr_valid  = 1'b1;
+        action.wr_slot   = SLOT_BITS'(800);
+        action.wr_action = $urandom();
+        @(posedge clk);
+        #1 action.wr_valid = 1'b0;
+      end
+    join
+    check_true(dropped && !corrected, "action write-back dropped after a newer write");
+    action_op(1'b0, 1'b1, 800);
+    wait_cycles(4);
+    region_cfg = '0;
+  endtask
+
+  // Check the one record and the degrade of an uncorrectable entry read
+  task automatic expect_entry_loss(int slot, bit region_valid, int region_id, string what);
+    wait_cycles(12);
+    check_true(uncorrectable_seen == 1, $sformatf(
+               "%s: uncorrectable count %0d", what, uncorrectable_seen));
+    check_true(records_seen.size() == 1, $sformatf("%s: %0d records", what, records_seen.size()));
+    if (records_seen.size() == 1) begin
+      check_true(
+          records_seen[0].code == FLT_ECC_SHADOW && records_seen[0].slot == 12'(slot) &&
+                 records_seen[0].region_valid == region_valid &&
+                 (!region_valid || records_seen[0].region == 3'(region_id)),
+          $sformatf(
+          "%s: record region %0d valid %0d",
+          what,
+          records_seen[0].region,
+          records_seen[0].region_valid
+          ));
+    end
+    if (region_valid) begin
+      check_true(degrade_seen == REGION_COUNT'(1 << region_id), $sformatf(
+                 "%s: degrade %b, expected region %0d only", what, degrade_seen, region_id));
+    end else begin
+      check_true(degrade_seen == '1, $sformatf(
+                 "%s: degrade %b, expected every region", what, degrade_seen));
+    end
+  endtask
+
+  // Slot regions of ECC losses, flush against an open action walk, action words of a flush
+  task automatic region_test();
+    bit corrected;
+    bit uncorrectable;
+    bit dropped;
+    bit rebuilt;
+    int cycles;
+    int writes;
+    logic [ACTION_CODE_BITS-1:0] saved_action;
+    region_cfg = '0;
+    region_cfg[0].enable = 1'b1;
+    region_cfg[0].base = 12'd128;
+    region_cfg[0].size = 13'd64;
+    region_cfg[6].enable = 1'b1;
+    region_cfg[6].base = 12'd1024;
+    region_cfg[6].size = 13'd16;
+
+    $display("shadow: an unreadable entry takes its region from the slot");
+    clear_tallies();
+    write_known_entry(129, 0);
+    flip_entry(129, 0, 1, 2);
+    entry_op(check_port, 1'b0, 129);
+    expect_entry_loss(129, 1'b1, 0, "word 0 lost in region 0");
+    clear_tallies();
+    flip_entry(140, 3, 5, 6);
+    entry_op(shuf_port, 1'b0, 140);
+    expect_entry_loss(140, 1'b1, 0, "free entry lost in region 0");
+    clear_tallies();
+    write_known_entry(1030, 6);
+    flip_entry(1030, 0, 3, 4);
+    walk_row(WALK_SHADOW, 1030, corrected, uncorrectable, dropped);
+    check_true(uncorrectable && !corrected, "walk outcome of a lost word 0");
+    expect_entry_loss(1030, 1'b1, 6, "word 0 lost in region 6 met by the walk");
+    clear_tallies();
+    write_known_entry(3000, 6);
+    flip_entry(3000, 0, 7, 8);
+    entry_op(check_port, 1'b0, 3000);
+    expect_entry_loss(3000, 1'b0, 0, "word 0 lost outside every region");
+    write_known_entry(1030, 6);
+    write_known_entry(3000, 6);
+
+    $display("shadow: a flush waits for an open action walk row");
+    for (int slot = 128; slot < 192; slot += 7) action_op(1'b1, 1'b0, slot);
+    action_op(1'b1, 1'b0, 150);
+    action_op(1'b1, 1'b0, 200);
+    action_op(1'b1, 1'b0, 127);
+    flip_action(150, 3, 30);
+    flip_action(130, 4, -1);
+    flip_action(191, 0, 1);
+    saved_action = dut.u_action.u_ram.backdoor.peek(200);
+    clear_tallies();
+    fork
+      walk_row(WALK_ACTION, 2000, corrected, uncorrectable, dropped);
+      begin
+        // Keep the walk in its read with a lookup read on every cycle
+        @(posedge clk);
+        #1;
+        action.rd_valid = 1'b1;
+        action.rd_slot  = SLOT_BITS'(5);
+        wait_cycles(4);
+        repeat (40) begin
+          @(posedge clk);
+          check_true(dut.u_walk.active && shuf_port.flush_req_valid && !shuf_port.flush_req_ready,
+                     "flush taken while an action walk row is open");
+        end
+        #1 action.rd_valid = 1'b0;
+      end
+      begin
+        wait_cycles(2);
+        flush_region(0, rebuilt, cycles);
+      end
+    join
+    check_true(!corrected && !uncorrectable && !dropped, "action walk outcome beside a flush");
+    check_true(!rebuilt, "flush with clean handle words reports a rebuild");
+
+    $display("shadow: a flush leaves valid zero action words in its range");
+    for (int slot = 128; slot < 192; slot++) begin
+      check_true(dut.u_action.u_ram.backdoor.peek(slot) == '0, $sformatf(
+                 "action word %0d not cleared by the flush", slot));
+    end
+    check_true(dut.u_action.u_ram.backdoor.peek(200) == saved_action,
+               "flush touched an action word outside its range");
+    check_true(dut.u_action.u_ram.backdoor.peek(127) != '0,
+               "flush cleared the action word below its range");
+    walk_row(WALK_ACTION, 150, corrected, uncorrectable, dropped);
+    check_true(!corrected && !uncorrectable, "action word left unreadable by the flush");
+    walk_row(WALK_ACTION, 191, corrected, uncorrectable, dropped);
+    check_true(!corrected && !uncorrectable, "last action word of the range after the flush");
+    for (int slot = 128; slot < 192; slot += 9) action_op(1'b0, 1'b1, slot);
+    wait_cycles(12);
+    check_true(uncorrectable_seen == 0 && records_seen.size() == 0 && degrade_seen == '0,
+               "a flushed region degraded again");
+
+    $display("shadow: a flush clears action words around shuffler action writes");
+    for (int slot = 1024; slot < 1040; slot++) action_op(1'b1, 1'b0, slot);
+    flip_action(1031, 2, 9);
+    writes = 0;
+    fork
+      flush_region(6, rebuilt, cycles);
+      begin
+        // Write slots outside the range on most cycles of the flush
+        for (int step = 0; step < 400; step++) begin
+          @(posedge clk);
+          #1;
+          action.wr_valid  = ($urandom_range(0, 3) != 0);
+          action.wr_slot   = SLOT_BITS'($urandom_range(300, 363));
+          action.wr_action = $urandom();
+          writes += int'(action.wr_valid);
+        end
+        @(posedge clk);
+        #1 action.wr_valid = 1'b0;
+      end
+    join
+    $display("shadow: flush of 16 slots beside %0d action writes took %0d cycles", writes, cycles);
+    for (int slot = 1024; slot < 1040; slot++) begin
+      check_true(dut.u_action.u_ram.backdoor.peek(slot) == '0, $sformatf(
+                 "action word %0d not cleared beside action writes", slot));
+    end
+    for (int slot = 300; slot < 364; slot++) action_op(1'b0, 1'b1, slot);
+    read_back(120, 200, 0, -1);
+    read_back(1020, 1044, 0, -1);
+    wait_cycles(12);
+    check_true(uncorrectable_seen == 0 && degrade_seen == '0, "losses left after the flushes");
+    region_cfg = '0;
+  endtask
+
+  // Read corrected words faster than the counters take them and check none is lost
+  task automatic backlog_test();
+    int taken;
+    int held;
+    int lookups;
+    $display("shadow: ECC tallies stay exact under a burst of corrected words");
+    for (int index = 0; index < 200; index++) begin
+      write_known_entry(1000 + index, 2);
+      for (int word = 0; word < ENTRY_WORDS; word++) flip_entry(1000 + index, word, 11 + word, -1);
+    end
+    action_op(1'b1, 1'b0, 1300);
+    flip_action(1300, 4, -1);
+    clear_tallies();
+    taken = 0;
+    held = 0;
+    lookups = 0;
+    fork
+      begin
+        @(posedge clk);
+        #1 load_entry(shuf_port, 1'b0, 1000);
+        while (taken < 200) begin
+          @(posedge clk);
+          if (shuf_port.entry_req_ready) begin
+            taken++;
+            #1;
+            if (taken < 200) load_entry(shuf_port, 1'b0, 1000 + taken);
+            else shuf_port.entry_req_valid = 1'b0;
+          end else begin
+            held++;
+          end
+        end
+      end
+      begin
+        for (int step = 0; step < 600; step++) begin
+          @(posedge clk);
+          #1;
+          action.rd_valid = (step % 16) != 15;
+          action.rd_slot  = SLOT_BITS'(1300);
+          lookups += int'(action.rd_valid);
+        end
+        @(posedge clk);
+        #1 action.rd_valid = 1'b0;
+      end
+    join
+    wait_cycles(1500);
+    $display("shadow: %0d reads held for %0d cycles, %0d lookups, %0d corrected strobes", taken,
+             held, lookups, corrected_seen);
+    check_true(held > 0, "the burst never held the port");
+    check_true(corrected_seen == 200 * ENTRY_WORDS + lookups, $sformatf(
+               "corrected count %0d, expected %0d", corrected_seen, 200 * ENTRY_WORDS + lookups));
+  endtask
+
   initial begin
     int slot;
     int handle;
@@ -579,12 +1140,17 @@ module tb_atc_shadow;
     rst_n = 1'b0;
     idle_port(check_port);
     idle_port(shuf_port);
-    action.wr_valid  = 1'b0;
-    action.wr_slot   = '0;
+    idle_port(scrub_shadow);
+    region_cfg = '0;
+    walk_shadow.req_valid = 1'b0;
+    walk_shadow.req_ram = WALK_SHADOW;
+    walk_shadow.req_row = '0;
+    action.wr_valid = 1'b0;
+    action.wr_slot = '0;
     action.wr_action = '0;
-    action.rd_valid  = 1'b0;
-    action.rd_slot   = '0;
-    fault.rec_ready  = 1'b1;
+    action.rd_valid = 1'b0;
+    action.rd_slot = '0;
+    fault.rec_ready = 1'b1;
 
     $display("shadow: init sweep from scrambled RAMs");
     scramble_rams();
@@ -631,10 +1197,11 @@ module tb_atc_shadow;
     end
     wait_cycles(4);
 
-    $display("shadow: random traffic on both ports");
+    $display("shadow: random traffic on all three ports");
     fork
       random_port(shuf_port, RANDOM_CYCLES, 64, 40);
-      random_port(check_port, RANDOM_CYCLES, 64, 70);
+      random_port(check_port, RANDOM_CYCLES, 64, 50);
+      random_port(scrub_shadow, RANDOM_CYCLES, 64, 90, 1'b1);
       random_handle_port(shuf_port, RANDOM_CYCLES, 64, 40);
       random_handle_port(check_port, RANDOM_CYCLES, 64, 70);
       random_action(RANDOM_CYCLES, 64);
@@ -793,8 +1360,15 @@ module tb_atc_shadow;
     join
     wait_cycles(8);
 
+    reset_and_sweep(2);
+    walk_test();
+    backlog_test();
+    flush_test();
+    region_test();
+    wait_cycles(8);
+
     check_true(
-        check_entry_q.size() == 0 && shuf_entry_q.size() == 0 &&
+        check_entry_q.size() == 0 && shuf_entry_q.size() == 0 && scrub_entry_q.size() == 0 &&
                    check_map_q.size() == 0 && shuf_map_q.size() == 0,
         "responses left outstanding");
     if (errors == 0) begin
