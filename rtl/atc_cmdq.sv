@@ -50,29 +50,31 @@ module atc_cmdq
 );
 
   localparam int RESP_W = 2;
+  localparam int FETCH_CAUSE_W = 3;
 
   // Unit links
-  logic                          fetch_allowed;
-  logic                          fetch_outstanding;
-  logic                          fetch_error_event;
-  logic       [RING_INDEX_W-1:0] fetch_error_index;
-  logic       [      RESP_W-1:0] fetch_error_resp;
-  logic                          cpl_halted;
-  logic                          cpl_active;
-  logic                          cpl_advance;
-  logic                          write_error_event;
-  logic       [RING_INDEX_W-1:0] write_error_index;
-  logic       [      RESP_W-1:0] write_error_resp;
+  logic                           fetch_allowed;
+  logic                           fetch_outstanding;
+  logic                           fetch_error_event;
+  logic       [ RING_INDEX_W-1:0] fetch_error_index;
+  logic       [       RESP_W-1:0] fetch_error_resp;
+  logic       [FETCH_CAUSE_W-1:0] fetch_error_cause;
+  logic                           cpl_halted;
+  logic                           cpl_active;
+  logic                           cpl_advance;
+  logic                           write_error_event;
+  logic       [ RING_INDEX_W-1:0] write_error_index;
+  logic       [       RESP_W-1:0] write_error_resp;
 
   // Fault records waiting for the register file
-  logic                          fetch_rec_pending;
-  atc_fault_t                    fetch_rec;
-  logic                          write_rec_pending;
-  atc_fault_t                    write_rec;
-  logic                          fetch_rec_taken;
-  logic                          write_rec_taken;
-  logic                          fetch_error_q;
-  logic                          rec_drop_q;
+  logic                           fetch_rec_pending;
+  atc_fault_t                     fetch_rec;
+  logic                           write_rec_pending;
+  atc_fault_t                     write_rec;
+  logic                           fetch_rec_taken;
+  logic                           write_rec_taken;
+  logic                           fetch_error_q;
+  logic                           rec_drop_q;
 
   // Fixed burst attributes
   assign m_axi_arid = '0;
@@ -93,9 +95,9 @@ module atc_cmdq
   assign m_axi_awqos = '0;
   assign m_axi_wstrb = '1;
 
-  // Single ID, so beats come back in order and last is counted, not read
+  // Single ID, so write responses come back in order
   logic unused_axi;
-  assign unused_axi = ^{m_axi_rid, m_axi_bid, m_axi_rlast};
+  assign unused_axi = ^m_axi_bid;
 
   // Fetch only after start-up and while completions can still be written
   assign fetch_allowed = init.all_done && !ring.quiesce && !cpl_halted;
@@ -108,8 +110,10 @@ module atc_cmdq
       .ar_addr         (m_axi_araddr),
       .r_valid         (m_axi_rvalid),
       .r_ready         (m_axi_rready),
+      .r_id            (m_axi_rid),
       .r_data          (m_axi_rdata),
       .r_resp          (m_axi_rresp),
+      .r_last          (m_axi_rlast),
       .cmd_enable      (ring.cmd_enable),
       .cmd_base        (ring.cmd_base),
       .cmd_log2_size   (ring.cmd_log2_size),
@@ -124,6 +128,7 @@ module atc_cmdq
       .error_event     (fetch_error_event),
       .error_index     (fetch_error_index),
       .error_resp      (fetch_error_resp),
+      .error_cause     (fetch_error_cause),
       .outstanding     (fetch_outstanding)
   );
 
@@ -189,7 +194,9 @@ module atc_cmdq
         fetch_rec.region <= '0;
         fetch_rec.region_valid <= 1'b0;
         fetch_rec.slot <= '0;
-        fetch_rec.detail <= FAULT_DETAIL_W'({fetch_error_resp, CMD_INDEX_W'(fetch_error_index)});
+        fetch_rec.detail <= FAULT_DETAIL_W'({
+          fetch_error_cause, fetch_error_resp, CMD_INDEX_W'(fetch_error_index)
+        });
       end else if (fetch_rec_taken) begin
         fetch_rec_pending <= 1'b0;
       end

@@ -46,6 +46,9 @@ module atc_cmdq_cpl
 
   // Write in progress
   logic                    take;
+  logic                    retake;
+  logic                    start;
+  logic                    retry_q;
   logic                    aw_valid_q;
   logic                    w_valid_q;
   logic [      BEAT_W-1:0] beat;
@@ -61,8 +64,12 @@ module atc_cmdq_cpl
   assign entry = cpl_prod & (ring_size - RING_INDEX_W'(1));
 
   // Take a completion only when it can be written at once
-  assign cpl_ready = !active && !advance && cpl_enable && !halted && !quiesce && room;
+  assign cpl_ready = !active && !advance && cpl_enable && !halted && !quiesce && room && !retry_q;
   assign take = cpl_valid && cpl_ready;
+
+  // Write a refused completion again once the ring is enabled again, so none is lost
+  assign retake = retry_q && !active && !advance && cpl_enable && !halted && !quiesce && room;
+  assign start = take || retake;
   assign response_taken = b_valid && b_ready;
 
   always_ff @(posedge clk) begin
@@ -76,10 +83,14 @@ module atc_cmdq_cpl
       write_index <= '0;
       advance <= 1'b0;
       halted <= 1'b0;
+      retry_q <= 1'b0;
     end else begin
       cpl_enable_q <= cpl_enable;
       advance <= 1'b0;
-      if (take) begin
+      if (retake) begin
+        retry_q <= 1'b0;
+      end
+      if (start) begin
         active <= 1'b1;
         aw_valid_q <= 1'b1;
         w_valid_q <= 1'b1;
@@ -101,7 +112,8 @@ module atc_cmdq_cpl
         if (b_resp == AXI_RESP_OKAY) begin
           advance <= 1'b1;
         end else begin
-          halted <= 1'b1;
+          halted  <= 1'b1;
+          retry_q <= 1'b1;
         end
       end else if (cpl_enable && !cpl_enable_q) begin
         halted <= 1'b0;

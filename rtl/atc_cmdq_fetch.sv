@@ -2,31 +2,36 @@
 
 module atc_cmdq_fetch
   import atc_pkg::*;
-(
-    input  logic                         clk,
-    input  logic                         rst_n,
-    output logic                         ar_valid,
-    input  logic                         ar_ready,
-    output logic      [  AXI_ADDR_W-1:0] ar_addr,
-    input  logic                         r_valid,
-    output logic                         r_ready,
-    input  logic      [  AXI_DATA_W-1:0] r_data,
-    input  logic      [             1:0] r_resp,
-    input  logic                         cmd_enable,
-    input  logic      [  AXI_ADDR_W-1:0] cmd_base,
-    input  logic      [             3:0] cmd_log2_size,
-    input  logic      [RING_INDEX_W-1:0] cmd_prod,
-    input  logic      [RING_INDEX_W-1:0] cmd_cons,
-    input  logic                         fetch_allowed,
-    output logic                         desc_valid,
-    input  logic                         desc_ready,
-    output logic      [ CMD_INDEX_W-1:0] desc_index,
-    output logic                         desc_fetch_error,
-    output atc_desc_t                    desc,
-    output logic                         error_event,
-    output logic      [RING_INDEX_W-1:0] error_index,
-    output logic      [             1:0] error_resp,
-    output logic                         outstanding
+#(
+    localparam int FETCH_CAUSE_W = 3
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    output logic                          ar_valid,
+    input  logic                          ar_ready,
+    output logic      [   AXI_ADDR_W-1:0] ar_addr,
+    input  logic                          r_valid,
+    output logic                          r_ready,
+    input  logic      [     AXI_ID_W-1:0] r_id,
+    input  logic      [   AXI_DATA_W-1:0] r_data,
+    input  logic      [              1:0] r_resp,
+    input  logic                          r_last,
+    input  logic                          cmd_enable,
+    input  logic      [   AXI_ADDR_W-1:0] cmd_base,
+    input  logic      [              3:0] cmd_log2_size,
+    input  logic      [ RING_INDEX_W-1:0] cmd_prod,
+    input  logic      [ RING_INDEX_W-1:0] cmd_cons,
+    input  logic                          fetch_allowed,
+    output logic                          desc_valid,
+    input  logic                          desc_ready,
+    output logic      [  CMD_INDEX_W-1:0] desc_index,
+    output logic                          desc_fetch_error,
+    output atc_desc_t                     desc,
+    output logic                          error_event,
+    output logic      [ RING_INDEX_W-1:0] error_index,
+    output logic      [              1:0] error_resp,
+    output logic      [FETCH_CAUSE_W-1:0] error_cause,
+    output logic                          outstanding
 );
 
   localparam int BUFFER_W = $clog2(FETCH_DEPTH);
@@ -35,6 +40,10 @@ module atc_cmdq_fetch
   localparam int ENTRY_SHIFT = $clog2(DESC_W / 8);
   localparam logic [ALLOC_W-1:0] ALLOC_FULL = ALLOC_W'(FETCH_DEPTH);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(DESC_BEATS - 1);
+  localparam logic [AXI_ID_W-1:0] FETCH_ID = '0;
+  localparam int FETCH_CAUSE_ID = 0;
+  localparam int FETCH_CAUSE_LAST = 1;
+  localparam int FETCH_CAUSE_STRAY = 2;
 
   // Ring position and request register
   logic                                      cmd_enable_q;
@@ -61,10 +70,16 @@ module atc_cmdq_fetch
   // Burst being filled
   logic [      BEAT_W-1:0]                   beat;
   logic                                      beat_taken;
+  logic                                      beat_stray;
+  logic                                      beat_accept;
   logic                                      beat_error;
+  logic                                      beat_wrong_id;
+  logic                                      beat_wrong_last;
   logic                                      burst_end;
   logic                                      burst_error;
   logic [             1:0]                   burst_resp;
+  logic                                      burst_wrong_id;
+  logic                                      burst_wrong_last;
   logic                                      hand_over;
 
   // Decode ring size
@@ -113,12 +128,20 @@ module atc_cmdq_fetch
   // Take every beat, since each request owns its buffer
   assign r_ready = rst_n;
   assign beat_taken = r_valid && r_ready;
-  assign beat_error = r_resp != AXI_RESP_OKAY;
-  assign burst_end = beat_taken && beat == LAST_BEAT;
   assign hand_over = desc_valid && desc_ready;
 
+  // Drop a beat that no read asked for, and check the ID and last flag of the others
+  assign beat_stray = beat_taken && (wait_count == '0);
+  assign beat_accept = beat_taken && !beat_stray;
+  assign beat_error = r_resp != AXI_RESP_OKAY;
+  assign beat_wrong_id = r_id != FETCH_ID;
+  assign beat_wrong_last = r_last != (beat == LAST_BEAT);
+
+  // End the burst at RLAST or at its eighth beat, whichever comes first
+  assign burst_end = beat_accept && (r_last || (beat == LAST_BEAT));
+
   always_ff @(posedge clk) begin
-    if (beat_taken) begin
+    if (beat_accept) begin
       buffer[fill_slot][beat*AXI_DATA_W+:AXI_DATA_W] <= r_data;
     end
   end
@@ -128,6 +151,8 @@ module atc_cmdq_fetch
       beat <= '0;
       burst_error <= 1'b0;
       burst_resp <= AXI_RESP_OKAY;
+      burst_wrong_id <= 1'b0;
+      burst_wrong_last <= 1'b0;
       fill_slot <= '0;
       read_slot <= '0;
       buffer_done <= '0;
@@ -135,18 +160,24 @@ module atc_cmdq_fetch
       alloc_count <= '0;
       wait_count <= '0;
     end else begin
-      if (beat_taken) begin
+      if (beat_accept) begin
         beat <= beat + BEAT_W'(1);
         if (beat_error && !burst_error) begin
           burst_resp <= r_resp;
         end
         burst_error <= burst_error | beat_error;
+        burst_wrong_id <= burst_wrong_id | beat_wrong_id;
+        burst_wrong_last <= burst_wrong_last | beat_wrong_last;
       end
       if (burst_end) begin
+        beat <= '0;
         burst_error <= 1'b0;
         burst_resp <= AXI_RESP_OKAY;
+        burst_wrong_id <= 1'b0;
+        burst_wrong_last <= 1'b0;
         buffer_done[fill_slot] <= 1'b1;
-        buffer_error[fill_slot] <= burst_error | beat_error;
+        buffer_error[fill_slot] <= burst_error | beat_error | burst_wrong_id | beat_wrong_id |
+            burst_wrong_last | beat_wrong_last;
         fill_slot <= fill_slot + BUFFER_W'(1);
       end
       if (hand_over) begin
@@ -158,10 +189,14 @@ module atc_cmdq_fetch
     end
   end
 
-  // Report a failed burst once its last beat is in
-  assign error_event = burst_end && (burst_error || beat_error);
-  assign error_index = buffer_index[fill_slot];
+  // Report a failed burst once its last beat is in, and a stray beat at once
+  assign error_event = (burst_end && (burst_error || beat_error || burst_wrong_id ||
+      beat_wrong_id || burst_wrong_last || beat_wrong_last)) || beat_stray;
+  assign error_index = beat_stray ? '0 : buffer_index[fill_slot];
   assign error_resp = burst_error ? burst_resp : r_resp;
+  assign error_cause[FETCH_CAUSE_ID] = beat_accept && (burst_wrong_id || beat_wrong_id);
+  assign error_cause[FETCH_CAUSE_LAST] = beat_accept && (burst_wrong_last || beat_wrong_last);
+  assign error_cause[FETCH_CAUSE_STRAY] = beat_stray;
 
   // Hand descriptors on in ring order
   assign desc_valid = buffer_done[read_slot];

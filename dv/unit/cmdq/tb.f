@@ -1,4 +1,5 @@
 -f rtl/atc_base.f
+-f rtl/ram/atc_ram_models.f
 rtl/atc_cmdq_fetch.sv
 rtl/atc_cmdq_cpl.sv
 rtl/atc_cmdq.sv

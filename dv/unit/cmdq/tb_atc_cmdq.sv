@@ -50,6 +50,7 @@ module tb_atc_cmdq;
   logic [63:0] m_axi_rdata;
   logic [1:0] m_axi_rresp;
   logic m_axi_rlast;
+  logic [0:0] m_axi_rid;
 
   atc_ring_if ring ();
   atc_desc_if desc ();
@@ -93,7 +94,7 @@ module tb_atc_cmdq;
       .m_axi_arqos  (m_axi_arqos),
       .m_axi_rvalid (m_axi_rvalid),
       .m_axi_rready (m_axi_rready),
-      .m_axi_rid    (1'b0),
+      .m_axi_rid    (m_axi_rid),
       .m_axi_rdata  (m_axi_rdata),
       .m_axi_rresp  (m_axi_rresp),
       .m_axi_rlast  (m_axi_rlast),
@@ -107,6 +108,18 @@ module tb_atc_cmdq;
   // Host memory and test knobs
   logic [63:0] memory[logic [63:0]];
   int fetch_error_beat[int];
+
+  // Protocol faults on a descriptor's burst: the kind and the beat it hits
+  typedef enum int {
+    PROTOCOL_WRONG_ID,
+    PROTOCOL_EARLY_LAST,
+    PROTOCOL_NO_LAST
+  } protocol_e;
+  protocol_e protocol_fault[int];
+  int protocol_beat[int];
+  int protocol_pct;
+  bit stray_request;
+  int unsigned stray_records;
   int ar_ready_pct;
   int r_valid_pct;
   int aw_ready_pct;
@@ -227,6 +240,14 @@ module tb_atc_cmdq;
       if ($urandom_range(0, 99) < error_pct) begin
         fetch_error_beat[next_serial] = $urandom_range(0, DESC_BEATS - 1);
       end
+      if ($urandom_range(0, 99) < protocol_pct) begin
+        protocol_fault[next_serial] = protocol_e'($urandom_range(0, 2));
+        case (protocol_fault[next_serial])
+          PROTOCOL_WRONG_ID: protocol_beat[next_serial] = $urandom_range(0, DESC_BEATS - 1);
+          PROTOCOL_EARLY_LAST: protocol_beat[next_serial] = $urandom_range(0, DESC_BEATS - 2);
+          default: protocol_beat[next_serial] = DESC_BEATS - 1;
+        endcase
+      end
       serial_of_index[cmd_prod] = next_serial;
       next_serial++;
       cmd_prod <= 13'((cmd_prod + 1) % ring_span(cmd_log2));
@@ -271,15 +292,17 @@ module tb_atc_cmdq;
       m_axi_rdata   <= '0;
       m_axi_rresp   <= AXI_RESP_OKAY;
       m_axi_rlast   <= 1'b0;
+      m_axi_rid     <= '0;
     end else begin
       if (m_axi_arvalid && m_axi_arready) begin
         ar_queue.push_back(m_axi_araddr);
         ar_count++;
       end
       m_axi_arready <= $urandom_range(0, 99) < ar_ready_pct;
+      // A beat sent with RLAST ends the burst, early or not
       if (m_axi_rvalid && m_axi_rready) begin
         r_beat++;
-        if (r_beat == DESC_BEATS) r_active = 0;
+        if ((r_beat == DESC_BEATS) || m_axi_rlast) r_active = 0;
       end
       if (!m_axi_rvalid || m_axi_rready) begin
         if (!r_active && ar_queue.size() > 0) begin
@@ -297,6 +320,22 @@ module tb_atc_cmdq;
           ) && fetch_error_beat[serial] == r_beat) ?
               (serial[0] ? AXI_RESP_SLVERR : AXI_RESP_DECERR) : AXI_RESP_OKAY;
           m_axi_rlast <= r_beat == DESC_BEATS - 1;
+          m_axi_rid <= '0;
+          if (protocol_fault.exists(serial) && protocol_beat[serial] == r_beat) begin
+            case (protocol_fault[serial])
+              PROTOCOL_WRONG_ID: m_axi_rid <= 1'b1;
+              PROTOCOL_EARLY_LAST: m_axi_rlast <= 1'b1;
+              default: m_axi_rlast <= 1'b0;
+            endcase
+          end
+        end else if (!r_active && ar_queue.size() == 0 && stray_request) begin
+          // Send one beat that no read asked for
+          stray_request = 0;
+          m_axi_rvalid <= 1'b1;
+          m_axi_rdata <= 64'h5A5A_5A5A_5A5A_5A5A;
+          m_axi_rresp <= AXI_RESP_OKAY;
+          m_axi_rlast <= 1'b1;
+          m_axi_rid <= '0;
         end else begin
           m_axi_rvalid <= 1'b0;
         end
@@ -368,7 +407,7 @@ module tb_atc_cmdq;
         serial = serial_of_index[int'(desc.index)];
         check(serial == expect_serial, $sformatf(
               "descriptor serial %0d expected %0d", serial, expect_serial));
-        want_error = fetch_error_beat.exists(serial);
+        want_error = fetch_error_beat.exists(serial) || protocol_fault.exists(serial);
         check(desc.fetch_error == want_error, "fetch error flag");
         if (!want_error) begin
           for (int w = 0; w < DESC_BEATS; w++) begin
@@ -422,6 +461,7 @@ module tb_atc_cmdq;
       fault.rec_ready <= 1'b0;
     end else begin
       if (fault.rec_valid && fault.rec_ready) begin
+        if ((fault.rec.code == FLT_FETCH_ERROR) && fault.rec.detail[20]) stray_records++;
         if (fault.rec.code == FLT_FETCH_ERROR) fetch_error_records++;
         else if (fault.rec.code == FLT_CPL_WRITE_ERROR) write_error_records++;
         else check(0, "unexpected fault code");
@@ -500,6 +540,8 @@ module tb_atc_cmdq;
     written_cpl.delete();
     serial_of_index.delete();
     fetch_error_beat.delete();
+    protocol_fault.delete();
+    protocol_beat.delete();
     next_b_error = 0;
   endtask
 
@@ -516,6 +558,9 @@ module tb_atc_cmdq;
     ar_count = 0;
     aw_count = 0;
     error_pct = 0;
+    protocol_pct = 0;
+    stray_request = 0;
+    stray_records = 0;
     cmd_enable = 1'b0;
     cpl_enable = 1'b0;
     cmd_log2 = 4'd4;
@@ -584,6 +629,46 @@ module tb_atc_cmdq;
           ));
     check(fetch_error_events == fetch_errors_expected, "fetch error events");
     check(fetch_error_pulses == fetch_errors_expected, "fetch error pulses");
+
+    // RID and RLAST errors make their descriptor a fetch error, and the stream keeps its framing
+    reset_scoreboard();
+    enable_rings(4, 4);
+    set_speed(60, 60);
+    fetch_errors_expected = 0;
+    fetch_error_records = 0;
+    record_drops = 0;
+    fetch_error_events = 0;
+    fetch_error_pulses = 0;
+    protocol_pct = 30;
+    run_commands(150, "wrong RID, early and missing RLAST");
+    protocol_pct = 0;
+    step(20);
+    check(fetch_errors_expected > 20, "some protocol errors injected");
+    check(fetch_error_records + record_drops == fetch_errors_expected, $sformatf(
+          "protocol error records %0d + drops %0d vs %0d",
+          fetch_error_records,
+          record_drops,
+          fetch_errors_expected
+          ));
+    check(fetch_error_events == fetch_errors_expected, "protocol error events");
+
+    // A beat with no read outstanding is dropped and reported, charged to no descriptor
+    $display("[%0d] R beat with no read outstanding", cycle);
+    step(50);
+    check(!ring.idle || ar_count > 0, "fetcher used before the stray beat");
+    stray_request = 1;
+    step(50);
+    check(!stray_request, "stray beat sent");
+    $display("[%0d] stray beat: %0d records, %0d drops, %0d events, %0d pulses, %0d expected",
+             cycle, stray_records, record_drops, fetch_error_events, fetch_error_pulses,
+             fetch_errors_expected);
+    check(stray_records + record_drops > 0 && fetch_error_events == fetch_errors_expected + 1,
+          "stray beat reported once");
+    check(fetch_error_pulses == fetch_errors_expected + 1, "stray beat sets the error status");
+    fetch_error_events = fetch_errors_expected;
+    fetch_error_pulses = fetch_errors_expected;
+    run_commands(40, "after the stray beat");
+    check(fetch_error_events == fetch_errors_expected, "no descriptor charged for the stray beat");
 
     // Quiesce in mid-traffic
     $display("[%0d] quiesce", cycle);
