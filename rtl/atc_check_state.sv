@@ -32,24 +32,31 @@ module atc_check_state
   localparam int FREE_NODES_W = NODE_W + 1;
   localparam int INSERT_NODES = 2;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     STEP_IDLE,
-    STEP_REGION,
-    STEP_DERIVE,
-    STEP_MASK,
-    STEP_LENGTH,
-    STEP_COMPARE,
+    STEP_HANDLE,
     STEP_DECIDE,
     STEP_SEND,
     STEP_WAIT_DONE
   } step_e;
 
+  // Key and mask decode of the held descriptor, which runs while the command before executes
+  typedef enum logic [2:0] {
+    DECODE_REGION,
+    DECODE_DERIVE,
+    DECODE_MASK,
+    DECODE_LENGTH,
+    DECODE_READY
+  } decode_e;
+
   step_e                            step_q;
+  decode_e                          decode_q;
+  logic                             entry;
+  logic                             decode_stale;
+  logic        [      REGION_W-1:0] held_region;
   logic                             busy_q;
   logic        [      REGION_W-1:0] exec_region_q;
-  logic                             handle_needed_q;
   logic                             handle_pending_q;
-  logic                             handle_got_q;
   logic                             cmd_valid_q;
 
   // Command under check
@@ -62,48 +69,60 @@ module atc_check_state
   logic        [      ACTION_W-1:0] cur_action_q;
   logic        [     KEY_WIDTH-1:0] cur_key_q;
   logic        [     KEY_WIDTH-1:0] cur_mask_q;
-  logic                             cur_wide_q;
   logic                             entry_wide;
   logic                             entry_reads_handle;
 
-  // Region snapshot and derived values
-  logic                             enable_q;
-  logic                             acl_q;
-  logic        [   KEY_WIDTH_W-1:0] key_width_q;
-  logic        [        BASE_W-1:0] base_q;
-  logic        [        SIZE_W-1:0] size_q;
-  logic                             degraded_q;
+  // Region registers used by the decode, and derived values
+  logic        [   KEY_WIDTH_W-1:0] decode_key_width_q;
+  logic        [        BASE_W-1:0] decode_base_q;
+  logic        [        SIZE_W-1:0] decode_size_q;
   logic        [     KEY_WIDTH-1:0] below_width_q;
-  logic        [        SIZE_W-1:0] region_end_q;
+  logic        [        SIZE_W-1:0] decode_end_q;
   logic        [       SHIFT_W-1:0] shift_q;
 
-  // Key and mask results
-  logic                             too_long_q;
-  logic                             outside_mask_q;
-  logic                             noncontig_q;
+  // Key and mask decode results
+  logic                             decode_too_long_q;
+  logic                             decode_outside_q;
+  logic                             decode_noncontig_q;
   logic        [    TRAILING_W-1:0] trailing_q;
   logic        [      PREFIX_W-1:0] prefix_low_q;
-  logic        [      PREFIX_W-1:0] prefix_q;
-  logic        [  PREFIX_LEN_W-1:0] prefix_len_q;
+  logic        [      PREFIX_W-1:0] decode_prefix_q;
+  logic        [  PREFIX_LEN_W-1:0] decode_prefix_len_q;
   logic        [     KEY_WIDTH-1:0] mask_filled;
   logic        [       KEY_WIDTH:0] mask_edge;
   logic        [    TRAILING_W-1:0] trailing;
   logic        [      PREFIX_W-1:0] prefix_source;
   logic        [     KEY_WIDTH-1:0] below_width;
 
-  // Handle map result
+  // Region registers at entry, and the decode of the command in execute
+  logic                             enable_q;
+  logic                             acl_q;
+  logic        [        BASE_W-1:0] base_q;
+  logic        [        SIZE_W-1:0] size_q;
+  logic                             degraded_q;
+  logic        [        SIZE_W-1:0] region_end_q;
+  logic                             too_long_q;
+  logic                             outside_mask_q;
+  logic                             noncontig_q;
+  logic        [      PREFIX_W-1:0] prefix_q;
+  logic        [  PREFIX_LEN_W-1:0] prefix_len_q;
+
+  // Handle map result, from the response in its own cycle
   logic                             handle_mapped_q;
   logic                             handle_uncorrectable_q;
   logic        [        SLOT_W-1:0] handle_slot_q;
+  logic                             handle_mapped;
+  logic                             handle_uncorrectable;
+  logic        [        SLOT_W-1:0] handle_slot;
 
   // Decision
   logic                             is_insert;
   logic                             is_route_insert;
   logic                             names_rule;
-  logic                             slot_in_region_q;
-  logic                             region_full_q;
-  logic                             trie_full_q;
-  logic                             handle_ready;
+  logic                             slot_in_region;
+  logic                             region_full;
+  logic                             trie_full;
+  logic                             decide;
   atc_reason_e                      decision;
 
   // Command output registers
@@ -114,10 +133,8 @@ module atc_check_state
   logic        [  PREFIX_LEN_W-1:0] out_prefix_len_q;
   logic        [        SLOT_W-1:0] out_slot_q;
 
-  assign held_ready = (step_q == STEP_IDLE);
-
   // Reserved fields are already checked zero
-  logic unused_reserved;
+  logic                             unused_reserved;
   assign unused_reserved = ^{
       held_desc.word0_reserved,
       held_desc.action_reserved,
@@ -138,35 +155,125 @@ module atc_check_state
       ((held_desc.opcode == OPC_INSERT) || (held_desc.opcode == OPC_DELETE) ||
        (held_desc.opcode == OPC_MODIFY_ACTION) || (held_desc.opcode == OPC_READ));
 
-  // Step through the checks, one command at a time
+  assign held_region = held_desc.table_id[REGION_W-1:0];
+
+  // A region reconfigured since the decode read it is decoded again before entry
+  assign decode_stale = (region.cfg[held_region].key_width != decode_key_width_q) ||
+      (region.cfg[held_region].base != decode_base_q) ||
+      (region.cfg[held_region].size != decode_size_q);
+
+  // Enter the execute stage once it is empty and the decode still holds
+  assign entry = rst_n && (step_q == STEP_IDLE) && held_valid && (decode_q == DECODE_READY) &&
+      !decode_stale;
+  assign held_ready = entry;
+
+  // Decode the held descriptor one step a cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decode_q <= DECODE_REGION;
+    end else if (!held_valid || entry) begin
+      decode_q <= DECODE_REGION;
+    end else begin
+      case (decode_q)
+        DECODE_REGION: decode_q <= DECODE_DERIVE;
+        DECODE_DERIVE: decode_q <= DECODE_MASK;
+        DECODE_MASK: decode_q <= DECODE_LENGTH;
+        DECODE_LENGTH: decode_q <= DECODE_READY;
+        DECODE_READY: begin
+          if (decode_stale) begin
+            decode_q <= DECODE_REGION;
+          end
+        end
+        default: decode_q <= DECODE_REGION;
+      endcase
+    end
+  end
+
+  // Read the region's key width and range for the decode
+  always_ff @(posedge clk) begin
+    if (decode_q == DECODE_REGION) begin
+      decode_key_width_q <= region.cfg[held_region].key_width;
+      decode_base_q <= region.cfg[held_region].base;
+      decode_size_q <= region.cfg[held_region].size;
+    end
+  end
+
+  // Derive the width mask, region end and prefix shift
+  always_comb begin
+    for (int position = 0; position < KEY_WIDTH; position++) begin
+      below_width[position] = KEY_WIDTH_W'(position) < decode_key_width_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decode_q == DECODE_DERIVE) begin
+      below_width_q <= below_width;
+      decode_end_q  <= SIZE_W'(decode_base_q) + decode_size_q;
+      if (32'(decode_key_width_q) <= PREFIX_W) begin
+        shift_q <= SHIFT_W'(PREFIX_W - 32'(decode_key_width_q));
+      end else begin
+        shift_q <= '0;
+      end
+    end
+  end
+
+  // Fill the mask above the key width, so a legal route mask is all ones down to its edge
+  assign mask_filled = held_desc.mask[KEY_WIDTH-1:0] | ~below_width_q;
+  assign mask_edge = {1'b1, mask_filled} & ~{mask_filled, 1'b0};
+  assign prefix_source = held_desc.key[PREFIX_W-1:0] & held_desc.mask[PREFIX_W-1:0];
+
+  // Encode the lowest set position of the filled mask
+  always_comb begin
+    trailing = '0;
+    for (int position = 0; position <= KEY_WIDTH; position++) begin
+      if (mask_edge[position]) begin
+        trailing |= TRAILING_W'(position);
+      end
+    end
+  end
+
+  // Check the key and mask, and shift the prefix by the low shift bits
+  always_ff @(posedge clk) begin
+    if (decode_q == DECODE_MASK) begin
+      decode_too_long_q <= entry_wide ||
+          (((held_desc.key[KEY_WIDTH-1:0] | held_desc.mask[KEY_WIDTH-1:0]) & ~below_width_q) != '0);
+      decode_outside_q <= (held_desc.key[KEY_WIDTH-1:0] & ~held_desc.mask[KEY_WIDTH-1:0]) != '0;
+      decode_noncontig_q <= (mask_filled[KEY_WIDTH-2:0] & ~mask_filled[KEY_WIDTH-1:1]) != '0;
+      trailing_q <= trailing;
+      prefix_low_q <= prefix_source << shift_q[SHIFT_LOW_W-1:0];
+    end
+  end
+
+  // Finish the prefix shift and its length
+  always_ff @(posedge clk) begin
+    if (decode_q == DECODE_LENGTH) begin
+      decode_prefix_q <= prefix_low_q << {shift_q[SHIFT_W-1:SHIFT_LOW_W], {SHIFT_LOW_W{1'b0}}};
+      decode_prefix_len_q <= PREFIX_LEN_W'(decode_key_width_q - KEY_WIDTH_W'(trailing_q));
+    end
+  end
+
+  // Step through the checks, one command in the execute stage at a time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step_q <= STEP_IDLE;
       busy_q <= 1'b0;
       exec_region_q <= '0;
-      handle_needed_q <= 1'b0;
       handle_pending_q <= 1'b0;
-      handle_got_q <= 1'b0;
       cmd_valid_q <= 1'b0;
     end else begin
       case (step_q)
         STEP_IDLE: begin
-          if (held_valid) begin
-            step_q <= STEP_REGION;
+          if (entry) begin
+            step_q <= entry_reads_handle ? STEP_HANDLE : STEP_DECIDE;
             busy_q <= 1'b1;
-            exec_region_q <= held_desc.table_id[REGION_W-1:0];
-            handle_needed_q <= entry_reads_handle;
+            exec_region_q <= held_region;
             handle_pending_q <= entry_reads_handle;
-            handle_got_q <= 1'b0;
           end
         end
-        STEP_REGION: step_q <= STEP_DERIVE;
-        STEP_DERIVE: step_q <= STEP_MASK;
-        STEP_MASK: step_q <= STEP_LENGTH;
-        STEP_LENGTH: step_q <= STEP_COMPARE;
-        STEP_COMPARE: begin
-          if (handle_ready) begin
-            step_q <= STEP_DECIDE;
+        STEP_HANDLE: begin
+          if (shadow.handle_rsp_valid) begin
+            step_q <= STEP_SEND;
+            cmd_valid_q <= 1'b1;
           end
         end
         STEP_DECIDE: begin
@@ -192,100 +299,42 @@ module atc_check_state
       if (shadow.handle_req_valid && shadow.handle_req_ready) begin
         handle_pending_q <= 1'b0;
       end
-      if (shadow.handle_rsp_valid) begin
-        handle_got_q <= 1'b1;
-      end
     end
   end
 
-  // Capture the command at entry
+  // Capture the command, its decode and the region registers at entry
   always_ff @(posedge clk) begin
-    if (step_q == STEP_IDLE && held_valid) begin
+    if (entry) begin
       cur_index_q <= held_index;
       cur_opcode_q <= atc_opcode_e'(held_desc.opcode);
       cur_reason_q <= held_reason;
-      cur_region_q <= held_desc.table_id[REGION_W-1:0];
+      cur_region_q <= held_region;
       cur_handle_q <= held_desc.handle;
       cur_priority_q <= held_desc.rule_priority;
       cur_action_q <= held_desc.action;
       cur_key_q <= held_desc.key[KEY_WIDTH-1:0];
       cur_mask_q <= held_desc.mask[KEY_WIDTH-1:0];
-      cur_wide_q <= entry_wide;
-    end
-  end
-
-  // Read the region registers again after entry
-  always_ff @(posedge clk) begin
-    if (step_q == STEP_REGION) begin
-      enable_q <= region.cfg[cur_region_q].enable;
-      acl_q <= region.cfg[cur_region_q].acl;
-      key_width_q <= region.cfg[cur_region_q].key_width;
-      base_q <= region.cfg[cur_region_q].base;
-      size_q <= region.cfg[cur_region_q].size;
-      degraded_q <= region.degraded[cur_region_q];
-    end
-  end
-
-  // Derive the width mask, region end and prefix shift
-  always_comb begin
-    for (int position = 0; position < KEY_WIDTH; position++) begin
-      below_width[position] = KEY_WIDTH_W'(position) < key_width_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step_q == STEP_DERIVE) begin
-      below_width_q <= below_width;
-      region_end_q  <= SIZE_W'(base_q) + size_q;
-      if (32'(key_width_q) <= PREFIX_W) begin
-        shift_q <= SHIFT_W'(PREFIX_W - 32'(key_width_q));
-      end else begin
-        shift_q <= '0;
-      end
-    end
-  end
-
-  // Fill the mask above the key width, so a legal route mask is all ones down to its edge
-  assign mask_filled   = cur_mask_q | ~below_width_q;
-  assign mask_edge     = {1'b1, mask_filled} & ~{mask_filled, 1'b0};
-  assign prefix_source = cur_key_q[PREFIX_W-1:0] & cur_mask_q[PREFIX_W-1:0];
-
-  // Encode the lowest set position of the filled mask
-  always_comb begin
-    trailing = '0;
-    for (int position = 0; position <= KEY_WIDTH; position++) begin
-      if (mask_edge[position]) begin
-        trailing |= TRAILING_W'(position);
-      end
-    end
-  end
-
-  // Check the key and mask, and shift the prefix by the low shift bits
-  always_ff @(posedge clk) begin
-    if (step_q == STEP_MASK) begin
-      too_long_q <= cur_wide_q || (((cur_key_q | cur_mask_q) & ~below_width_q) != '0);
-      outside_mask_q <= (cur_key_q & ~cur_mask_q) != '0;
-      noncontig_q <= (mask_filled[KEY_WIDTH-2:0] & ~mask_filled[KEY_WIDTH-1:1]) != '0;
-      trailing_q <= trailing;
-      prefix_low_q <= prefix_source << shift_q[SHIFT_LOW_W-1:0];
-    end
-  end
-
-  // Finish the prefix shift and its length
-  always_ff @(posedge clk) begin
-    if (step_q == STEP_LENGTH) begin
-      prefix_q <= prefix_low_q << {shift_q[SHIFT_W-1:SHIFT_LOW_W], {SHIFT_LOW_W{1'b0}}};
-      prefix_len_q <= PREFIX_LEN_W'(key_width_q - KEY_WIDTH_W'(trailing_q));
+      enable_q <= region.cfg[held_region].enable;
+      acl_q <= region.cfg[held_region].acl;
+      base_q <= decode_base_q;
+      size_q <= decode_size_q;
+      degraded_q <= region.degraded[held_region];
+      region_end_q <= decode_end_q;
+      too_long_q <= decode_too_long_q;
+      outside_mask_q <= decode_outside_q;
+      noncontig_q <= decode_noncontig_q;
+      prefix_q <= decode_prefix_q;
+      prefix_len_q <= decode_prefix_len_q;
     end
   end
 
   // Never flush from the check stage
-  assign shadow.flush_req_valid = 1'b0;
+  assign shadow.flush_req_valid  = 1'b0;
   assign shadow.flush_req_region = '0;
   logic unused_flush;
   assign unused_flush = ^{shadow.flush_req_ready, shadow.flush_rsp_valid, shadow.flush_rsp_rebuilt};
 
-  // Drive the handle map read
+  // Drive the handle map read, from the entry cycle on
   always_comb begin
     shadow.entry_req_valid = 1'b0;
     shadow.entry_req_write = 1'b0;
@@ -298,9 +347,9 @@ module atc_check_state
     shadow.entry_wr_handle = '0;
     shadow.entry_wr_priority = '0;
     shadow.entry_wr_node = '0;
-    shadow.handle_req_valid = handle_pending_q;
+    shadow.handle_req_valid = handle_pending_q || (entry && entry_reads_handle);
     shadow.handle_req_write = 1'b0;
-    shadow.handle_req_handle = cur_handle_q[HANDLE_W-1:0];
+    shadow.handle_req_handle = entry ? held_desc.handle[HANDLE_W-1:0] : cur_handle_q[HANDLE_W-1:0];
     shadow.handle_wr_mapped = 1'b0;
     shadow.handle_wr_slot = '0;
   end
@@ -313,22 +362,24 @@ module atc_check_state
     end
   end
 
+  // Decide in the handle response cycle, whose fields are registered in the shadow
+  assign handle_mapped = shadow.handle_rsp_valid ? shadow.handle_rsp_mapped : handle_mapped_q;
+  assign handle_uncorrectable = shadow.handle_rsp_valid ? shadow.handle_rsp_uncorrectable :
+      handle_uncorrectable_q;
+  assign handle_slot = shadow.handle_rsp_valid ? shadow.handle_rsp_slot : handle_slot_q;
+  assign decide = ((step_q == STEP_HANDLE) && shadow.handle_rsp_valid) || (step_q == STEP_DECIDE);
+
   // Apply the state rules in precedence order
   assign is_insert = cur_opcode_q == OPC_INSERT;
   assign is_route_insert = is_insert && !acl_q;
   assign names_rule = (cur_opcode_q == OPC_DELETE) || (cur_opcode_q == OPC_MODIFY_ACTION) ||
       (cur_opcode_q == OPC_READ);
-  assign handle_ready = !handle_needed_q || handle_got_q;
 
-  // Compare the slot and the occupancy once the handle map has answered
-  always_ff @(posedge clk) begin
-    if (step_q == STEP_COMPARE) begin
-      slot_in_region_q <= (SIZE_W'(handle_slot_q) >= SIZE_W'(base_q)) &&
-          (SIZE_W'(handle_slot_q) < region_end_q);
-      region_full_q <= SIZE_W'(usage.used_count[cur_region_q]) >= size_q;
-      trie_full_q <= usage.free_nodes < FREE_NODES_W'(INSERT_NODES);
-    end
-  end
+  // Compare the slot and the occupancy
+  assign slot_in_region = (SIZE_W'(handle_slot) >= SIZE_W'(base_q)) &&
+      (SIZE_W'(handle_slot) < region_end_q);
+  assign region_full = SIZE_W'(usage.used_count[cur_region_q]) >= size_q;
+  assign trie_full = usage.free_nodes < FREE_NODES_W'(INSERT_NODES);
 
   always_comb begin
     if (cur_reason_q != RSN_OK) begin
@@ -345,17 +396,17 @@ module atc_check_state
       decision = RSN_MASK_NONCONTIG;
     end else if (is_insert && outside_mask_q) begin
       decision = RSN_KEY_OUTSIDE_MASK;
-    end else if ((is_insert || names_rule) && handle_uncorrectable_q) begin
+    end else if ((is_insert || names_rule) && handle_uncorrectable) begin
       decision = RSN_ECC_ERROR;
-    end else if (names_rule && !handle_mapped_q) begin
+    end else if (names_rule && !handle_mapped) begin
       decision = RSN_UNKNOWN_HANDLE;
-    end else if (is_insert && handle_mapped_q) begin
+    end else if (is_insert && handle_mapped) begin
       decision = RSN_DUPLICATE_HANDLE;
-    end else if (names_rule && !slot_in_region_q) begin
+    end else if (names_rule && !slot_in_region) begin
       decision = RSN_HANDLE_REGION;
-    end else if (is_insert && region_full_q) begin
+    end else if (is_insert && region_full) begin
       decision = RSN_REGION_FULL;
-    end else if (is_route_insert && trie_full_q) begin
+    end else if (is_route_insert && trie_full) begin
       decision = RSN_TRIE_FULL;
     end else begin
       decision = RSN_OK;
@@ -364,11 +415,11 @@ module atc_check_state
 
   // Register the command for the planner
   always_ff @(posedge clk) begin
-    if (step_q == STEP_DECIDE) begin
+    if (decide) begin
       out_reason_q <= decision;
       out_region_q <= cur_region_q;
       out_acl_q <= acl_q;
-      out_slot_q <= (decision == RSN_OK) && names_rule ? handle_slot_q : '0;
+      out_slot_q <= (decision == RSN_OK) && names_rule ? handle_slot : '0;
       out_prefix_q <= (decision == RSN_OK) && is_route_insert ? prefix_q : '0;
       out_prefix_len_q <= (decision == RSN_OK) && is_route_insert ? prefix_len_q : '0;
     end

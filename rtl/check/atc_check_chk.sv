@@ -14,6 +14,17 @@ module atc_check_chk
 
   localparam int HANDLE_RSP_LATENCY = 2;
 
+  // Hold the checks off for two edges after a reset, since the disable condition
+  // can be judged after the edge that ends a one-cycle reset
+  logic [1:0] reset_history_q;
+  logic       checks_off;
+
+  always_ff @(posedge clk) begin
+    reset_history_q <= {reset_history_q[0], rst_n};
+  end
+
+  assign checks_off = !rst_n || (reset_history_q != 2'b11);
+
   logic issued_q;
   logic handle_outstanding_q;
 
@@ -39,17 +50,17 @@ module atc_check_chk
 
   // Descriptor stream
   a_desc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) desc.valid && !desc.ready |=> desc.valid);
+  assert property (@(posedge clk) disable iff (checks_off) desc.valid && !desc.ready |=> desc.valid);
   a_desc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) desc.valid && !desc.ready |=> $stable(
+  assert property (@(posedge clk) disable iff (checks_off) desc.valid && !desc.ready |=> $stable(
       {desc.index, desc.fetch_error, desc.desc}
   ));
 
   // Command stream
   a_cmd_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd.valid && !cmd.ready |=> cmd.valid);
+  assert property (@(posedge clk) disable iff (checks_off) cmd.valid && !cmd.ready |=> cmd.valid);
   a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd.valid && !cmd.ready |=> $stable(
+  assert property (@(posedge clk) disable iff (checks_off) cmd.valid && !cmd.ready |=> $stable(
       {
         cmd.index,
         cmd.opcode,
@@ -70,42 +81,42 @@ module atc_check_chk
 
   // Execute stage occupancy
   a_busy_until_done :
-  assert property (@(posedge clk) disable iff (!rst_n) exec.busy && !exec.done |=> exec.busy);
+  assert property (@(posedge clk) disable iff (checks_off) exec.busy && !exec.done |=> exec.busy);
   a_busy_ends_on_done :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(exec.busy) |-> $past(exec.done));
+  assert property (@(posedge clk) disable iff (checks_off) $fell(exec.busy) |-> $past(exec.done));
   a_region_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) exec.busy |=> !exec.busy || $stable(
+  assert property (@(posedge clk) disable iff (checks_off) exec.busy |=> !exec.busy || $stable(
       exec.region
   ));
   a_done_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) exec.done |-> exec.busy && issued_q);
+  assert property (@(posedge clk) disable iff (checks_off) exec.done |-> exec.busy && issued_q);
   a_cmd_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd.valid |-> exec.busy);
+  assert property (@(posedge clk) disable iff (checks_off) cmd.valid |-> exec.busy);
   a_one_cmd_per_period :
-  assert property (@(posedge clk) disable iff (!rst_n) cmd.valid |-> !issued_q);
+  assert property (@(posedge clk) disable iff (checks_off) cmd.valid |-> !issued_q);
   a_enter_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) held_take |-> !exec.busy);
+  assert property (@(posedge clk) disable iff (checks_off) held_take |-> !exec.busy);
 
   // Shadow use: handle map reads only, one at a time
   a_no_entry_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !shadow.entry_req_valid);
+  assert property (@(posedge clk) disable iff (checks_off) !shadow.entry_req_valid);
   a_no_handle_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       !(shadow.handle_req_valid && shadow.handle_req_write));
   a_handle_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       shadow.handle_req_valid && !shadow.handle_req_ready |=> shadow.handle_req_valid &&
       $stable(
       shadow.handle_req_handle
   ));
   a_handle_single :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       shadow.handle_req_valid |-> !handle_outstanding_q);
   a_handle_rsp_expected :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       shadow.handle_rsp_valid |-> handle_outstanding_q);
   a_handle_rsp_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       shadow.handle_req_valid && shadow.handle_req_ready |-> ##HANDLE_RSP_LATENCY
       shadow.handle_rsp_valid);
 

@@ -525,8 +525,8 @@ module tb_atc_check;
   endtask
 
   task automatic poison_handle(int handle);
-    u_shadow.u_handle.u_ram.mem[handle][3] ^= 1'b1;
-    u_shadow.u_handle.u_ram.mem[handle][9] ^= 1'b1;
+    u_shadow.u_handle.u_ram.backdoor.flip(handle, 3);
+    u_shadow.u_handle.u_ram.backdoor.flip(handle, 9);
     map_model[handle].poisoned = 1'b1;
   endtask
 
@@ -746,6 +746,23 @@ module tb_atc_check;
     drain();
     cfg[3].enable = 1'b0;
     cfg[6].enable = 1'b1;
+
+    // The key and mask are decoded while the command before executes, so a region
+    // enabled with a new key width and range before entry must be decoded again
+    hold_done = 1'b1;
+    add("blocker before a new key width", by_handle(OPC_READ, 0, 15), RSN_OK);
+    add("INSERT decoded under key width 32, entered under 16",
+        insert(3, 72, 140'hAB00, top_mask(16, 8)), RSN_OK);
+    add("FENCE behind the new key width", blank() | OPC_FENCE, RSN_OK);
+    while (sent_q.size() != 2 || pending_q.size() != 0 || !desc.valid) @(posedge clk);
+    wait_cycles(20);
+    cfg[3].enable = 1'b1;
+    cfg[3].key_width = KEY_WIDTH_W'(16);
+    cfg[3].size = 13'(8);
+    wait_cycles(2);
+    hold_done = 1'b0;
+    drain();
+    cfg[3] = region_of(0, 0, 32, 112, 16);
   endtask
 
   // Random descriptors, scored by the reference rules
