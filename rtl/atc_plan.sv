@@ -1,4 +1,4 @@
-// Insert placement
+// Insert placement and move planning
 
 module atc_plan
   import atc_pkg::*;
@@ -20,165 +20,250 @@ module atc_plan
   localparam int PREFIX_W = (KEY_WIDTH < ROUTE_KEY_MAX) ? KEY_WIDTH : ROUTE_KEY_MAX;
   localparam int PREFIX_LEN_W = $clog2(PREFIX_W + 1);
   localparam int MOVE_INDEX_W = $clog2(MOVE_MAX);
-  localparam int CHAIN_COUNT_W = $clog2(MOVE_MAX + 1);
   localparam int BASE_W = 12;
   localparam int SIZE_W = 13;
   localparam int BOUND_W = SIZE_W + 1;
-  localparam int WEIGHT_W = (KEY_WIDTH_W > PRIORITY_W) ? KEY_WIDTH_W : PRIORITY_W;
-  localparam int SHIFT_W = $clog2(WEIGHT_W + 1);
-  localparam int PRODUCT_W = SIZE_W + WEIGHT_W;
-  localparam int TARGET_STAGES = 3;
-  localparam int TARGET_AGE_W = $clog2(TARGET_STAGES + 1);
-  localparam logic [BOUND_W-1:0] LAST_SLOT = BOUND_W'(SLOT_COUNT - 1);
+  localparam logic [BOUND_W-1:0] SLOT_END = BOUND_W'(SLOT_COUNT);
+  localparam logic [MOVE_COUNT_W-1:0] LIST_SIZE = MOVE_COUNT_W'(MOVE_MAX);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     P_IDLE,
     P_WALK_REQ,
     P_WALK_WAIT,
     P_BAND_REQ,
     P_BAND_WAIT,
     P_CLIP,
-    P_RANGES,
-    P_FIND_UP_REQ,
-    P_FIND_UP_WAIT,
-    P_FIND_DOWN_REQ,
-    P_FIND_DOWN_WAIT,
+    P_FIND,
+    P_COST,
+    P_SCAN,
+    P_DESC_REQ,
+    P_DESC_WAIT,
+    P_NEXT_REQ,
+    P_NEXT_WAIT,
+    P_RULE_REQ,
+    P_RULE_WAIT,
+    P_DECIDE,
     P_OUTPUT
   } plan_state_e;
 
-  plan_state_e                     state;
+  plan_state_e                    state;
 
   // Command held for the whole placement
-  logic        [  CMD_INDEX_W-1:0] index_q;
-  atc_opcode_e                     opcode_q;
-  atc_reason_e                     reason_q;
-  logic        [     REGION_W-1:0] region_q;
-  logic                            acl_q;
-  logic        [             15:0] handle_field_q;
-  logic        [     HANDLE_W-1:0] handle_q;
-  logic        [   PRIORITY_W-1:0] priority_q;
-  logic        [     ACTION_W-1:0] action_q;
-  logic        [    KEY_WIDTH-1:0] key_q;
-  logic        [    KEY_WIDTH-1:0] mask_q;
-  logic        [     PREFIX_W-1:0] prefix_q;
-  logic        [ PREFIX_LEN_W-1:0] prefix_len_q;
-  logic        [       SLOT_W-1:0] slot_q;
-  logic        [       BASE_W-1:0] base_q;
-  logic        [       SIZE_W-1:0] size_q;
-  logic        [  KEY_WIDTH_W-1:0] key_width_q;
+  logic        [ CMD_INDEX_W-1:0] index_q;
+  atc_opcode_e                    opcode_q;
+  atc_reason_e                    reason_q;
+  logic        [    REGION_W-1:0] region_q;
+  logic                           acl_q;
+  logic        [            15:0] handle_field_q;
+  logic        [    HANDLE_W-1:0] handle_q;
+  logic        [  PRIORITY_W-1:0] priority_q;
+  logic        [    ACTION_W-1:0] action_q;
+  logic        [   KEY_WIDTH-1:0] key_q;
+  logic        [   KEY_WIDTH-1:0] mask_q;
+  logic        [    PREFIX_W-1:0] prefix_q;
+  logic        [PREFIX_LEN_W-1:0] prefix_len_q;
+  logic        [      SLOT_W-1:0] slot_q;
+  logic        [      BASE_W-1:0] base_q;
+  logic        [      SIZE_W-1:0] size_q;
+  logic        [ KEY_WIDTH_W-1:0] key_width_q;
 
-  // Target pipeline
-  logic        [       SIZE_W-1:0] span_q;
-  logic        [     WEIGHT_W-1:0] weight_q;
-  logic        [      SHIFT_W-1:0] shift_q;
-  logic        [    PRODUCT_W-1:0] product_q;
-  logic        [      BOUND_W-1:0] target_q;
-  logic        [ TARGET_AGE_W-1:0] target_age;
-  logic        [      SHIFT_W-1:0] ceil_log2_width;
+  // Spread target
+  logic                           target_ready;
+  logic        [     BOUND_W-1:0] target_slot;
 
-  // Window and search ranges
-  logic                            window_lo_valid_q;
-  logic        [       SLOT_W-1:0] window_lo_q;
-  logic                            window_hi_valid_q;
-  logic        [       SLOT_W-1:0] window_hi_q;
-  logic        [      BOUND_W-1:0] clip_lo;
-  logic        [      BOUND_W-1:0] clip_hi;
-  logic                            clip_empty;
-  logic        [      BOUND_W-1:0] lo_q;
-  logic        [      BOUND_W-1:0] hi_q;
-  logic                            empty_q;
-  logic        [       SLOT_W-1:0] up_lo_q;
-  logic                            up_ok_q;
-  logic        [       SLOT_W-1:0] down_hi_q;
-  logic                            down_ok_q;
+  // Window, clipped to the region, and the split between the two searches
+  logic                           window_lo_valid_q;
+  logic        [      SLOT_W-1:0] window_lo_q;
+  logic                           window_hi_valid_q;
+  logic        [      SLOT_W-1:0] window_hi_q;
+  logic        [     BOUND_W-1:0] region_first;
+  logic        [     BOUND_W-1:0] region_end;
+  logic        [     BOUND_W-1:0] region_end_q;
+  logic        [     BOUND_W-1:0] command_end;
+  logic        [     BOUND_W-1:0] clip_lo;
+  logic        [     BOUND_W-1:0] clip_end;
+  logic        [     BOUND_W-1:0] split;
+  logic        [     BOUND_W-1:0] clip_lo_q;
+  logic        [     BOUND_W-1:0] clip_end_q;
+  logic        [     BOUND_W-1:0] split_q;
+
+  // Free slot searches on both sides of a base, first from the target during the walk
+  logic                           find_start;
+  logic        [     BOUND_W-1:0] find_start_base;
+  logic                           find_req_valid;
+  logic        [      SLOT_W-1:0] find_req_lo;
+  logic        [      SLOT_W-1:0] find_req_hi;
+  logic                           find_req_first;
+  logic                           find_busy;
+  logic                           find_done;
+  logic        [     BOUND_W-1:0] find_base;
+  logic                           find_up_found;
+  logic        [      SLOT_W-1:0] find_up_slot;
+  logic                           find_down_found;
+  logic        [      SLOT_W-1:0] find_down_slot;
+  logic                           find_uncorrectable;
+  logic                           find_usable;
+  logic                           find_up_placed;
+  logic                           find_down_placed;
+
+  // Nearest free slots and the cost of each direction
+  logic                           up_found_q;
+  logic        [      SLOT_W-1:0] up_slot_q;
+  logic                           down_found_q;
+  logic        [      SLOT_W-1:0] down_slot_q;
+  logic        [MOVE_COUNT_W-1:0] chain_count;
+  logic        [MOVE_COUNT_W-1:0] up_count_q;
+  logic        [MOVE_COUNT_W-1:0] down_count_q;
+  logic                           down_capped_q;
+  logic        [      SLOT_W-1:0] up_target_q;
+  logic        [      SLOT_W-1:0] down_target_q;
+  logic        [MOVE_COUNT_W-1:0] desc_room;
+  logic                           choose_up;
+
+  // ACL band walk
+  logic                           walk_up_q;
+  logic        [  PRIORITY_W-1:0] band_q;
+  logic        [      SLOT_W-1:0] band_lo_q;
+  logic        [      SLOT_W-1:0] band_hi_q;
+  logic                           band_beyond;
+  logic                           down_full;
+  plan_state_e                    walk_end_state;
 
   // Result
-  logic        [       SLOT_W-1:0] placed_q;
+  logic        [      SLOT_W-1:0] placed_q;
+  logic        [      SLOT_W-1:0] first_dst_q;
+  logic        [MOVE_COUNT_W-1:0] move_count_q;
+  logic        [MOVE_INDEX_W-1:0] list_base_q;
+  logic                           list_descending_q;
 
-  // Ancestor chain
-  logic        [CHAIN_COUNT_W-1:0] chain_count;
-  logic        [       SLOT_W-1:0] chain_slot        [MOVE_MAX];
+  // Move list port
+  logic                           list_write;
+  logic        [MOVE_INDEX_W-1:0] list_write_index;
+  logic        [      SLOT_W-1:0] list_write_slot;
+  logic        [MOVE_INDEX_W-1:0] list_read_index;
+  logic        [      SLOT_W-1:0] list_read_slot;
+  logic        [      SLOT_W-1:0] scan_slot;
 
-  // Take a command only when idle
-  assign cmd.ready = rst_n && (state == P_IDLE);
+  // Take a command only when idle, and once the searches of the last one have answered
+  assign cmd.ready = rst_n && (state == P_IDLE) && !find_busy;
 
-  // Round the key width up to a power of two, as a shift
+  atc_plan_target #(
+      .PREFIX_LEN_W(PREFIX_LEN_W),
+      .BASE_W      (BASE_W),
+      .SIZE_W      (SIZE_W)
+  ) u_target (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (cmd.valid && cmd.ready),
+      .acl          (acl_q),
+      .rule_priority(priority_q),
+      .prefix_len   (prefix_len_q),
+      .base         (base_q),
+      .size         (size_q),
+      .key_width    (key_width_q),
+      .ready        (target_ready),
+      .target       (target_slot)
+  );
+
+  // Sum the region's end when the command is taken, so the clip and split fit in one cycle
   always_comb begin
-    ceil_log2_width = '0;
-    for (int bit_index = 0; bit_index < KEY_WIDTH_W; bit_index++) begin
-      if (((key_width_q - 1'b1) >> bit_index) != '0) begin
-        ceil_log2_width = SHIFT_W'(bit_index + 1);
-      end
+    command_end = BOUND_W'(region.cfg[cmd.region].base) + BOUND_W'(region.cfg[cmd.region].size);
+    if (command_end > SLOT_END) begin
+      command_end = SLOT_END;
     end
   end
 
-  // Compute the target one step a cycle
-  // Route weight (width-len) over 2^ceil(log2(width)), ACL weight priority over 2^PRIORITY_W
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      span_q <= '0;
-      weight_q <= '0;
-      shift_q <= '0;
-      product_q <= '0;
-      target_q <= '0;
-      target_age <= '0;
-    end else begin
-      span_q <= size_q - 1'b1;
-      if (acl_q) begin
-        weight_q <= WEIGHT_W'(priority_q);
-        shift_q  <= SHIFT_W'(PRIORITY_W);
-      end else begin
-        weight_q <= (KEY_WIDTH_W'(prefix_len_q) > key_width_q) ? '0 :
-            WEIGHT_W'(key_width_q - KEY_WIDTH_W'(prefix_len_q));
-        shift_q <= ceil_log2_width;
-      end
-      product_q <= span_q * weight_q;
-      target_q  <= BOUND_W'(base_q) + BOUND_W'(product_q >> shift_q);
-      if (cmd.valid && cmd.ready) begin
-        target_age <= '0;
-      end else if (target_age != TARGET_AGE_W'(TARGET_STAGES)) begin
-        target_age <= target_age + 1'b1;
-      end
-    end
-  end
-
-  // Clip the exclusive window to the region, inclusive bounds
+  // Clip the exclusive window to the region, as a first slot and an end
   always_comb begin
-    logic [BOUND_W-1:0] region_first;
-    logic [BOUND_W-1:0] region_last;
     logic [BOUND_W-1:0] window_first;
-    logic [BOUND_W-1:0] window_last;
-    logic               below_zero;
+    logic [BOUND_W-1:0] window_end;
     region_first = BOUND_W'(base_q);
-    region_last  = BOUND_W'(base_q) + BOUND_W'(size_q) - 1'b1;
-    if (region_last > LAST_SLOT) begin
-      region_last = LAST_SLOT;
-    end
+    region_end = region_end_q;
     window_first = window_lo_valid_q ? BOUND_W'(window_lo_q) + 1'b1 : region_first;
-    below_zero = window_hi_valid_q && (window_hi_q == '0);
-    window_last = window_hi_valid_q ? BOUND_W'(window_hi_q) - 1'b1 : region_last;
+    window_end = window_hi_valid_q ? BOUND_W'(window_hi_q) : region_end;
     clip_lo = (window_first > region_first) ? window_first : region_first;
-    clip_hi = (window_last < region_last) ? window_last : region_last;
-    clip_empty = (size_q == '0) || below_zero || (clip_lo > clip_hi);
-  end
-
-  // Collect the ancestor chain streamed by the walk
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      chain_count <= '0;
-    end else if (cmd.valid && cmd.ready) begin
-      chain_count <= '0;
-    end else if ((state == P_WALK_WAIT) && trie.chain_valid &&
-                 (chain_count != CHAIN_COUNT_W'(MOVE_MAX))) begin
-      chain_count <= chain_count + 1'b1;
+    clip_end = (window_end < region_end) ? window_end : region_end;
+    if (clip_end < clip_lo) begin
+      clip_end = clip_lo;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if ((state == P_WALK_WAIT) && trie.chain_valid && (chain_count != CHAIN_COUNT_W'(MOVE_MAX))) begin
-      chain_slot[MOVE_INDEX_W'(chain_count)] <= trie.chain_slot;
+  // Split the window at the clamped target, searching up from it and down below it
+  always_comb begin
+    if (target_slot < clip_lo) begin
+      split = clip_lo;
+    end else if (target_slot > clip_end) begin
+      split = clip_end;
+    end else begin
+      split = target_slot;
     end
   end
+
+  // Search from the target while the trie walks, and again from the split if a free slot
+  // lies between the two, where it could change either answer
+  assign find_start = ((state == P_WALK_WAIT) && target_ready && !find_busy && !find_done &&
+                       (target_slot >= region_first) && (target_slot < region_end)) ||
+      ((state == P_FIND) && ((!find_busy && !find_done) ||
+                             (find_done && !find_uncorrectable && !find_usable)));
+  assign find_start_base = (state == P_FIND) ? split_q : target_slot;
+
+  always_comb begin
+    if (find_base < split_q) begin
+      find_usable = !find_up_found || (BOUND_W'(find_up_slot) >= split_q);
+    end else if (find_base > split_q) begin
+      find_usable = !find_down_found || (BOUND_W'(find_down_slot) < split_q);
+    end else begin
+      find_usable = 1'b1;
+    end
+  end
+
+  assign find_up_placed   = find_up_found && (BOUND_W'(find_up_slot) < clip_end_q);
+  assign find_down_placed = find_down_found && (BOUND_W'(find_down_slot) >= clip_lo_q);
+
+  atc_plan_find #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .BOUND_W   (BOUND_W)
+  ) u_find (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (cmd.valid && cmd.ready),
+      .cancel           (state == P_OUTPUT),
+      .start            (find_start),
+      .start_base       (find_start_base),
+      .region_first     (region_first),
+      .region_end       (region_end),
+      .req_valid        (find_req_valid),
+      .req_ready        (free.req_ready),
+      .req_lo           (find_req_lo),
+      .req_hi           (find_req_hi),
+      .req_first        (find_req_first),
+      .rsp_valid        (free.rsp_valid),
+      .rsp_found        (free.rsp_found),
+      .rsp_slot         (free.rsp_slot),
+      .rsp_uncorrectable(free.rsp_uncorrectable),
+      .busy             (find_busy),
+      .done             (find_done),
+      .base             (find_base),
+      .up_found         (find_up_found),
+      .up_slot          (find_up_slot),
+      .down_found       (find_down_found),
+      .down_slot        (find_down_slot),
+      .uncorrectable    (find_uncorrectable)
+  );
+
+  // Route descendants share the list with the ancestors, from the top down
+  assign desc_room = LIST_SIZE - chain_count;
+
+  // Chain entry checked by the up cost scan, nearest ancestor first
+  assign scan_slot = list_read_slot;
+
+  // Up wins ties
+  assign choose_up = up_found_q && (!down_found_q || down_capped_q || (up_count_q <= down_count_q));
+
+  // Walk only beyond the last band, and end the down walk once it ties the up cost
+  assign band_beyond = walk_up_q ? (free.rsp_priority > band_q) : (free.rsp_priority < band_q);
+  assign down_full = !walk_up_q && up_found_q && (down_count_q == up_count_q);
+  assign walk_end_state = (walk_up_q && down_found_q) ? P_NEXT_REQ : P_DECIDE;
 
   // Sequence one command
   always_ff @(posedge clk) begin
@@ -200,23 +285,38 @@ module atc_plan
       slot_q <= '0;
       base_q <= '0;
       size_q <= '0;
+      region_end_q <= '0;
       key_width_q <= '0;
       window_lo_valid_q <= 1'b0;
       window_lo_q <= '0;
       window_hi_valid_q <= 1'b0;
       window_hi_q <= '0;
-      lo_q <= '0;
-      hi_q <= '0;
-      empty_q <= 1'b1;
-      up_lo_q <= '0;
-      up_ok_q <= 1'b0;
-      down_hi_q <= '0;
-      down_ok_q <= 1'b0;
+      clip_lo_q <= '0;
+      clip_end_q <= '0;
+      split_q <= '0;
+      up_found_q <= 1'b0;
+      up_slot_q <= '0;
+      down_found_q <= 1'b0;
+      down_slot_q <= '0;
+      chain_count <= '0;
+      up_count_q <= '0;
+      down_count_q <= '0;
+      down_capped_q <= 1'b0;
+      up_target_q <= '0;
+      down_target_q <= '0;
+      walk_up_q <= 1'b0;
+      band_q <= '0;
+      band_lo_q <= '0;
+      band_hi_q <= '0;
       placed_q <= '0;
+      first_dst_q <= '0;
+      move_count_q <= '0;
+      list_base_q <= '0;
+      list_descending_q <= 1'b0;
     end else begin
       case (state)
         P_IDLE: begin
-          if (cmd.valid) begin
+          if (cmd.valid && cmd.ready) begin
             index_q <= cmd.index;
             opcode_q <= cmd.opcode;
             reason_q <= cmd.reason;
@@ -232,9 +332,18 @@ module atc_plan
             prefix_len_q <= cmd.prefix_len;
             slot_q <= cmd.slot;
             placed_q <= cmd.slot;
+            first_dst_q <= cmd.slot;
+            move_count_q <= '0;
             base_q <= region.cfg[cmd.region].base;
             size_q <= region.cfg[cmd.region].size;
+            region_end_q <= command_end;
             key_width_q <= region.cfg[cmd.region].key_width;
+            up_found_q <= 1'b0;
+            down_found_q <= 1'b0;
+            chain_count <= '0;
+            up_count_q <= '0;
+            down_count_q <= '0;
+            down_capped_q <= 1'b0;
             if ((cmd.opcode != OPC_INSERT) || (cmd.reason != RSN_OK)) begin
               state <= P_OUTPUT;
             end else if (cmd.acl) begin
@@ -251,7 +360,12 @@ module atc_plan
           end
         end
 
+        // Collect the ancestor chain, root first, and then the window
         P_WALK_WAIT: begin
+          if (trie.chain_valid && (chain_count != LIST_SIZE)) begin
+            chain_count <= chain_count + 1'b1;
+            up_target_q <= trie.chain_slot;
+          end
           if (trie.rsp_valid) begin
             window_lo_valid_q <= trie.rsp_lo_valid;
             window_lo_q <= trie.rsp_lo;
@@ -291,60 +405,174 @@ module atc_plan
         end
 
         P_CLIP: begin
-          lo_q <= clip_lo;
-          hi_q <= clip_hi;
-          empty_q <= clip_empty;
-          state <= P_RANGES;
-        end
-
-        // Split the window at the target once it is ready
-        P_RANGES: begin
-          if (target_age == TARGET_AGE_W'(TARGET_STAGES)) begin
-            up_lo_q <= SLOT_W'((target_q > lo_q) ? target_q : lo_q);
-            up_ok_q <= !empty_q && (target_q <= hi_q);
-            down_hi_q <= SLOT_W'(((target_q - 1'b1) < hi_q) ? target_q - 1'b1 : hi_q);
-            down_ok_q <= !empty_q && (target_q > lo_q);
-            state <= P_FIND_UP_REQ;
+          if (target_ready) begin
+            clip_lo_q <= clip_lo;
+            clip_end_q <= clip_end;
+            split_q <= split;
+            state <= P_FIND;
           end
         end
 
-        P_FIND_UP_REQ: begin
-          if (!up_ok_q) begin
-            state <= P_FIND_DOWN_REQ;
-          end else if (free.req_ready) begin
-            state <= P_FIND_UP_WAIT;
-          end
-        end
-
-        P_FIND_UP_WAIT: begin
-          if (free.rsp_valid) begin
-            if (free.rsp_found) begin
-              placed_q <= free.rsp_slot;
+        // Place in the window from the upward search first, else from the downward one
+        P_FIND: begin
+          if (find_done && (find_uncorrectable || find_usable)) begin
+            up_found_q <= find_up_found;
+            up_slot_q <= find_up_slot;
+            down_found_q <= find_down_found;
+            down_slot_q <= find_down_slot;
+            if (find_uncorrectable) begin
+              reason_q <= RSN_ECC_ERROR;
+              state <= P_OUTPUT;
+            end else if (find_up_placed) begin
+              placed_q <= find_up_slot;
+              first_dst_q <= find_up_slot;
+              state <= P_OUTPUT;
+            end else if (find_down_placed) begin
+              placed_q <= find_down_slot;
+              first_dst_q <= find_down_slot;
               state <= P_OUTPUT;
             end else begin
-              state <= P_FIND_DOWN_REQ;
+              state <= P_COST;
             end
           end
         end
 
-        P_FIND_DOWN_REQ: begin
-          if (!down_ok_q) begin
-            reason_q <= RSN_NO_PLACEMENT;
+        // Cost each direction that has a free slot
+        P_COST: begin
+          walk_up_q <= up_found_q;
+          band_q <= priority_q;
+          if (!up_found_q && !down_found_q) begin
+            reason_q <= RSN_REGION_FULL;
             state <= P_OUTPUT;
-          end else if (free.req_ready) begin
-            state <= P_FIND_DOWN_WAIT;
+          end else if (acl_q) begin
+            state <= P_NEXT_REQ;
+          end else if (up_found_q) begin
+            state <= P_SCAN;
+          end else begin
+            state <= P_DESC_REQ;
           end
         end
 
-        P_FIND_DOWN_WAIT: begin
-          if (free.rsp_valid) begin
-            if (free.rsp_found) begin
-              placed_q <= free.rsp_slot;
+        // Count the ancestors below the free slot, nearest first
+        P_SCAN: begin
+          if ((up_count_q != chain_count) && (scan_slot < up_slot_q)) begin
+            up_count_q <= up_count_q + 1'b1;
+          end else begin
+            state <= down_found_q ? P_DESC_REQ : P_DECIDE;
+          end
+        end
+
+        P_DESC_REQ: begin
+          if (trie.req_ready) begin
+            state <= P_DESC_WAIT;
+          end
+        end
+
+        // Collect the max-descendant chain, nearest the window first
+        P_DESC_WAIT: begin
+          if (trie.chain_valid && (down_count_q != desc_room)) begin
+            down_count_q <= down_count_q + 1'b1;
+            if (down_count_q == '0) begin
+              down_target_q <= trie.chain_slot;
+            end
+          end
+          if (trie.rsp_valid) begin
+            down_capped_q <= trie.rsp_capped;
+            if (trie.rsp_uncorrectable) begin
+              reason_q <= RSN_ECC_ERROR;
+              state <= P_OUTPUT;
             end else begin
-              reason_q <= RSN_NO_PLACEMENT;
+              state <= P_DECIDE;
             end
-            state <= P_OUTPUT;
           end
+        end
+
+        // Find the next non-empty band in the walk's direction
+        P_NEXT_REQ: begin
+          if (down_full) begin
+            down_capped_q <= 1'b1;
+            state <= P_DECIDE;
+          end else if (free.req_ready) begin
+            state <= P_NEXT_WAIT;
+          end
+        end
+
+        // Stop at the first band that lies past the free slot
+        P_NEXT_WAIT: begin
+          if (free.rsp_valid) begin
+            band_q <= free.rsp_priority;
+            band_lo_q <= free.rsp_lo;
+            band_hi_q <= free.rsp_hi;
+            if (free.rsp_uncorrectable) begin
+              reason_q <= RSN_ECC_ERROR;
+              state <= P_OUTPUT;
+            end else if (!free.rsp_found || !band_beyond || (free.rsp_lo > free.rsp_hi) ||
+                         (walk_up_q && (free.rsp_lo > up_slot_q)) ||
+                         (!walk_up_q && (free.rsp_hi < down_slot_q))) begin
+              walk_up_q <= 1'b0;
+              band_q <= priority_q;
+              state <= walk_end_state;
+            end else begin
+              state <= P_RULE_REQ;
+            end
+          end
+        end
+
+        P_RULE_REQ: begin
+          if (free.req_ready) begin
+            state <= P_RULE_WAIT;
+          end
+        end
+
+        // Take the band's first rule going up, its last going down
+        P_RULE_WAIT: begin
+          if (free.rsp_valid) begin
+            if (free.rsp_uncorrectable) begin
+              reason_q <= RSN_ECC_ERROR;
+              state <= P_OUTPUT;
+            end else if (!free.rsp_found) begin
+              state <= P_NEXT_REQ;
+            end else if (walk_up_q && (free.rsp_slot < up_slot_q)) begin
+              up_count_q <= up_count_q + 1'b1;
+              if (up_count_q == '0) begin
+                up_target_q <= free.rsp_slot;
+              end
+              state <= P_NEXT_REQ;
+            end else if (!walk_up_q && (free.rsp_slot > down_slot_q)) begin
+              down_count_q <= down_count_q + 1'b1;
+              if (down_count_q == '0) begin
+                down_target_q <= free.rsp_slot;
+              end
+              state <= P_NEXT_REQ;
+            end else begin
+              walk_up_q <= 1'b0;
+              band_q <= priority_q;
+              state <= walk_end_state;
+            end
+          end
+        end
+
+        // Take the cheaper direction and lay out the list read
+        P_DECIDE: begin
+          if (choose_up) begin
+            move_count_q <= up_count_q;
+            first_dst_q <= up_slot_q;
+            placed_q <= (up_count_q == '0) ? up_slot_q : up_target_q;
+            list_base_q <= acl_q ? MOVE_INDEX_W'(up_count_q - 1'b1) :
+                MOVE_INDEX_W'(chain_count - up_count_q);
+            list_descending_q <= acl_q;
+          end else if (down_capped_q) begin
+            // Only a corrupt trie gives a chain longer than the key width, and the list
+            // cannot hold it, so the insert is refused as an unreadable table.
+            reason_q <= RSN_ECC_ERROR;
+          end else begin
+            move_count_q <= down_count_q;
+            first_dst_q <= down_slot_q;
+            placed_q <= (down_count_q == '0) ? down_slot_q : down_target_q;
+            list_base_q <= MOVE_INDEX_W'(LIST_SIZE - down_count_q);
+            list_descending_q <= 1'b0;
+          end
+          state <= P_OUTPUT;
         end
 
         P_OUTPUT: begin
@@ -360,25 +588,73 @@ module atc_plan
     end
   end
 
-  // Trie walk request
-  assign trie.req_valid = rst_n && (state == P_WALK_REQ);
-  assign trie.req_op = TRIE_WALK;
+  // Fill the list with ancestors and ACL up sources from the bottom, down sources from the top
+  always_comb begin
+    list_write = 1'b0;
+    list_write_index = MOVE_INDEX_W'(chain_count);
+    list_write_slot = trie.chain_slot;
+    case (state)
+      P_WALK_WAIT: begin
+        list_write = trie.chain_valid && (chain_count != LIST_SIZE);
+      end
+      P_DESC_WAIT: begin
+        list_write = trie.chain_valid && (down_count_q != desc_room);
+        list_write_index = ~MOVE_INDEX_W'(down_count_q);
+      end
+      P_RULE_WAIT: begin
+        list_write_slot = free.rsp_slot;
+        if (walk_up_q) begin
+          list_write = free.rsp_valid && free.rsp_found && (free.rsp_slot < up_slot_q);
+          list_write_index = MOVE_INDEX_W'(up_count_q);
+        end else begin
+          list_write = free.rsp_valid && free.rsp_found && (free.rsp_slot > down_slot_q);
+          list_write_index = ~MOVE_INDEX_W'(down_count_q);
+        end
+      end
+      default: begin
+        list_write = 1'b0;
+      end
+    endcase
+  end
+
+  // Read the list for the scan, or for the update engine by move index
+  always_comb begin
+    if (state == P_OUTPUT) begin
+      list_read_index = list_descending_q ? list_base_q - plan.move_index :
+          list_base_q + plan.move_index;
+    end else begin
+      list_read_index = MOVE_INDEX_W'(chain_count - up_count_q - 1'b1);
+    end
+  end
+
+  atc_plan_list #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_list (
+      .clk        (clk),
+      .write_valid(list_write),
+      .write_index(list_write_index),
+      .write_slot (list_write_slot),
+      .read_index (list_read_index),
+      .read_slot  (list_read_slot)
+  );
+
+  // Request the walk, then the max-descendant chain above the free slot below
+  assign trie.req_valid = rst_n && ((state == P_WALK_REQ) || (state == P_DESC_REQ));
+  assign trie.req_op = (state == P_DESC_REQ) ? TRIE_MAX_DESC : TRIE_WALK;
   assign trie.req_region = region_q;
   assign trie.req_prefix = prefix_q;
   assign trie.req_len = prefix_len_q;
-  assign trie.req_slot = '0;
+  assign trie.req_slot = down_slot_q;
   assign trie.req_node = '0;
-  assign trie.req_count = '0;
-  logic unused_new_fields;
-  assign unused_new_fields = ^{trie.rsp_capped, free.rsp_priority};
+  assign trie.req_count = up_found_q ? up_count_q : desc_room;
 
   // Free map requests
   always_comb begin
     free.req_valid = 1'b0;
     free.req_op = FREE_FIND;
-    free.req_lo = up_lo_q;
-    free.req_hi = SLOT_W'(hi_q);
-    free.req_first = 1'b1;
+    free.req_lo = find_req_lo;
+    free.req_hi = find_req_hi;
+    free.req_first = find_req_first;
     free.req_used = 1'b0;
     free.req_slot = '0;
     free.req_region = region_q;
@@ -388,14 +664,21 @@ module atc_plan
         free.req_valid = rst_n;
         free.req_op = FREE_BAND_WINDOW;
       end
-      P_FIND_UP_REQ: begin
-        free.req_valid = rst_n && up_ok_q;
+      P_WALK_REQ, P_WALK_WAIT, P_CLIP, P_FIND, P_OUTPUT, P_IDLE: begin
+        free.req_valid = find_req_valid;
       end
-      P_FIND_DOWN_REQ: begin
-        free.req_valid = rst_n && down_ok_q;
-        free.req_lo = SLOT_W'(lo_q);
-        free.req_hi = down_hi_q;
-        free.req_first = 1'b0;
+      P_NEXT_REQ: begin
+        free.req_valid = rst_n && !down_full;
+        free.req_op = FREE_BAND_NEXT;
+        free.req_first = walk_up_q;
+        free.req_priority = band_q;
+      end
+      P_RULE_REQ: begin
+        free.req_valid = rst_n;
+        free.req_lo = band_lo_q;
+        free.req_hi = band_hi_q;
+        free.req_first = walk_up_q;
+        free.req_used = 1'b1;
       end
       default: begin
         free.req_valid = 1'b0;
@@ -423,11 +706,8 @@ module atc_plan
   assign plan.prefix_len = prefix_len_q;
   assign plan.slot = slot_q;
   assign plan.target = placed_q;
-  assign plan.move_count = '0;
-  assign plan.first_dst = placed_q;
-
-  // Read the chain buffer for the move list
-  assign plan.move_src = (CHAIN_COUNT_W'(plan.move_index) < chain_count) ?
-      chain_slot[plan.move_index] : '0;
+  assign plan.move_count = move_count_q;
+  assign plan.first_dst = first_dst_q;
+  assign plan.move_src = (MOVE_COUNT_W'(plan.move_index) < move_count_q) ? list_read_slot : '0;
 
 endmodule

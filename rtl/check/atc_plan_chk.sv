@@ -3,8 +3,9 @@
 module atc_plan_chk
   import atc_pkg::*;
 #(
-    parameter  int SLOT_COUNT = atc_pkg::SLOT_COUNT,
-    localparam int SLOT_W     = $clog2(SLOT_COUNT)
+    parameter  int SLOT_COUNT   = atc_pkg::SLOT_COUNT,
+    localparam int SLOT_W       = $clog2(SLOT_COUNT),
+    localparam int MOVE_INDEX_W = $clog2(MOVE_MAX)
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,7 @@ module atc_plan_chk
     input atc_opcode_e                   cmd_opcode,
     input atc_reason_e                   cmd_reason,
     input logic        [   REGION_W-1:0] cmd_region,
+    input logic                          cmd_acl,
     input logic        [     SLOT_W-1:0] cmd_slot,
 
     input logic                           plan_valid,
@@ -25,6 +27,8 @@ module atc_plan_chk
     input logic        [      SLOT_W-1:0] plan_target,
     input logic        [MOVE_COUNT_W-1:0] plan_move_count,
     input logic        [      SLOT_W-1:0] plan_first_dst,
+    input logic        [MOVE_INDEX_W-1:0] plan_move_index,
+    input logic        [      SLOT_W-1:0] plan_move_src,
 
     input logic                      trie_req_valid,
     input logic                      trie_req_ready,
@@ -39,7 +43,11 @@ module atc_plan_chk
     input atc_free_op_e              free_req_op,
     input logic         [SLOT_W-1:0] free_req_lo,
     input logic         [SLOT_W-1:0] free_req_hi,
+    input logic                      free_req_used,
+    input logic                      free_req_first,
     input logic                      free_rsp_valid,
+    input logic                      free_rsp_found,
+    input logic         [SLOT_W-1:0] free_rsp_slot,
     input logic                      free_rsp_lo_valid,
     input logic         [SLOT_W-1:0] free_rsp_lo,
     input logic                      free_rsp_hi_valid,
@@ -50,21 +58,67 @@ module atc_plan_chk
 
   localparam int BOUND_W = 14;
 
-  logic                          held;
-  logic        [CMD_INDEX_W-1:0] held_index;
-  atc_opcode_e                   held_opcode;
-  atc_reason_e                   held_reason;
-  logic        [   REGION_W-1:0] held_region;
-  logic        [    BOUND_W-1:0] region_first;
-  logic        [    BOUND_W-1:0] region_last;
-  logic                          trie_pending;
-  logic                          free_pending;
-  logic                          band_pending;
-  logic                          placed_ok;
-  logic                          window_lo_valid;
-  logic        [     SLOT_W-1:0] window_lo;
-  logic                          window_hi_valid;
-  logic        [     SLOT_W-1:0] window_hi;
+  logic                           held;
+  logic        [ CMD_INDEX_W-1:0] held_index;
+  atc_opcode_e                    held_opcode;
+  atc_reason_e                    held_reason;
+  logic        [    REGION_W-1:0] held_region;
+  logic                           held_acl;
+  logic        [     BOUND_W-1:0] region_first;
+  logic        [     BOUND_W-1:0] region_last;
+  logic                           trie_pending;
+  logic                           walk_pending;
+  logic        [             1:0] free_count;
+  logic        [             1:0] free_band;
+  logic        [             1:0] free_search;
+  logic        [             1:0] free_first;
+  logic                           free_take;
+  logic                           free_pop;
+  logic                           push_index;
+  logic                           band_pending;
+  logic                           search_pending;
+  logic                           placed_ok;
+  logic                           moving;
+  logic                           window_lo_valid;
+  logic        [      SLOT_W-1:0] window_lo;
+  logic                           window_hi_valid;
+  logic        [      SLOT_W-1:0] window_hi;
+  logic                           free_seen;
+  logic                           free_seen_up;
+  logic        [      SLOT_W-1:0] free_slot_up;
+  logic                           free_seen_down;
+  logic        [      SLOT_W-1:0] free_slot_down;
+  logic                           search_first;
+  logic        [MOVE_COUNT_W-1:0] last_index;
+
+  // Free map requests in flight, oldest at index 0: up to two searches, or one band operation
+  assign free_take = free_req_valid && free_req_ready;
+  assign free_pop = free_rsp_valid && (free_count != '0);
+  assign push_index = (free_count - 2'(free_pop)) != '0;
+  assign band_pending = free_band[0] && (free_count != '0);
+  assign search_pending = free_search[0] && (free_count != '0);
+  assign search_first = free_first[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_count  <= '0;
+      free_band   <= '0;
+      free_search <= '0;
+      free_first  <= '0;
+    end else begin
+      if (free_pop) begin
+        free_band[0]   <= free_band[1];
+        free_search[0] <= free_search[1];
+        free_first[0]  <= free_first[1];
+      end
+      if (free_take) begin
+        free_band[push_index]   <= free_req_op != FREE_FIND;
+        free_search[push_index] <= (free_req_op == FREE_FIND) && !free_req_used;
+        free_first[push_index]  <= free_req_first;
+      end
+      free_count <= free_count + 2'(free_take) - 2'(free_pop);
+    end
+  end
 
   // Remember the command in flight
   always_ff @(posedge clk) begin
@@ -74,13 +128,18 @@ module atc_plan_chk
       held_opcode <= OPC_NONE;
       held_reason <= RSN_OK;
       held_region <= '0;
+      held_acl <= 1'b0;
       trie_pending <= 1'b0;
-      free_pending <= 1'b0;
-      band_pending <= 1'b0;
+      walk_pending <= 1'b0;
       window_lo_valid <= 1'b0;
       window_lo <= '0;
       window_hi_valid <= 1'b0;
       window_hi <= '0;
+      free_seen <= 1'b0;
+      free_seen_up <= 1'b0;
+      free_slot_up <= '0;
+      free_seen_down <= 1'b0;
+      free_slot_down <= '0;
     end else begin
       if (cmd_valid && cmd_ready) begin
         held <= 1'b1;
@@ -88,27 +147,22 @@ module atc_plan_chk
         held_opcode <= cmd_opcode;
         held_reason <= cmd_reason;
         held_region <= cmd_region;
+        held_acl <= cmd_acl;
+        free_seen <= 1'b0;
+        free_seen_up <= 1'b0;
+        free_seen_down <= 1'b0;
       end else if (plan_valid && plan_ready) begin
         held <= 1'b0;
       end
       if (trie_req_valid && trie_req_ready) begin
         trie_pending <= 1'b1;
+        walk_pending <= (trie_req_op == TRIE_WALK);
       end else if (trie_rsp_valid) begin
         trie_pending <= 1'b0;
+        walk_pending <= 1'b0;
       end
-      if (free_req_valid && free_req_ready) begin
-        free_pending <= 1'b1;
-      end else if (free_rsp_valid) begin
-        free_pending <= 1'b0;
-      end
-      if (free_req_valid && free_req_ready) begin
-        band_pending <= (free_req_op == FREE_BAND_WINDOW);
-      end else if (free_rsp_valid) begin
-        band_pending <= 1'b0;
-      end
-
-      // Keep the last window given by the trie walk or the band table
-      if (trie_rsp_valid) begin
+      // Keep the window given by the trie walk or the band table
+      if (trie_rsp_valid && walk_pending) begin
         window_lo_valid <= trie_rsp_lo_valid;
         window_lo <= trie_rsp_lo;
         window_hi_valid <= trie_rsp_hi_valid;
@@ -119,13 +173,28 @@ module atc_plan_chk
         window_hi_valid <= free_rsp_hi_valid;
         window_hi <= free_rsp_hi;
       end
+
+      // Keep the free slots the map reported for this command
+      if (free_rsp_valid && search_pending && free_rsp_found) begin
+        free_seen <= 1'b1;
+        if (search_first) begin
+          free_seen_up <= 1'b1;
+          free_slot_up <= free_rsp_slot;
+        end else begin
+          free_seen_down <= 1'b1;
+          free_slot_down <= free_rsp_slot;
+        end
+      end
     end
   end
 
   assign region_first = BOUND_W'(region_cfg[held_region].base);
   assign region_last = BOUND_W'(region_cfg[held_region].base) +
       BOUND_W'(region_cfg[held_region].size) - 1'b1;
-  assign placed_ok = (held_opcode == OPC_INSERT) && (plan_reason == RSN_OK);
+  assign placed_ok = (held_opcode == OPC_INSERT) && (held_reason == RSN_OK) &&
+      (plan_reason == RSN_OK);
+  assign moving = placed_ok && (plan_move_count != '0);
+  assign last_index = plan_move_count - 1'b1;
 
   // Handshakes
   a_cmd_hold :
@@ -153,6 +222,10 @@ module atc_plan_chk
       plan_reason
   ) && $stable(
       plan_target
+  ) && $stable(
+      plan_move_count
+  ) && $stable(
+      plan_first_dst
   ))
   else $error("plan: plan changed while waiting");
 
@@ -171,6 +244,8 @@ module atc_plan_chk
       free_req_lo
   ) && $stable(
       free_req_hi
+  ) && $stable(
+      free_req_used
   ))
   else $error("plan: free request changed while waiting");
 
@@ -195,25 +270,43 @@ module atc_plan_chk
   assert property (@(posedge clk) disable iff (!rst_n) trie_pending |-> !trie_req_valid)
   else $error("plan: trie request while one is outstanding");
 
-  a_one_free_request :
-  assert property (@(posedge clk) disable iff (!rst_n) free_pending |-> !free_req_valid)
-  else $error("plan: free request while one is outstanding");
+  a_free_requests_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) (free_count == 2'd2) |-> !free_req_valid)
+  else $error("plan: third free request while two are outstanding");
+
+  a_band_op_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_req_valid && (free_req_op != FREE_FIND) |-> free_count == '0)
+  else $error("plan: band operation sent behind another free request");
+
+  a_nothing_behind_band :
+  assert property (@(posedge clk) disable iff (!rst_n) free_req_valid |-> !band_pending)
+  else $error("plan: free request sent behind a band operation");
+
+  a_free_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) free_rsp_valid |-> free_count != '0)
+  else $error("plan: free response with no request outstanding");
+
+  a_free_idle_between_commands :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_ready |-> free_count == '0)
+  else $error("plan: command taken with free map searches in flight");
 
   a_find_range_ordered :
   assert property (@(posedge clk) disable iff (!rst_n)
       free_req_valid && (free_req_op == FREE_FIND) |-> free_req_lo <= free_req_hi)
   else $error("plan: empty search range sent");
 
+  a_find_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_req_valid && (free_req_op == FREE_FIND) |->
+      (BOUND_W'(free_req_lo) >= region_first) && (BOUND_W'(free_req_hi) <= region_last))
+  else $error("plan: search range outside the region");
+
   // Plan contents
   a_same_command :
   assert property (@(posedge clk) disable iff (!rst_n)
       plan_valid |-> (plan_index == held_index) && (plan_opcode == held_opcode))
   else $error("plan: command fields changed");
-
-  a_no_moves :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      plan_valid |-> (plan_move_count == '0) && (plan_first_dst == plan_target))
-  else $error("plan: moves planned");
 
   a_pass_through :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -225,26 +318,72 @@ module atc_plan_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       plan_valid && (held_opcode == OPC_INSERT) && (held_reason == RSN_OK) |->
       (plan_reason == RSN_OK) || (plan_reason == RSN_DUPLICATE_PREFIX) ||
-      (plan_reason == RSN_ECC_ERROR) || (plan_reason == RSN_NO_PLACEMENT))
+      (plan_reason == RSN_ECC_ERROR) || (plan_reason == RSN_REGION_FULL))
   else $error("plan: unexpected insert reason");
+
+  a_full_without_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && (held_opcode == OPC_INSERT) && (held_reason == RSN_OK) &&
+      (plan_reason == RSN_REGION_FULL) |-> !free_seen)
+  else $error("plan: region full although the free map gave a slot");
+
+  a_moves_only_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && !placed_ok |-> plan_move_count == '0)
+  else $error("plan: moves planned for a command that places nothing");
 
   a_target_in_region :
   assert property (@(posedge clk) disable iff (!rst_n)
       plan_valid && placed_ok |->
       (BOUND_W'(plan_target) >= region_first) && (BOUND_W'(plan_target) <= region_last))
-  else $error("plan: target outside the region");
+  else $error("plan: target outside the placement region");
 
-  a_target_in_window :
+  a_route_target_in_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_valid && placed_ok |->
+      plan_valid && placed_ok && !held_acl && (plan_move_count == '0) |->
       (!window_lo_valid || (plan_target > window_lo)) &&
       (!window_hi_valid || (plan_target < window_hi)))
-  else $error("plan: target outside the placement window");
+  else $error("plan: route target outside the placement window");
 
-  a_find_in_region :
+  a_route_move_target :
   assert property (@(posedge clk) disable iff (!rst_n)
-      free_req_valid && (free_req_op == FREE_FIND) |->
-      (BOUND_W'(free_req_lo) >= region_first) && (BOUND_W'(free_req_hi) <= region_last))
-  else $error("plan: search range outside the region");
+      plan_valid && moving && !held_acl |->
+      (window_hi_valid && (plan_target == window_hi) && (plan_first_dst > plan_target)) ||
+      (window_lo_valid && (plan_target == window_lo) && (plan_first_dst < plan_target)))
+  else $error("plan: route move target is neither end of the window");
+
+  // Move list
+  a_move_count_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid |->
+      (plan_move_count <= MOVE_COUNT_W'(held_acl ? PRIORITY_COUNT - 1 : MOVE_MAX)))
+  else $error("plan: move count past the list");
+
+  a_first_dst_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && placed_ok |->
+      (free_seen_up && (plan_first_dst == free_slot_up)) ||
+      (free_seen_down && (plan_first_dst == free_slot_down)))
+  else $error("plan: first destination was not given as free");
+
+  a_no_moves_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && placed_ok && (plan_move_count == '0) |-> plan_first_dst == plan_target)
+  else $error("plan: target differs from the free slot without moves");
+
+  a_target_last_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && moving && (MOVE_COUNT_W'(plan_move_index) == last_index) |->
+      plan_move_src == plan_target)
+  else $error("plan: target is not the last source");
+
+  a_source_between :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && moving && (MOVE_COUNT_W'(plan_move_index) < plan_move_count) |->
+      ((plan_first_dst > plan_target) && (plan_move_src < plan_first_dst) &&
+       (plan_move_src >= plan_target)) ||
+      ((plan_first_dst < plan_target) && (plan_move_src > plan_first_dst) &&
+       (plan_move_src <= plan_target)))
+  else $error("plan: move source outside the span from the free slot to the target");
 
 endmodule
