@@ -26,26 +26,21 @@ module atc_shuf
 
   localparam int SLOT_W = $clog2(SLOT_COUNT);
   localparam int DEV_WORD_W = KEY_WIDTH + TABLE_W + 1;
-  localparam int WORD_FLAG_W = DEV_WORD_W - KEY_WIDTH;
   localparam int PREFIX_W = (KEY_WIDTH < ROUTE_KEY_MAX) ? KEY_WIDTH : ROUTE_KEY_MAX;
   localparam int PREFIX_LEN_W = $clog2(PREFIX_W + 1);
   localparam int CPL_SLOT_W = 16;
+  localparam int CPL_MOVES_W = 16;
   localparam int CPL_KEY_W = atc_pkg::KEY_WIDTH;
-  localparam int FAULT_SLOT_W = 12;
-  localparam int BUSY_SLOT_W = 12;
 
   // Searches accepted before a command entered execute have read their action after this many
   // cycles; the margin over the device latency is the lookup pipeline's
   localparam int LOOKUP_WAIT = DEVICE_LATENCY_MAX + (LOOKUP_LATENCY_MAX - atc_pkg::DEVICE_LATENCY_MAX);
   localparam int WAIT_W = $clog2(LOOKUP_WAIT + 1);
 
-  // Fault detail layout
-  localparam int DETAIL_OP_LSB = 0;
-  localparam int DETAIL_MISSING_BIT = 8;
-
   typedef enum logic [3:0] {
     SHUF_IDLE,
     SHUF_FETCH,
+    SHUF_MOVES,
     SHUF_INSTALL,
     SHUF_INVALIDATE,
     SHUF_MODIFY_WAIT,
@@ -53,7 +48,10 @@ module atc_shuf
     SHUF_COMMIT,
     SHUF_WITHDRAW,
     SHUF_FENCE_WAIT,
+    SHUF_FLUSH,
+    SHUF_REPAIR,
     SHUF_STUCK_RECORD,
+    SHUF_ROLLBACK,
     SHUF_COMPLETE
   } shuf_state_e;
 
@@ -63,7 +61,6 @@ module atc_shuf
   // Command registers
   logic [CMD_INDEX_W-1:0] index_q;
   atc_opcode_e opcode_q;
-  logic rejected_q;
   logic [REGION_W-1:0] region_q;
   logic acl_q;
   logic [HANDLE_FIELD_W-1:0] handle_field_q;
@@ -86,14 +83,34 @@ module atc_shuf
   logic cpl_slot_valid_d;
   logic cpl_rule_q;
   logic cpl_rule_d;
+  logic moves_valid_q;
+  logic moves_valid_d;
 
   logic [WAIT_W-1:0] wait_count_q;
   logic wait_over;
   logic busy_q;
   logic busy_d;
   logic exec_done_q;
-  logic plan_taken;
+  logic plan_start;
+  logic plan_moves;
   logic cpl_taken;
+  logic repair_taken;
+
+  // Device ops and trie insert of an install, joined once both have answered
+  logic rollback_sent_q;
+  logic stuck_q;
+  logic ops_seen_q;
+  logic ops_good_q;
+  logic ops_stuck_q;
+  logic trie_seen_q;
+  logic trie_good_q;
+  logic trie_full_q;
+  logic ops_seen;
+  logic ops_good;
+  logic ops_stuck;
+  logic trie_seen;
+  logic trie_good;
+  logic trie_full;
 
   // Sub-sequencer controls
   logic ops_install_start;
@@ -103,11 +120,21 @@ module atc_shuf
   logic ops_done;
   logic ops_succeeded;
   logic ops_invalidate_failed;
+  logic ops_failed_on_source;
   logic ops_error_valid;
   atc_tcam_op_e ops_error_op;
   logic ops_error_missing;
+  logic [SLOT_W-1:0] ops_error_slot;
+  logic [DEV_WORD_W-1:0] probe_data;
+  logic [DEV_WORD_W-1:0] probe_mask;
+  logic probe_entry_valid;
+  logic probe_error;
   logic commit_fetch_start;
+  logic commit_trie_start;
   logic commit_insert_start;
+  logic commit_rollback_start;
+  logic commit_trie_answer;
+  logic commit_trie_uncorrectable;
   logic commit_delete_start;
   logic commit_modify_start;
   logic commit_done;
@@ -115,31 +142,67 @@ module atc_shuf
   logic commit_trie_full;
   logic commit_fetch_capture;
 
-  // Fault source registers
-  logic rec_valid_q;
-  atc_fault_t rec_q;
-  logic stuck_post;
-  logic record_pending;
-  logic rec_drop_q;
-  logic [EVENT_COUNT-1:0] event_q;
-  logic [EVENT_COUNT-1:0] event_d;
-  logic [REGION_COUNT-1:0] stuck_region_q;
-  logic [DEV_WORD_W-1:0] data_word;
-  logic [DEV_WORD_W-1:0] mask_word;
+  // Shared sequencer operands and loops
+  logic [SLOT_W-1:0] ops_slot;
+  logic [SLOT_W-1:0] ops_source;
+  logic [DEV_WORD_W-1:0] ops_data_word;
+  logic [DEV_WORD_W-1:0] ops_mask_word;
+  logic [ACTION_W-1:0] ops_action;
+  logic ops_move_start;
+  logic ops_loop_invalidate_start;
+  logic ops_rewrite_start;
+  logic ops_probe_start;
+  logic ops_sweep_active;
+  logic ops_sweep_issue;
+  logic ops_sweep_taken;
+  logic ops_sweep_answer_valid;
+  logic ops_sweep_answer_error;
+  logic [SLOT_W-1:0] commit_slot;
+  logic [SLOT_W-1:0] commit_source;
+  logic [REGION_W-1:0] commit_region;
+  logic commit_acl;
+  logic [HANDLE_W-1:0] commit_handle;
+  logic [PRIORITY_W-1:0] commit_priority;
+  logic [ACTION_W-1:0] commit_action;
+  logic [KEY_WIDTH-1:0] commit_key;
+  logic [KEY_WIDTH-1:0] commit_mask;
+  logic [PREFIX_W-1:0] commit_prefix;
+  logic [PREFIX_LEN_W-1:0] commit_prefix_len;
+  logic [NODE_W-1:0] commit_node;
+  logic commit_loop_fetch_start;
+  logic commit_move_start;
+  logic commit_copy_start;
+  logic commit_flush_slot_start;
+  logic commit_flush_tables_start;
+  logic move_start;
+  logic move_done;
+  logic move_device_error;
+  logic move_stuck;
+  logic move_ecc_error;
+  logic move_moved;
+  logic [MOVE_COUNT_W-1:0] moves_done;
+  logic flush_start;
+  logic flush_done;
+  logic flush_clean;
+  logic repair_active;
+  logic repair_post_request;
 
-  assign plan_taken = plan.valid && plan.ready;
+  // Fault source
+  logic stuck_post;
+  logic record_busy;
+  logic [SLOT_W-1:0] stuck_slot;
+  logic [REGION_W-1:0] stuck_region;
+  logic stuck_record;
+
+  assign plan_start = (state_q == SHUF_IDLE) && plan.valid && !repair.req_valid && rst_n;
+  assign plan_moves = (plan.opcode == OPC_INSERT) && (plan.reason == RSN_OK) && (plan.move_count != '0);
   assign cpl_taken = cpl.valid && cpl.ready;
+  assign repair_taken = repair.req_valid && repair.req_ready;
   assign wait_over = (wait_count_q == WAIT_W'(LOOKUP_WAIT));
 
-  // Build the device words
-  assign data_word = {1'b0, TABLE_W'(region_q), rule_key_q};
-  assign mask_word = {{WORD_FLAG_W{1'b1}}, rule_mask_q};
-
-  // Accept a plan only in idle
-  assign plan.ready = (state_q == SHUF_IDLE) && rst_n;
-
-  // Moves are not executed, so the move list stays at its first entry
-  assign plan.move_index = '0;
+  // Start a plan only in idle, and let a waiting repair go first. The move list is read while
+  // the plan is offered, so a plan with moves is taken once its last move is done.
+  assign plan.ready = rst_n && ((plan_start && !plan_moves) || ((state_q == SHUF_MOVES) && move_done));
 
   // Command sequence
   always_comb begin
@@ -147,32 +210,47 @@ module atc_shuf
     reason_d = reason_q;
     cpl_slot_valid_d = cpl_slot_valid_q;
     cpl_rule_d = cpl_rule_q;
+    moves_valid_d = moves_valid_q;
     busy_d = busy_q;
     ops_install_start = 1'b0;
     ops_invalidate_start = 1'b0;
     ops_withdraw_start = 1'b0;
     ops_action_start = 1'b0;
     commit_fetch_start = 1'b0;
+    commit_trie_start = 1'b0;
     commit_insert_start = 1'b0;
+    commit_rollback_start = 1'b0;
     commit_delete_start = 1'b0;
     commit_modify_start = 1'b0;
+    move_start = 1'b0;
+    flush_start = 1'b0;
     stuck_post = 1'b0;
     unique case (state_q)
       SHUF_IDLE: begin
         reason_d = RSN_OK;
         cpl_slot_valid_d = 1'b0;
         cpl_rule_d = 1'b0;
+        moves_valid_d = 1'b0;
         busy_d = 1'b0;
-        if (plan_taken) begin
+        if (repair_taken) begin
+          state_d = SHUF_REPAIR;
+        end else if (plan_start) begin
           if (plan.reason != RSN_OK) begin
             reason_d = plan.reason;
             state_d  = SHUF_COMPLETE;
           end else begin
             unique case (plan.opcode)
               OPC_INSERT: begin
-                ops_install_start = 1'b1;
-                busy_d = 1'b1;
-                state_d = SHUF_INSTALL;
+                commit_trie_start = !plan.acl;
+                if (plan.move_count != '0) begin
+                  move_start = 1'b1;
+                  moves_valid_d = 1'b1;
+                  state_d = SHUF_MOVES;
+                end else begin
+                  ops_install_start = 1'b1;
+                  busy_d = 1'b1;
+                  state_d = SHUF_INSTALL;
+                end
               end
               OPC_DELETE, OPC_MODIFY_ACTION, OPC_READ: begin
                 commit_fetch_start = 1'b1;
@@ -183,8 +261,8 @@ module atc_shuf
                 state_d = SHUF_FENCE_WAIT;
               end
               OPC_FLUSH_REGION: begin
-                reason_d = RSN_UNSUPPORTED;
-                state_d  = SHUF_COMPLETE;
+                flush_start = 1'b1;
+                state_d = SHUF_FLUSH;
               end
               default: begin
                 reason_d = RSN_UNKNOWN_OPCODE;
@@ -214,18 +292,49 @@ module atc_shuf
         end
       end
 
+      // Open the target slot, then write the new rule where the last move left
+      SHUF_MOVES: begin
+        if (move_done) begin
+          if (move_stuck || move_device_error || move_ecc_error) begin
+            reason_d = move_ecc_error ? RSN_ECC_ERROR : RSN_DEVICE_ERROR;
+            state_d  = SHUF_ROLLBACK;
+          end else begin
+            ops_install_start = 1'b1;
+            busy_d = 1'b1;
+            state_d = SHUF_INSTALL;
+          end
+        end
+      end
+
+      // A route rule's trie node is inserted while its device ops run; an install that failed
+      // takes the node back, and a node that could not be inserted takes the rule back
       SHUF_INSTALL: begin
-        if (ops_done) begin
-          if (ops_succeeded) begin
+        if (ops_seen && trie_seen) begin
+          if (ops_good && trie_good) begin
             commit_insert_start = 1'b1;
             state_d = SHUF_COMMIT;
-          end else if (ops_invalidate_failed) begin
-            reason_d = RSN_DEVICE_ERROR;
-            state_d  = SHUF_STUCK_RECORD;
+          end else if (ops_good) begin
+            reason_d = trie_full ? RSN_TRIE_FULL : RSN_ECC_ERROR;
+            ops_withdraw_start = 1'b1;
+            state_d = SHUF_WITHDRAW;
           end else begin
             reason_d = RSN_DEVICE_ERROR;
-            state_d  = SHUF_COMPLETE;
+            state_d  = SHUF_ROLLBACK;
           end
+        end
+      end
+
+      // Take back the new rule's trie node, once the trie has answered, after a failed move
+      // or install
+      SHUF_ROLLBACK: begin
+        if (!rollback_sent_q && trie_seen) begin
+          if (trie_good && !acl_q) begin
+            commit_rollback_start = 1'b1;
+          end else begin
+            state_d = stuck_q ? SHUF_STUCK_RECORD : SHUF_COMPLETE;
+          end
+        end else if (rollback_sent_q && commit_done) begin
+          state_d = stuck_q ? SHUF_STUCK_RECORD : SHUF_COMPLETE;
         end
       end
 
@@ -259,14 +368,8 @@ module atc_shuf
 
       SHUF_COMMIT: begin
         if (commit_done) begin
-          if (commit_trie_full || commit_uncorrectable) begin
-            reason_d = commit_trie_full ? RSN_TRIE_FULL : RSN_ECC_ERROR;
-            ops_withdraw_start = 1'b1;
-            state_d = SHUF_WITHDRAW;
-          end else begin
-            cpl_slot_valid_d = 1'b1;
-            state_d = SHUF_COMPLETE;
-          end
+          cpl_slot_valid_d = 1'b1;
+          state_d = SHUF_COMPLETE;
         end
       end
 
@@ -288,11 +391,31 @@ module atc_shuf
         end
       end
 
+      SHUF_FLUSH: begin
+        if (flush_done) begin
+          if (flush_clean) begin
+            state_d = SHUF_COMPLETE;
+          end else begin
+            reason_d = RSN_DEVICE_ERROR;
+            state_d  = SHUF_STUCK_RECORD;
+          end
+        end
+      end
+
+      // A failed repair closes its region before the scrub hears the outcome
+      SHUF_REPAIR: begin
+        if (repair.done_valid) begin
+          state_d = SHUF_IDLE;
+        end else if (repair_post_request) begin
+          state_d = SHUF_STUCK_RECORD;
+        end
+      end
+
       // Degrade the region once the last update error record has gone out
       SHUF_STUCK_RECORD: begin
-        if (!rec_valid_q) begin
+        if (!record_busy) begin
           stuck_post = 1'b1;
-          state_d = SHUF_COMPLETE;
+          state_d = repair_active ? SHUF_REPAIR : SHUF_COMPLETE;
         end
       end
 
@@ -314,7 +437,6 @@ module atc_shuf
     if (!rst_n) begin
       index_q <= '0;
       opcode_q <= OPC_NONE;
-      rejected_q <= 1'b0;
       region_q <= '0;
       acl_q <= 1'b0;
       handle_field_q <= '0;
@@ -327,12 +449,11 @@ module atc_shuf
       rule_key_q <= '0;
       rule_mask_q <= '0;
       rule_node_q <= '0;
-    end else if (plan_taken) begin
+    end else if (plan_start) begin
       index_q <= plan.index;
       opcode_q <= plan.opcode;
-      rejected_q <= (plan.reason != RSN_OK);
       region_q <= plan.region;
-      acl_q <= plan.acl;
+      acl_q <= (plan.opcode == OPC_FLUSH_REGION) ? region.cfg[plan.region].acl : plan.acl;
       handle_field_q <= plan.handle_field;
       handle_q <= plan.handle;
       prefix_q <= plan.prefix;
@@ -343,7 +464,7 @@ module atc_shuf
       rule_key_q <= plan.key;
       rule_mask_q <= plan.mask;
       rule_node_q <= '0;
-    end else if (commit_fetch_capture) begin
+    end else if (commit_fetch_capture && (state_q == SHUF_FETCH)) begin
       // Keep the new action of a MODIFY_ACTION
       rule_priority_q <= shadow.entry_rsp_priority;
       rule_key_q <= shadow.entry_rsp_key;
@@ -362,6 +483,7 @@ module atc_shuf
       reason_q <= RSN_OK;
       cpl_slot_valid_q <= 1'b0;
       cpl_rule_q <= 1'b0;
+      moves_valid_q <= 1'b0;
       busy_q <= 1'b0;
       wait_count_q <= '0;
       exec_done_q <= 1'b0;
@@ -370,12 +492,63 @@ module atc_shuf
       reason_q <= reason_d;
       cpl_slot_valid_q <= cpl_slot_valid_d;
       cpl_rule_q <= cpl_rule_d;
+      moves_valid_q <= moves_valid_d;
       busy_q <= busy_d;
       exec_done_q <= cpl_taken;
-      if (plan_taken) begin
+      if (plan_start) begin
         wait_count_q <= WAIT_W'(1);
       end else if (!wait_over) begin
         wait_count_q <= wait_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Join the install's device ops and the trie insert sent at the command's start
+  assign ops_seen  = ops_seen_q || ops_done;
+  assign ops_good  = ops_seen_q ? ops_good_q : ops_succeeded;
+  assign ops_stuck = ops_seen_q ? ops_stuck_q : ops_invalidate_failed;
+  assign trie_seen = trie_seen_q || commit_trie_answer;
+  assign trie_good = trie_seen_q ? trie_good_q : !(commit_trie_full || commit_trie_uncorrectable);
+  assign trie_full = trie_seen_q ? trie_full_q : commit_trie_full;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ops_seen_q  <= 1'b0;
+      ops_good_q  <= 1'b0;
+      ops_stuck_q <= 1'b0;
+      trie_seen_q <= 1'b0;
+      trie_good_q <= 1'b0;
+      trie_full_q <= 1'b0;
+    end else if (plan_start) begin
+      ops_seen_q  <= 1'b0;
+      trie_seen_q <= !commit_trie_start;
+      trie_good_q <= 1'b1;
+      trie_full_q <= 1'b0;
+    end else begin
+      if ((state_q == SHUF_INSTALL) && ops_done) begin
+        ops_seen_q  <= 1'b1;
+        ops_good_q  <= ops_succeeded;
+        ops_stuck_q <= ops_invalidate_failed;
+      end
+      if (commit_trie_answer) begin
+        trie_seen_q <= 1'b1;
+        trie_good_q <= !(commit_trie_full || commit_trie_uncorrectable);
+        trie_full_q <= commit_trie_full;
+      end
+    end
+  end
+
+  // Remember a stuck slot and the sent take-back across the rollback
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rollback_sent_q <= 1'b0;
+      stuck_q <= 1'b0;
+    end else begin
+      if (state_q != SHUF_ROLLBACK) begin
+        rollback_sent_q <= 1'b0;
+        stuck_q <= (state_q == SHUF_MOVES) ? move_stuck : ops_stuck;
+      end else if (commit_rollback_start) begin
+        rollback_sent_q <= 1'b1;
       end
     end
   end
@@ -385,25 +558,40 @@ module atc_shuf
       .SLOT_COUNT(SLOT_COUNT),
       .KEY_WIDTH (KEY_WIDTH)
   ) u_ops (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .install_start    (ops_install_start),
-      .invalidate_start (ops_invalidate_start),
-      .withdraw_start   (ops_withdraw_start),
-      .action_start     (ops_action_start),
-      .slot             (work_slot_q),
-      .data_word        (data_word),
-      .mask_word        (mask_word),
-      .action_value     (rule_action_q),
-      .q_busy           (free.q_busy),
-      .done             (ops_done),
-      .succeeded        (ops_succeeded),
-      .invalidate_failed(ops_invalidate_failed),
-      .error_valid      (ops_error_valid),
-      .error_op         (ops_error_op),
-      .error_missing    (ops_error_missing),
-      .dev              (dev),
-      .action           (action)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .install_start     (ops_install_start),
+      .invalidate_start  (ops_invalidate_start || ops_loop_invalidate_start),
+      .withdraw_start    (ops_withdraw_start),
+      .action_start      (ops_action_start),
+      .move_start        (ops_move_start),
+      .rewrite_start     (ops_rewrite_start),
+      .probe_start       (ops_probe_start),
+      .slot              (ops_slot),
+      .sweep_active      (ops_sweep_active),
+      .sweep_issue       (ops_sweep_issue),
+      .sweep_taken       (ops_sweep_taken),
+      .sweep_answer_valid(ops_sweep_answer_valid),
+      .sweep_answer_error(ops_sweep_answer_error),
+      .source_slot       (ops_source),
+      .data_word         (ops_data_word),
+      .mask_word         (ops_mask_word),
+      .action_value      (ops_action),
+      .q_busy            (free.q_busy),
+      .done              (ops_done),
+      .succeeded         (ops_succeeded),
+      .invalidate_failed (ops_invalidate_failed),
+      .failed_on_source  (ops_failed_on_source),
+      .probe_data        (probe_data),
+      .probe_mask        (probe_mask),
+      .probe_entry_valid (probe_entry_valid),
+      .probe_error       (probe_error),
+      .error_valid       (ops_error_valid),
+      .error_op          (ops_error_op),
+      .error_missing     (ops_error_missing),
+      .error_slot        (ops_error_slot),
+      .dev               (dev),
+      .action            (action)
   );
 
   // State access and commit sequencer
@@ -411,34 +599,144 @@ module atc_shuf
       .SLOT_COUNT(SLOT_COUNT),
       .KEY_WIDTH (KEY_WIDTH)
   ) u_commit (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .fetch_start  (commit_fetch_start),
-      .insert_start (commit_insert_start),
-      .delete_start (commit_delete_start),
-      .modify_start (commit_modify_start),
-      .slot         (work_slot_q),
-      .region       (region_q),
-      .acl          (acl_q),
-      .handle       (handle_q),
-      .rule_priority(rule_priority_q),
-      .rule_action  (rule_action_q),
-      .key          (rule_key_q),
-      .mask         (rule_mask_q),
-      .prefix       (prefix_q),
-      .prefix_len   (prefix_len_q),
-      .node         (rule_node_q),
-      .done         (commit_done),
-      .uncorrectable(commit_uncorrectable),
-      .trie_full    (commit_trie_full),
-      .fetch_capture(commit_fetch_capture),
-      .shadow       (shadow),
-      .trie         (trie),
-      .free         (free)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fetch_start       (commit_fetch_start || commit_loop_fetch_start),
+      .trie_insert_start (commit_trie_start),
+      .insert_region     (plan.region),
+      .insert_prefix     (plan.prefix),
+      .insert_len        (plan.prefix_len),
+      .insert_slot       (plan.target),
+      .insert_start      (commit_insert_start),
+      .rollback_start    (commit_rollback_start),
+      .delete_start      (commit_delete_start),
+      .modify_start      (commit_modify_start),
+      .move_start        (commit_move_start),
+      .copy_start        (commit_copy_start),
+      .flush_slot_start  (commit_flush_slot_start),
+      .flush_tables_start(commit_flush_tables_start),
+      .slot              (commit_slot),
+      .source            (commit_source),
+      .region            (commit_region),
+      .acl               (commit_acl),
+      .handle            (commit_handle),
+      .rule_priority     (commit_priority),
+      .rule_action       (commit_action),
+      .key               (commit_key),
+      .mask              (commit_mask),
+      .prefix            (commit_prefix),
+      .prefix_len        (commit_prefix_len),
+      .node              (commit_node),
+      .done              (commit_done),
+      .trie_answer       (commit_trie_answer),
+      .trie_uncorrectable(commit_trie_uncorrectable),
+      .uncorrectable     (commit_uncorrectable),
+      .trie_full         (commit_trie_full),
+      .fetch_capture     (commit_fetch_capture),
+      .shadow            (shadow),
+      .trie              (trie),
+      .free              (free)
   );
 
-  // Ask about quarantine for the slot under work
-  assign free.q_slot = work_slot_q;
+  // Move, flush and repair loops
+  atc_shuf_route #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .KEY_WIDTH (KEY_WIDTH)
+  ) u_route (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .move_start               (move_start),
+      .move_count               (plan.move_count),
+      .first_dst                (plan.first_dst),
+      .move_index               (plan.move_index),
+      .move_src                 (plan.move_src),
+      .flush_start              (flush_start),
+      .flush_region             (plan.region),
+      .repair_allow             (state_q == SHUF_IDLE),
+      .stuck_post               (stuck_post),
+      .cmd_busy                 (busy_q),
+      .work_slot                (work_slot_q),
+      .cmd_region               (region_q),
+      .cmd_acl                  (acl_q),
+      .cmd_handle               (handle_q),
+      .cmd_priority             (rule_priority_q),
+      .cmd_action               (rule_action_q),
+      .cmd_key                  (rule_key_q),
+      .cmd_mask                 (rule_mask_q),
+      .cmd_prefix               (prefix_q),
+      .cmd_prefix_len           (prefix_len_q),
+      .cmd_node                 (rule_node_q),
+      .ops_move_start           (ops_move_start),
+      .ops_invalidate_start     (ops_loop_invalidate_start),
+      .ops_rewrite_start        (ops_rewrite_start),
+      .ops_probe_start          (ops_probe_start),
+      .ops_sweep_active         (ops_sweep_active),
+      .ops_sweep_issue          (ops_sweep_issue),
+      .ops_sweep_taken          (ops_sweep_taken),
+      .ops_sweep_answer_valid   (ops_sweep_answer_valid),
+      .ops_sweep_answer_error   (ops_sweep_answer_error),
+      .ops_done                 (ops_done),
+      .ops_succeeded            (ops_succeeded),
+      .ops_invalidate_failed    (ops_invalidate_failed),
+      .ops_failed_on_source     (ops_failed_on_source),
+      .ops_error_slot           (ops_error_slot),
+      .probe_data               (probe_data),
+      .probe_mask               (probe_mask),
+      .probe_entry_valid        (probe_entry_valid),
+      .probe_error              (probe_error),
+      .ops_slot                 (ops_slot),
+      .ops_source               (ops_source),
+      .ops_data_word            (ops_data_word),
+      .ops_mask_word            (ops_mask_word),
+      .ops_action               (ops_action),
+      .commit_fetch_start       (commit_loop_fetch_start),
+      .commit_move_start        (commit_move_start),
+      .commit_copy_start        (commit_copy_start),
+      .commit_flush_slot_start  (commit_flush_slot_start),
+      .commit_flush_tables_start(commit_flush_tables_start),
+      .commit_done              (commit_done),
+      .commit_uncorrectable     (commit_uncorrectable),
+      .commit_fetch_capture     (commit_fetch_capture),
+      .commit_slot              (commit_slot),
+      .commit_source            (commit_source),
+      .commit_region            (commit_region),
+      .commit_acl               (commit_acl),
+      .commit_handle            (commit_handle),
+      .commit_priority          (commit_priority),
+      .commit_action            (commit_action),
+      .commit_key               (commit_key),
+      .commit_mask              (commit_mask),
+      .commit_prefix            (commit_prefix),
+      .commit_prefix_len        (commit_prefix_len),
+      .commit_node              (commit_node),
+      .entry_valid              (shadow.entry_rsp_entry_valid),
+      .entry_region             (shadow.entry_rsp_region),
+      .entry_key                (shadow.entry_rsp_key),
+      .entry_mask               (shadow.entry_rsp_mask),
+      .entry_action             (shadow.entry_rsp_action),
+      .entry_handle             (shadow.entry_rsp_handle),
+      .entry_priority           (shadow.entry_rsp_priority),
+      .entry_node               (shadow.entry_rsp_node),
+      .move_done                (move_done),
+      .move_device_error        (move_device_error),
+      .move_stuck               (move_stuck),
+      .move_ecc_error           (move_ecc_error),
+      .move_moved               (move_moved),
+      .moves_done               (moves_done),
+      .flush_done               (flush_done),
+      .flush_clean              (flush_clean),
+      .repair_active            (repair_active),
+      .repair_post_request      (repair_post_request),
+      .stuck_slot               (stuck_slot),
+      .stuck_region             (stuck_region),
+      .stuck_record             (stuck_record),
+      .region                   (region),
+      .repair                   (repair),
+      .override                 (override)
+  );
+
+  // Ask about quarantine for the slot the op sequencer writes
+  assign free.q_slot = ops_slot;
 
   // Completion record
   always_comb begin
@@ -447,7 +745,7 @@ module atc_shuf
     cpl.cpl.opcode = opcode_q;
     cpl.cpl.reason = reason_q;
     cpl.cpl.handle = handle_field_q;
-    cpl.cpl.moves = '0;
+    cpl.cpl.moves = moves_valid_q ? CPL_MOVES_W'(moves_done) : '0;
     if (cpl_slot_valid_q) begin
       cpl.cpl.slot = CPL_SLOT_W'(work_slot_q);
     end
@@ -462,106 +760,32 @@ module atc_shuf
   assign cpl.valid = (state_q == SHUF_COMPLETE) && rst_n;
   assign exec.done = exec_done_q;
 
-  // Publish the slot with ops in flight or state not yet committed
-  assign override.flush = '0;
-  assign override.repair = '0;
-  assign override.busy_valid = {1'b0, busy_q};
-  assign override.busy_slot = {BUSY_SLOT_W'(0), BUSY_SLOT_W'(work_slot_q)};
-  assign shadow.flush_req_valid = 1'b0;
-  assign shadow.flush_req_region = '0;
-  assign trie.req_count = '0;
-  // Take no repair until scrub repairs are built
-  assign repair.req_ready = 1'b0;
-  assign repair.done_valid = 1'b0;
-  assign repair.done_result = REPAIR_AGREED;
-  logic unused_repair;
-  assign unused_repair = ^{repair.req_valid, repair.req_slot, repair.req_cause};
-
-  logic unused_new_fields;
-  assign unused_new_fields = ^{shadow.flush_req_ready, shadow.flush_rsp_valid, shadow.flush_rsp_rebuilt, trie.rsp_capped, free.rsp_priority};
-
-  // Count commands and update op errors
-  always_comb begin
-    event_d = '0;
-    event_d[EV_UPDATE_DEVICE_ERROR] = ops_error_valid;
-    if (cpl_taken) begin
-      if (rejected_q) begin
-        event_d[EV_COMMANDS_REJECTED] = 1'b1;
-      end else if (reason_q == RSN_OK) begin
-        event_d[EV_COMMANDS_OK] = 1'b1;
-      end else begin
-        event_d[EV_COMMANDS_FAILED] = 1'b1;
-      end
-    end
-  end
-
-  // Hold one fault record until it is taken, and drop one that arrives behind it
-  assign record_pending = rec_valid_q && !fault.rec_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rec_valid_q <= 1'b0;
-      rec_q <= '0;
-      rec_drop_q <= 1'b0;
-      event_q <= '0;
-      stuck_region_q <= '0;
-    end else begin
-      rec_drop_q <= 1'b0;
-      event_q <= event_d;
-      stuck_region_q <= '0;
-      if (fault.rec_ready) begin
-        rec_valid_q <= 1'b0;
-      end
-      if (stuck_post) begin
-        rec_valid_q <= 1'b1;
-        rec_q <= '0;
-        rec_q.code <= FLT_INVALIDATE_FAILED;
-        rec_q.region <= region_q;
-        rec_q.region_valid <= 1'b1;
-        rec_q.slot <= FAULT_SLOT_W'(work_slot_q);
-        rec_q.detail <= FAULT_DETAIL_W'(INVALIDATE_ATTEMPTS);
-        stuck_region_q[region_q] <= 1'b1;
-      end else if (ops_error_valid) begin
-        if (record_pending) begin
-          rec_drop_q <= 1'b1;
-        end else begin
-          rec_valid_q <= 1'b1;
-          rec_q <= '0;
-          rec_q.code <= FLT_UPDATE_DEVICE_ERROR;
-          rec_q.region <= region_q;
-          rec_q.region_valid <= 1'b1;
-          rec_q.slot <= FAULT_SLOT_W'(work_slot_q);
-          rec_q.detail[DETAIL_OP_LSB+:TCAM_OP_W] <= ops_error_op;
-          rec_q.detail[DETAIL_MISSING_BIT] <= ops_error_missing;
-        end
-      end
-    end
-  end
-
-  assign fault.rec_valid = rec_valid_q && rst_n;
-  assign fault.rec = rec_q;
-  assign fault.rec_drop = rec_drop_q;
-  assign fault.event_strobe = event_q;
-  assign fault.degrade = stuck_region_q;
-  assign fault.fail_close = stuck_region_q;
-  assign fault.recover = '0;
+  // Fault records, events and region closing
+  atc_shuf_report #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_report (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cpl_taken     (cpl_taken),
+      .reason        (reason_q),
+      .moved         (move_moved),
+      .error_valid   (ops_error_valid),
+      .error_op      (ops_error_op),
+      .error_missing (ops_error_missing),
+      .error_slot    (ops_error_slot),
+      .error_region  (stuck_region),
+      .stuck_capture (state_q != SHUF_STUCK_RECORD),
+      .stuck_slot    (stuck_slot),
+      .stuck_region  (stuck_region),
+      .stuck_record  (stuck_record),
+      .stuck_post    (stuck_post),
+      .record_busy   (record_busy),
+      .recover_valid (flush_done && flush_clean),
+      .recover_region(region_q),
+      .fault         (fault)
+  );
 
   logic unused_inputs;
-  assign unused_inputs = ^{
-    plan.move_count,
-    plan.first_dst,
-    plan.move_src,
-    free.q_full,
-    region.cfg,
-    region.global_fail_action,
-    region.device_latency,
-    region.started,
-    region.scrub_enable,
-    region.degraded,
-    region.fail_closed,
-    shadow.entry_rsp_entry_valid,
-    shadow.entry_rsp_region,
-    shadow.entry_rsp_handle
-  };
+  assign unused_inputs = ^{free.q_full};
 
 endmodule

@@ -16,7 +16,17 @@ module atc_shuf_ops
     input logic invalidate_start,
     input logic withdraw_start,
     input logic action_start,
+    input logic move_start,
+    input logic rewrite_start,
+    input logic probe_start,
     input logic [SLOT_W-1:0] slot,
+    // Flush INVALIDATEs, issued at slot while source_slot names the oldest one out
+    input logic sweep_active,
+    input logic sweep_issue,
+    output logic sweep_taken,
+    output logic sweep_answer_valid,
+    output logic sweep_answer_error,
+    input logic [SLOT_W-1:0] source_slot,
     input logic [DEV_WORD_W-1:0] data_word,
     input logic [DEV_WORD_W-1:0] mask_word,
     input logic [ACTION_W-1:0] action_value,
@@ -26,11 +36,19 @@ module atc_shuf_ops
     output logic done,
     output logic succeeded,
     output logic invalidate_failed,
+    output logic failed_on_source,
+
+    // Slot words read by a probe, held until the next probe
+    output logic [DEV_WORD_W-1:0] probe_data,
+    output logic [DEV_WORD_W-1:0] probe_mask,
+    output logic probe_entry_valid,
+    output logic probe_error,
 
     // Failed op, one cycle
     output logic error_valid,
     output atc_tcam_op_e error_op,
     output logic error_missing,
+    output logic [SLOT_W-1:0] error_slot,
 
     atc_dev_if.requester dev,
     atc_action_if.writer action
@@ -50,7 +68,10 @@ module atc_shuf_ops
     OPS_READ_RSP,
     OPS_INVALIDATE_REQ,
     OPS_INVALIDATE_RSP,
-    OPS_HOLD
+    OPS_HOLD,
+    OPS_PROBE_REQ,
+    OPS_PROBE_RSP,
+    OPS_SWEEP
   } ops_state_e;
 
   ops_state_e state_q;
@@ -61,6 +82,14 @@ module atc_shuf_ops
   logic rollback_d;
   logic hold_q;
   logic hold_d;
+  logic move_q;
+  logic move_d;
+  logic on_source_q;
+  logic on_source_d;
+  logic then_install_q;
+  logic then_install_d;
+  logic probe_mask_q;
+  logic probe_mask_d;
   logic [ATTEMPT_W-1:0] attempts_q;
   logic [ATTEMPT_W-1:0] attempts_d;
   logic [HOLD_W-1:0] hold_count_q;
@@ -71,6 +100,10 @@ module atc_shuf_ops
   logic error_d;
   logic mask_matches;
   logic request_taken;
+  logic [SLOT_W-1:0] op_slot;
+
+  // The source of a move is touched only by its INVALIDATE
+  assign op_slot = on_source_q ? source_slot : slot;
 
   // Device request from the state
   always_comb begin
@@ -94,8 +127,17 @@ module atc_shuf_ops
         dev.req_op = TCAM_READ;
         dev.req_word_sel = WORD_SEL_MASK;
       end
+      OPS_PROBE_REQ: begin
+        dev.req_valid = rst_n;
+        dev.req_op = TCAM_READ;
+        dev.req_word_sel = probe_mask_q ? WORD_SEL_MASK : WORD_SEL_DATA;
+      end
       OPS_INVALIDATE_REQ: begin
         dev.req_valid = rst_n;
+        dev.req_op = TCAM_INVALIDATE;
+      end
+      OPS_SWEEP: begin
+        dev.req_valid = rst_n && sweep_issue;
         dev.req_op = TCAM_INVALIDATE;
       end
       default: begin
@@ -104,8 +146,13 @@ module atc_shuf_ops
     endcase
   end
 
-  assign dev.req_index = slot;
+  assign dev.req_index = op_slot;
   assign request_taken = dev.req_valid && dev.req_ready;
+
+  // Hand the flush its bus grants and answers
+  assign sweep_taken = (state_q == OPS_SWEEP) && request_taken;
+  assign sweep_answer_valid = (state_q == OPS_SWEEP) && dev.rsp_valid;
+  assign sweep_answer_error = dev.rsp_error;
 
   // Write the action once the slot is out of quarantine
   assign action.wr_valid = (state_q == OPS_QUARANTINE) && !q_busy && rst_n;
@@ -121,6 +168,10 @@ module atc_shuf_ops
     action_only_d = action_only_q;
     rollback_d = rollback_q;
     hold_d = hold_q;
+    move_d = move_q;
+    on_source_d = on_source_q;
+    then_install_d = then_install_q;
+    probe_mask_d = probe_mask_q;
     attempts_d = attempts_q;
     hold_count_d = hold_count_q;
     done_d = 1'b0;
@@ -131,10 +182,15 @@ module atc_shuf_ops
       OPS_IDLE: begin
         rollback_d = 1'b0;
         attempts_d = '0;
-        if (install_start) begin
+        move_d = 1'b0;
+        on_source_d = 1'b0;
+        then_install_d = 1'b0;
+        probe_mask_d = 1'b0;
+        if (install_start || move_start) begin
           state_d = OPS_QUARANTINE;
           action_only_d = 1'b0;
           hold_d = 1'b1;
+          move_d = move_start;
         end else if (action_start) begin
           state_d = OPS_QUARANTINE;
           action_only_d = 1'b1;
@@ -142,9 +198,22 @@ module atc_shuf_ops
         end else if (invalidate_start) begin
           state_d = OPS_INVALIDATE_REQ;
           hold_d  = 1'b0;
-        end else if (withdraw_start) begin
+        end else if (withdraw_start || rewrite_start) begin
           state_d = OPS_INVALIDATE_REQ;
-          hold_d  = 1'b1;
+          hold_d = 1'b1;
+          then_install_d = rewrite_start;
+        end else if (probe_start) begin
+          state_d = OPS_PROBE_REQ;
+        end else if (sweep_active) begin
+          state_d = OPS_SWEEP;
+        end
+      end
+
+      // Let the flush issue while earlier INVALIDATEs are still out, each failure reported
+      OPS_SWEEP: begin
+        error_d = dev.rsp_valid && dev.rsp_error;
+        if (!sweep_active) begin
+          state_d = OPS_IDLE;
         end
       end
 
@@ -184,11 +253,21 @@ module atc_shuf_ops
         end
       end
 
+      // A move takes its copy back at once, an insert reads the slot to learn the outcome
       OPS_MASK_RSP: begin
         if (dev.rsp_valid) begin
           if (dev.rsp_error) begin
             error_d = 1'b1;
-            state_d = OPS_READ_REQ;
+            if (move_q) begin
+              rollback_d = 1'b1;
+              state_d = OPS_INVALIDATE_REQ;
+            end else begin
+              state_d = OPS_READ_REQ;
+            end
+          end else if (move_q) begin
+            on_source_d = 1'b1;
+            hold_d = 1'b0;
+            state_d = OPS_INVALIDATE_REQ;
           end else begin
             state_d = OPS_IDLE;
             done_d = 1'b1;
@@ -258,9 +337,39 @@ module atc_shuf_ops
       OPS_HOLD: begin
         hold_count_d = hold_count_q - 1'b1;
         if (hold_count_q == HOLD_W'(1)) begin
-          state_d = OPS_IDLE;
-          done_d = 1'b1;
-          succeeded_d = !rollback_q;
+          if (then_install_q) begin
+            then_install_d = 1'b0;
+            action_only_d = 1'b0;
+            attempts_d = '0;
+            state_d = OPS_QUARANTINE;
+          end else begin
+            state_d = OPS_IDLE;
+            done_d = 1'b1;
+            succeeded_d = !rollback_q;
+          end
+        end
+      end
+
+      // Read the data word, then the mask word
+      OPS_PROBE_REQ: begin
+        if (request_taken) begin
+          state_d = OPS_PROBE_RSP;
+        end
+      end
+
+      // Report only a missing response of a probe. The parity flag is the corruption under repair,
+      // and the repair counts it as a mismatch.
+      OPS_PROBE_RSP: begin
+        if (dev.rsp_valid) begin
+          error_d = dev.rsp_error && dev.rsp_missing;
+          if (probe_mask_q) begin
+            state_d = OPS_IDLE;
+            done_d = 1'b1;
+            succeeded_d = 1'b1;
+          end else begin
+            probe_mask_d = 1'b1;
+            state_d = OPS_PROBE_REQ;
+          end
         end
       end
 
@@ -277,28 +386,59 @@ module atc_shuf_ops
       action_only_q <= 1'b0;
       rollback_q <= 1'b0;
       hold_q <= 1'b0;
+      move_q <= 1'b0;
+      on_source_q <= 1'b0;
+      then_install_q <= 1'b0;
+      probe_mask_q <= 1'b0;
       attempts_q <= '0;
       hold_count_q <= '0;
       done <= 1'b0;
       succeeded <= 1'b0;
       invalidate_failed <= 1'b0;
+      failed_on_source <= 1'b0;
       error_valid <= 1'b0;
       error_op <= TCAM_WRITE_DATA;
       error_missing <= 1'b0;
+      error_slot <= '0;
     end else begin
       state_q <= state_d;
       action_only_q <= action_only_d;
       rollback_q <= rollback_d;
       hold_q <= hold_d;
+      move_q <= move_d;
+      on_source_q <= on_source_d;
+      then_install_q <= then_install_d;
+      probe_mask_q <= probe_mask_d;
       attempts_q <= attempts_d;
       hold_count_q <= hold_count_d;
       done <= done_d;
       succeeded <= succeeded_d;
       invalidate_failed <= invalidate_failed_d;
+      failed_on_source <= on_source_q;
       error_valid <= error_d;
       if (error_d) begin
         error_op <= dev_op_of(state_q);
         error_missing <= dev.rsp_missing;
+        error_slot <= (state_q == OPS_SWEEP) ? source_slot : op_slot;
+      end
+    end
+  end
+
+  // Keep the probed words for the repair's compare
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      probe_data <= '0;
+      probe_mask <= '0;
+      probe_entry_valid <= 1'b0;
+      probe_error <= 1'b0;
+    end else if ((state_q == OPS_PROBE_RSP) && dev.rsp_valid) begin
+      if (probe_mask_q) begin
+        probe_mask <= dev.rsp_data;
+        probe_entry_valid <= dev.rsp_entry_valid;
+        probe_error <= probe_error || dev.rsp_error;
+      end else begin
+        probe_data  <= dev.rsp_data;
+        probe_error <= dev.rsp_error;
       end
     end
   end
@@ -307,8 +447,8 @@ module atc_shuf_ops
   function automatic atc_tcam_op_e dev_op_of(ops_state_e state);
     unique case (state)
       OPS_MASK_RSP: dev_op_of = TCAM_WRITE_MASK_VALID;
-      OPS_READ_RSP: dev_op_of = TCAM_READ;
-      OPS_INVALIDATE_RSP: dev_op_of = TCAM_INVALIDATE;
+      OPS_READ_RSP, OPS_PROBE_RSP: dev_op_of = TCAM_READ;
+      OPS_INVALIDATE_RSP, OPS_SWEEP: dev_op_of = TCAM_INVALIDATE;
       default: dev_op_of = TCAM_WRITE_DATA;
     endcase
   endfunction

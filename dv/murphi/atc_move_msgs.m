@@ -4,10 +4,17 @@
 -- take slot 1: A moves up into free slot 2, then P is written into slot 1.
 -- Both rules match the searched key, so the table before the command answers
 -- A and the table after it answers P.
+--
+-- Each start state may also carry one device fault on the move. A failed
+-- WRITE_DATA or WRITE_MASK_VALID of the move, taken or not, is followed by an
+-- INVALIDATE of slot 2 and its quarantine, and the command stops with A where
+-- it was. A failed INVALIDATE of slot 1 is reissued, and after the last
+-- attempt the command stops with both copies of A in place.
 
 const
   SLOT_COUNT: 3;
   SEARCH_COUNT: 3;
+  INVALIDATE_ATTEMPTS: 4;
 
 type
   slot_t: 0..SLOT_COUNT-1;
@@ -16,7 +23,8 @@ type
   search_state_t: enum { SEARCH_IDLE, SEARCH_ON_BUS, SEARCH_DONE };
   op_t: enum { OP_NONE, OP_ACTION, OP_WRITE_DATA, OP_WRITE_MASK_VALID,
                OP_INVALIDATE, OP_RELEASE, OP_END };
-  step_t: 0..11;
+  fault_t: enum { FAULT_NONE, FAULT_DATA, FAULT_MASK, FAULT_INVALIDATE };
+  step_t: 0..12;
 
   entry_t: record
     valid: boolean;
@@ -41,8 +49,12 @@ var
   op_in_flight: boolean;
   response_due: boolean;
   quarantined: array [slot_t] of boolean;
+  fault: fault_t;
+  fault_fired: boolean;
+  attempts: 0..INVALIDATE_ATTEMPTS;
 
--- The command's steps, each waiting for the response of the one before
+-- The command's steps, each waiting for the response of the one before; steps
+-- 9 and 10 take a failed copy back, and steps 8, 11 and 12 end the command
 function step_op(s: step_t): op_t;
 begin
   switch s
@@ -54,18 +66,20 @@ begin
   case 5: return OP_ACTION;
   case 6: return OP_WRITE_DATA;
   case 7: return OP_WRITE_MASK_VALID;
+  case 9: return OP_INVALIDATE;
+  case 10: return OP_RELEASE;
   else return OP_END;
   endswitch;
 end;
 
 function step_slot(s: step_t): slot_t;
 begin
-  if s <= 2 then return 2; else return 1; endif;
+  if s <= 2 | s = 9 | s = 10 then return 2; else return 1; endif;
 end;
 
 function step_rule(s: step_t): rule_t;
 begin
-  if s <= 4 then return RULE_A; else return RULE_P; endif;
+  if s <= 4 | s >= 8 then return RULE_A; else return RULE_P; endif;
 end;
 
 -- Lowest valid slot whose rule matches the key; a torn entry is an error
@@ -84,7 +98,11 @@ begin
   endfor;
 end;
 
+ruleset f: fault_t do
 startstate "A in slot 1"
+  fault := f;
+  fault_fired := false;
+  attempts := 0;
   for s: slot_t do
     device[s].valid := false;
     device[s].data := NONE;
@@ -108,6 +126,7 @@ startstate "A in slot 1"
   op_in_flight := false;
   response_due := false;
 endstartstate;
+endruleset;
 
 -- A search goes on the bus at once and is never delayed
 rule "search on the bus"
@@ -136,6 +155,7 @@ ruleset i: search_id_t do
       answer := NONE;
     endif;
     assert answer = RULE_A | answer = RULE_P "answer from neither table";
+    assert !(answer = RULE_P & step >= 9) "a failed command changed an answer";
     -- A search issued after one that saw the new table must see it too
     if answer = RULE_A then
       for j: search_id_t do
@@ -195,6 +215,49 @@ begin
   step := step + 1;
 endrule;
 
+-- A failed write of the move may or may not have taken effect; either way the
+-- copy is invalidated and quarantined, and the command stops
+ruleset taken: boolean do
+  rule "move write fails"
+    op_in_flight & !fault_fired
+    & ((fault = FAULT_DATA & step = 1) | (fault = FAULT_MASK & step = 2))
+  ==>
+  begin
+    op_in_flight := false;
+    fault_fired := true;
+    if !taken then
+      if step = 1 then
+        device[2].data := NONE;
+      else
+        device[2].mask := NONE;
+        device[2].valid := false;
+      endif;
+    endif;
+    step := 9;
+  endrule;
+endruleset;
+
+-- A failed INVALIDATE of the source is reissued; after the last attempt the
+-- command stops and both copies stay accounted for
+ruleset taken: boolean do
+  rule "source invalidate fails"
+    op_in_flight & fault = FAULT_INVALIDATE & step = 3
+  ==>
+  begin
+    op_in_flight := false;
+    fault_fired := true;
+    if !taken then
+      device[1].valid := true;
+      device[1].data := RULE_A;
+      device[1].mask := RULE_A;
+    endif;
+    attempts := attempts + 1;
+    if attempts = INVALIDATE_ATTEMPTS then
+      step := 12;
+    endif;
+  endrule;
+endruleset;
+
 -- Release waits for every search that was on the bus before the invalidate
 rule "quarantine release"
   step_op(step) = OP_RELEASE &
@@ -226,6 +289,11 @@ endrule;
 invariant "no valid slot holds a partly written entry"
   forall s: slot_t do
     device[s].valid -> (device[s].data = device[s].mask)
+  endforall;
+
+invariant "a valid slot's action belongs to its rule"
+  forall s: slot_t do
+    device[s].valid -> (action_bank[s] = device[s].data)
   endforall;
 
 invariant "a quarantined slot is not valid"

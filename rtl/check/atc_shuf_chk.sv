@@ -75,8 +75,20 @@ module atc_shuf_chk
     input logic                          free_q_busy,
 
     // Overrides
-    input logic        busy_valid,
-    input logic [11:0] busy_slot,
+    input logic [             1:0]       busy_valid,
+    input logic [             1:0][11:0] busy_slot,
+    input logic [REGION_COUNT-1:0]       override_flush,
+    input logic                          flush_active,
+
+    // Scrub repairs
+    input logic repair_req_valid,
+    input logic repair_req_ready,
+    input logic repair_done_valid,
+
+    // Move under work, from the move loop
+    input logic              move_active,
+    input logic [SLOT_W-1:0] move_target,
+    input logic [SLOT_W-1:0] move_source,
 
     // Fault source
     input logic       fault_rec_valid,
@@ -109,10 +121,16 @@ module atc_shuf_chk
   logic [AGE_W-1:0] cmd_age_q;
   logic cmd_aged;
 
-  // Device op tracking
+  // Device ops in flight, oldest first; only a flush has two out
+  localparam int DEV_DEPTH = 2;
+  atc_tcam_op_e [DEV_DEPTH-1:0] dev_fifo_op_q;
+  logic [DEV_DEPTH-1:0][SLOT_W-1:0] dev_fifo_slot_q;
+  logic dev_head_q;
+  logic [1:0] dev_count_q;
   logic dev_outstanding_q;
   atc_tcam_op_e dev_op_q;
   logic [SLOT_W-1:0] dev_slot_q;
+  logic [SLOT_W-1:0] dev_next_slot;
   logic clean_data_q;
   logic [SLOT_W-1:0] clean_data_slot_q;
 
@@ -120,16 +138,34 @@ module atc_shuf_chk
   logic [QUARANTINE_DEPTH-1:0] released_valid_q;
   logic [QUARANTINE_DEPTH-1:0][SLOT_W-1:0] released_slot_q;
   logic [QUARANTINE_DEPTH-1:0][HOLD_W-1:0] released_hold_q;
-  logic [$clog2(QUARANTINE_DEPTH)-1:0] released_ptr_q;
+  localparam int RELEASED_PTR_W = $clog2(QUARANTINE_DEPTH);
+  logic [RELEASED_PTR_W-1:0] released_ptr_q;
+  logic [RELEASED_PTR_W-1:0] released_next;
   logic action_hits_released;
   logic dev_hits_released;
+
+  // Slots a move left or took back, each held until its quarantine release
+  localparam int MOVED_DEPTH = 4;
+  logic [MOVED_DEPTH-1:0] moved_valid_q;
+  logic [MOVED_DEPTH-1:0] moved_pushed_q;
+  logic [MOVED_DEPTH-1:0][SLOT_W-1:0] moved_slot_q;
+  logic [MOVED_DEPTH-1:0][HOLD_W-1:0] moved_hold_q;
+  logic [$clog2(MOVED_DEPTH)-1:0] moved_ptr_q;
+  logic move_invalidate_clean;
+  logic action_hits_moved;
+  logic dev_hits_moved;
+
+  // Commands and repairs
+  logic [MOVE_COUNT_W-1:0] cmd_move_count_q;
+  logic repair_open_q;
 
   assign plan_taken = plan_valid && plan_ready;
   assign cpl_taken = cpl_valid && cpl_ready;
   assign dev_taken = dev_req_valid && dev_req_ready;
   assign dev_write_taken = dev_taken
       && ((dev_req_op == TCAM_WRITE_DATA) || (dev_req_op == TCAM_WRITE_MASK_VALID));
-  assign free_release_taken = free_req_valid && free_req_ready && (free_req_op == FREE_RELEASE);
+  assign free_release_taken = free_req_valid && free_req_ready
+      && ((free_req_op == FREE_RELEASE) || (free_req_op == FREE_FLUSH_SLOT));
   assign invalidate_clean = dev_rsp_valid && !dev_rsp_error && dev_outstanding_q
       && (dev_op_q == TCAM_INVALIDATE);
 
@@ -141,6 +177,7 @@ module atc_shuf_chk
       cmd_reason_q <= RSN_OK;
       cmd_index_q <= '0;
       cmd_opcode_q <= OPC_NONE;
+      cmd_move_count_q <= '0;
       done_owed_q <= 1'b0;
     end else begin
       if (plan_taken) begin
@@ -149,6 +186,7 @@ module atc_shuf_chk
         cmd_reason_q <= plan_reason;
         cmd_index_q <= plan_index;
         cmd_opcode_q <= plan_opcode;
+        cmd_move_count_q <= plan_move_count;
       end else if (cpl_taken) begin
         cmd_open_q <= 1'b0;
       end
@@ -173,22 +211,29 @@ module atc_shuf_chk
 
   assign cmd_aged = (cmd_age_q == AGE_W'(LOOKUP_WAIT));
 
-  // Track the device op in flight and the last clean data write
+  // Track the device ops in flight and the last clean data write
+  assign dev_outstanding_q = (dev_count_q != '0);
+  assign dev_op_q = dev_fifo_op_q[dev_head_q];
+  assign dev_slot_q = dev_fifo_slot_q[dev_head_q];
+  assign dev_next_slot = dev_fifo_slot_q[!dev_head_q];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      dev_outstanding_q <= 1'b0;
-      dev_op_q <= TCAM_WRITE_DATA;
-      dev_slot_q <= '0;
+      dev_fifo_op_q <= {DEV_DEPTH{TCAM_WRITE_DATA}};
+      dev_fifo_slot_q <= '0;
+      dev_head_q <= 1'b0;
+      dev_count_q <= '0;
       clean_data_q <= 1'b0;
       clean_data_slot_q <= '0;
     end else begin
       if (dev_taken) begin
-        dev_outstanding_q <= 1'b1;
-        dev_op_q <= dev_req_op;
-        dev_slot_q <= dev_req_index;
-      end else if (dev_rsp_valid) begin
-        dev_outstanding_q <= 1'b0;
+        dev_fifo_op_q[dev_head_q^dev_count_q[0]]   <= dev_req_op;
+        dev_fifo_slot_q[dev_head_q^dev_count_q[0]] <= dev_req_index;
       end
+      if (dev_rsp_valid && dev_outstanding_q) begin
+        dev_head_q <= !dev_head_q;
+      end
+      dev_count_q <= dev_count_q + 2'(dev_taken) - 2'(dev_rsp_valid && dev_outstanding_q);
       if (plan_taken) begin
         clean_data_q <= 1'b0;
       end else if (dev_rsp_valid && dev_outstanding_q && (dev_op_q == TCAM_WRITE_DATA)) begin
@@ -202,6 +247,8 @@ module atc_shuf_chk
   end
 
   // Track released slots for their quarantine time
+  assign released_next = released_ptr_q + RELEASED_PTR_W'(free_release_taken);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       released_valid_q <= '0;
@@ -217,17 +264,18 @@ module atc_shuf_chk
           end
         end
       end
+      // A flush can release one slot in the cycle another one's INVALIDATE comes back
       if (free_release_taken) begin
         released_valid_q[released_ptr_q] <= 1'b1;
-        released_slot_q[released_ptr_q] <= free_req_slot;
-        released_hold_q[released_ptr_q] <= HOLD_W'(QUARANTINE_CYCLES);
-        released_ptr_q <= released_ptr_q + 1'b1;
-      end else if (invalidate_clean) begin
-        released_valid_q[released_ptr_q] <= 1'b1;
-        released_slot_q[released_ptr_q] <= dev_slot_q;
-        released_hold_q[released_ptr_q] <= HOLD_W'(QUARANTINE_CYCLES);
-        released_ptr_q <= released_ptr_q + 1'b1;
+        released_slot_q[released_ptr_q]  <= free_req_slot;
+        released_hold_q[released_ptr_q]  <= HOLD_W'(QUARANTINE_CYCLES);
       end
+      if (invalidate_clean) begin
+        released_valid_q[released_next] <= 1'b1;
+        released_slot_q[released_next]  <= dev_slot_q;
+        released_hold_q[released_next]  <= HOLD_W'(QUARANTINE_CYCLES);
+      end
+      released_ptr_q <= released_next + RELEASED_PTR_W'(invalidate_clean);
     end
   end
 
@@ -241,6 +289,62 @@ module atc_shuf_chk
       if (released_valid_q[i] && (released_slot_q[i] == dev_req_index)) begin
         dev_hits_released = 1'b1;
       end
+    end
+  end
+
+  // Track move slots: a source waits for its quarantine push, a taken-back target holds at once
+  assign move_invalidate_clean = invalidate_clean && move_active
+      && ((dev_slot_q == move_source) || (dev_slot_q == move_target));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      moved_valid_q  <= '0;
+      moved_pushed_q <= '0;
+      moved_slot_q   <= '0;
+      moved_hold_q   <= '0;
+      moved_ptr_q    <= '0;
+    end else begin
+      for (int i = 0; i < MOVED_DEPTH; i++) begin
+        if (moved_valid_q[i] && moved_pushed_q[i]) begin
+          moved_hold_q[i] <= moved_hold_q[i] - 1'b1;
+          if (moved_hold_q[i] == HOLD_W'(1)) begin
+            moved_valid_q[i] <= 1'b0;
+          end
+        end else if (moved_valid_q[i] && free_release_taken && (free_req_slot == moved_slot_q[i])) begin
+          moved_pushed_q[i] <= 1'b1;
+        end
+      end
+      if (move_invalidate_clean) begin
+        moved_valid_q[moved_ptr_q] <= 1'b1;
+        moved_pushed_q[moved_ptr_q] <= (dev_slot_q != move_source);
+        moved_slot_q[moved_ptr_q] <= dev_slot_q;
+        moved_hold_q[moved_ptr_q] <= HOLD_W'(QUARANTINE_CYCLES);
+        moved_ptr_q <= moved_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    action_hits_moved = 1'b0;
+    dev_hits_moved = 1'b0;
+    for (int i = 0; i < MOVED_DEPTH; i++) begin
+      if (moved_valid_q[i] && (moved_slot_q[i] == action_wr_slot)) begin
+        action_hits_moved = 1'b1;
+      end
+      if (moved_valid_q[i] && (moved_slot_q[i] == dev_req_index)) begin
+        dev_hits_moved = 1'b1;
+      end
+    end
+  end
+
+  // One repair outstanding
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repair_open_q <= 1'b0;
+    end else if (repair_req_valid && repair_req_ready) begin
+      repair_open_q <= 1'b1;
+    end else if (repair_done_valid) begin
+      repair_open_q <= 1'b0;
     end
   end
 
@@ -343,9 +447,11 @@ module atc_shuf_chk
     $error("handshake offered during reset");
   end
 
-  // At most one device op outstanding
+  // One device op outstanding, two only for the INVALIDATEs of a flush
   a_dev_single :
-  assert property (@(posedge clk) disable iff (!rst_n) dev_req_valid |-> !dev_outstanding_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_req_valid |-> !dev_outstanding_q || ((dev_count_q == 2'd1) && flush_active
+      && (dev_req_op == TCAM_INVALIDATE) && (dev_op_q == TCAM_INVALIDATE)))
   else begin
     failures++;
     $error("device op issued while another is outstanding");
@@ -455,24 +561,91 @@ module atc_shuf_chk
     $error("rejected command changed state");
   end
 
-  // Publish the slot of an op in flight
+  // Publish the slot of every op in flight or offered. The busy entries are arguments, so the
+  // assertion reads their sampled values.
+  function automatic logic published(logic [SLOT_W-1:0] slot, logic [1:0] valid,
+                                     logic [1:0][BUSY_SLOT_W-1:0] slots);
+    return (valid[0] && (slots[0] == BUSY_SLOT_W'(slot)))
+        || (valid[1] && (slots[1] == BUSY_SLOT_W'(slot)));
+  endfunction
+
   a_busy_published :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dev_req_valid || dev_outstanding_q
-      |-> busy_valid && (busy_slot == BUSY_SLOT_W'(dev_outstanding_q ? dev_slot_q : dev_req_index)))
+  assert property (@(posedge clk) disable iff (!rst_n) (!dev_req_valid || published(
+      dev_req_index, busy_valid, busy_slot
+  )) && (!dev_outstanding_q || published(
+      dev_slot_q, busy_valid, busy_slot
+  )) && ((dev_count_q != 2'd2) || published(
+      dev_next_slot, busy_valid, busy_slot
+  )))
   else begin
     failures++;
     $error("device op in flight without the busy slot published");
   end
 
-  // The move loop is not built, so no plan may carry moves
-  a_no_moves :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      plan_taken && (plan_reason == RSN_OK) && (plan_opcode == OPC_INSERT)
-      |-> plan_move_count == '0)
+  // No slot moved from or into is written before its quarantine release
+  a_move_dev_released :
+  assert property (@(posedge clk) disable iff (!rst_n) dev_write_taken |-> !dev_hits_moved)
   else begin
     failures++;
-    $error("plan with moves reached the update engine");
+    $error("device write at a moved slot before its quarantine release");
+  end
+
+  a_move_action_released :
+  assert property (@(posedge clk) disable iff (!rst_n) action_wr_valid |-> !action_hits_moved)
+  else begin
+    failures++;
+    $error("action bank written at a moved slot before its quarantine release");
+  end
+
+  // An insert that completes OK ran its whole move list, a failed one no more
+  a_moves_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_taken && !cmd_rejected_q && (cmd_opcode_q == OPC_INSERT) && (cpl_record.reason == RSN_OK)
+      |-> cpl_record.moves == 16'(cmd_move_count_q))
+  else begin
+    failures++;
+    $error("insert completed OK without every move of its plan");
+  end
+
+  a_moves_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_taken |-> cpl_record.moves <= 16'(cmd_move_count_q))
+  else begin
+    failures++;
+    $error("completion reports more moves than planned");
+  end
+
+  // Repairs run one at a time and only between commands
+  a_repair_between :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      repair_req_valid && repair_req_ready |-> !cmd_open_q && !repair_open_q)
+  else begin
+    failures++;
+    $error("repair taken inside a command or behind another repair");
+  end
+
+  a_repair_done_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) repair_done_valid |-> repair_open_q)
+  else begin
+    failures++;
+    $error("repair done with no repair outstanding");
+  end
+
+  a_plan_not_in_repair :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_taken |-> !repair_open_q)
+  else begin
+    failures++;
+    $error("plan accepted while a repair runs");
+  end
+
+  // A flush invalidates only behind its override
+  a_flush_override :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_taken && cmd_open_q && !cmd_rejected_q && (cmd_opcode_q == OPC_FLUSH_REGION)
+      |-> override_flush != '0)
+  else begin
+    failures++;
+    $error("flush INVALIDATE issued without the flush override");
   end
 
   // Searches issued before a modify or fence have returned first
@@ -490,6 +663,44 @@ module atc_shuf_chk
   else begin
     failures++;
     $error("FENCE completed before the lookup latency passed");
+  end
+
+  // Follow the clean WRITE_MASK_VALID that completes a move's copy
+  logic              mask_pending_q;
+  logic [SLOT_W-1:0] mask_slot_q;
+  logic              copy_clean_q;
+  logic [SLOT_W-1:0] copy_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_pending_q <= 1'b0;
+      mask_slot_q <= '0;
+      copy_clean_q <= 1'b0;
+      copy_slot_q <= '0;
+    end else if (dev_taken) begin
+      mask_pending_q <= (dev_req_op == TCAM_WRITE_MASK_VALID);
+      mask_slot_q <= dev_req_index;
+      if (dev_req_op == TCAM_WRITE_DATA) begin
+        copy_clean_q <= 1'b0;
+      end
+    end else if (dev_rsp_valid) begin
+      if (mask_pending_q && !dev_rsp_error) begin
+        copy_clean_q <= 1'b1;
+        copy_slot_q  <= mask_slot_q;
+      end
+      mask_pending_q <= 1'b0;
+    end
+  end
+
+  // A move's source is invalidated only after its copy at the target is valid
+  a_copy_before_invalidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_taken && (dev_req_op == TCAM_INVALIDATE) && move_active &&
+      (dev_req_index == move_source) && (move_source != move_target)
+      |-> copy_clean_q && (copy_slot_q == move_target))
+  else begin
+    failures++;
+    $error("move source invalidated before its copy was valid");
   end
 
   logic unused_inputs;

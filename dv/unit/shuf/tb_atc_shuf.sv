@@ -25,7 +25,8 @@ module tb_atc_shuf #(
     LG_ENTRY_WRITE,
     LG_HANDLE_WRITE,
     LG_TRIE,
-    LG_FREE
+    LG_FREE,
+    LG_SHADOW_FLUSH
   } log_kind_e;
 
   typedef struct packed {
@@ -89,10 +90,7 @@ module tb_atc_shuf #(
   atc_override_if override ();
   atc_fault_if fault ();
 
-  atc_repair_if repair ();
-  assign repair.req_valid = 1'b0;
-  assign repair.req_slot = '0;
-  assign repair.req_cause = '0;
+  atc_repair_if #(.SLOT_COUNT(SC)) repair ();
 
   atc_shuf #(
       .SLOT_COUNT        (SC),
@@ -149,21 +147,70 @@ module tb_atc_shuf #(
     return int'(rng_main % range);
   endfunction
 
-  // Region configuration is not read by the engine
-  assign region.cfg = '0;
+  // Region registers, with degraded and fail-closed kept as the CSR block keeps them
+  atc_region_cfg_t [REGION_COUNT-1:0] cfg;
+  logic [REGION_COUNT-1:0] degraded_q;
+  logic [REGION_COUNT-1:0] fail_closed_q;
+  int recover_count[REGION_COUNT];
+
+  assign region.cfg = cfg;
   assign region.global_fail_action = '0;
   assign region.device_latency = LATENCY_W'(DL);
   assign region.started = 1'b1;
   assign region.scrub_enable = 1'b0;
-  assign region.degraded = '0;
-  assign region.fail_closed = '0;
+  assign region.degraded = degraded_q;
+  assign region.fail_closed = fail_closed_q;
 
-  // Plan move list, unused while moves are not built
-  assign plan.move_count = '0;
-  assign plan.first_dst = '0;
-  assign plan.move_src = '0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      degraded_q <= '0;
+      fail_closed_q <= '0;
+    end else begin
+      degraded_q <= (degraded_q | fault.degrade) & ~fault.recover;
+      fail_closed_q <= (fail_closed_q | fault.fail_close) & ~fault.recover;
+      for (int r = 0; r < REGION_COUNT; r++) begin
+        if (fault.recover[r]) recover_count[r]++;
+      end
+    end
+  end
+
+  function automatic atc_region_cfg_t region_cfg(logic acl, int base, int size);
+    atc_region_cfg_t c;
+    c = '0;
+    c.enable = 1'b1;
+    c.acl = acl;
+    c.key_width = KEY_WIDTH_W'(KW);
+    c.base = 12'(base);
+    c.size = 13'(size);
+    return c;
+  endfunction
+
+  // Scrub repair requests
+  logic repair_valid;
+  logic [SW-1:0] repair_slot;
+  atc_repair_e repair_results[$];
+
+  assign repair.req_valid = repair_valid;
+  assign repair.req_slot  = repair_slot;
+  assign repair.req_cause = 4'(1 << CAUSE_MASK);
+
+  always @(posedge clk) begin
+    if (rst_n && repair.done_valid) repair_results.push_back(repair.done_result);
+    if (rst_n && repair.req_valid && repair.req_ready) repair_valid <= 1'b0;
+  end
+
+  // Plan move list, read by index
+  logic [SW-1:0] move_list[MOVE_MAX];
+  int move_reads;
+  assign plan.move_src = move_list[plan.move_index];
+
+  always @(posedge clk) begin
+    if (rst_n && (plan.move_index != '0)) move_reads++;
+  end
 
   log_t log_q[$];
+  int plan_moves;
+  int plan_first_dst;
 
   function automatic log_t mk(log_kind_e kind, int op, int slot, logic [WW-1:0] value);
     log_t l;
@@ -174,6 +221,13 @@ module tb_atc_shuf #(
     return l;
   endfunction
 
+  // Regions whose override every device op of a flush or repair write must see, -1 for none
+  int watch_flush;
+  int flush_overlaps;
+  int ready_period;
+  int dev_extra_delay;
+  int watch_repair;
+
   // ------------------------------------------------------------------
   // TCAM device model with error injection
   // ------------------------------------------------------------------
@@ -181,17 +235,24 @@ module tb_atc_shuf #(
   logic [WW-1:0] dv_data[SC];
   logic [WW-1:0] dv_mask[SC];
   int fail_count[8];
+  int fail_skip[8];
   logic fail_taken[8];
   logic fail_missing;
+  int fail_slot;
   logic readback_corrupt;
   int dev_errors_injected;
 
-  logic dev_pending;
-  int dev_delay;
-  logic dev_pending_error;
-  logic dev_pending_missing;
-  logic [WW-1:0] dev_pending_data;
-  logic dev_pending_entry_valid;
+  // Responses owed, in issue order, each with the cycle it is due
+  typedef struct {
+    longint unsigned due;
+    logic error;
+    logic missing;
+    logic [WW-1:0] data;
+    logic entry_valid;
+  } dev_rsp_t;
+  dev_rsp_t dev_rsp_q[$];
+  longint unsigned dev_last_due;
+  int dev_pending_max;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -203,47 +264,66 @@ module tb_atc_shuf #(
       dev.rsp_index <= '0;
       dev.rsp_data <= '0;
       dev.rsp_entry_valid <= 1'b0;
-      dev_pending <= 1'b0;
+      dev_rsp_q.delete();
     end else begin
       rng_dev = xorshift(rng_dev);
-      dev.req_ready <= (int'(rng_dev % 100) < ready_pct);
+      if (ready_period > 0) begin
+        dev.req_ready <= ((cycle + 1) % ready_period == 0);
+      end else begin
+        dev.req_ready <= (int'(rng_dev % 100) < ready_pct);
+      end
       dev.rsp_valid <= 1'b0;
       dev.rsp_error <= 1'b0;
       dev.rsp_missing <= 1'b0;
       dev.rsp_data <= '0;
       dev.rsp_entry_valid <= 1'b0;
-      if (dev_pending) begin
-        if (dev_delay == 0) begin
-          dev.rsp_valid <= 1'b1;
-          dev.rsp_error <= dev_pending_error;
-          dev.rsp_missing <= dev_pending_missing;
-          dev.rsp_data <= dev_pending_data;
-          dev.rsp_entry_valid <= dev_pending_entry_valid;
-          dev_pending <= 1'b0;
-        end else begin
-          dev_delay <= dev_delay - 1;
-        end
+      if (dev_rsp_q.size() > 0 && dev_rsp_q[0].due <= cycle) begin
+        dev.rsp_valid <= 1'b1;
+        dev.rsp_error <= dev_rsp_q[0].error;
+        dev.rsp_missing <= dev_rsp_q[0].missing;
+        dev.rsp_data <= dev_rsp_q[0].data;
+        dev.rsp_entry_valid <= dev_rsp_q[0].entry_valid;
+        void'(dev_rsp_q.pop_front());
       end
       if (dev.req_valid && dev.req_ready) begin
-        automatic int   op = int'(dev.req_op);
-        automatic int   idx = int'(dev.req_index);
-        automatic logic err = (fail_count[op] > 0);
+        automatic int op = int'(dev.req_op);
+        automatic int idx = int'(dev.req_index);
+        automatic
+        logic
+        err = (fail_skip[op] == 0) && (fail_count[op] > 0)
+            && ((fail_slot < 0) || (idx == fail_slot));
         automatic logic apply = !err || fail_taken[op];
+        automatic dev_rsp_t rsp;
         log_q.push_back(mk(LG_DEV, op, idx, dev.req_data));
-        if (dev_pending) begin
-          $error("device op issued while one is pending");
+        // Only the INVALIDATEs of a flush may overlap, two at most
+        if ((dev_rsp_q.size() > 1) || ((dev_rsp_q.size() == 1) && ((watch_flush < 0)
+            || (dev.req_op != TCAM_INVALIDATE)))) begin
+          $error("device op issued while %0d are pending", dev_rsp_q.size());
           errors++;
         end
-        if (err) begin
+        if (dev_rsp_q.size() + 1 > dev_pending_max) dev_pending_max = dev_rsp_q.size() + 1;
+        if (fail_skip[op] > 0) begin
+          fail_skip[op] = fail_skip[op] - 1;
+        end else if (err) begin
           fail_count[op] = fail_count[op] - 1;
           dev_errors_injected++;
         end
-        dev_pending <= 1'b1;
-        dev_delay <= 1 + int'(rng_dev % (DL + 2));
-        dev_pending_error <= err;
-        dev_pending_missing <= err && fail_missing;
-        dev_pending_data <= '0;
-        dev_pending_entry_valid <= 1'b0;
+        if ((watch_flush >= 0) && !override.flush[watch_flush]) begin
+          $error("device op of a flush without the region's flush override");
+          errors++;
+        end
+        if ((watch_repair >= 0) && (dev.req_op != TCAM_READ) && (dev.req_op != TCAM_INVALIDATE)
+            && !override.repair[watch_repair]) begin
+          $error("repair write without the region's repair override");
+          errors++;
+        end
+        rsp.due = cycle + 2 + longint'(rng_dev % (DL + 2)) + longint'(dev_extra_delay);
+        if ((dev_rsp_q.size() > 0) && (rsp.due <= dev_last_due)) rsp.due = dev_last_due + 1;
+        dev_last_due = rsp.due;
+        rsp.error = err;
+        rsp.missing = err && fail_missing;
+        rsp.data = '0;
+        rsp.entry_valid = 1'b0;
         unique case (dev.req_op)
           TCAM_WRITE_DATA: begin
             if (apply) dv_data[idx] = dev.req_data;
@@ -258,11 +338,11 @@ module tb_atc_shuf #(
             if (apply) dv_valid[idx] = 1'b0;
           end
           TCAM_READ: begin
-            dev_pending_entry_valid <= dv_valid[idx];
+            rsp.entry_valid = dv_valid[idx];
             if (dev.req_word_sel == WORD_SEL_MASK) begin
-              dev_pending_data <= dv_mask[idx] ^ WW'(readback_corrupt);
+              rsp.data = dv_mask[idx] ^ WW'(readback_corrupt);
             end else begin
-              dev_pending_data <= dv_data[idx];
+              rsp.data = dv_data[idx];
             end
           end
           default: begin
@@ -270,6 +350,7 @@ module tb_atc_shuf #(
             errors++;
           end
         endcase
+        dev_rsp_q.push_back(rsp);
       end
     end
   end
@@ -278,6 +359,7 @@ module tb_atc_shuf #(
   // Action bank model
   // ------------------------------------------------------------------
   logic [ACTION_W-1:0] act_bank[SC];
+  longint unsigned action_cycle[SC];
   longint unsigned last_action_cycle;
   int q_left[SC];
   int force_busy_slot;
@@ -288,6 +370,7 @@ module tb_atc_shuf #(
       log_q.push_back(mk(LG_ACTION, 0, int'(action.wr_slot), WW'(action.wr_action)));
       act_bank[action.wr_slot] = action.wr_action;
       last_action_cycle = cycle;
+      action_cycle[action.wr_slot] = cycle;
       if ((q_left[action.wr_slot] > 0)
           || ((force_busy_left > 0) && (int'(action.wr_slot) == force_busy_slot))) begin
         $error("action written at quarantined slot %0d", action.wr_slot);
@@ -305,6 +388,9 @@ module tb_atc_shuf #(
   logic [SW-1:0] hm_slot[HANDLE_COUNT];
   logic sh_pending;
   int sh_delay;
+  logic sh_flush_pending;
+  int sh_flush_delay;
+  int sh_flush_region;
   logic [SW-1:0] sh_pending_slot;
 
   always @(posedge clk) begin
@@ -316,8 +402,43 @@ module tb_atc_shuf #(
       shadow.handle_rsp_uncorrectable <= 1'b0;
       shadow.handle_rsp_mapped <= 1'b0;
       shadow.handle_rsp_slot <= '0;
+      shadow.flush_req_ready <= 1'b0;
+      shadow.flush_rsp_valid <= 1'b0;
+      shadow.flush_rsp_rebuilt <= 1'b0;
       sh_pending <= 1'b0;
+      sh_flush_pending <= 1'b0;
     end else begin
+      shadow.flush_req_ready <= (int'((rng_shadow >> 16) % 100) < ready_pct);
+      shadow.flush_rsp_valid <= 1'b0;
+      if (sh_flush_pending) begin
+        if (sh_flush_delay == 0) begin
+          automatic atc_region_cfg_t rc = cfg[sh_flush_region];
+          for (int i = int'(rc.base); i < int'(rc.base) + int'(rc.size); i++) begin
+            sh_entry[i] = '0;
+            sh_uncorrectable[i] = 1'b0;
+          end
+          for (int h = 0; h < HANDLE_COUNT; h++) begin
+            if (hm_mapped[h] && int'(hm_slot[h]) >= int'(rc.base)
+                && int'(hm_slot[h]) < int'(rc.base) + int'(rc.size)) begin
+              hm_mapped[h] = 1'b0;
+            end
+          end
+          shadow.flush_rsp_valid <= 1'b1;
+          sh_flush_pending <= 1'b0;
+        end else begin
+          sh_flush_delay <= sh_flush_delay - 1;
+        end
+      end
+      if (shadow.flush_req_valid && shadow.flush_req_ready) begin
+        log_q.push_back(mk(LG_SHADOW_FLUSH, 0, int'(shadow.flush_req_region), '0));
+        if (sh_flush_pending) begin
+          $error("shadow flush issued while one is pending");
+          errors++;
+        end
+        sh_flush_pending <= 1'b1;
+        sh_flush_delay   <= 2 + int'(rng_shadow % 5);
+        sh_flush_region  <= int'(shadow.flush_req_region);
+      end
       rng_shadow = xorshift(rng_shadow);
       shadow.entry_req_ready  <= (int'(rng_shadow % 100) < ready_pct);
       shadow.handle_req_ready <= (int'((rng_shadow >> 8) % 100) < ready_pct);
@@ -384,12 +505,16 @@ module tb_atc_shuf #(
   // ------------------------------------------------------------------
   int next_node;
   logic trie_full_next;
+  int trie_extra_delay;
   logic trie_pending;
   int trie_delay;
   logic trie_pending_full;
   logic [NODE_W-1:0] trie_pending_node;
   logic [PW-1:0] trie_last_prefix;
   logic [PLW-1:0] trie_last_len;
+  logic [PW-1:0] trie_set_prefix[$];
+  int trie_set_len[$];
+  int trie_flush_region;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -425,9 +550,14 @@ module tb_atc_shuf #(
       if (trie.req_valid && trie.req_ready) begin
         log_q.push_back(mk(LG_TRIE, int'(trie.req_op), int'(trie.req_slot), WW'(trie.req_node)));
         trie_pending <= 1'b1;
-        trie_delay <= 1 + int'(rng_trie % 4);
+        trie_delay <= 1 + int'(rng_trie % 4) + trie_extra_delay;
         trie_pending_full <= 1'b0;
         trie_pending_node <= '0;
+        if (trie.req_op == TRIE_SET_SLOT) begin
+          trie_set_prefix.push_back(trie.req_prefix);
+          trie_set_len.push_back(int'(trie.req_len));
+        end
+        if (trie.req_op == TRIE_FLUSH) trie_flush_region = int'(trie.req_region);
         if (trie.req_op == TRIE_INSERT) begin
           trie_last_prefix <= trie.req_prefix;
           trie_last_len <= trie.req_len;
@@ -489,7 +619,11 @@ module tb_atc_shuf #(
             used[free.req_slot] = 1'b0;
             q_left[free.req_slot] <= QUARANTINE_CYCLES + 2;
           end
-          FREE_BAND_ADD, FREE_BAND_REMOVE: begin
+          FREE_FLUSH_SLOT: begin
+            used[free.req_slot] = 1'b0;
+            q_left[free.req_slot] <= QUARANTINE_CYCLES + 2;
+          end
+          FREE_BAND_ADD, FREE_BAND_REMOVE, FREE_FLUSH_BANDS: begin
           end
           default: begin
             $error("unexpected free op %0d", free.req_op);
@@ -562,7 +696,34 @@ module tb_atc_shuf #(
     end
   endtask
 
-  task automatic check_log(input log_t expected[$], input string what);
+  // A route insert's TRIE_INSERT is sent at the command's start and runs beside its moves and
+  // device ops, so its place in the log is free until the first request that must wait for it
+  task automatic check_log(input log_t expected_in[$], input string what);
+    log_t expected[$];
+    int expected_at;
+    int logged_at;
+    int latest;
+    expected = expected_in;
+    expected_at = -1;
+    logged_at = -1;
+    foreach (expected[i]) if (expected[i].kind == LG_TRIE && expected[i].op == TRIE_INSERT) expected_at = i;
+    foreach (log_q[i]) if (log_q[i].kind == LG_TRIE && log_q[i].op == TRIE_INSERT) logged_at = i;
+    if (expected_at >= 0 && logged_at >= 0) begin
+      check(log_q[logged_at] == expected[expected_at], $sformatf(
+            "%s: TRIE_INSERT slot %0d, expected slot %0d", what, log_q[logged_at].slot,
+            expected[expected_at].slot));
+      expected.delete(expected_at);
+      latest = expected_at;
+      while (latest < expected.size() &&
+             (expected[latest].kind == LG_ACTION || expected[latest].kind == LG_DEV ||
+              expected[latest].kind == LG_ENTRY_READ)) begin
+        latest++;
+      end
+      check(logged_at >= expected_at && logged_at <= latest, $sformatf(
+            "%s: TRIE_INSERT at request %0d, expected from %0d to %0d", what, logged_at,
+            expected_at, latest));
+      log_q.delete(logged_at);
+    end
     check(log_q.size() == expected.size(), $sformatf(
           "%s: %0d logged requests, expected %0d", what, log_q.size(), expected.size()));
     for (int i = 0; i < expected.size() && i < log_q.size(); i++) begin
@@ -616,10 +777,13 @@ module tb_atc_shuf #(
     plan.prefix_len = PLW'(prefix_len_of(c));
     plan.slot = (c.opcode == OPC_INSERT) ? '0 : c.slot;
     plan.target = (c.opcode == OPC_INSERT) ? c.slot : '0;
+    plan.move_count = MOVE_COUNT_W'(plan_moves);
+    plan.first_dst = SW'(plan_first_dst);
   endtask
 
   // Offer one plan and wait for its completion
-  task automatic run_cmd(input cmd_t c, output atc_cpl_t result, input bit aligned = 1'b0);
+  task automatic run_cmd(input cmd_t c, output atc_cpl_t result, input bit aligned = 1'b0,
+                         input int moves = 0);
     int seen;
     seen = cpl_log.size();
     log_q.delete();
@@ -640,7 +804,8 @@ module tb_atc_shuf #(
     check(result.index == CMD_INDEX_W'(plan_count + 6), "completion index");
     check(result.opcode == c.opcode, "completion opcode");
     check(result.handle == 16'(c.handle), "completion handle field");
-    check(result.moves == '0, "completion moves");
+    check(result.moves == 16'(moves), $sformatf(
+          "completion moves %0d, expected %0d", result.moves, moves));
     repeat (2) @(posedge clk);
   endtask
 
@@ -710,13 +875,13 @@ module tb_atc_shuf #(
 
   // Expected request sequences
   task automatic expect_install(inout log_t q[$], input cmd_t c);
+    if (!c.acl) q.push_back(mk(LG_TRIE, TRIE_INSERT, c.slot, '0));
     q.push_back(mk(LG_ACTION, 0, c.slot, WW'(c.action)));
     q.push_back(mk(LG_DEV, TCAM_WRITE_DATA, c.slot, data_word(c)));
     q.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, c.slot, mask_word(c)));
   endtask
 
   task automatic expect_insert_commit(inout log_t q[$], input cmd_t c, input int node);
-    if (!c.acl) q.push_back(mk(LG_TRIE, TRIE_INSERT, c.slot, '0));
     q.push_back(mk(LG_ENTRY_WRITE, 1, c.slot, WW'(c.action)));
     q.push_back(mk(LG_HANDLE_WRITE, 1, c.slot, WW'(c.handle)));
     q.push_back(mk(LG_FREE, FREE_ALLOC, c.slot, WW'({c.region, 8'h00})));
@@ -752,10 +917,13 @@ module tb_atc_shuf #(
     for (int i = 0; i < 8; i++) begin
       fail_count[i] = 0;
       fail_taken[i] = 1'b0;
+      fail_skip[i]  = 0;
     end
     fail_missing = 1'b0;
+    fail_slot = -1;
     readback_corrupt = 1'b0;
     trie_full_next = 1'b0;
+    trie_extra_delay = 0;
     force_busy_left = 0;
   endtask
 
@@ -775,6 +943,7 @@ module tb_atc_shuf #(
     atc_cpl_t r;
     log_t exp[$];
     int rejected_before;
+    int failed_before;
     $display("[%0d] test: rejected commands", cycle);
     rejected_before = event_count[EV_COMMANDS_REJECTED];
     c = route_rule(9, 40, 8);
@@ -789,6 +958,16 @@ module tb_atc_shuf #(
     check(r.reason == RSN_UNKNOWN_HANDLE, "rejected delete keeps its reason");
     check_log(exp, "rejected delete");
     check(event_count[EV_COMMANDS_REJECTED] == rejected_before + 2, "rejected count");
+    failed_before = event_count[EV_COMMANDS_FAILED];
+    c.opcode = OPC_READ;
+    c.reason = RSN_ECC_ERROR;
+    run_cmd(c, r);
+    check(r.reason == RSN_ECC_ERROR, "READ of an unreadable handle keeps its reason");
+    check_log(exp, "READ of an unreadable handle");
+    check(event_count[EV_COMMANDS_FAILED] == failed_before + 1,
+          "planned ECC_ERROR counts as failed");
+    check(event_count[EV_COMMANDS_REJECTED] == rejected_before + 2,
+          "planned ECC_ERROR not rejected");
   endtask
 
   task automatic test_insert(input logic acl);
@@ -828,20 +1007,24 @@ module tb_atc_shuf #(
     int rec_before;
     int failed_before;
     int err_before;
+    int node;
     $display("[%0d] test: insert with WRITE_DATA error", cycle);
     rec_before = rec_log.size() + drop_count;
     failed_before = event_count[EV_COMMANDS_FAILED];
     err_before = event_count[EV_UPDATE_DEVICE_ERROR];
     c = route_rule(20, 70, 6);
+    node = next_node;
     fail_count[TCAM_WRITE_DATA] = 1;
     fail_missing = 1'b1;
     run_cmd(c, r);
     fail_missing = 1'b0;
     check(r.reason == RSN_DEVICE_ERROR, "WRITE_DATA error fails the insert");
     check(r.slot == 0, "failed insert reports slot 0");
+    exp.push_back(mk(LG_TRIE, TRIE_INSERT, c.slot, '0));
     exp.push_back(mk(LG_ACTION, 0, c.slot, WW'(c.action)));
     exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, c.slot, data_word(c)));
     exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
+    exp.push_back(mk(LG_TRIE, TRIE_DELETE, 0, WW'(node)));
     check_log(exp, "insert with WRITE_DATA error");
     check(!sh_entry[c.slot].valid && !hm_mapped[c.handle] && !used[c.slot], "nothing committed");
     check(!dv_valid[c.slot], "device slot invalid");
@@ -890,6 +1073,7 @@ module tb_atc_shuf #(
       check(!sh_entry[c.slot].valid && !hm_mapped[c.handle], "nothing committed");
       check(!dv_valid[c.slot], "device slot left invalid");
       if (mode >= 2) exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
+      exp.push_back(mk(LG_TRIE, TRIE_DELETE, 0, WW'(node)));
       check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + ((mode == 2) ? 2 : 1),
             "update errors counted");
     end
@@ -1021,12 +1205,11 @@ module tb_atc_shuf #(
     end
   endtask
 
-  task automatic test_fence_flush();
+  task automatic test_fence();
     cmd_t c;
     atc_cpl_t r;
     log_t exp[$];
-    int failed_before;
-    $display("[%0d] test: fence and flush", cycle);
+    $display("[%0d] test: fence", cycle);
     c = '0;
     c.opcode = OPC_FENCE;
     run_cmd(c, r);
@@ -1034,13 +1217,6 @@ module tb_atc_shuf #(
     check(cpl_cycle[cpl_cycle.size()-1] >= accept_cycle + LOOKUP_WAIT,
           "fence waits the lookup latency");
     check_log(exp, "fence");
-    failed_before = event_count[EV_COMMANDS_FAILED];
-    c.opcode = OPC_FLUSH_REGION;
-    c.region = 3'd1;
-    run_cmd(c, r);
-    check(r.reason == RSN_UNSUPPORTED, "flush unsupported");
-    check(event_count[EV_COMMANDS_FAILED] == failed_before + 1, "flush counted failed");
-    check_log(exp, "flush");
   endtask
 
   task automatic test_quarantine();
@@ -1084,16 +1260,70 @@ module tb_atc_shuf #(
     cmd_t c;
     atc_cpl_t r;
     log_t exp[$];
+    int rejected_before;
+    int failed_before;
     $display("[%0d] test: trie full at commit", cycle);
+    rejected_before = event_count[EV_COMMANDS_REJECTED];
+    failed_before = event_count[EV_COMMANDS_FAILED];
     c = route_rule(46, 113, 12);
     trie_full_next = 1'b1;
     run_cmd(c, r);
     check(r.reason == RSN_TRIE_FULL && r.slot == 0, "trie full reported");
+    check(
+        event_count[EV_COMMANDS_REJECTED] == rejected_before + 1
+          && event_count[EV_COMMANDS_FAILED] == failed_before,
+        "trie full counts as rejected");
     expect_install(exp, c);
-    exp.push_back(mk(LG_TRIE, TRIE_INSERT, c.slot, '0));
     exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
     check_log(exp, "trie full");
     check(!dv_valid[c.slot] && !sh_entry[c.slot].valid && !hm_mapped[c.handle], "rule taken back");
+  endtask
+
+  // A trie that answers after the device ops: the install waits for the node, then commits,
+  // takes the node back after a failed write, or takes the rule back when the trie is full
+  task automatic test_slow_trie();
+    cmd_t c;
+    atc_cpl_t r;
+    log_t exp[$];
+    int node;
+    $display("[%0d] test: trie slower than the device ops", cycle);
+    clear_models();
+    trie_extra_delay = 200;
+    c = route_rule(30, 150, 7);
+    node = next_node;
+    run_cmd(c, r);
+    check(r.reason == RSN_OK && r.slot == 16'(c.slot), "slow trie: insert OK");
+    check(entry_matches(c.slot, c, node) && dv_valid[c.slot], "slow trie: rule committed");
+    expect_install(exp, c);
+    expect_insert_commit(exp, c, node);
+    check_log(exp, "slow trie: insert");
+
+    c = route_rule(31, 151, 4);
+    node = next_node;
+    fail_count[TCAM_WRITE_DATA] = 1;
+    run_cmd(c, r);
+    check(r.reason == RSN_DEVICE_ERROR && r.slot == 0, "slow trie: WRITE_DATA error");
+    check(!sh_entry[c.slot].valid && !hm_mapped[c.handle] && !used[c.slot] && !dv_valid[c.slot],
+          "slow trie: nothing committed");
+    exp.delete();
+    exp.push_back(mk(LG_TRIE, TRIE_INSERT, c.slot, '0));
+    exp.push_back(mk(LG_ACTION, 0, c.slot, WW'(c.action)));
+    exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, c.slot, data_word(c)));
+    exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
+    exp.push_back(mk(LG_TRIE, TRIE_DELETE, 0, WW'(node)));
+    check_log(exp, "slow trie: node taken back");
+
+    c = route_rule(32, 152, 9);
+    trie_full_next = 1'b1;
+    run_cmd(c, r);
+    check(r.reason == RSN_TRIE_FULL && r.slot == 0, "slow trie: trie full");
+    check(!dv_valid[c.slot] && !sh_entry[c.slot].valid && !hm_mapped[c.handle],
+          "slow trie: rule taken back");
+    exp.delete();
+    expect_install(exp, c);
+    exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
+    check_log(exp, "slow trie: trie full");
+    trie_extra_delay = 0;
   endtask
 
   // Take back an insert whose INVALIDATE never comes back clean
@@ -1102,12 +1332,14 @@ module tb_atc_shuf #(
     atc_cpl_t r;
     log_t exp[$];
     int rec_before;
+    int node;
     $display("[%0d] test: insert taken back, INVALIDATE stuck%s", cycle,
              after_trie_full ? " after trie full" : "");
     rec_before = rec_log.size() + drop_count;
     degraded_seen = '0;
     fail_closed_seen = '0;
     c = route_rule(after_trie_full ? 54 : 53, after_trie_full ? 131 : 130, 5);
+    node = next_node;
     if (after_trie_full) begin
       trie_full_next = 1'b1;
     end else begin
@@ -1116,15 +1348,16 @@ module tb_atc_shuf #(
     fail_count[TCAM_INVALIDATE] = INVALIDATE_ATTEMPTS;
     run_cmd(c, r);
     check(r.reason == RSN_DEVICE_ERROR && r.slot == 0, "stuck take-back fails the insert");
+    exp.push_back(mk(LG_TRIE, TRIE_INSERT, c.slot, '0));
     exp.push_back(mk(LG_ACTION, 0, c.slot, WW'(c.action)));
     exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, c.slot, data_word(c)));
     if (after_trie_full) begin
       exp.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, c.slot, mask_word(c)));
-      exp.push_back(mk(LG_TRIE, TRIE_INSERT, c.slot, '0));
     end
     for (int i = 0; i < INVALIDATE_ATTEMPTS; i++) begin
       exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
     end
+    if (!after_trie_full) exp.push_back(mk(LG_TRIE, TRIE_DELETE, 0, WW'(node)));
     check_log(exp, "insert taken back, INVALIDATE stuck");
     check(!sh_entry[c.slot].valid && !hm_mapped[c.handle] && !used[c.slot], "nothing committed");
     check(degraded_seen == REGION_COUNT'(1 << c.region), "region degraded");
@@ -1153,7 +1386,7 @@ module tb_atc_shuf #(
     fork
       run_cmd(c, r);
       begin
-        while (fail_count[TCAM_INVALIDATE] != 0 || dev_pending) @(posedge clk);
+        while (fail_count[TCAM_INVALIDATE] != 0 || dev_rsp_q.size() != 0) @(posedge clk);
         repeat (20) @(posedge clk);
         check(cpl_log.size() == plan_count - 1, "stuck delete waits for its record to go out");
         rec_stall = 1'b0;
@@ -1239,6 +1472,48 @@ module tb_atc_shuf #(
     check(r.reason == RSN_OK && r.slot == 52, "insert after reset");
   endtask
 
+  // Reset in the middle of a move, then a command in the first cycle after reset
+  task automatic test_reset_move();
+    cmd_t c;
+    atc_cpl_t r;
+    int seen;
+    int writes;
+    $display("[%0d] test: reset in the middle of a move", cycle);
+    clear_models();
+    for (int i = 0; i < 3; i++) begin
+      c = route_rule(24 - 2 * i, 800 + i, 1 + i);
+      place_rule(c, 900 + i);
+      move_list[i] = SW'(24 - 2 * i);
+    end
+    c = route_rule(20, 803, 6);
+    plan_moves = 3;
+    plan_first_dst = 26;
+    // The plan stays offered while its moves run, so reset before it is taken
+    @(negedge clk);
+    drive_plan(c);
+    writes = 0;
+    while (writes < 2) begin
+      @(posedge clk);
+      check(!plan.ready, "plan with moves not taken before its last move");
+      if (dev.req_valid && dev.req_ready && dev.req_op == TCAM_WRITE_MASK_VALID) writes++;
+    end
+    repeat (3) @(posedge clk);
+    plan_moves = 0;
+    plan_first_dst = 0;
+    seen = cpl_log.size();
+    reset_dut(3);
+    check(override.busy_valid == '0 && override.flush == '0 && override.repair == '0,
+          "overrides clear after reset");
+    clear_models();
+    c.opcode = OPC_FENCE;
+    run_cmd(c, r, 1'b1);
+    check(cpl_log.size() == seen + 1, "only the command after reset completes");
+    check(r.reason == RSN_OK, "fence after reset");
+    c = route_rule(30, 804, 8);
+    run_cmd(c, r);
+    check(r.reason == RSN_OK && r.slot == 30, "insert after reset");
+  endtask
+
   // ------------------------------------------------------------------
   // Random commands against a reference of live rules
   // ------------------------------------------------------------------
@@ -1250,12 +1525,100 @@ module tb_atc_shuf #(
     int handle_next;
     int choice;
     int outcomes[4];
+    int random_moves;
     $display("[%0d] test: %0d random commands", cycle, RANDOM_COMMANDS);
+    random_moves = 0;
     clear_models();
     handle_next = 1000;
     for (int n = 0; n < RANDOM_COMMANDS; n++) begin
       choice = main_rand(100);
-      if ((choice < 40 || live.num() == 0) && live.num() < SC - 8) begin
+      if (choice < 15 && live.num() > 0 && live.num() < SC - 8) begin
+        // Insert behind up to four moves of live rules of one region type, maybe with a failed write
+        int pool[$];
+        int srcs[$];
+        int dsts[$];
+        int first;
+        int m;
+        int fault_kind;
+        int fail_at;
+        int done_moves;
+        int node;
+        logic acl_pick;
+        acl_pick = main_rand(2);
+        foreach (live[s]) if (live[s].acl == acl_pick) pool.push_back(s);
+        if (pool.size() == 0) begin
+          acl_pick = !acl_pick;
+          foreach (live[s]) if (live[s].acl == acl_pick) pool.push_back(s);
+        end
+        m = 1 + main_rand((pool.size() < 4) ? pool.size() : 4);
+        for (int i = 0; i < m; i++) begin
+          int pick;
+          pick = main_rand(pool.size());
+          srcs.push_back(pool[pick]);
+          pool.delete(pick);
+        end
+        first = main_rand(SC);
+        while (used[first] || live.exists(first)) first = (first + 1) % SC;
+        for (int i = 0; i < m; i++) begin
+          dsts.push_back((i == 0) ? first : srcs[i-1]);
+          move_list[i] = SW'(srcs[i]);
+        end
+        c = acl_pick ? acl_rule(srcs[m-1], handle_next, main_rand(256)) :
+            route_rule(srcs[m-1], handle_next, main_rand(KW + 1));
+        c.region = live[srcs[0]].region;
+        handle_next++;
+        fault_kind = main_rand(8);
+        fail_at = main_rand(m);
+        if (fault_kind == 0) begin
+          fail_skip[TCAM_WRITE_DATA]  = fail_at;
+          fail_count[TCAM_WRITE_DATA] = 1;
+        end
+        if (fault_kind == 1) begin
+          fail_skip[TCAM_WRITE_MASK_VALID]  = fail_at;
+          fail_count[TCAM_WRITE_MASK_VALID] = 1;
+          fail_taken[TCAM_WRITE_MASK_VALID] = (main_rand(2) == 1);
+        end
+        done_moves = (fault_kind <= 1) ? fail_at : m;
+        node = c.acl ? 0 : next_node;
+        plan_moves = m;
+        plan_first_dst = first;
+        run_cmd(c, r, 1'b0, done_moves);
+        plan_moves = 0;
+        plan_first_dst = 0;
+        fail_taken[TCAM_WRITE_MASK_VALID] = 1'b0;
+        fail_skip[TCAM_WRITE_DATA] = 0;
+        fail_skip[TCAM_WRITE_MASK_VALID] = 0;
+        for (int i = 0; i < done_moves; i++) begin
+          cmd_t moved;
+          int   moved_node;
+          moved = live[srcs[i]];
+          moved_node = live_node[srcs[i]];
+          live.delete(srcs[i]);
+          live_node.delete(srcs[i]);
+          moved.slot = SW'(dsts[i]);
+          live[dsts[i]] = moved;
+          live_node[dsts[i]] = moved_node;
+          check(entry_matches(dsts[i], moved, moved_node
+                ) && dv_valid[dsts[i]] && dv_mask[dsts[i]] == mask_word(moved
+                ) && act_bank[dsts[i]] == moved.action && hm_slot[moved.handle] == SW'(dsts[i]),
+                "random move landed");
+        end
+        if (done_moves == m) begin
+          check(r.reason == RSN_OK && r.slot == 16'(c.slot), "random insert with moves OK");
+          check(entry_matches(c.slot, c, node) && dv_valid[c.slot], "random insert after moves");
+          live[c.slot] = c;
+          live_node[c.slot] = node;
+          outcomes[0]++;
+        end else begin
+          check(r.reason == RSN_DEVICE_ERROR, "random move fails on its injected error");
+          check(
+              dv_valid[srcs[fail_at]] && sh_entry[srcs[fail_at]].valid
+                  && !dv_valid[dsts[fail_at]] && !sh_entry[dsts[fail_at]].valid,
+              "failed move left the source and took the copy back");
+          outcomes[1]++;
+        end
+        random_moves += done_moves;
+      end else if ((choice < 40 || live.num() == 0) && live.num() < SC - 8) begin
         // Insert into a free slot, maybe with an injected error
         int slot;
         int fault_kind;
@@ -1340,10 +1703,699 @@ module tb_atc_shuf #(
       fail_count[TCAM_INVALIDATE] = 0;
       if (n % 100 == 99) $display("[%0d]   %0d random commands done", cycle, n + 1);
     end
-    $display("[%0d]   outcomes: %0d ok, %0d device error, %0d stuck, %0d rejected", cycle,
-             outcomes[0], outcomes[1], outcomes[2], outcomes[3]);
+    $display("[%0d]   outcomes: %0d ok, %0d device error, %0d stuck, %0d rejected, %0d moves",
+             cycle, outcomes[0], outcomes[1], outcomes[2], outcomes[3], random_moves);
+    check(random_moves > 0, "random mix moved rules");
     check(outcomes[1] > 0 && outcomes[2] > 0 && outcomes[3] > 0,
           "random mix reached every outcome");
+  endtask
+
+  // ------------------------------------------------------------------
+  // Moves
+  // ------------------------------------------------------------------
+  typedef enum int {
+    MV_CLEAN,
+    MV_DATA_ERROR,
+    MV_MASK_ERROR,
+    MV_TARGET_STUCK,
+    MV_SOURCE_STUCK,
+    MV_SOURCE_RETRY
+  } move_fault_e;
+
+  // Requests of one finished move of rule c from src to dst
+  task automatic expect_move(inout log_t q[$], input cmd_t c, input int src, input int dst,
+                             input int node);
+    cmd_t at_dst;
+    at_dst = c;
+    at_dst.slot = SW'(dst);
+    q.push_back(mk(LG_ENTRY_READ, 0, src, '0));
+    q.push_back(mk(LG_ACTION, 0, dst, WW'(c.action)));
+    q.push_back(mk(LG_DEV, TCAM_WRITE_DATA, dst, data_word(c)));
+    q.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, dst, mask_word(c)));
+    q.push_back(mk(LG_DEV, TCAM_INVALIDATE, src, '0));
+    q.push_back(mk(LG_ENTRY_WRITE, 1, dst, WW'(c.action)));
+    q.push_back(mk(LG_ENTRY_WRITE, 0, src, '0));
+    q.push_back(mk(LG_HANDLE_WRITE, 1, dst, WW'(c.handle)));
+    if (!c.acl) q.push_back(mk(LG_TRIE, TRIE_SET_SLOT, dst, WW'(node)));
+    q.push_back(mk(LG_FREE, FREE_ALLOC, dst, WW'({c.region, 8'h00})));
+    q.push_back(mk(LG_FREE, FREE_RELEASE, src, WW'({c.region, 8'h00})));
+    if (c.acl) begin
+      q.push_back(mk(LG_FREE, FREE_BAND_REMOVE, src, WW'({c.region, c.rule_priority})));
+      q.push_back(mk(LG_FREE, FREE_BAND_ADD, dst, WW'({c.region, c.rule_priority})));
+    end
+  endtask
+
+  // Shift a chain of m rules one position toward first_dst, then insert the new rule where the
+  // last one left; fault names what goes wrong on move fail_at
+  task automatic test_moves(input logic acl, input int m, input int first_dst, input int step,
+                            input move_fault_e fault, input int fail_at, input logic missing,
+                            input int hold_first);
+    cmd_t rules[$];
+    int nodes[$];
+    int src[$];
+    int dst[$];
+    cmd_t n;
+    cmd_t at;
+    atc_cpl_t r;
+    log_t exp[$];
+    int done_moves;
+    int moves_before;
+    int err_before;
+    int rec_before;
+    int handle_base;
+    int set_before;
+    longint unsigned freed;
+    string name;
+    name = $sformatf(
+        "%s, %0d moves from slot %0d, fault %0d at move %0d%s",
+        acl ? "ACL" : "route",
+        m,
+        first_dst,
+        fault,
+        fail_at,
+        missing ? " (missing response)" : ""
+    );
+    $display("[%0d] test: moves, %s", cycle, name);
+    clear_models();
+    degraded_seen = '0;
+    fail_closed_seen = '0;
+    moves_before = event_count[EV_MOVES];
+    err_before = event_count[EV_UPDATE_DEVICE_ERROR];
+    rec_before = rec_log.size() + drop_count;
+    set_before = trie_set_prefix.size();
+    handle_base = 200 + 16 * m + fail_at;
+
+    // Build the chain: move i takes src[i] into dst[i], and dst[i] = src[i-1]
+    for (int i = 0; i < m; i++) begin
+      int slot;
+      slot = first_dst - step * (i + 1);
+      src.push_back(slot);
+      dst.push_back((i == 0) ? first_dst : src[i-1]);
+      if (acl) begin
+        rules.push_back(acl_rule(slot, handle_base + i, (step > 0) ? 20 - i : 20 + i));
+      end else begin
+        rules.push_back(route_rule(slot, handle_base + i, (step > 0) ? 1 + i : KW - 1 - i));
+      end
+      nodes.push_back(300 + i);
+      place_rule(rules[i], nodes[i]);
+      move_list[i] = SW'(slot);
+    end
+    n = acl ? acl_rule(src[m-1], handle_base + m, (step > 0) ? 20 - m : 20 + m) :
+        route_rule(src[m-1], handle_base + m, (step > 0) ? m + 1 : KW - 1 - m);
+    plan_moves = m;
+    plan_first_dst = first_dst;
+    if (hold_first > 0) begin
+      force_busy_slot = first_dst;
+      force_busy_left = hold_first;
+      freed = cycle + hold_first;
+    end
+
+    // Inject the fault into the ops of move fail_at
+    fail_missing = missing;
+    unique case (fault)
+      MV_DATA_ERROR: begin
+        fail_skip[TCAM_WRITE_DATA]  = fail_at;
+        fail_count[TCAM_WRITE_DATA] = 1;
+      end
+      MV_MASK_ERROR: begin
+        fail_skip[TCAM_WRITE_MASK_VALID]  = fail_at;
+        fail_count[TCAM_WRITE_MASK_VALID] = 1;
+        fail_taken[TCAM_WRITE_MASK_VALID] = 1'b1;
+      end
+      MV_TARGET_STUCK: begin
+        fail_skip[TCAM_WRITE_DATA]  = fail_at;
+        fail_count[TCAM_WRITE_DATA] = 1;
+        fail_skip[TCAM_INVALIDATE]  = fail_at;
+        fail_count[TCAM_INVALIDATE] = INVALIDATE_ATTEMPTS;
+      end
+      MV_SOURCE_STUCK: begin
+        fail_skip[TCAM_INVALIDATE]  = fail_at;
+        fail_count[TCAM_INVALIDATE] = INVALIDATE_ATTEMPTS;
+      end
+      MV_SOURCE_RETRY: begin
+        fail_skip[TCAM_INVALIDATE]  = fail_at;
+        fail_count[TCAM_INVALIDATE] = INVALIDATE_ATTEMPTS - 1;
+      end
+      default: begin
+      end
+    endcase
+    done_moves = (fault == MV_CLEAN || fault == MV_SOURCE_RETRY) ? m : fail_at;
+    run_cmd(n, r, 1'b0, done_moves);
+    fail_missing = 1'b0;
+    plan_moves = 0;
+    plan_first_dst = 0;
+
+    // Expected requests, a retried source INVALIDATE repeated in place
+    for (int i = 0; i < done_moves; i++) begin
+      int first_of_move;
+      first_of_move = exp.size();
+      expect_move(exp, rules[i], src[i], dst[i], nodes[i]);
+      if (fault == MV_SOURCE_RETRY && i == fail_at) begin
+        for (int k = 0; k < INVALIDATE_ATTEMPTS - 1; k++) begin
+          exp.insert(first_of_move + 4, mk(LG_DEV, TCAM_INVALIDATE, src[i], '0));
+        end
+      end
+    end
+    if (done_moves == m) begin
+      expect_install(exp, n);
+      expect_insert_commit(exp, n, next_node - 1);
+    end else begin
+      cmd_t c;
+      c = rules[fail_at];
+      exp.push_back(mk(LG_ENTRY_READ, 0, src[fail_at], '0));
+      exp.push_back(mk(LG_ACTION, 0, dst[fail_at], WW'(c.action)));
+      exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, dst[fail_at], data_word(c)));
+      if (fault == MV_MASK_ERROR || fault == MV_SOURCE_STUCK) begin
+        exp.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, dst[fail_at], mask_word(c)));
+      end
+      if (fault == MV_SOURCE_STUCK) begin
+        for (int i = 0; i < INVALIDATE_ATTEMPTS; i++) begin
+          exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, src[fail_at], '0));
+        end
+        exp.push_back(mk(LG_ENTRY_WRITE, 1, dst[fail_at], WW'(c.action)));
+        exp.push_back(mk(LG_FREE, FREE_ALLOC, dst[fail_at], WW'({c.region, 8'h00})));
+      end else begin
+        for (int i = 0; i < ((fault == MV_TARGET_STUCK) ? INVALIDATE_ATTEMPTS : 1); i++) begin
+          exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, dst[fail_at], '0));
+        end
+      end
+    end
+
+    // The new route rule's trie insert goes first, and a failed command takes its node back
+    if (!acl) begin
+      foreach (exp[i]) begin
+        if (exp[i].kind == LG_TRIE && exp[i].op == TRIE_INSERT) begin
+          exp.delete(i);
+          break;
+        end
+      end
+      exp.push_front(mk(LG_TRIE, TRIE_INSERT, n.slot, '0));
+      if (done_moves != m) exp.push_back(mk(LG_TRIE, TRIE_DELETE, 0, WW'(next_node - 1)));
+    end
+    check_log(exp, {"moves, ", name});
+
+    // Completion and counters
+    check(r.reason == ((done_moves == m) ? RSN_OK : RSN_DEVICE_ERROR), "move command reason");
+    check(r.slot == ((done_moves == m) ? 16'(n.slot) : 16'(0)), "move command slot");
+    check(event_count[EV_MOVES] == moves_before + done_moves, "MOVES counts each move done");
+    if (hold_first > 0) begin
+      check(action_cycle[first_dst] >= freed, "first move waits for the target's quarantine");
+    end
+
+    // Rules moved so far sit at their new slots, with their own node and handle
+    for (int i = 0; i < done_moves; i++) begin
+      at = rules[i];
+      at.slot = SW'(dst[i]);
+      check(entry_matches(dst[i], rules[i], nodes[i]), $sformatf("shadow holds move %0d", i));
+      check(hm_mapped[at.handle] && hm_slot[at.handle] == SW'(dst[i]), $sformatf(
+            "handle of move %0d", i));
+      check(dv_valid[dst[i]] && dv_data[dst[i]] == data_word(at) && dv_mask[dst[i]] == mask_word(at
+            ), $sformatf("device holds move %0d", i));
+      check(act_bank[dst[i]] == at.action && used[dst[i]], $sformatf("action and map of move %0d", i
+            ));
+      if (!acl && (set_before + i < trie_set_prefix.size())) begin
+        check(trie_set_prefix[set_before+i] == prefix_of(at
+              ) && trie_set_len[set_before+i] == prefix_len_of(at), $sformatf(
+              "trie prefix of move %0d", i));
+      end
+    end
+    if (!acl) begin
+      check(trie_set_prefix.size() == set_before + done_moves, "one trie slot update per move");
+    end
+
+    if (done_moves == m) begin
+      check(
+          event_count[EV_UPDATE_DEVICE_ERROR] == err_before
+              + ((fault == MV_SOURCE_RETRY) ? INVALIDATE_ATTEMPTS - 1 : 0),
+          "retried INVALIDATEs counted");
+      check(entry_matches(n.slot, n, acl ? 0 : next_node - 1
+            ) && dv_valid[n.slot] && dv_mask[n.slot] == mask_word(n
+            ) && act_bank[n.slot] == n.action, "new rule at the slot the last move left");
+      check(degraded_seen == '0, "clean moves degrade nothing");
+    end else begin
+      int s;
+      int t;
+      s = src[fail_at];
+      t = dst[fail_at];
+      check(entry_matches(s, rules[fail_at], nodes[fail_at]
+            ) && dv_valid[s] && dv_mask[s] == mask_word(rules[fail_at]) && used[s],
+            "source keeps its rule");
+      check(hm_slot[rules[fail_at].handle] == SW'(s), "handle still names the source");
+      check(!sh_entry[n.slot].valid || sh_entry[n.slot].handle != n.handle, "new rule not written");
+      check(!hm_mapped[n.handle], "new handle not mapped");
+      check(event_count[EV_UPDATE_DEVICE_ERROR] > err_before, "update errors counted");
+      if (fault == MV_SOURCE_STUCK) begin
+        check(entry_matches(t, rules[fail_at], nodes[fail_at]) && dv_valid[t] && used[t],
+              "both copies valid and accounted used");
+      end else begin
+        check(!dv_valid[t] && !sh_entry[t].valid && !used[t], "target taken back");
+      end
+      if (fault == MV_SOURCE_STUCK || fault == MV_TARGET_STUCK) begin
+        check(degraded_seen == REGION_COUNT'(1 << n.region), "stuck move degrades the region");
+        check(fail_closed_seen == REGION_COUNT'(1 << n.region),
+              "stuck move fails the region closed");
+        check(
+            rec_log.size() > 0 && rec_log[rec_log.size()-1].code == FLT_INVALIDATE_FAILED
+                && rec_log[rec_log.size()-1].slot == 12'((fault == MV_SOURCE_STUCK) ? s : t),
+            "INVALIDATE_FAILED names the stuck slot");
+        check(
+            rec_log.size() + drop_count == rec_before + INVALIDATE_ATTEMPTS + 1
+                + ((fault == MV_TARGET_STUCK) ? 1 : 0),
+            "records of a stuck move");
+      end else begin
+        check(degraded_seen == '0, "rolled-back move degrades nothing");
+        check(rec_log.size() + drop_count == rec_before + 1, "one record for the failed write");
+        if (rec_log.size() > 0) begin
+          atc_fault_t f;
+          f = rec_log[rec_log.size()-1];
+          check(
+              f.code == FLT_UPDATE_DEVICE_ERROR && f.slot == 12'(t) && f.detail[8] == missing
+                  && f.detail[2:0] == ((fault == MV_DATA_ERROR) ? TCAM_WRITE_DATA :
+                                       TCAM_WRITE_MASK_VALID),
+              "record names the move's target and op");
+        end
+      end
+    end
+    fail_taken[TCAM_WRITE_MASK_VALID] = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      fail_count[i] = 0;
+      fail_skip[i]  = 0;
+    end
+  endtask
+
+  // After a rolled-back move, the table is consistent: the same insert runs again clean
+  task automatic test_move_retry();
+    atc_cpl_t r;
+    $display("[%0d] test: move retried after a rollback", cycle);
+    test_moves(1'b0, 3, 20, 2, MV_MASK_ERROR, 1, 1'b0, 0);
+    // Moves done before the fault stay, so the plan starts where the chain now is
+    plan_moves = 2;
+    plan_first_dst = 18;
+    move_list[0] = SW'(16);
+    move_list[1] = SW'(14);
+    begin
+      cmd_t n;
+      n = route_rule(14, 200 + 16 * 3 + 1 + 3, 4);
+      run_cmd(n, r, 1'b0, 2);
+      check(r.reason == RSN_OK && r.slot == 14, "insert after the rollback");
+      check(entry_matches(18, route_rule(16, 200 + 16 * 3 + 1 + 1, 2), 301) && dv_valid[18],
+            "second rule moved on");
+      check(entry_matches(20, route_rule(18, 200 + 16 * 3 + 1 + 0, 1), 300), "first move kept");
+    end
+    plan_moves = 0;
+    plan_first_dst = 0;
+  endtask
+
+  // ------------------------------------------------------------------
+  // Region flush
+  // ------------------------------------------------------------------
+  task automatic test_flush(input int region_id, input int stuck_invalidates);
+    cmd_t c;
+    cmd_t outside;
+    atc_cpl_t r;
+    atc_region_cfg_t rc;
+    int base;
+    int size;
+    int dev_seen;
+    int free_seen;
+    int err_before;
+    int rec_before;
+    int recover_before;
+    int failed_before;
+    int first_seen;
+    int top;
+    int tries[SC];
+    logic released[SC];
+    logic stuck;
+    longint unsigned start_cycle;
+    logic top_used;
+    logic ok;
+    $display("[%0d] test: flush of region %0d, %0d failed INVALIDATEs", cycle, region_id,
+             stuck_invalidates);
+    clear_models();
+    degraded_seen = '0;
+    fail_closed_seen = '0;
+    rc = cfg[region_id];
+    base = int'(rc.base);
+    size = int'(rc.size);
+    err_before = event_count[EV_UPDATE_DEVICE_ERROR];
+    rec_before = rec_log.size() + drop_count;
+    recover_before = recover_count[region_id];
+    failed_before = event_count[EV_COMMANDS_FAILED];
+
+    // Rules inside the region, one outside it, and a stale valid slot the shadow calls free
+    for (int i = 0; i < size; i += 3) begin
+      c = rc.acl ? acl_rule(base + i, 600 + i, i) : route_rule(base + i, 600 + i, 2 + i % 8);
+      c.region = REGION_W'(region_id);
+      place_rule(c, 400 + i);
+    end
+    dv_valid[base+size-2] = 1'b1;
+    outside = route_rule(2, 690, 5);
+    place_rule(outside, 450);
+    top_used = used[base+size-1];
+
+    c = '0;
+    c.opcode = OPC_FLUSH_REGION;
+    c.region = REGION_W'(region_id);
+    c.acl = rc.acl;
+    // A stuck slot fails every attempt, other failures hit whichever INVALIDATEs go first
+    stuck = (stuck_invalidates >= INVALIDATE_ATTEMPTS);
+    top = base + size - 1;
+    fail_count[TCAM_INVALIDATE] = stuck_invalidates;
+    fail_slot = stuck ? top : -1;
+    watch_flush = region_id;
+    dev_pending_max = 0;
+    start_cycle = cycle;
+    run_cmd(c, r);
+    watch_flush = -1;
+    fail_count[TCAM_INVALIDATE] = 0;
+    fail_slot = -1;
+
+    // First attempts from the top down, each clean slot quarantined once after its last INVALIDATE
+    dev_seen = 0;
+    free_seen = 0;
+    first_seen = 0;
+    ok = 1'b1;
+    for (int i = 0; i < SC; i++) begin
+      tries[i] = 0;
+      released[i] = 1'b0;
+    end
+    foreach (log_q[i]) begin
+      if (log_q[i].kind == LG_DEV) begin
+        automatic int slot = int'(log_q[i].slot);
+        ok &= (log_q[i].op == TCAM_INVALIDATE) && (slot >= base) && (slot <= top);
+        if (!ok) $display("  INVALIDATE %0d at slot %0d out of order", dev_seen, slot);
+        if (tries[slot] == 0) begin
+          ok &= (slot == top - first_seen);
+          first_seen++;
+        end
+        ok &= !released[slot];
+        tries[slot]++;
+        dev_seen++;
+      end else if (log_q[i].kind == LG_FREE && log_q[i].op == FREE_FLUSH_SLOT) begin
+        automatic int slot = int'(log_q[i].slot);
+        ok &= (tries[slot] > 0) && !released[slot] && !dv_valid[slot];
+        ok &= !(stuck && slot == top);
+        if (!ok) $display("  release %0d at slot %0d out of order", free_seen, slot);
+        released[slot] = 1'b1;
+        free_seen++;
+      end
+    end
+    check(ok, "flush invalidates from the top down and quarantines each clean slot");
+    check(dev_seen == size + (stuck ? INVALIDATE_ATTEMPTS - 1 : stuck_invalidates), $sformatf(
+          "flush INVALIDATE count %0d", dev_seen));
+    check(!stuck || tries[top] == INVALIDATE_ATTEMPTS, "stuck slot tried exactly four times");
+    check(free_seen == size - (stuck ? 1 : 0), "one quarantine per clean slot");
+    check(dev_pending_max <= 2, "at most two INVALIDATEs out at once");
+    flush_overlaps += (dev_pending_max == 2) ? 1 : 0;
+    $display("[%0d] flush of %0d slots took %0d cycles, %0d INVALIDATEs out at most", cycle, size,
+             cycle - start_cycle, dev_pending_max);
+    check(
+        log_q.size() >= 2 && log_q[log_q.size()-1].kind == LG_SHADOW_FLUSH
+            && int'(log_q[log_q.size()-1].slot) == region_id,
+        "shadow flush goes last");
+    if (rc.acl) begin
+      check(
+          log_q.size() >= 2 && log_q[log_q.size()-2].kind == LG_FREE
+              && log_q[log_q.size()-2].op == FREE_FLUSH_BANDS
+              && log_q[log_q.size()-2].value == WW'({REGION_W'(region_id), 8'h00}),
+          "band rows flushed");
+    end else begin
+      check(
+          log_q.size() >= 2 && log_q[log_q.size()-2].kind == LG_TRIE
+              && log_q[log_q.size()-2].op == TRIE_FLUSH && trie_flush_region == region_id,
+          "trie flushed");
+    end
+
+    // Tables and device after the flush
+    ok = 1'b1;
+    for (int i = base; i < base + size; i++) begin
+      if (!(stuck && i == top)) begin
+        ok &= !dv_valid[i] && !used[i];
+      end
+      ok &= !sh_entry[i].valid;
+    end
+    check(ok, "region slots invalid, free and clear");
+    check(entry_matches(2, outside, 450) && dv_valid[2] && hm_mapped[outside.handle],
+          "rule outside the region untouched");
+    check(r.slot == 0 && r.moves == 0, "flush reports no slot");
+    repeat (8) @(posedge clk);
+    check(override.flush == '0, "flush override dropped");
+    if (stuck_invalidates >= INVALIDATE_ATTEMPTS) begin
+      check(r.reason == RSN_DEVICE_ERROR, "failed flush completes DEVICE_ERROR");
+      check(
+          degraded_seen == REGION_COUNT'(1 << region_id)
+              && fail_closed_seen == REGION_COUNT'(1 << region_id),
+          "failed flush leaves the region degraded and fail-closed");
+      check(recover_count[region_id] == recover_before, "no recovery");
+      check(fail_closed_q[region_id], "region fail-closed before the override dropped");
+      check(
+          rec_log.size() > 0 && rec_log[rec_log.size()-1].code == FLT_INVALIDATE_FAILED
+              && rec_log[rec_log.size()-1].slot == 12'(base + size - 1),
+          "INVALIDATE_FAILED names the stuck slot");
+      check(event_count[EV_COMMANDS_FAILED] == failed_before + 1, "failed flush counted");
+      check(used[base+size-1] == top_used, $sformatf(
+            "slot that stayed valid keeps its free map state (used %0d)", top_used));
+    end else begin
+      check(r.reason == RSN_OK, "flush OK");
+      check(recover_count[region_id] == recover_before + 1, "flush recovers the region");
+      check(degraded_q[region_id] == 1'b0 && fail_closed_q[region_id] == 1'b0,
+            "region no longer degraded");
+      check(degraded_seen == '0, "clean flush degrades nothing");
+    end
+    check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + stuck_invalidates,
+          "update errors of the flush counted");
+    check(
+        rec_log.size() + drop_count == rec_before + stuck_invalidates
+            + ((stuck_invalidates >= INVALIDATE_ATTEMPTS) ? 1 : 0),
+        "records of the flush");
+  endtask
+
+  // Flush with the bus granted once a period and answers a period late, as at full search load
+  task automatic test_flush_rate();
+    cmd_t c;
+    atc_cpl_t r;
+    int size;
+    int invalidates;
+    longint unsigned start_cycle;
+    longint unsigned span;
+    $display("[%0d] test: flush rate with one bus grant per %0d cycles", cycle, SLOT_PERIOD);
+    clear_models();
+    size = int'(cfg[2].size);
+    ready_period = SLOT_PERIOD;
+    dev_extra_delay = SLOT_PERIOD - 2;
+    c = '0;
+    c.opcode = OPC_FLUSH_REGION;
+    c.region = 3'd2;
+    watch_flush = 2;
+    start_cycle = cycle;
+    run_cmd(c, r);
+    span = cycle - start_cycle;
+    watch_flush = -1;
+    ready_period = 0;
+    dev_extra_delay = 0;
+    invalidates = 0;
+    foreach (log_q[i]) begin
+      if (log_q[i].kind == LG_DEV && log_q[i].op == TCAM_INVALIDATE) invalidates++;
+    end
+    $display("[%0d] flush of %0d slots took %0d cycles", cycle, size, span);
+    check(r.reason == RSN_OK && invalidates == size, "flush at full load completes");
+    check(span <= longint'((size + 4) * SLOT_PERIOD), $sformatf(
+          "flush takes about one bus grant per slot: %0d cycles for %0d slots", span, size));
+  endtask
+
+  // ------------------------------------------------------------------
+  // Scrub repairs
+  // ------------------------------------------------------------------
+  typedef enum int {
+    RP_AGREED_LIVE,
+    RP_AGREED_FREE,
+    RP_SKIPPED,
+    RP_INVALIDATED,
+    RP_REWRITTEN,
+    RP_REWRITTEN_PARITY,
+    RP_FAILED_FREE,
+    RP_FAILED_LIVE,
+    RP_INVALIDATED_PARITY,
+    RP_REWRITTEN_MISSING
+  } repair_case_e;
+
+  task automatic test_repair(input repair_case_e kind, input logic during_command);
+    cmd_t c;
+    cmd_t f;
+    atc_cpl_t r;
+    log_t exp[$];
+    atc_repair_e expected;
+    int slot;
+    int seen;
+    int rec_before;
+    int err_before;
+    longint unsigned cpl_at;
+    $display("[%0d] test: repair case %0d%s", cycle, kind, during_command ? " during a fence" : "");
+    clear_models();
+    degraded_seen = '0;
+    fail_closed_seen = '0;
+    rec_before = rec_log.size() + drop_count;
+    err_before = event_count[EV_UPDATE_DEVICE_ERROR];
+    slot = 52 + kind;
+    c = acl_rule(slot, 700 + kind, 9);
+    if (kind == RP_AGREED_LIVE || kind == RP_SKIPPED || kind == RP_REWRITTEN
+        || kind == RP_REWRITTEN_PARITY || kind == RP_FAILED_LIVE || kind == RP_REWRITTEN_MISSING) begin
+      place_rule(c, 0);
+    end
+    unique case (kind)
+      RP_AGREED_LIVE, RP_AGREED_FREE: expected = REPAIR_AGREED;
+      RP_SKIPPED: begin
+        expected = REPAIR_SKIPPED;
+        dv_mask[slot] = dv_mask[slot] ^ WW'(1);
+        @(negedge clk);
+        degraded_q[5] = 1'b1;
+      end
+      RP_INVALIDATED: begin
+        expected = REPAIR_INVALIDATED;
+        dv_valid[slot] = 1'b1;
+      end
+      RP_REWRITTEN: begin
+        expected = REPAIR_REWRITTEN;
+        dv_mask[slot] = dv_mask[slot] ^ WW'(4);
+      end
+      // Both READs of a live rule come back with the parity flag, the words agree
+      RP_REWRITTEN_PARITY: begin
+        expected = REPAIR_REWRITTEN;
+        fail_count[TCAM_READ] = 2;
+        fail_taken[TCAM_READ] = 1'b1;
+      end
+      // A free slot that reads invalid, but with the parity flag on its mask READ
+      RP_INVALIDATED_PARITY: begin
+        expected = REPAIR_INVALIDATED;
+        fail_skip[TCAM_READ] = 1;
+        fail_count[TCAM_READ] = 1;
+        fail_taken[TCAM_READ] = 1'b1;
+      end
+      // The data READ of a live rule gets no response
+      RP_REWRITTEN_MISSING: begin
+        expected = REPAIR_REWRITTEN;
+        fail_count[TCAM_READ] = 1;
+        fail_taken[TCAM_READ] = 1'b1;
+        fail_missing = 1'b1;
+      end
+      RP_FAILED_FREE: begin
+        expected = REPAIR_FAILED;
+        dv_valid[slot] = 1'b1;
+        fail_skip[TCAM_READ] = 0;
+        fail_count[TCAM_INVALIDATE] = INVALIDATE_ATTEMPTS;
+      end
+      default: begin
+        expected = REPAIR_FAILED;
+        dv_data[slot] = dv_data[slot] ^ WW'(2);
+        fail_count[TCAM_WRITE_DATA] = 1;
+      end
+    endcase
+    seen = repair_results.size();
+    log_q.delete();
+    watch_repair = 5;
+
+    // Raise the request inside a command when asked, so it must wait for the completion
+    if (during_command) begin
+      f = '0;
+      f.opcode = OPC_FENCE;
+      fork
+        run_cmd(f, r);
+        begin
+          @(posedge clk);
+          @(negedge clk);
+          repair_slot  = SW'(slot);
+          repair_valid = 1'b1;
+        end
+      join
+      cpl_at = cpl_cycle[cpl_cycle.size()-1];
+    end else begin
+      @(negedge clk);
+      repair_slot  = SW'(slot);
+      repair_valid = 1'b1;
+    end
+    while (repair_results.size() == seen) @(posedge clk);
+    watch_repair = -1;
+    repeat (4) @(posedge clk);
+    fail_count[TCAM_READ] = 0;
+    fail_skip[TCAM_READ] = 0;
+    fail_taken[TCAM_READ] = 1'b0;
+    fail_missing = 1'b0;
+    fail_count[TCAM_INVALIDATE] = 0;
+    fail_count[TCAM_WRITE_DATA] = 0;
+
+    check(repair_results[seen] == expected, $sformatf(
+          "repair result %0d, expected %0d", repair_results[seen], expected));
+    if (during_command) check(cycle > cpl_at, "repair waits for the command to complete");
+
+    // Expected requests
+    exp.push_back(mk(LG_DEV, TCAM_READ, slot, '0));
+    exp.push_back(mk(LG_DEV, TCAM_READ, slot, '0));
+    exp.push_back(mk(LG_ENTRY_READ, 0, slot, '0));
+    if (kind == RP_INVALIDATED || kind == RP_INVALIDATED_PARITY) begin
+      exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
+      exp.push_back(mk(LG_FREE, FREE_FLUSH_SLOT, slot, WW'({3'd5, 8'h00})));
+    end else if (kind == RP_FAILED_FREE) begin
+      for (int i = 0; i < INVALIDATE_ATTEMPTS; i++) begin
+        exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
+      end
+    end else if (kind == RP_REWRITTEN || kind == RP_REWRITTEN_PARITY || kind == RP_FAILED_LIVE
+        || kind == RP_REWRITTEN_MISSING) begin
+      exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
+      exp.push_back(mk(LG_ACTION, 0, slot, WW'(c.action)));
+      exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, slot, data_word(c)));
+      if (kind == RP_FAILED_LIVE) begin
+        exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
+      end else begin
+        exp.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, slot, mask_word(c)));
+      end
+    end
+    check_log(exp, $sformatf("repair case %0d", kind));
+
+    // Device, overrides and region state after the repair
+    check(override.repair == '0, "repair override dropped");
+    if (kind == RP_REWRITTEN || kind == RP_REWRITTEN_PARITY || kind == RP_AGREED_LIVE
+        || kind == RP_REWRITTEN_MISSING) begin
+      check(dv_valid[slot] && dv_data[slot] == data_word(c) && dv_mask[slot] == mask_word(c
+            ) && act_bank[slot] == c.action, "slot holds the shadow's rule");
+    end
+    if (kind == RP_INVALIDATED || kind == RP_AGREED_FREE || kind == RP_INVALIDATED_PARITY) begin
+      check(!dv_valid[slot] && !used[slot], "free slot reads invalid and stays free");
+    end
+    if (kind == RP_SKIPPED) begin
+      check(dv_mask[slot] != mask_word(c), "degraded region's slot left as it is");
+      @(negedge clk);
+      degraded_q[5] = 1'b0;
+    end
+    if (kind == RP_FAILED_FREE || kind == RP_FAILED_LIVE) begin
+      check(degraded_seen == REGION_COUNT'(1 << 5) && fail_closed_seen == REGION_COUNT'(1 << 5),
+            "failed repair degrades and fails its region closed");
+      check(
+          rec_log.size() > 0 && rec_log[rec_log.size()-1].code ==
+              ((kind == RP_FAILED_FREE) ? FLT_INVALIDATE_FAILED : FLT_UPDATE_DEVICE_ERROR)
+              && rec_log[rec_log.size()-1].slot == 12'(slot),
+          "failed repair's last record");
+      check(
+          rec_log.size() + drop_count == rec_before + ((kind == RP_FAILED_FREE) ?
+              INVALIDATE_ATTEMPTS + 1 : 1),
+          "records of the failed repair");
+      @(negedge clk);
+      degraded_q[5] = 1'b0;
+      fail_closed_q[5] = 1'b0;
+    end else if (kind == RP_REWRITTEN_MISSING) begin
+      check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + 1, "missing READ response counted");
+      check(
+          rec_log.size() + drop_count == rec_before + 1 && rec_log.size() > 0
+              && rec_log[rec_log.size()-1].code == FLT_UPDATE_DEVICE_ERROR
+              && rec_log[rec_log.size()-1].detail[8],
+          "missing READ response recorded");
+      check(degraded_seen == '0, "repair degrades nothing");
+    end else begin
+      // The parity flag of a READ is the mismatch under repair, not a failed op
+      check(degraded_seen == '0, "repair degrades nothing");
+      check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before, "no update errors");
+      check(rec_log.size() + drop_count == rec_before, "no fault records");
+    end
   endtask
 
   // ------------------------------------------------------------------
@@ -1386,6 +2438,27 @@ module tb_atc_shuf #(
     plan.prefix_len = '0;
     plan.slot = '0;
     plan.target = '0;
+    plan.move_count = '0;
+    plan.first_dst = '0;
+    plan_moves = 0;
+    plan_first_dst = 0;
+    move_reads = 0;
+    watch_flush = -1;
+    flush_overlaps = 0;
+    ready_period = 0;
+    dev_extra_delay = 0;
+    dev_pending_max = 0;
+    watch_repair = -1;
+    repair_valid = 1'b0;
+    repair_slot = '0;
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      cfg[r] = '0;
+      recover_count[r] = 0;
+    end
+    cfg[2] = region_cfg(1'b0, 0, 40);
+    cfg[3] = region_cfg(1'b0, 40, 8);
+    cfg[5] = region_cfg(1'b1, 48, 16);
+    for (int i = 0; i < MOVE_MAX; i++) move_list[i] = '0;
     clear_models();
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
@@ -1403,13 +2476,48 @@ module tb_atc_shuf #(
     test_modify();
     test_read(1'b0);
     test_read(1'b1);
-    test_fence_flush();
+    test_fence();
     test_quarantine();
     test_trie_full();
     test_insert_stuck(1'b0);
     test_insert_stuck(1'b1);
+    test_slow_trie();
     test_record_backpressure();
     test_rollback_reuse();
+
+    // Moves in both directions and region types, then each fault on a move
+    test_moves(1'b0, 3, 20, 2, MV_CLEAN, 0, 1'b0, 0);
+    test_moves(1'b0, 4, 5, -3, MV_CLEAN, 0, 1'b0, 0);
+    test_moves(1'b1, 3, 60, 2, MV_CLEAN, 0, 1'b0, 0);
+    test_moves(1'b1, 5, 50, -1, MV_CLEAN, 0, 1'b0, 0);
+    test_moves(1'b0, 11, 33, 1, MV_CLEAN, 0, 1'b0, 0);
+    test_moves(1'b0, 2, 30, 3, MV_CLEAN, 0, 1'b0, 40);
+    for (int at = 0; at < 3; at++) begin
+      for (int missing = 0; missing < 2; missing++) begin
+        test_moves(1'b0, 3, 20, 2, MV_DATA_ERROR, at, missing[0], 0);
+        test_moves(1'b1, 3, 60, 2, MV_MASK_ERROR, at, missing[0], 0);
+      end
+      test_moves(1'b0, 3, 20, 2, MV_SOURCE_STUCK, at, at[0], 0);
+      test_moves(1'b1, 3, 60, 2, MV_TARGET_STUCK, at, at[0], 0);
+      test_moves(1'b1, 3, 60, 2, MV_SOURCE_RETRY, at, at[0], 0);
+    end
+    test_move_retry();
+
+    // Flushes, clean and with a slot that stays valid, then the recovery of that region
+    test_flush(3, 0);
+    test_flush(3, 2);
+    test_flush(3, INVALIDATE_ATTEMPTS);
+    test_flush(3, 0);
+    test_flush(5, INVALIDATE_ATTEMPTS);
+    test_flush(5, 1);
+    test_flush(5, 3);
+    check(flush_overlaps > 0, "some flush had two INVALIDATEs out at once");
+    test_flush_rate();
+
+    // Every repair outcome
+    for (int k = 0; k <= RP_REWRITTEN_MISSING; k++) test_repair(repair_case_e'(k), 1'b0);
+    test_repair(RP_REWRITTEN, 1'b1);
+    clear_models();
     plans_before = plan_count;
     test_random();
     check(
@@ -1419,6 +2527,7 @@ module tb_atc_shuf #(
     check(done_count == plan_count, "one exec done per command");
     check(cpl_log.size() == plan_count, "one completion per command");
     test_reset();
+    test_reset_move();
 
     check(dut.u_atc_shuf_chk.failures == 0, "no assertion failed");
     if (errors == 0) begin

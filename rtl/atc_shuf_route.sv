@@ -1,0 +1,424 @@
+// Update engine loops and sequencer routing
+
+module atc_shuf_route
+  import atc_pkg::*;
+#(
+    parameter  int SLOT_COUNT   = atc_pkg::SLOT_COUNT,
+    parameter  int KEY_WIDTH    = atc_pkg::KEY_WIDTH,
+    localparam int SLOT_W       = $clog2(SLOT_COUNT),
+    localparam int DEV_WORD_W   = KEY_WIDTH + TABLE_W + 1,
+    localparam int PREFIX_W     = (KEY_WIDTH < ROUTE_KEY_MAX) ? KEY_WIDTH : ROUTE_KEY_MAX,
+    localparam int PREFIX_LEN_W = $clog2(PREFIX_W + 1),
+    localparam int MOVE_INDEX_W = $clog2(MOVE_MAX)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Loop starts from the command sequencer
+    input  logic                    move_start,
+    input  logic [MOVE_COUNT_W-1:0] move_count,
+    input  logic [      SLOT_W-1:0] first_dst,
+    output logic [MOVE_INDEX_W-1:0] move_index,
+    input  logic [      SLOT_W-1:0] move_src,
+    input  logic                    flush_start,
+    input  logic [    REGION_W-1:0] flush_region,
+    input  logic                    repair_allow,
+    input  logic                    stuck_post,
+
+    // Command operands
+    input logic                    cmd_busy,
+    input logic [      SLOT_W-1:0] work_slot,
+    input logic [    REGION_W-1:0] cmd_region,
+    input logic                    cmd_acl,
+    input logic [    HANDLE_W-1:0] cmd_handle,
+    input logic [  PRIORITY_W-1:0] cmd_priority,
+    input logic [    ACTION_W-1:0] cmd_action,
+    input logic [   KEY_WIDTH-1:0] cmd_key,
+    input logic [   KEY_WIDTH-1:0] cmd_mask,
+    input logic [    PREFIX_W-1:0] cmd_prefix,
+    input logic [PREFIX_LEN_W-1:0] cmd_prefix_len,
+    input logic [      NODE_W-1:0] cmd_node,
+
+    // Op sequencer
+    output logic                  ops_move_start,
+    output logic                  ops_invalidate_start,
+    output logic                  ops_rewrite_start,
+    output logic                  ops_probe_start,
+    output logic                  ops_sweep_active,
+    output logic                  ops_sweep_issue,
+    input  logic                  ops_sweep_taken,
+    input  logic                  ops_sweep_answer_valid,
+    input  logic                  ops_sweep_answer_error,
+    input  logic                  ops_done,
+    input  logic                  ops_succeeded,
+    input  logic                  ops_invalidate_failed,
+    input  logic                  ops_failed_on_source,
+    input  logic [    SLOT_W-1:0] ops_error_slot,
+    input  logic [DEV_WORD_W-1:0] probe_data,
+    input  logic [DEV_WORD_W-1:0] probe_mask,
+    input  logic                  probe_entry_valid,
+    input  logic                  probe_error,
+    output logic [    SLOT_W-1:0] ops_slot,
+    output logic [    SLOT_W-1:0] ops_source,
+    output logic [DEV_WORD_W-1:0] ops_data_word,
+    output logic [DEV_WORD_W-1:0] ops_mask_word,
+    output logic [  ACTION_W-1:0] ops_action,
+
+    // Commit sequencer
+    output logic                    commit_fetch_start,
+    output logic                    commit_move_start,
+    output logic                    commit_copy_start,
+    output logic                    commit_flush_slot_start,
+    output logic                    commit_flush_tables_start,
+    input  logic                    commit_done,
+    input  logic                    commit_uncorrectable,
+    input  logic                    commit_fetch_capture,
+    output logic [      SLOT_W-1:0] commit_slot,
+    output logic [      SLOT_W-1:0] commit_source,
+    output logic [    REGION_W-1:0] commit_region,
+    output logic                    commit_acl,
+    output logic [    HANDLE_W-1:0] commit_handle,
+    output logic [  PRIORITY_W-1:0] commit_priority,
+    output logic [    ACTION_W-1:0] commit_action,
+    output logic [   KEY_WIDTH-1:0] commit_key,
+    output logic [   KEY_WIDTH-1:0] commit_mask,
+    output logic [    PREFIX_W-1:0] commit_prefix,
+    output logic [PREFIX_LEN_W-1:0] commit_prefix_len,
+    output logic [      NODE_W-1:0] commit_node,
+
+    // Shadow entry read by a fetch
+    input logic                  entry_valid,
+    input logic [  REGION_W-1:0] entry_region,
+    input logic [ KEY_WIDTH-1:0] entry_key,
+    input logic [ KEY_WIDTH-1:0] entry_mask,
+    input logic [  ACTION_W-1:0] entry_action,
+    input logic [  HANDLE_W-1:0] entry_handle,
+    input logic [PRIORITY_W-1:0] entry_priority,
+    input logic [    NODE_W-1:0] entry_node,
+
+    // Loop outcomes
+    output logic                    move_done,
+    output logic                    move_device_error,
+    output logic                    move_stuck,
+    output logic                    move_ecc_error,
+    output logic                    move_moved,
+    output logic [MOVE_COUNT_W-1:0] moves_done,
+    output logic                    flush_done,
+    output logic                    flush_clean,
+    output logic                    repair_active,
+    output logic                    repair_post_request,
+
+    // Slot and region that a failed op or a closing post names
+    output logic [  SLOT_W-1:0] stuck_slot,
+    output logic [REGION_W-1:0] stuck_region,
+    output logic                stuck_record,
+
+    atc_region_if.unit   region,
+    atc_repair_if.shuf   repair,
+    atc_override_if.shuf override
+);
+
+  localparam int WORD_FLAG_W = DEV_WORD_W - KEY_WIDTH;
+  localparam int BUSY_SLOT_W = 12;
+
+  // Move loop
+  logic move_fetch_start;
+  logic move_active;
+  logic move_busy;
+  logic [SLOT_W-1:0] move_target;
+  logic [SLOT_W-1:0] move_source;
+  logic [KEY_WIDTH-1:0] move_key;
+  logic [KEY_WIDTH-1:0] move_mask;
+  logic [ACTION_W-1:0] move_action;
+  logic [HANDLE_W-1:0] move_handle;
+  logic [PRIORITY_W-1:0] move_priority;
+  logic [NODE_W-1:0] move_node;
+  logic [PREFIX_W-1:0] move_prefix;
+  logic [PREFIX_LEN_W-1:0] move_prefix_len;
+
+  // Region flush
+  logic flush_slot_start;
+  logic flush_active;
+  logic [1:0] flush_busy;
+  logic [1:0][SLOT_W-1:0] flush_busy_slot;
+  logic [SLOT_W-1:0] flush_issue_slot;
+  logic [SLOT_W-1:0] flush_answer_slot;
+  logic [SLOT_W-1:0] flush_release_slot;
+  logic [SLOT_W-1:0] flush_stuck_slot;
+  logic [REGION_COUNT-1:0] flush_override_q;
+  logic flush_failed_q;
+
+  // Scrub repair
+  logic repair_invalidate_start;
+  logic repair_fetch_start;
+  logic repair_release_start;
+  logic repair_busy;
+  logic [SLOT_W-1:0] repair_slot;
+  logic [DEV_WORD_W-1:0] repair_data_word;
+  logic [DEV_WORD_W-1:0] repair_mask_word;
+  logic [ACTION_W-1:0] repair_action;
+  logic [REGION_COUNT-1:0] repair_override;
+  logic repair_close;
+  logic repair_stuck;
+  logic [REGION_W-1:0] repair_region;
+  logic repair_posted_q;
+
+  assign ops_invalidate_start = repair_invalidate_start;
+  assign commit_fetch_start = move_fetch_start || repair_fetch_start;
+
+  // A repaired slot that should be free may already be free in the map, so it is released the way
+  // a flush releases its slots
+  assign commit_flush_slot_start = flush_slot_start || repair_release_start;
+
+  // Move loop
+  atc_shuf_move #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .KEY_WIDTH (KEY_WIDTH)
+  ) u_move (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .start                (move_start),
+      .move_count           (move_count),
+      .first_dst            (first_dst),
+      .move_index           (move_index),
+      .move_src             (move_src),
+      .key_width            (region.cfg[cmd_region].key_width),
+      .fetch_start          (move_fetch_start),
+      .fetch_capture        (commit_fetch_capture),
+      .fetch_done           (commit_done),
+      .fetch_uncorrectable  (commit_uncorrectable),
+      .ops_start            (ops_move_start),
+      .ops_done             (ops_done),
+      .ops_succeeded        (ops_succeeded),
+      .ops_invalidate_failed(ops_invalidate_failed),
+      .ops_failed_on_source (ops_failed_on_source),
+      .commit_move_start    (commit_move_start),
+      .commit_copy_start    (commit_copy_start),
+      .commit_done          (commit_done),
+      .entry_key            (entry_key),
+      .entry_mask           (entry_mask),
+      .entry_action         (entry_action),
+      .entry_handle         (entry_handle),
+      .entry_priority       (entry_priority),
+      .entry_node           (entry_node),
+      .active               (move_active),
+      .busy                 (move_busy),
+      .target               (move_target),
+      .source               (move_source),
+      .rule_key             (move_key),
+      .rule_mask            (move_mask),
+      .rule_action          (move_action),
+      .rule_handle          (move_handle),
+      .rule_priority        (move_priority),
+      .rule_node            (move_node),
+      .rule_prefix          (move_prefix),
+      .rule_prefix_len      (move_prefix_len),
+      .done                 (move_done),
+      .device_error         (move_device_error),
+      .stuck                (move_stuck),
+      .ecc_error            (move_ecc_error),
+      .moved                (move_moved),
+      .moves_done           (moves_done)
+  );
+
+  // Region flush
+  atc_shuf_flush #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_flush (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start              (flush_start),
+      .base               (SLOT_W'(region.cfg[flush_region].base)),
+      .size               (region.cfg[flush_region].size),
+      .sweep_active       (ops_sweep_active),
+      .issue_valid        (ops_sweep_issue),
+      .issue_slot         (flush_issue_slot),
+      .issue_taken        (ops_sweep_taken),
+      .answer_slot        (flush_answer_slot),
+      .answer_valid       (ops_sweep_answer_valid),
+      .answer_error       (ops_sweep_answer_error),
+      .commit_slot_start  (flush_slot_start),
+      .release_slot       (flush_release_slot),
+      .commit_tables_start(commit_flush_tables_start),
+      .commit_done        (commit_done),
+      .active             (flush_active),
+      .busy               (flush_busy),
+      .busy_slot          (flush_busy_slot),
+      .done               (flush_done),
+      .clean              (flush_clean),
+      .stuck_slot         (flush_stuck_slot)
+  );
+
+  // Scrub repair, between commands
+  atc_shuf_repair #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .KEY_WIDTH (KEY_WIDTH)
+  ) u_repair (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .allow                (repair_allow),
+      .repair               (repair),
+      .cfg                  (region.cfg),
+      .degraded             (region.degraded),
+      .fail_closed          (region.fail_closed),
+      .probe_start          (ops_probe_start),
+      .invalidate_start     (repair_invalidate_start),
+      .rewrite_start        (ops_rewrite_start),
+      .ops_done             (ops_done),
+      .ops_succeeded        (ops_succeeded),
+      .ops_invalidate_failed(ops_invalidate_failed),
+      .probe_data           (probe_data),
+      .probe_mask           (probe_mask),
+      .probe_entry_valid    (probe_entry_valid),
+      .probe_error          (probe_error),
+      .fetch_start          (repair_fetch_start),
+      .fetch_capture        (commit_fetch_capture),
+      .fetch_done           (commit_done),
+      .fetch_uncorrectable  (commit_uncorrectable),
+      .quarantine_start     (repair_release_start),
+      .commit_done          (commit_done),
+      .entry_valid          (entry_valid),
+      .entry_region         (entry_region),
+      .entry_key            (entry_key),
+      .entry_mask           (entry_mask),
+      .entry_action         (entry_action),
+      .active               (repair_active),
+      .busy                 (repair_busy),
+      .slot                 (repair_slot),
+      .data_word            (repair_data_word),
+      .mask_word            (repair_mask_word),
+      .action_value         (repair_action),
+      .override_repair      (repair_override),
+      .post_request         (repair_close),
+      .post_stuck           (repair_stuck),
+      .post_region          (repair_region)
+  );
+
+  // Post a failed repair's region once
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repair_posted_q <= 1'b0;
+    end else if (!repair_active) begin
+      repair_posted_q <= 1'b0;
+    end else if (stuck_post) begin
+      repair_posted_q <= 1'b1;
+    end
+  end
+
+  assign repair_post_request = repair_close && !repair_posted_q;
+
+  // Route the shared sequencers to the loop that runs
+  always_comb begin
+    ops_slot = work_slot;
+    ops_source = work_slot;
+    ops_data_word = {1'b0, TABLE_W'(cmd_region), cmd_key};
+    ops_mask_word = {{WORD_FLAG_W{1'b1}}, cmd_mask};
+    ops_action = cmd_action;
+    commit_slot = work_slot;
+    commit_source = work_slot;
+    commit_region = cmd_region;
+    commit_acl = cmd_acl;
+    commit_handle = cmd_handle;
+    commit_priority = cmd_priority;
+    commit_action = cmd_action;
+    commit_key = cmd_key;
+    commit_mask = cmd_mask;
+    commit_prefix = cmd_prefix;
+    commit_prefix_len = cmd_prefix_len;
+    commit_node = cmd_node;
+    if (move_active) begin
+      ops_slot = move_target;
+      ops_source = move_source;
+      ops_data_word = {1'b0, TABLE_W'(cmd_region), move_key};
+      ops_mask_word = {{WORD_FLAG_W{1'b1}}, move_mask};
+      ops_action = move_action;
+      commit_slot = move_target;
+      commit_source = move_source;
+      commit_handle = move_handle;
+      commit_priority = move_priority;
+      commit_action = move_action;
+      commit_key = move_key;
+      commit_mask = move_mask;
+      commit_prefix = move_prefix;
+      commit_prefix_len = move_prefix_len;
+      commit_node = move_node;
+    end else if (flush_active) begin
+      ops_slot = flush_issue_slot;
+      ops_source = flush_answer_slot;
+      commit_slot = flush_release_slot;
+    end else if (repair_active) begin
+      ops_slot = repair_slot;
+      ops_data_word = repair_data_word;
+      ops_mask_word = repair_mask_word;
+      ops_action = repair_action;
+      commit_slot = repair_slot;
+      commit_source = repair_slot;
+      commit_region = repair_region;
+    end
+  end
+
+  // A flush names its own stuck slot, a repair its slot, anything else the last failed op
+  always_comb begin
+    stuck_slot   = ops_error_slot;
+    stuck_region = cmd_region;
+    stuck_record = 1'b1;
+    if (flush_done) begin
+      stuck_slot = flush_stuck_slot;
+    end else if (repair_active) begin
+      stuck_slot   = repair_slot;
+      stuck_region = repair_region;
+      stuck_record = repair_stuck;
+    end
+  end
+
+  // Hold the flush override until the flush is clean or the region's fail-closed bit took over
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_override_q <= '0;
+      flush_failed_q   <= 1'b0;
+    end else if (flush_start) begin
+      flush_override_q <= REGION_COUNT'(1) << flush_region;
+      flush_failed_q   <= 1'b0;
+    end else if (flush_done) begin
+      if (flush_clean) begin
+        flush_override_q <= '0;
+      end else begin
+        flush_failed_q <= 1'b1;
+      end
+    end else if (flush_failed_q && ((flush_override_q & region.fail_closed) != '0)) begin
+      flush_override_q <= '0;
+      flush_failed_q   <= 1'b0;
+    end
+  end
+
+  // Publish the slots with ops in flight or state not yet committed
+  always_comb begin
+    override.busy_valid = '0;
+    override.busy_slot  = '0;
+    if (move_active) begin
+      override.busy_valid = {move_busy, move_busy};
+      override.busy_slot  = {BUSY_SLOT_W'(move_source), BUSY_SLOT_W'(move_target)};
+    end else if (flush_active) begin
+      override.busy_valid = flush_busy;
+      override.busy_slot  = {BUSY_SLOT_W'(flush_busy_slot[1]), BUSY_SLOT_W'(flush_busy_slot[0])};
+    end else if (repair_active) begin
+      override.busy_valid = {1'b0, repair_busy};
+      override.busy_slot  = {BUSY_SLOT_W'(0), BUSY_SLOT_W'(repair_slot)};
+    end else begin
+      override.busy_valid = {1'b0, cmd_busy};
+      override.busy_slot  = {BUSY_SLOT_W'(0), BUSY_SLOT_W'(work_slot)};
+    end
+  end
+
+  assign override.flush  = flush_override_q;
+  assign override.repair = repair_override;
+
+  logic unused_region;
+  assign unused_region = ^{
+    region.global_fail_action,
+    region.device_latency,
+    region.started,
+    region.scrub_enable
+  };
+
+endmodule
