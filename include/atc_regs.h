@@ -46,7 +46,7 @@
 #define ATC_REGION_STATUS(r)          (ATC_REGION_BLOCK(r) + 0x14u)
 
 /* Event counters, i = 0..19 */
-#define ATC_COUNTER_COUNT  20u
+#define ATC_COUNTER_COUNT  22u
 #define ATC_COUNTER(i)     (0x200u + 4u * (uint32_t)(i))
 
 /* CTRL */
@@ -170,6 +170,8 @@
 #define ATC_EV_SCRUB_REPAIRS        17u
 #define ATC_EV_INDEX_ILLEGAL        18u
 #define ATC_EV_FETCH_ERRORS         19u
+#define ATC_EV_SCRUB_MISMATCHES     20u
+#define ATC_EV_SCRUB_PASSES         21u
 
 /* Fault codes (FAULT_HEAD0 code field) */
 #define ATC_FLT_KEY_PARITY           0x01u
@@ -217,10 +219,21 @@
 #define ATC_RSN_REGION_DEGRADED   0x0Du
 #define ATC_RSN_FETCH_ERROR       0x0Eu
 #define ATC_RSN_HANDLE_REGION     0x0Fu
-#define ATC_RSN_NO_PLACEMENT      0x10u
-#define ATC_RSN_UNSUPPORTED       0x11u
 #define ATC_RSN_DEVICE_ERROR      0x20u
 #define ATC_RSN_ECC_ERROR         0x21u
+
+/* SCRUB_MISMATCH fault detail bits */
+#define ATC_SCRUB_CAUSE_DATA    0x1u
+#define ATC_SCRUB_CAUSE_MASK    0x2u
+#define ATC_SCRUB_CAUSE_VALID   0x4u
+#define ATC_SCRUB_CAUSE_PARITY  0x8u
+
+/* SCRUB_REPAIR fault detail values */
+#define ATC_REPAIR_AGREED       0u
+#define ATC_REPAIR_INVALIDATED  1u
+#define ATC_REPAIR_REWRITTEN    2u
+#define ATC_REPAIR_FAILED       3u
+#define ATC_REPAIR_SKIPPED      4u
 
 /* Lookup result status codes (result_status port) */
 #define ATC_ST_OK            0u

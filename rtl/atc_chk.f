@@ -18,3 +18,5 @@ rtl/check/atc_cmdq_chk.sv
 rtl/check/atc_cmdq_bind.sv
 rtl/check/atc_trie_chk.sv
 rtl/check/atc_trie_bind.sv
+rtl/check/atc_scrub_chk.sv
+rtl/check/atc_scrub_bind.sv

@@ -38,7 +38,8 @@ module atc_csr
            atc_fault_if.sink                      fault_trie,
            atc_fault_if.sink                      fault_free,
            atc_fault_if.sink                      fault_shuf,
-           atc_fault_if.sink                      fault_cmdq
+           atc_fault_if.sink                      fault_cmdq,
+           atc_fault_if.sink                      fault_scrub
 );
 
   localparam int USED_W = RING_INDEX_W;
@@ -223,6 +224,7 @@ module atc_csr
       .fault_free        (fault_free),
       .fault_shuf        (fault_shuf),
       .fault_cmdq        (fault_cmdq),
+      .fault_scrub       (fault_scrub),
       .own_rec_valid     (own_rec_valid),
       .own_rec_ready     (own_rec_ready),
       .own_rec           (own_rec),

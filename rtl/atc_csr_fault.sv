@@ -16,6 +16,7 @@ module atc_csr_fault
            atc_fault_if.sink                    fault_free,
            atc_fault_if.sink                    fault_shuf,
            atc_fault_if.sink                    fault_cmdq,
+           atc_fault_if.sink                    fault_scrub,
     input  logic                                own_rec_valid,
     output logic                                own_rec_ready,
     input  atc_fault_t                          own_rec,
@@ -26,8 +27,8 @@ module atc_csr_fault
     output logic             [REGION_COUNT-1:0] recover_request
 );
 
-  // Seven units and the register file itself
-  localparam int UNIT_COUNT = 7;
+  // Eight units and the register file itself
+  localparam int UNIT_COUNT = 8;
   localparam int SOURCE_COUNT = UNIT_COUNT + 1;
   localparam int SOURCE_W = $clog2(SOURCE_COUNT);
   localparam int OWN_SOURCE = UNIT_COUNT;
@@ -38,6 +39,7 @@ module atc_csr_fault
   localparam int COUNTER_SEL_LSB = 2;
   localparam int COUNTER_BLOCK_LSB = COUNTER_SEL_LSB + COUNTER_SEL_W;
   localparam int DROP_SUM_W = $clog2(SOURCE_COUNT + 1);
+  localparam int EVENT_SUM_W = $clog2(SOURCE_COUNT + 1);
   localparam logic [COUNT_W-1:0] QUEUE_FULL = COUNT_W'(FAULT_DEPTH);
 
   // FAULT_HEAD0 fields
@@ -48,40 +50,47 @@ module atc_csr_fault
   localparam int HEAD_SLOT_W = 12;
 
   // Gathered sources
-  logic       [SOURCE_COUNT-1:0]                source_valid;
-  atc_fault_t [SOURCE_COUNT-1:0]                source_rec;
-  logic       [SOURCE_COUNT-1:0]                source_ready;
-  logic       [  UNIT_COUNT-1:0]                unit_drop;
-  logic       [ EVENT_COUNT-1:0]                event_any;
+  logic       [SOURCE_COUNT-1:0]                  source_valid;
+  atc_fault_t [SOURCE_COUNT-1:0]                  source_rec;
+  logic       [SOURCE_COUNT-1:0]                  source_ready;
+  logic       [  UNIT_COUNT-1:0]                  unit_drop;
+
+  // Events per cycle
+  logic       [SOURCE_COUNT-1:0][EVENT_COUNT-1:0] source_event;
+  logic       [ EVENT_COUNT-1:0][EVENT_SUM_W-1:0] event_sum;
+  logic       [ EVENT_COUNT-1:0][EVENT_SUM_W-1:0] event_sum_q;
 
   // Arbiter
-  logic       [    SOURCE_W-1:0]                next_first;
-  logic       [    SOURCE_W-1:0]                grant_index;
-  logic                                         grant_any;
+  logic       [SOURCE_COUNT-1:0]                  valid_from_first;
+  logic       [    SOURCE_W-1:0]                  next_first;
+  logic       [    SOURCE_W-1:0]                  grant_index;
+  logic                                           grant_any;
 
   // Queue
-  atc_fault_t [ FAULT_DEPTH-1:0]                queue_q;
-  logic       [       PTR_W-1:0]                head;
-  logic       [       PTR_W-1:0]                tail;
-  logic       [     COUNT_W-1:0]                count;
-  logic                                         push;
-  logic                                         pop;
-  logic                                         drop_full;
-  logic       [  DROP_SUM_W-1:0]                drop_sum;
-  logic       [   COUNTER_W-1:0]                overflow;
-  atc_fault_t                                   head_rec;
+  atc_fault_t [ FAULT_DEPTH-1:0]                  queue_q;
+  logic       [       PTR_W-1:0]                  head;
+  logic       [       PTR_W-1:0]                  tail;
+  logic       [     COUNT_W-1:0]                  count;
+  logic                                           push;
+  logic                                           pop;
+  logic                                           drop_full;
+  logic       [  DROP_SUM_W-1:0]                  drop_sum;
+  logic       [   COUNTER_W-1:0]                  overflow;
+  atc_fault_t                                     head_rec;
+  atc_fault_t                                     grant_rec;
 
   // Counters
-  logic       [ EVENT_COUNT-1:0][COUNTER_W-1:0] counter_q;
-  logic       [ EVENT_COUNT-1:0]                counter_clear;
+  logic       [ EVENT_COUNT-1:0][  COUNTER_W-1:0] counter_q;
+  logic       [ EVENT_COUNT-1:0]                  counter_clear;
 
   // Write strobes
-  logic                                         write_pop;
-  logic                                         write_overflow;
+  logic                                           write_pop;
+  logic                                           write_overflow;
 
   // Gather the sources
   assign source_valid = {
     own_rec_valid,
+    fault_scrub.rec_valid,
     fault_cmdq.rec_valid,
     fault_shuf.rec_valid,
     fault_free.rec_valid,
@@ -92,6 +101,7 @@ module atc_csr_fault
   };
   assign source_rec = {
     own_rec,
+    fault_scrub.rec,
     fault_cmdq.rec,
     fault_shuf.rec,
     fault_free.rec,
@@ -101,6 +111,7 @@ module atc_csr_fault
     fault_arb.rec
   };
   assign unit_drop = {
+    fault_scrub.rec_drop,
     fault_cmdq.rec_drop,
     fault_shuf.rec_drop,
     fault_free.rec_drop,
@@ -112,23 +123,56 @@ module atc_csr_fault
 
   // Merge region requests and event strobes
   assign degrade_request = fault_arb.degrade | fault_lkp.degrade | fault_shadow.degrade |
-      fault_trie.degrade | fault_free.degrade | fault_shuf.degrade | fault_cmdq.degrade;
+      fault_trie.degrade | fault_free.degrade | fault_shuf.degrade | fault_cmdq.degrade |
+      fault_scrub.degrade;
   assign fail_close_request = fault_arb.fail_close | fault_lkp.fail_close |
       fault_shadow.fail_close | fault_trie.fail_close | fault_free.fail_close |
-      fault_shuf.fail_close | fault_cmdq.fail_close;
+      fault_shuf.fail_close | fault_cmdq.fail_close | fault_scrub.fail_close;
   assign recover_request = fault_arb.recover | fault_lkp.recover | fault_shadow.recover |
-      fault_trie.recover | fault_free.recover | fault_shuf.recover | fault_cmdq.recover;
-  assign event_any = fault_arb.event_strobe | fault_lkp.event_strobe |
-      fault_shadow.event_strobe | fault_trie.event_strobe | fault_free.event_strobe |
-      fault_shuf.event_strobe | fault_cmdq.event_strobe |
-      (EVENT_COUNT'(index_illegal) << EV_INDEX_ILLEGAL);
+      fault_trie.recover | fault_free.recover | fault_shuf.recover | fault_cmdq.recover |
+      fault_scrub.recover;
 
-  // Pick the first valid source from the round-robin pointer
+  // Add up the sources that strobe each event, since several units count the same event
+  assign source_event = {
+    EVENT_COUNT'(index_illegal) << EV_INDEX_ILLEGAL,
+    fault_scrub.event_strobe,
+    fault_cmdq.event_strobe,
+    fault_shuf.event_strobe,
+    fault_free.event_strobe,
+    fault_trie.event_strobe,
+    fault_shadow.event_strobe,
+    fault_lkp.event_strobe,
+    fault_arb.event_strobe
+  };
+
+  always_comb begin
+    for (int i = 0; i < EVENT_COUNT; i++) begin
+      event_sum[i] = '0;
+      for (int k = 0; k < SOURCE_COUNT; k++) begin
+        event_sum[i] = event_sum[i] + EVENT_SUM_W'(source_event[k][i]);
+      end
+    end
+  end
+
+  // Register the sums before the counters, since many strobes come late in
+  // the cycle from RAM reads and register writes. A clear then keeps the
+  // events of the cycle before its own.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_sum_q <= '0;
+    end else begin
+      event_sum_q <= event_sum;
+    end
+  end
+
+  // Pick the first valid source at or after the round-robin pointer, else the first one
+  assign valid_from_first = source_valid & ~((SOURCE_COUNT'(1) << next_first) - SOURCE_COUNT'(1));
+
   always_comb begin
     grant_index = '0;
     for (int k = SOURCE_COUNT - 1; k >= 0; k--) begin
-      if (source_valid[next_first+SOURCE_W'(k)]) begin
-        grant_index = next_first + SOURCE_W'(k);
+      if (valid_from_first != '0 ? valid_from_first[k] : source_valid[k]) begin
+        grant_index = SOURCE_W'(k);
       end
     end
   end
@@ -143,13 +187,14 @@ module atc_csr_fault
   assign fault_free.rec_ready = source_ready[4];
   assign fault_shuf.rec_ready = source_ready[5];
   assign fault_cmdq.rec_ready = source_ready[6];
+  assign fault_scrub.rec_ready = source_ready[7];
   assign own_rec_ready = source_ready[OWN_SOURCE];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_first <= '0;
     end else if (grant_any) begin
-      next_first <= grant_index + SOURCE_W'(1);
+      next_first <= (grant_index == SOURCE_W'(SOURCE_COUNT - 1)) ? '0 : grant_index + SOURCE_W'(1);
     end
   end
 
@@ -188,16 +233,26 @@ module atc_csr_fault
     end
   end
 
+  // Select the granted record
+  always_comb begin
+    grant_rec = '0;
+    for (int k = 0; k < SOURCE_COUNT; k++) begin
+      if (source_ready[k]) begin
+        grant_rec = source_rec[k];
+      end
+    end
+  end
+
   // Store records in flops
   always_ff @(posedge clk) begin
     if (push) begin
-      queue_q[tail] <= source_rec[grant_index];
+      queue_q[tail] <= grant_rec;
     end
   end
 
   assign head_rec = (count != '0) ? queue_q[head] : '0;
 
-  // Count events, a clear keeping the event of its own cycle
+  // Count events
   always_comb begin
     for (int i = 0; i < EVENT_COUNT; i++) begin
       counter_clear[i] = write_commit &&
@@ -212,7 +267,8 @@ module atc_csr_fault
       counter_q <= '0;
     end else begin
       for (int i = 0; i < EVENT_COUNT; i++) begin
-        counter_q[i] <= (counter_clear[i] ? '0 : counter_q[i]) + COUNTER_W'(event_any[i]);
+        counter_q[i] <= counter_clear[i] ? COUNTER_W'(event_sum_q[i]) :
+            counter_q[i] + COUNTER_W'(event_sum_q[i]);
       end
     end
   end

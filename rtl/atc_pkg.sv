@@ -109,8 +109,6 @@ package atc_pkg;
     RSN_REGION_DEGRADED  = 8'h0D,
     RSN_FETCH_ERROR      = 8'h0E,
     RSN_HANDLE_REGION    = 8'h0F,
-    RSN_NO_PLACEMENT     = 8'h10,
-    RSN_UNSUPPORTED      = 8'h11,
     RSN_DEVICE_ERROR     = 8'h20,
     RSN_ECC_ERROR        = 8'h21
   } atc_reason_e;
@@ -149,7 +147,8 @@ package atc_pkg;
     FLT_INIT_SWEEP_ERROR    = 8'h13
   } atc_fault_code_e;
 
-  // Event counter ids, each strobed by exactly one unit
+  // Event counter ids and the units that strobe them; a counter adds one for
+  // every unit that strobes its event in a cycle
   typedef enum int {
     EV_SEARCHES            = 0,   // atc_lkp
     EV_KEY_PARITY          = 1,   // atc_lkp
@@ -160,8 +159,8 @@ package atc_pkg;
     EV_MISSING_RSP         = 6,   // atc_arb
     EV_EXTRA_RSP           = 7,   // atc_arb
     EV_WRONG_TAG           = 8,   // atc_arb
-    EV_ECC_CORRECTED       = 9,   // atc_shadow
-    EV_ECC_UNCORRECTABLE   = 10,  // atc_shadow
+    EV_ECC_CORRECTED       = 9,   // atc_shadow, atc_trie, atc_free
+    EV_ECC_UNCORRECTABLE   = 10,  // atc_shadow, atc_trie, atc_free
     EV_COMMANDS_OK         = 11,  // atc_shuf
     EV_COMMANDS_REJECTED   = 12,  // atc_shuf
     EV_COMMANDS_FAILED     = 13,  // atc_shuf

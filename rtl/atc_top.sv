@@ -177,70 +177,24 @@ module atc_top
       .KEY_WIDTH (KEY_WIDTH)
   ) scrub_shadow ();
 
-  // Hold the scrub port idle until the scrub unit is built
-  assign scrub_dev.req_valid = 1'b0;
-  assign scrub_dev.req_op = TCAM_READ;
-  assign scrub_dev.req_index = '0;
-  assign scrub_dev.req_data = '0;
-  assign scrub_dev.req_word_sel = WORD_SEL_DATA;
-  assign repair.req_valid = 1'b0;
-  assign repair.req_slot = '0;
-  assign repair.req_cause = '0;
-  assign shadow_walk.req_valid = 1'b0;
-  assign shadow_walk.req_ram = WALK_SHADOW;
-  assign shadow_walk.req_row = '0;
-  assign trie_walk.req_valid = 1'b0;
-  assign trie_walk.req_ram = WALK_TRIE;
-  assign trie_walk.req_row = '0;
-  assign free_walk.req_valid = 1'b0;
-  assign free_walk.req_ram = WALK_BAND;
-  assign free_walk.req_row = '0;
-  assign scrub_shadow.entry_req_valid = 1'b0;
-  assign scrub_shadow.entry_req_write = 1'b0;
-  assign scrub_shadow.entry_req_slot = '0;
-  assign scrub_shadow.entry_wr_valid = 1'b0;
-  assign scrub_shadow.entry_wr_region = '0;
-  assign scrub_shadow.entry_wr_key = '0;
-  assign scrub_shadow.entry_wr_mask = '0;
-  assign scrub_shadow.entry_wr_action = '0;
-  assign scrub_shadow.entry_wr_handle = '0;
-  assign scrub_shadow.entry_wr_priority = '0;
-  assign scrub_shadow.entry_wr_node = '0;
-  assign scrub_shadow.handle_req_valid = 1'b0;
-  assign scrub_shadow.handle_req_write = 1'b0;
-  assign scrub_shadow.handle_req_handle = '0;
-  assign scrub_shadow.handle_wr_mapped = 1'b0;
-  assign scrub_shadow.handle_wr_slot = '0;
-  assign scrub_shadow.flush_req_valid = 1'b0;
-  assign scrub_shadow.flush_req_region = '0;
-  assign fault_scrub.rec_valid = 1'b0;
-  assign fault_scrub.rec = '0;
-  assign fault_scrub.rec_drop = 1'b0;
-  assign fault_scrub.event_strobe = '0;
-  assign fault_scrub.degrade = '0;
-  assign fault_scrub.fail_close = '0;
-  assign fault_scrub.recover = '0;
-  logic unused_scrub;
-  assign unused_scrub = ^{
-    repair.req_ready,
-    repair.done_valid,
-    repair.done_result,
-    shadow_walk.req_ready,
-    shadow_walk.rsp_valid,
-    shadow_walk.rsp_corrected,
-    shadow_walk.rsp_uncorrectable,
-    shadow_walk.rsp_dropped,
-    trie_walk.req_ready,
-    trie_walk.rsp_valid,
-    trie_walk.rsp_corrected,
-    trie_walk.rsp_uncorrectable,
-    trie_walk.rsp_dropped,
-    free_walk.req_ready,
-    free_walk.rsp_valid,
-    free_walk.rsp_corrected,
-    free_walk.rsp_uncorrectable,
-    free_walk.rsp_dropped
-  };
+  // Device scrub and ECC walk
+  atc_scrub #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .KEY_WIDTH (KEY_WIDTH)
+  ) u_scrub (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .scrub_dev   (scrub_dev),
+      .scrub_shadow(scrub_shadow),
+      .shadow_walk (shadow_walk),
+      .trie_walk   (trie_walk),
+      .free_walk   (free_walk),
+      .repair      (repair),
+      .fault_scrub (fault_scrub),
+      .region      (region),
+      .override    (override),
+      .init        (init)
+  );
 
   // Register file
   atc_csr u_csr (
@@ -279,7 +233,8 @@ module atc_top
       .fault_trie    (fault_trie),
       .fault_free    (fault_free),
       .fault_shuf    (fault_shuf),
-      .fault_cmdq    (fault_cmdq)
+      .fault_cmdq    (fault_cmdq),
+      .fault_scrub   (fault_scrub)
   );
 
   // Descriptor fetch and completion writer

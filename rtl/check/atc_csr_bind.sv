@@ -23,9 +23,16 @@ bind atc_csr atc_csr_chk u_atc_csr_chk (
     .cpl_log2_size(ring.cpl_log2_size),
     .cpl_prod(ring.cpl_prod),
     .cpl_cons(ring.cpl_cons),
-    .unit_events   (fault_arb.event_strobe | fault_lkp.event_strobe | fault_shadow.event_strobe |
-                    fault_trie.event_strobe | fault_free.event_strobe | fault_shuf.event_strobe |
-                    fault_cmdq.event_strobe),
+    .unit_events({
+      fault_scrub.event_strobe,
+      fault_cmdq.event_strobe,
+      fault_shuf.event_strobe,
+      fault_free.event_strobe,
+      fault_trie.event_strobe,
+      fault_shadow.event_strobe,
+      fault_lkp.event_strobe,
+      fault_arb.event_strobe
+    }),
     .index_illegal(u_ctrl.index_illegal),
     .counter_value(u_fault.counter_q),
     .counter_clear(u_fault.counter_clear),

@@ -3,48 +3,56 @@
 module atc_csr_chk
   import atc_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               s_axil_awready,
-    input logic                               s_axil_wready,
-    input logic                               s_axil_bvalid,
-    input logic                               s_axil_bready,
-    input logic [                  1:0]       s_axil_bresp,
-    input logic                               s_axil_arready,
-    input logic                               s_axil_rvalid,
-    input logic                               s_axil_rready,
-    input logic [      AXIL_DATA_W-1:0]       s_axil_rdata,
-    input logic [                  1:0]       s_axil_rresp,
-    input logic                               irq_completion,
-    input logic                               irq_fault,
-    input logic                               cmd_enable,
-    input logic [                  3:0]       cmd_log2_size,
-    input logic [     RING_INDEX_W-1:0]       cmd_prod,
-    input logic [     RING_INDEX_W-1:0]       cmd_cons,
-    input logic                               cpl_enable,
-    input logic [                  3:0]       cpl_log2_size,
-    input logic [     RING_INDEX_W-1:0]       cpl_prod,
-    input logic [     RING_INDEX_W-1:0]       cpl_cons,
-    input logic [      EVENT_COUNT-1:0]       unit_events,
-    input logic                               index_illegal,
-    input logic [      EVENT_COUNT-1:0][31:0] counter_value,
-    input logic [      EVENT_COUNT-1:0]       counter_clear,
-    input logic [                  7:0]       source_ready,
-    input logic                               record_push,
-    input logic                               record_pop,
-    input logic [$clog2(FAULT_DEPTH):0]       fault_count,
-    input logic [                  1:0]       irq_status
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          s_axil_awready,
+    input logic                                          s_axil_wready,
+    input logic                                          s_axil_bvalid,
+    input logic                                          s_axil_bready,
+    input logic [                  1:0]                  s_axil_bresp,
+    input logic                                          s_axil_arready,
+    input logic                                          s_axil_rvalid,
+    input logic                                          s_axil_rready,
+    input logic [      AXIL_DATA_W-1:0]                  s_axil_rdata,
+    input logic [                  1:0]                  s_axil_rresp,
+    input logic                                          irq_completion,
+    input logic                                          irq_fault,
+    input logic                                          cmd_enable,
+    input logic [                  3:0]                  cmd_log2_size,
+    input logic [     RING_INDEX_W-1:0]                  cmd_prod,
+    input logic [     RING_INDEX_W-1:0]                  cmd_cons,
+    input logic                                          cpl_enable,
+    input logic [                  3:0]                  cpl_log2_size,
+    input logic [     RING_INDEX_W-1:0]                  cpl_prod,
+    input logic [     RING_INDEX_W-1:0]                  cpl_cons,
+    input logic [                  7:0][EVENT_COUNT-1:0] unit_events,
+    input logic                                          index_illegal,
+    input logic [      EVENT_COUNT-1:0][           31:0] counter_value,
+    input logic [      EVENT_COUNT-1:0]                  counter_clear,
+    input logic [                  8:0]                  source_ready,
+    input logic                                          record_push,
+    input logic                                          record_pop,
+    input logic [$clog2(FAULT_DEPTH):0]                  fault_count,
+    input logic [                  1:0]                  irq_status
 );
 
   localparam logic [$clog2(FAULT_DEPTH):0] QUEUE_FULL = ($clog2(FAULT_DEPTH) + 1)'(FAULT_DEPTH);
 
-  logic [ EVENT_COUNT-1:0] expected_events;
+  logic [EVENT_COUNT-1:0][31:0] expected_events;
   logic [RING_INDEX_W-1:0] cmd_size;
   logic [RING_INDEX_W-1:0] cpl_size;
   logic [RING_INDEX_W-1:0] cmd_pending;
   logic [RING_INDEX_W-1:0] cpl_pending;
 
-  assign expected_events = unit_events | (EVENT_COUNT'(index_illegal) << EV_INDEX_ILLEGAL);
+  // Count each unit's strobe, so events of several units in one cycle all add
+  always_comb begin
+    for (int i = 0; i < EVENT_COUNT; i++) begin
+      expected_events[i] = 32'((i == EV_INDEX_ILLEGAL) && index_illegal);
+      for (int unit = 0; unit < 8; unit++) begin
+        expected_events[i] += 32'(unit_events[unit][i]);
+      end
+    end
+  end
   assign cmd_size = RING_INDEX_W'(1) << cmd_log2_size;
   assign cpl_size = RING_INDEX_W'(1) << cpl_log2_size;
   assign cmd_pending = (cmd_prod - cmd_cons) & ((cmd_size << 1) - RING_INDEX_W'(1));
@@ -114,7 +122,17 @@ module atc_csr_chk
     reset_history_q <= {reset_history_q[0], rst_n};
   end
 
-  // Count every event cycle exactly once
+  // Count every event exactly once, a cycle after its strobe
+  logic [EVENT_COUNT-1:0][31:0] expected_events_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_events_q <= '0;
+    end else begin
+      expected_events_q <= expected_events;
+    end
+  end
+
   for (genvar i = 0; i < EVENT_COUNT; i++) begin : g_counter
 
     counter_step :
@@ -122,9 +140,9 @@ module atc_csr_chk
         counter_clear[i]
     ) ? 32'd0 : $past(
         counter_value[i]
-    )) + 32'($past(
-        expected_events[i]
-    )));
+    )) + $past(
+        expected_events_q[i]
+    ));
   end
 
 endmodule

@@ -1,4 +1,5 @@
 -f rtl/atc_base.f
+-f rtl/ram/atc_ram_models.f
 rtl/atc_arb_expect.sv
 rtl/atc_arb_sweep.sv
 rtl/atc_arb.sv

@@ -1,4 +1,5 @@
 -f rtl/atc_base.f
+-f rtl/ram/atc_ram_models.f
 rtl/atc_csr_ctrl.sv
 rtl/atc_csr_region.sv
 rtl/atc_csr_fault.sv

@@ -3,7 +3,7 @@
 module tb_atc_csr;
   import atc_pkg::*;
 
-  localparam int SOURCES = 7;
+  localparam int SOURCES = 8;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int RANDOM_INDEX_STEPS = 600;
   localparam int ORDER_TOGETHER = 0;
@@ -60,6 +60,7 @@ module tb_atc_csr;
   atc_fault_if fault_free ();
   atc_fault_if fault_shuf ();
   atc_fault_if fault_cmdq ();
+  atc_fault_if fault_scrub ();
 
   atc_csr dut (
       .clk           (clk),
@@ -97,7 +98,8 @@ module tb_atc_csr;
       .fault_trie    (fault_trie),
       .fault_free    (fault_free),
       .fault_shuf    (fault_shuf),
-      .fault_cmdq    (fault_cmdq)
+      .fault_cmdq    (fault_cmdq),
+      .fault_scrub   (fault_scrub)
   );
 
   // Connect the fault sources
@@ -118,6 +120,7 @@ module tb_atc_csr;
   `ATC_TB_SOURCE(fault_free, 4)
   `ATC_TB_SOURCE(fault_shuf, 5)
   `ATC_TB_SOURCE(fault_cmdq, 6)
+  `ATC_TB_SOURCE(fault_scrub, 7)
 
   // Clock and watchdog
   initial clk = 1'b0;
@@ -764,10 +767,7 @@ module tb_atc_csr;
         src_events[k] = EVENT_COUNT'($urandom()) & EVENT_COUNT'($urandom());
       end
       for (int i = 0; i < EVENT_COUNT; i++) begin
-        bit any;
-        any = 0;
-        for (int k = 0; k < SOURCES; k++) any |= src_events[k][i];
-        if (any) expected[i]++;
+        for (int k = 0; k < SOURCES; k++) expected[i] += src_events[k][i];
       end
       step(1);
     end
