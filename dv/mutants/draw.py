@@ -12,10 +12,12 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 HEADER = "id\tunit\tfile\tline\tkind\told\tnew\ttest\n"
 
-# Fixed share of the 30 faults per unit, half on control lines
+# Fixed share of faults per unit, half on control lines: 30 over the first ten
+# units, and the scrub's share drawn when its own tests first passed
 SHARE = {
     "arb": 4, "lkp": 3, "csr": 3, "cmdq": 3, "check": 3,
     "shadow": 2, "trie": 3, "free": 3, "plan": 2, "shuf": 4,
+    "scrub": 4,
 }
 
 # Fixed operator list, tried in this order on the drawn line
@@ -78,6 +80,8 @@ def main():
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--top-up", type=int, default=0,
                         help="draw this many more faults for a unit whose row left the table")
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="with --top-up, draw only lines of this kind, as the lost rows were")
     args = parser.parse_args()
 
     rows = TABLE.read_text().splitlines(True) if TABLE.exists() else [HEADER]
@@ -87,8 +91,9 @@ def main():
     control, data = candidates(args.unit)
     if args.top_up:
         # Replace lost rows from the lines not drawn before, control lines first
-        fresh = [entry for entry in shuffled(control, args.seed) + shuffled(data, args.seed)
-                 if (entry[0], entry[1]) not in drawn]
+        pools = {"control": shuffled(control, args.seed), "data": shuffled(data, args.seed)}
+        ordered = pools[args.kind] if args.kind else pools["control"] + pools["data"]
+        fresh = [entry for entry in ordered if (entry[0], entry[1]) not in drawn]
         picked = fresh[: args.top_up]
     else:
         share = SHARE[args.unit]

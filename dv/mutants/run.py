@@ -1,10 +1,13 @@
 #!/usr/bin/env python3
 """Apply each drawn fault to a copy of the project and run its test."""
 
+import argparse
+import os
 import re
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -13,7 +16,7 @@ WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 
 # Survivors that no test can catch, with their reasons in README.rst
-WAIVED = {"M21", "M22"}
+WAIVED = {"M21"}
 EQUIVALENCE = """[gold]
 read_slang --allow-toplevel-iface-ports {gold} --top {module}
 prep -top {module}
@@ -30,15 +33,18 @@ engine smtbmc bitwuzla
 
 
 def design_files(base):
-    # Expand the shipped file list into absolute paths under base
+    # Expand the shipped file list and the macro models into absolute paths under base
     files = []
-    for line in (base / "rtl" / "atc_top.f").read_text().split():
-        if line == "-f":
-            continue
-        if line.endswith(".f"):
-            files += [str(base / name) for name in (base / line).read_text().split()]
-        else:
-            files.append(str(base / line))
+    lists = [base / "rtl" / "atc_top.f", base / "rtl" / "ram" / "atc_ram_macros.f"]
+    while lists:
+        words = lists.pop(0).read_text().split()
+        for word in words:
+            if word == "-f":
+                continue
+            if word.endswith(".f"):
+                lists.append(base / word)
+            else:
+                files.append(str(base / word))
     return " ".join(files)
 
 
@@ -53,64 +59,96 @@ def proved_equivalent(copy, path):
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
 
 
-def main():
-    rows = [row.split("\t") for row in TABLE.read_text().splitlines()[1:]]
-    wanted = set(sys.argv[1:])
-    if wanted:
-        rows = [row for row in rows if row[0] in wanted]
-    survivors, unbuilt, equivalent, waived = [], [], [], []
-    for ident, unit, path, line, kind, old, new, test in rows:
-        copy = WORK / ident
-        shutil.rmtree(copy, ignore_errors=True)
-        copy.mkdir(parents=True)
-        for item in COPIED:
-            source = ROOT / item
-            if source.is_dir():
-                shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__"))
-            else:
-                shutil.copy2(source, copy / item)
-        target = copy / path
-        lines = target.read_text().splitlines(True)
-        number = int(line)
-        if number > len(lines) or lines[number - 1].strip() != old:
-            # Follow a line that moved to the nearest place with the same text
-            matches = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
-            if not matches:
-                print(f"{ident} {path}:{line} line is gone")
-                unbuilt.append(ident)
-                continue
-            number = min(matches, key=lambda match: abs(match - number))
-        indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-        lines[number - 1] = indent + new + "\n"
-        target.write_text("".join(lines))
+def unit_passes(unit):
+    # Run the unit's own test on the unmodified project, in a build folder of its own
+    own = WORK / "own"
+    result = subprocess.run(["make", "-s", f"BUILD={own}", f"unit-{unit}"], cwd=ROOT,
+                            capture_output=True, text=True)
+    log = own / "unit" / f"{unit}.log"
+    return result.returncode == 0 and log.is_file() and re.search(r"^PASS: ", log.read_text(), re.M) is not None
 
-        # A build error is no kill, so the mutated design must elaborate first
-        if test.startswith("unit-"):
-            unit_test = test[len("unit-"):]
-            elaborate = ["slang", "-q", "-f", f"dv/unit/{unit_test}/tb.f", "--top", f"tb_atc_{unit_test}"]
+
+def run_row(row):
+    # Apply one fault to a fresh copy and return its outcome and a report line
+    ident, unit, path, line, kind, old, new, test = row
+    copy = WORK / ident
+    shutil.rmtree(copy, ignore_errors=True)
+    copy.mkdir(parents=True)
+    for item in COPIED:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, copy / item, ignore=shutil.ignore_patterns("__pycache__", "build"))
         else:
-            elaborate = ["make", "-s", "lint-slang"]
-        build = subprocess.run(elaborate, cwd=copy, capture_output=True, text=True)
-        if build.returncode != 0:
-            (copy / "build.log").write_text(build.stdout + build.stderr)
-            print(f"{ident} {unit} {kind}: did not build, see {copy / 'build.log'}")
-            unbuilt.append(ident)
-            continue
-        result = subprocess.run(["make", "-s", test], cwd=copy, capture_output=True, text=True)
-        (copy / "run.log").write_text(result.stdout + result.stderr)
-        if result.returncode == 0 and ident in WAIVED:
-            print(f"{ident} {unit} {kind}: survived {test}, waived")
-            waived.append(ident)
-        elif result.returncode == 0 and proved_equivalent(copy, path):
-            print(f"{ident} {unit} {kind}: survived {test}, proved equivalent")
-            equivalent.append(ident)
-        elif result.returncode == 0:
-            print(f"{ident} {unit} {kind}: SURVIVED ({test})")
-            survivors.append(ident)
-        else:
-            print(f"{ident} {unit} {kind}: killed by {test}")
-    print(f"{len(rows)} faults, {len(survivors)} survived, {len(equivalent)} proved equivalent, "
-          f"{len(waived)} waived, {len(unbuilt)} did not build or lost their line")
+            shutil.copy2(source, copy / item)
+    target = copy / path
+    lines = target.read_text().splitlines(True)
+    number = int(line)
+    if number > len(lines) or lines[number - 1].strip() != old:
+        # Follow a line that moved to the nearest place with the same text
+        matches = [index + 1 for index, text in enumerate(lines) if text.strip() == old]
+        if not matches:
+            return "unbuilt", f"{ident} {path}:{line} line is gone"
+        number = min(matches, key=lambda match: abs(match - number))
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + new + "\n"
+    target.write_text("".join(lines))
+
+    # A build error is no kill, so the mutated design must elaborate first
+    if test.startswith("unit-"):
+        unit_test = test[len("unit-"):]
+        elaborate = ["slang", "-q", "-f", f"dv/unit/{unit_test}/tb.f", "--top", f"tb_atc_{unit_test}"]
+    else:
+        elaborate = ["make", "-s", "lint-slang"]
+    build = subprocess.run(elaborate, cwd=copy, capture_output=True, text=True)
+    if build.returncode != 0:
+        (copy / "build.log").write_text(build.stdout + build.stderr)
+        return "unbuilt", f"{ident} {unit} {kind}: did not build, see {copy / 'build.log'}"
+    result = subprocess.run(["make", "-s", test], cwd=copy, capture_output=True, text=True)
+    (copy / "run.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and ident in WAIVED:
+        return "waived", f"{ident} {unit} {kind}: survived {test}, waived"
+    if result.returncode == 0 and proved_equivalent(copy, path):
+        return "equivalent", f"{ident} {unit} {kind}: survived {test}, proved equivalent"
+    if result.returncode == 0:
+        return "survived", f"{ident} {unit} {kind}: SURVIVED ({test}), see {copy / 'run.log'}"
+    return "killed", f"{ident} {unit} {kind}: killed by {test}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="run only these rows")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="faults run at once")
+    parser.add_argument("--ci", action="store_true",
+                        help="run only the faults of units whose own tests pass")
+    args = parser.parse_args()
+
+    rows = [row.split("\t") for row in TABLE.read_text().splitlines()[1:]]
+    if args.ids:
+        rows = [row for row in rows if row[0] in set(args.ids)]
+
+    # Hold back the faults of units whose own tests fail
+    if args.ci:
+        units = sorted({row[1] for row in rows})
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            passing = dict(zip(units, pool.map(unit_passes, units)))
+        failing = [unit for unit in units if not passing[unit]]
+        for unit in failing:
+            count = sum(1 for row in rows if row[1] == unit)
+            print(f"unit {unit}: its own test fails, so its {count} faults are not run")
+        rows = [row for row in rows if row[1] not in failing]
+
+    print(f"running {len(rows)} faults, {args.jobs} at a time", flush=True)
+    outcomes = {}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, (outcome, report) in zip(rows, pool.map(run_row, rows)):
+            print(report, flush=True)
+            outcomes.setdefault(outcome, []).append(row[0])
+
+    survivors = outcomes.get("survived", [])
+    unbuilt = outcomes.get("unbuilt", [])
+    print(f"{len(rows)} faults, {len(outcomes.get('killed', []))} killed, {len(survivors)} survived, "
+          f"{len(outcomes.get('equivalent', []))} proved equivalent, {len(outcomes.get('waived', []))} waived, "
+          f"{len(unbuilt)} did not build or lost their line")
     sys.exit(1 if survivors or unbuilt else 0)
 
 
