@@ -452,6 +452,16 @@ order. A descriptor whose fetch returns SLVERR or DECERR on any beat completes
 with reason FETCH_ERROR and changes nothing. Fault ``FETCH_ERROR`` is queued
 and ``ERR_STATUS.FETCH_ERROR`` is set.
 
+A descriptor burst ends at the beat with RLAST or at its eighth beat,
+whichever comes first. A beat whose RID is not 0, an RLAST before the eighth
+beat, or an eighth beat without RLAST makes that descriptor a fetch error,
+exactly as SLVERR does. An R beat that arrives with no read outstanding is
+dropped. It counts FETCH_ERRORS, queues fault ``FETCH_ERROR`` with detail bit
+20 set and sets ``ERR_STATUS.FETCH_ERROR``, but no descriptor is charged with
+it. The detail of a ``FETCH_ERROR`` record holds the command index in bits
+15:0, the response in bits 17:16, a wrong ID in bit 18, an RLAST error in bit
+19 and a stray beat in bit 20.
+
 The completion writer writes a command's completion only when the completion
 ring has room, ``(CPL_PROD - CPL_CONS) mod 2S < S``. When the ring is full it
 stalls, and commands wait behind it. Nothing is dropped. Once the write's
@@ -460,7 +470,9 @@ response is OKAY, ``CPL_PROD`` and ``CMD_CONS`` advance by one and
 once its completion is written. A completion write that returns an error halts
 the completion ring: ``STATUS.CPL_HALTED`` and ``ERR_STATUS.CPL_WRITE_ERROR``
 are set, fault ``CPL_WRITE_ERROR`` is queued, and no completion is written and
-no descriptor fetched until you disable and re-enable the completion ring.
+no descriptor fetched until you disable and re-enable the completion ring. The
+refused completion is kept, and it is the first one written after the ring is
+enabled again, at ``CPL_PROD`` as it is then, so no completion is lost.
 
 Descriptor
 ~~~~~~~~~~
@@ -649,7 +661,8 @@ Two more codes report a failure during execution rather than a rejection.
        described under device errors.
    * - 0x21
      - ECC_ERROR
-     - An uncorrectable shadow word was met. The command did nothing.
+     - An uncorrectable shadow entry, handle map, trie node or band table word
+       was met before the command changed anything. The command did nothing.
 
 Keys and masks
 ~~~~~~~~~~~~~~
@@ -737,9 +750,9 @@ So every search returns the table before or after the command that was
 running when it was taken, and never an older table than one some earlier
 search has seen. Results are compared by hit and action.
 
-A freed slot (after DELETE, a move, a flush or a repair) is quarantined. Its action and device entry are
-not written again until every search taken before its INVALIDATE has read its
-action.
+A freed slot (after DELETE, a move, a flush or a repair) is quarantined. Its
+action and device entry are not written again until every search taken before
+its INVALIDATE has read its action.
 
 The ordering rules were model-checked (``make model``) with two small Murphi
 models of three slots, an ancestor rule that moves up one slot and a longer
@@ -754,8 +767,13 @@ MODIFY_ACTION write must come at least ``L + 2`` cycles after the command
 entered execution, and a shorter hold broke the first check, so the hold of
 ``DEVICE_LATENCY_MAX + 6`` has margin. A quarantine release one cycle after
 the registered INVALIDATE response was already safe, and the block uses four.
-The models leave out device errors, the scrub, several searched keys, more
-than one move and latencies other than 2.
+The message model also starts, in turn, with one device fault on the move: a
+failed WRITE_DATA or WRITE_MASK_VALID, taken by the device or not, which is
+rolled back by an INVALIDATE of the target and its quarantine, and a failed
+INVALIDATE of the source, reissued up to four times and then left with both
+copies in place. The first check holds in every case. The models leave out
+the scrub, several searched keys, more than one move and latencies other than
+2, and the cycle model also leaves out device errors.
 
 Where requests meet on one resource, the outcome is:
 
@@ -816,7 +834,8 @@ effect, so the block commits nothing on such an outcome.
   the moves finished.
 - The INVALIDATE of a move's source fails four times: the region is degraded
   and fail-closed, and the block keeps both copies accounted as used, since
-  both may be valid in the device. FLUSH_REGION invalidates both.
+  both may be valid in the device. That move is not counted in the
+  completion's ``moves``. FLUSH_REGION invalidates both.
 
 Every failed device op of an update command counts ``UPDATE_DEVICE_ERROR``
 and queues fault ``UPDATE_DEVICE_ERROR``, once per attempt, so a DELETE whose
@@ -832,12 +851,14 @@ like any command:
 
 1. The region's flush override is set. Searches of the region taken from then
    on miss with the default action.
-2. Every slot of ``[base, base + size)`` is invalidated, from the highest
-   down, whatever the block's free map says, with the retry rule of device
-   errors. Each slot is quarantined after its clean INVALIDATE and is free
+2. Every slot of ``[base, base + size)`` is invalidated, whatever the block's
+   free map says, with the retry rule of device errors. First attempts go from
+   the highest slot down, two at a time, and a retry may come after the next
+   slot's first attempt. Each slot is quarantined after its clean INVALIDATE and is free
    after its release.
 3. The region's shadow entries, the handle map entries that point into it, its
-   trie nodes and its band table rows are cleared. Words that cannot be read
+   trie nodes, its band table rows and the action words of its slot range are
+   cleared. Words that cannot be read
    are not trusted: an unreadable handle map word is rebuilt from the shadow
    entries, the region's trie nodes are found by sweeping the whole node RAM,
    every unreadable word met is rewritten with a valid codeword, and the trie
@@ -845,11 +866,15 @@ like any command:
 4. If every INVALIDATE response was clean, DEGRADED and FAIL_CLOSED are
    cleared, the override is dropped and the command completes OK. Otherwise
    the region stays degraded and fail-closed, the override is dropped, and
-   the command completes DEVICE_ERROR.
+   the command completes DEVICE_ERROR. A slot whose INVALIDATE failed every
+   retry stays counted as used, because the device may still hold it, until
+   a later FLUSH_REGION invalidates it cleanly.
 
 The completion is written after the last response. FLUSH_REGION is allowed on
 a degraded region. It takes about one reserved bus cycle per slot of the
-region at full search load.
+region at full search load, plus the sweeps: about 4,100 cycles for the
+shadow and handle map (4,100 more when a handle word has to be rebuilt) and
+8,200 for the trie node RAM.
 
 Scrub
 -----
@@ -866,6 +891,12 @@ per four reserved cycles, which lets it take a reserved cycle ahead of
 updates, and it takes any reserved cycle that no update wants and any cycle
 with no search. A pass takes at most 10 ms at 64 MHz with searches on every
 cycle.
+
+A slot whose region has its flush override set is passed over, because the
+flush is clearing it. A slot whose shadow entry cannot be read is not
+compared. A slot that an update is working on while the scrub reads it is read
+again later. When the scrub is disabled, reads already issued finish, and the
+scrub resumes at the next slot when it is enabled again.
 
 A mismatch counts SCRUB_MISMATCHES and queues fault ``SCRUB_MISMATCH`` with
 the slot and the cause bits in the detail field (bit 0 data, bit 1 mask, bit
@@ -1098,10 +1129,10 @@ write clears it. Counters are exact.
      - Responses with a wrong tag
    * - 9
      - ECC_CORRECTED
-     - Corrected single-bit errors
+     - Corrected single-bit errors in any protected RAM
    * - 10
      - ECC_UNCORRECTABLE
-     - Uncorrectable words read by the shadow
+     - Uncorrectable words read in any protected RAM
    * - 11
      - COMMANDS_OK
      - Completions with reason OK
@@ -1216,3 +1247,25 @@ Single-bit errors in the shadow entries, action bank, handle map, trie nodes
 and band table are corrected on read and counted. An uncorrectable word is
 counted, queues a fault and marks its region degraded, or every region when
 the word does not tell its region (a handle map word, for example).
+
+An uncorrectable word met while a command commits, after its device writes
+took effect (a band table word of an ACL INSERT or DELETE, for example),
+degrades the region, and the command completes with the outcome of its device
+writes.
+
+Trie node words are the exception to the last rule. A node reached from a
+region's root that cannot be read degrades that region. A node word whose
+region cannot be told (a free node met by the ECC walk, the free list or a
+flush sweep) queues fault ``ECC_TRIE`` without a region and degrades nothing,
+because no rule depends on it. A route INSERT that meets such a word while it
+takes nodes off the free list completes ECC_ERROR and changes nothing. The
+word is rewritten with a valid codeword and the rest of the free list is set
+aside, so later route inserts use only the nodes that deletes free, and
+complete TRIE_FULL while fewer than two are free. A FLUSH_REGION of any route
+region, even an empty one, rebuilds the free list from the whole node RAM.
+
+The ECC counters are exact at any error rate. Each counter takes one event per
+cycle, and any excess waits in a backlog. While the backlog holds 128 or more
+events, the shadow takes no new command or scrub access until it drains.
+Searches never wait, because the action reads of lookups add at most one event
+per cycle.
