@@ -210,7 +210,13 @@ module atc_scrub_chk
     a_walk_response :
     assert property (walk_rsp_valid[w] |-> walk_open_q[w] ||
                      (walk_req_valid[w] && walk_req_ready[w]));
+    a_walk_after_init :
+    assert property (!init_done |-> !walk_req_valid[w]);
   end
+
+  // Nothing is asked of the device, the shadow or the update engine before start-up ends
+  a_quiet_before_init :
+  assert property (!init_done |-> !dev_req_valid && !shadow_req_valid && !repair_req_valid);
 
   // Records held until taken, never dropped, no region requests
   a_record_hold :
