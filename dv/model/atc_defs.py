@@ -51,8 +51,6 @@ class Reason(IntEnum):
     REGION_DEGRADED = 0x0D
     FETCH_ERROR = 0x0E
     HANDLE_REGION = 0x0F
-    NO_PLACEMENT = 0x10
-    UNSUPPORTED = 0x11
     DEVICE_ERROR = 0x20
     ECC_ERROR = 0x21
 

@@ -29,6 +29,22 @@ from atc_defs import (
 # One acceptable lookup answer; slot is None where the model does not know it
 Answer = namedtuple("Answer", "hit action status slot")
 
+# One placement the specification allows for an INSERT: the new rule's slot
+# and the moves before it, as (source, target) pairs in execution order
+Plan = namedtuple("Plan", "slot moves direction")
+
+
+@dataclass
+class InsertRecord:
+    """Moves of one completed INSERT against its chain (route) or band count (ACL)."""
+
+    handle: int
+    table: int
+    acl: bool
+    moves: int
+    chain: int
+    direction: str
+
 
 class ModelError(Exception):
     pass
@@ -109,6 +125,18 @@ class AtcModel:
         self.versions = [self._snapshot(float("-inf"), float("-inf"), "initial")]
         self.answers = [self._all_answers(self.versions[0])]
         self.commands = 0
+        # Slots held by a stranded copy (a move whose source INVALIDATE failed)
+        self.stuck = [set() for _ in range(REGION_COUNT)]
+        self.inserts = []
+        self.last_moves = ()
+        self.failed_move = None
+        self.moves_done = 0
+        # Second slot at which a version may answer a rule that moved, by
+        # (version, table), for keys outside the answer cache
+        self.slot_aliases = {}
+        # Free trie nodes, as (fewest, most), while the free list is set aside
+        # after an uncorrectable free-list word; None while the list is whole
+        self.trie_aside = None
 
     # Snapshots and answer cache
 
@@ -202,9 +230,15 @@ class AtcModel:
             cached = self.answers[version_index].get((table, key))
             if cached is not None:
                 return cached
-        return self.lookup_options(
+        options = self.lookup_options(
             self.versions[version_index], table, key, parity_ok, device_error, ecc
         )
+        aliases = self.slot_aliases.get((version_index, table))
+        if aliases:
+            options = options | {option._replace(slot=aliases[option.slot])
+                                 for option in options
+                                 if option.hit and option.slot in aliases}
+        return options
 
     def expect_lookup(self, table, key, parity_ok=True, device_error=False, ecc=False):
         """Acceptable answers under the current table."""
@@ -339,7 +373,7 @@ class AtcModel:
         self._push_version(start, end, f"region {region} flags {flags}", table=region)
 
     def region_used(self, region):
-        return len(self.rules[region])
+        return len(self.rules[region]) + len(self.stuck[region])
 
     # Command path
 
@@ -375,9 +409,12 @@ class AtcModel:
         length = route_prefix_length(desc.mask, cfg.key_width)
         return self._route_window(region, length, desc.key)
 
+    def used_slots(self, region):
+        return {rule.slot for rule in self.rules[region].values()} | self.stuck[region]
+
     def free_slots_in(self, region, lo, hi):
         cfg = self.regions[region]
-        used = {rule.slot for rule in self.rules[region].values()}
+        used = self.used_slots(region)
         first = max(lo + 1, cfg.base)
         last = min(hi - 1, cfg.base + cfg.size - 1)
         return [slot for slot in range(first, last + 1) if slot not in used]
@@ -389,14 +426,47 @@ class AtcModel:
         )
         return NODE_COUNT - (2 * route_rules + REGION_COUNT) < 4
 
-    def expected_reasons(self, desc, fetch_error=False, device_fault=False):
-        """Acceptable completion reasons of one command under the current state."""
+    def set_trie_aside(self):
+        """A route INSERT met an uncorrectable free-list word: the rest of the
+        list is set aside, so only nodes that later deletes free can be used."""
+        self.trie_aside = (0, 0)
+
+    def _nodes_freed(self, rule):
+        """(fewest, most) trie nodes a DELETE of route rule frees. A leaf frees
+        its node and perhaps the branch above it. A prefix with rules on one
+        side under it frees at most its node, and one with rules on both sides
+        stays as the branch node, so it frees none."""
+        key_width = self.regions[rule.table].key_width
+        if rule.length >= key_width:
+            return 1, 2
+        bit = key_width - 1 - rule.length
+        sides = {(other.key >> bit) & 1 for other in self.rules[rule.table].values()
+                 if is_ancestor(rule, other)}
+        return {0: (1, 2), 1: (0, 1), 2: (0, 0)}[len(sides)]
+
+    def _count_trie_nodes(self, desc):
+        """Track the set-aside free list through a completed route command."""
+        if self.trie_aside is None or self.regions[desc.table].acl:
+            return
+        fewest, most = self.trie_aside
+        if desc.opcode == Opcode.DELETE:
+            low, high = self._nodes_freed(self._rule_of(desc.handle))
+            self.trie_aside = (fewest + low, most + high)
+        elif desc.opcode == Opcode.INSERT:
+            self.trie_aside = (max(0, fewest - 2), most)
+
+    def expected_reasons(self, desc, fetch_error=False, device_fault=False, ecc_fault=False):
+        """Acceptable completion reasons of one command under the current state.
+        ecc_fault: an uncorrectable RAM word may be met, so ECC_ERROR is allowed."""
         reasons = self._precedence(desc, fetch_error)
         if device_fault and Reason.OK in reasons and desc.opcode in (
             Opcode.INSERT,
             Opcode.DELETE,
+            Opcode.FLUSH_REGION,
         ):
             reasons = reasons | {Reason.DEVICE_ERROR}
+        if ecc_fault and desc.opcode != Opcode.FENCE and not fetch_error:
+            reasons = reasons | {Reason.ECC_ERROR}
         return reasons
 
     def _precedence(self, desc, fetch_error):
@@ -419,11 +489,9 @@ class AtcModel:
 
         if not cfg.enable:
             return {Reason.TABLE_INVALID}
-        # FLUSH_REGION is not built; whether a degraded region refuses it is open
+        # FLUSH_REGION is allowed on a degraded region and refuses nothing else
         if opcode == Opcode.FLUSH_REGION:
-            if cfg.degraded:
-                return {Reason.REGION_DEGRADED, Reason.UNSUPPORTED}
-            return {Reason.UNSUPPORTED}
+            return {Reason.OK}
         if cfg.degraded and opcode != Opcode.READ:
             return {Reason.REGION_DEGRADED}
         if opcode != Opcode.INSERT:
@@ -449,29 +517,39 @@ class AtcModel:
             return {Reason.REGION_FULL}
         reasons = set()
         if not cfg.acl:
+            if self.trie_aside is not None:
+                fewest, most = self.trie_aside
+                if most < 2:
+                    return {Reason.TRIE_FULL}
+                if fewest < 2:
+                    reasons.add(Reason.TRIE_FULL)
             if self.trie_full_possible():
                 reasons.add(Reason.TRIE_FULL)
             length = route_prefix_length(desc.mask, key_width)
             for rule in self.rules[desc.table].values():
                 if rule.length == length and rule.key == desc.key:
                     return reasons | {Reason.DUPLICATE_PREFIX}
-        lo, hi = self.placement_window(desc.table, desc)
-        if self.free_slots_in(desc.table, lo, hi):
-            return reasons | {Reason.OK}
-        return reasons | {Reason.NO_PLACEMENT}
+        # Moves open a slot whenever the region has one, so a legal insert never
+        # fails for lack of room
+        return reasons | {Reason.OK}
 
-    def step(self, desc, cpl, index, start=None, end=None, fetch_error=False, device_fault=False):
+    def step(self, desc, cpl, index, start=None, end=None, fetch_error=False, device_fault=False,
+             moves_seen=None, ecc_fault=False):
         """Check one completion against the model and apply the command.
 
         start and end bound, in search-issue cycles, where the command may take
-        effect. Returns a list of mismatch messages (empty when all agree).
+        effect. moves_seen, when given, lists the (source, target) moves the
+        device saw for this command; it picks the direction of a failed INSERT
+        whose two plans cost the same. Returns a list of mismatch messages
+        (empty when all agree).
         """
         start = float("-inf") if start is None else start
         end = float("inf") if end is None else end
         self.commands += 1
+        self.last_moves = ()
         errors = []
         where = f"command {index} ({desc})"
-        reasons = self.expected_reasons(desc, fetch_error, device_fault)
+        reasons = self.expected_reasons(desc, fetch_error, device_fault, ecc_fault)
         try:
             seen = Reason(cpl.reason)
         except ValueError:
@@ -481,11 +559,22 @@ class AtcModel:
             errors.append(f"{where}: reason {getattr(seen, 'name', seen)}, expected {names}")
             return errors
         errors += [f"{where}: {e}" for e in self._check_fields(desc, cpl, index, fetch_error)]
+        if cpl.reason == Reason.DEVICE_ERROR and desc.opcode == Opcode.INSERT:
+            errors += [f"{where}: {e}" for e in
+                       self._apply_failed_insert(desc, cpl.moves, start, end, moves_seen)]
+        if desc.opcode == Opcode.FLUSH_REGION and cpl.reason in (Reason.OK, Reason.DEVICE_ERROR):
+            # A flush of any route region rebuilds the trie free list
+            if not self.regions[desc.table].acl:
+                self.trie_aside = None
+            self.apply_flush(desc.table, start, end, failed=cpl.reason != Reason.OK, label=where)
+            return errors
         if cpl.reason != Reason.OK:
             return errors
         opcode = desc.opcode
+        self._count_trie_nodes(desc)
         if opcode == Opcode.INSERT:
-            errors += [f"{where}: {e}" for e in self._apply_insert(desc, cpl.slot, start, end)]
+            errors += [f"{where}: {e}" for e in
+                       self._apply_insert(desc, cpl.slot, start, end, cpl.moves, moves_seen)]
         elif opcode == Opcode.DELETE:
             rule = self._rule_of(desc.handle)
             new_rules = dict(self.rules[desc.table])
@@ -505,6 +594,26 @@ class AtcModel:
     def _rule_of(self, handle):
         return self.rules[self.handle_region[handle]][handle]
 
+    def apply_flush(self, region, start=None, end=None, failed=False, label="FLUSH_REGION"):
+        """Remove every rule of a region. The flush override makes every search
+        of the region miss with the default action from the flush's start, which
+        is the empty table, so a clean flush is one change that also clears
+        DEGRADED and FAIL_CLOSED. A failed flush empties the region as well and
+        leaves it degraded and fail-closed, a second change inside the same
+        window."""
+        start = float("-inf") if start is None else start
+        end = float("inf") if end is None else end
+        for handle in list(self.rules[region]):
+            del self.handle_region[handle]
+        self.rules[region] = {}
+        self.stuck[region] = set()
+        self.regions[region] = replace(
+            self.regions[region], degraded=False, fail_closed=False, flush_active=False
+        )
+        self._push_version(start, end, label, table=region)
+        if failed:
+            self.set_region_flags(region, start=start, end=end, degraded=True, fail_closed=True)
+
     def _check_fields(self, desc, cpl, index, fetch_error):
         errors = []
         if cpl.index != index:
@@ -515,8 +624,11 @@ class AtcModel:
             errors.append(f"completion opcode 0x{cpl.opcode:02x}, expected 0x{desc.opcode:02x}")
         if cpl.handle != desc.handle:
             errors.append(f"completion handle {cpl.handle}, expected {desc.handle}")
-        if cpl.moves != 0:
-            errors.append(f"moves {cpl.moves}, expected 0 while no move is planned")
+        # An INSERT's moves are checked against its plan when it is applied
+        failed_insert = desc.opcode == Opcode.INSERT and cpl.reason == Reason.DEVICE_ERROR
+        ok_insert = desc.opcode == Opcode.INSERT and cpl.reason == Reason.OK
+        if cpl.moves != 0 and not (failed_insert or ok_insert):
+            errors.append(f"moves {cpl.moves} in a command that moves nothing")
         if cpl.spare_bits:
             errors.append("reserved completion bits set")
         opcode = desc.opcode
@@ -550,17 +662,215 @@ class AtcModel:
             errors.append(f"slot {cpl.slot} in a rejected command, expected 0")
         return errors
 
-    def _apply_insert(self, desc, slot, start, end):
+    # Placement and moves
+
+    def insert_plans(self, region, desc):
+        """Placements the specification allows for an INSERT under the current table.
+
+        Returns (free, plans, chain): the free slots of the legal window (any of
+        them takes the rule with no move), the move plans of fewest moves when
+        the window has none (both directions on a tie), and the chain length
+        that bounds the moves (route: ancestors plus the max-descendant chain
+        under the new prefix; ACL: non-empty bands of other priorities).
+        """
+        cfg = self.regions[region]
+        if cfg.acl:
+            lo, hi = self._acl_window(region, desc.priority)
+            free = self.free_slots_in(region, lo, hi)
+            chain = len({r.priority for r in self.rules[region].values()} - {desc.priority})
+            plans = [] if free else self._acl_plans(region, desc.priority, lo, hi)
+        else:
+            length = route_prefix_length(desc.mask, cfg.key_width)
+            lo, hi = self._route_window(region, length, desc.key)
+            free = self.free_slots_in(region, lo, hi)
+            ancestors, below = self._route_chain(region, length, desc.key)
+            chain = len(ancestors) + len(self._max_descendant_chain(below, None))
+            plans = [] if free else self._route_plans(region, ancestors, below, lo, hi)
+        if plans:
+            fewest = min(len(plan.moves) for plan in plans)
+            plans = [plan for plan in plans if len(plan.moves) == fewest]
+        return free, plans, chain
+
+    def _free_above(self, region, lo):
+        cfg = self.regions[region]
+        used = self.used_slots(region)
+        for slot in range(max(lo + 1, cfg.base), cfg.base + cfg.size):
+            if slot not in used:
+                return slot
+        return None
+
+    def _free_below(self, region, hi):
+        cfg = self.regions[region]
+        used = self.used_slots(region)
+        for slot in range(min(hi - 1, cfg.base + cfg.size - 1), cfg.base - 1, -1):
+            if slot not in used:
+                return slot
+        return None
+
+    def _route_chain(self, region, length, key):
+        """Ancestors of a route prefix by slot, and the rules under it."""
+        cfg = self.regions[region]
+        mask = ((1 << length) - 1) << (cfg.key_width - length) if length else 0
+        probe = Rule(0, region, key, mask, 0, 0, 0, length)
+        ancestors = []
+        below = []
+        for rule in self.rules[region].values():
+            if is_ancestor(rule, probe):
+                ancestors.append(rule)
+            elif is_ancestor(probe, rule):
+                below.append(rule)
+        ancestors.sort(key=lambda rule: rule.slot)
+        return ancestors, below
+
+    @staticmethod
+    def _max_descendant_chain(below, floor):
+        """The highest rule under the prefix, then the highest under that one,
+        and so on, while above slot floor (None: to the bottom)."""
+        chain = []
+        candidates = below
+        while candidates:
+            top = max(candidates, key=lambda rule: rule.slot)
+            if floor is not None and top.slot < floor:
+                break
+            chain.append(top)
+            candidates = [rule for rule in candidates if is_ancestor(top, rule)]
+        return chain
+
+    @staticmethod
+    def _shift(movers, end):
+        """Moves that shift rules one position along a list of slots to end.
+
+        movers are the rules in order away from the new rule's slot. Each takes
+        the next one's slot and the last takes end; the farthest moves first.
+        """
+        sources = [rule.slot for rule in movers]
+        targets = sources[1:] + [end]
+        return tuple(reversed(list(zip(sources, targets))))
+
+    def _route_plans(self, region, ancestors, below, lo, hi):
+        plans = []
+        above = self._free_above(region, hi)
+        if above is not None and ancestors:
+            movers = [rule for rule in ancestors if rule.slot < above]
+            plans.append(Plan(movers[0].slot, self._shift(movers, above), "up"))
+        under = self._free_below(region, lo)
+        if under is not None and below:
+            movers = self._max_descendant_chain(below, under)
+            plans.append(Plan(movers[0].slot, self._shift(movers, under), "down"))
+        return plans
+
+    def _acl_plans(self, region, priority, lo, hi):
+        by_slot = {rule.slot: rule for rule in self.rules[region].values()}
+        plans = []
+
+        # Upward: first rule of each band between the window and the free slot
+        above = self._free_above(region, hi)
+        if above is not None and hi < above:
+            movers = []
+            for slot in range(hi, above):
+                rule = by_slot.get(slot)
+                if rule is not None and (not movers or rule.priority != movers[-1].priority):
+                    movers.append(rule)
+            if movers:
+                firsts = [min((r for r in by_slot.values() if r.priority == m.priority
+                               and hi <= r.slot < above), key=lambda r: r.slot) for m in movers]
+                plans.append(Plan(firsts[0].slot, self._shift(firsts, above), "up"))
+
+        # Downward: last rule of each band between the free slot and the window
+        under = self._free_below(region, lo + 1)
+        if under is not None and under < lo:
+            movers = []
+            for slot in range(lo, under, -1):
+                rule = by_slot.get(slot)
+                if rule is not None and (not movers or rule.priority != movers[-1].priority):
+                    movers.append(rule)
+            if movers:
+                lasts = [max((r for r in by_slot.values() if r.priority == m.priority
+                              and under < r.slot <= lo), key=lambda r: r.slot) for m in movers]
+                plans.append(Plan(lasts[0].slot, self._shift(lasts, under), "down"))
+        return plans
+
+    def _move_rules(self, region, moves):
+        """Apply device moves to the rules' slots; returns the moved rules, old and new."""
+        by_slot = {rule.slot: rule for rule in self.rules[region].values()}
+        new_rules = dict(self.rules[region])
+        changed = []
+        for source, target in moves:
+            rule = by_slot.pop(source, None)
+            if rule is None:
+                continue
+            moved = replace(rule, slot=target)
+            by_slot[target] = moved
+            new_rules[rule.handle] = moved
+            changed.append((rule, moved))
+        self.rules[region] = new_rules
+        return changed
+
+    def _widen_moved(self, region, changed):
+        """Let the table before a move answer a moved rule from its new slot too.
+
+        A moved rule may be hit at either copy while the move runs, and results
+        are compared by rule, so the version before the command accepts both.
+        """
+        if not changed:
+            return
+        version = len(self.versions) - 1
+        new_slot = {old.slot: new.slot for old, new in changed}
+        self.slot_aliases.setdefault((version, region), {}).update(new_slot)
+        answers = dict(self.answers[version])
+        for key in self.pool_by_table[region]:
+            if not any(old.matches(key) for old, _ in changed):
+                continue
+            options = answers.get((region, key))
+            if options is None:
+                continue
+            extra = {
+                option._replace(slot=new_slot[option.slot])
+                for option in options
+                if option.hit and option.slot in new_slot
+            }
+            answers[(region, key)] = frozenset(options | extra)
+        self.answers[version] = answers
+
+    def _check_moves_on_device(self, plan, moves_seen):
+        if moves_seen is None:
+            return []
+        if tuple(moves_seen) != plan.moves[:len(moves_seen)]:
+            return [f"device moves {list(moves_seen)}, planned {list(plan.moves)}"]
+        return []
+
+    def _apply_insert(self, desc, slot, start, end, moves=0, moves_seen=None):
         errors = []
         region = desc.table
         cfg = self.regions[region]
         if not cfg.holds_slot(slot):
             errors.append(f"slot {slot} outside region [{cfg.base}, {cfg.base + cfg.size})")
-        if any(rule.slot == slot for rule in self.rules[region].values()):
-            errors.append(f"slot {slot} already holds a valid rule")
-        lo, hi = self.placement_window(region, desc)
-        if not lo < slot < hi:
-            errors.append(f"slot {slot} breaks the ordering rule, legal window ({lo}, {hi})")
+        free, plans, chain = self.insert_plans(region, desc)
+        plan = None
+        if free:
+            if slot not in free:
+                lo, hi = self.placement_window(region, desc)
+                errors.append(f"slot {slot} breaks the ordering rule or is used, free slots of "
+                              f"the legal window ({lo}, {hi}) are {free[:8]}")
+            if moves != 0:
+                errors.append(f"moves {moves}, expected 0 with free slots in the window")
+        else:
+            matching = [p for p in plans if p.slot == slot]
+            if not matching:
+                shown = ", ".join(f"{p.direction} to slot {p.slot} with {len(p.moves)} moves"
+                                  for p in plans)
+                errors.append(f"slot {slot} with {moves} moves, expected one of: {shown}")
+            else:
+                plan = matching[0]
+                if moves != len(plan.moves):
+                    errors.append(f"moves {moves}, expected {len(plan.moves)} ({plan.direction})")
+                errors += self._check_moves_on_device(plan, moves_seen)
+        if moves > chain:
+            errors.append(f"moves {moves} over the chain length {chain}")
+        changed = self._move_rules(region, plan.moves) if plan else []
+        self.last_moves = plan.moves if plan else ()
+        self.moves_done += moves
+        self._widen_moved(region, changed)
         length = -1 if cfg.acl else route_prefix_length(desc.mask, cfg.key_width)
         rule = Rule(
             handle=desc.handle,
@@ -576,31 +886,135 @@ class AtcModel:
         new_rules[desc.handle] = rule
         self.rules[region] = new_rules
         self.handle_region[desc.handle] = region
-        self._push_version(start, end, f"INSERT handle {desc.handle}", region, (rule,))
+        self.inserts.append(InsertRecord(desc.handle, region, cfg.acl, moves, chain,
+                                         plan.direction if plan else "none"))
+        touched = (rule,) + tuple(r for pair in changed for r in pair)
+        self._push_version(start, end, f"INSERT handle {desc.handle}", region, touched)
+        errors += self.ordering_errors(region, [rule] + [new for _, new in changed])
         return errors
 
-    def ordering_errors(self, region):
-        """Check the placement invariant of one region over the whole table."""
+    def _apply_failed_insert(self, desc, moves, start, end, moves_seen):
+        """A failed INSERT keeps the moves it finished and adds no rule."""
+        region = desc.table
+        self.failed_move = None
+        free, plans, _ = self.insert_plans(region, desc)
+        if free or not plans:
+            return [f"moves {moves} in a failed insert that needed none"] if moves else []
+        if moves_seen is not None:
+            plans = [p for p in plans if p.moves[:len(moves_seen)] == tuple(moves_seen)]
+        if len({p.moves[:moves] for p in plans}) != 1:
+            return [f"failed insert with {moves} moves: device moves {moves_seen} fit "
+                    f"{len(plans)} plans"]
+        plan = plans[0]
+        if moves > len(plan.moves):
+            return [f"moves {moves}, the plan has {len(plan.moves)}"]
+        # The copy the failed move wrote may have been valid for a while (and
+        # stays valid when its source could not be invalidated), so the rule may
+        # be hit at the failed move's target too
+        stranded = []
+        if moves < len(plan.moves):
+            self.failed_move = plan.moves[moves]
+            source, target = self.failed_move
+            rule = next((r for r in self.rules[region].values() if r.slot == source), None)
+            if rule is not None:
+                stranded = [(rule, replace(rule, slot=target))]
+        changed = self._move_rules(region, plan.moves[:moves])
+        self.last_moves = plan.moves[:moves]
+        self.moves_done += moves
+        self._widen_moved(region, changed + stranded)
+        touched = tuple(r for pair in changed + stranded for r in pair)
+        self._push_version(start, end, f"moves of failed INSERT handle {desc.handle}", region,
+                           touched)
+        self._widen_moved(region, stranded)
+        return self.ordering_errors(region, [new for _, new in changed])
+
+    def strand_copy(self, region, slot):
+        """Account a slot as used with no rule: a move's source that could not be
+        invalidated, or a copy left valid (both may be valid in the device)."""
+        self.stuck[region].add(slot)
+
+    def set_rule_slot(self, handle, slot):
+        """Pin the slot of a rule whose move ended in an uncertain state."""
+        region = self.handle_region[handle]
+        rule = self.rules[region][handle]
+        new_rules = dict(self.rules[region])
+        new_rules[handle] = replace(rule, slot=slot)
+        self.rules[region] = new_rules
+        self._widen_moved(region, [(rule, new_rules[handle])])
+        self._push_version(float("-inf"), float("inf"), f"handle {handle} at slot {slot}",
+                           region, (rule, new_rules[handle]))
+
+    def clear_stuck(self, region):
+        self.stuck[region] = set()
+
+    def forget_history(self):
+        """Drop every table version but the current one (no search may be pending)."""
+        version = replace(self.versions[-1], index=0, start=float("-inf"), end=float("-inf"),
+                          label="history start")
+        self.versions = [version]
+        self.answers = [self._all_answers(version)]
+        self.slot_aliases = {}
+
+    def move_stats(self, acl=None):
+        """(inserts, total moves, worst moves, worst chain, inserts over their chain)."""
+        records = [r for r in self.inserts if acl is None or r.acl == acl]
+        total = sum(r.moves for r in records)
+        worst = max((r.moves for r in records), default=0)
+        chain = max((r.chain for r in records), default=0)
+        over = [r for r in records if r.moves > r.chain]
+        return len(records), total, worst, chain, over
+
+    # Ordering invariant
+
+    def ordering_errors(self, region, rules=None):
+        """Check the placement invariant of one region.
+
+        rules limits the check to pairs that include one of the given rules;
+        None checks the whole region.
+        """
         errors = []
         cfg = self.regions[region]
-        rules = list(self.rules[region].values())
-        slots = [rule.slot for rule in rules]
+        everything = list(self.rules[region].values())
+        slots = [rule.slot for rule in everything]
         if len(set(slots)) != len(slots):
             errors.append(f"region {region}: two rules share a slot")
-        for a in rules:
-            for b in rules:
-                if cfg.acl:
-                    if a.priority < b.priority and not a.slot < b.slot:
-                        errors.append(
-                            f"region {region}: prio {a.priority} at slot {a.slot} not above "
-                            f"prio {b.priority} at slot {b.slot}"
-                        )
-                elif is_ancestor(a, b) and not b.slot < a.slot:
+        if cfg.acl:
+            ordered = sorted(everything, key=lambda rule: rule.slot)
+            for a, b in zip(ordered, ordered[1:]):
+                if a.priority > b.priority:
                     errors.append(
-                        f"region {region}: /{b.length} at slot {b.slot} not below its "
-                        f"ancestor /{a.length} at slot {a.slot}"
+                        f"region {region}: prio {a.priority} at slot {a.slot} not above "
+                        f"prio {b.priority} at slot {b.slot}"
                     )
+            return errors
+        if rules is None:
+            by_prefix = {(rule.length, rule.key): rule for rule in everything}
+            for rule in everything:
+                parent = self._nearest_ancestor(by_prefix, rule, cfg.key_width)
+                if parent is not None and not rule.slot < parent.slot:
+                    errors.append(self._order_text(region, rule, parent))
+            return errors
+        for rule in rules:
+            for other in everything:
+                if is_ancestor(other, rule) and not rule.slot < other.slot:
+                    errors.append(self._order_text(region, rule, other))
+                elif is_ancestor(rule, other) and not other.slot < rule.slot:
+                    errors.append(self._order_text(region, other, rule))
         return errors
+
+    @staticmethod
+    def _nearest_ancestor(by_prefix, rule, key_width):
+        for length in range(rule.length - 1, -1, -1):
+            mask = ((1 << length) - 1) << (key_width - length) if length else 0
+            parent = by_prefix.get((length, rule.key & mask))
+            if parent is not None:
+                return parent
+        return None
+
+    @staticmethod
+    def _order_text(region, rule, ancestor):
+        return (f"region {region}: /{rule.length} at slot {rule.slot} not below its "
+                f"ancestor /{ancestor.length} at slot {ancestor.slot}")
 
     def rule_by_handle(self, handle):
         if handle not in self.handle_region:

@@ -16,7 +16,7 @@ from atc_defs import (
     region_cfg_word,
     region_csr,
 )
-from atc_model import AtcModel
+from atc_model import AtcModel, Plan
 from atc_ordering import OrderingChecker
 
 ROUTE, ACL = 0, 1
@@ -142,7 +142,8 @@ def test_reason_precedence_and_no_change():
     assert reasons(Descriptor.delete(ROUTE, 2)) == {Reason.HANDLE_REGION}
     assert reasons(Descriptor.read(ACL, 1)) == {Reason.HANDLE_REGION}
     assert reasons(Descriptor.modify(ROUTE, 77, 1)) == {Reason.UNKNOWN_HANDLE}
-    assert reasons(Descriptor.flush(ROUTE)) == {Reason.UNSUPPORTED}
+    assert reasons(Descriptor.flush(ROUTE)) == {Reason.OK}
+    assert reasons(Descriptor.flush(3)) == {Reason.TABLE_INVALID}
     assert reasons(Descriptor.fence()) == {Reason.OK}
 
     # Rejections leave the table as it was
@@ -155,26 +156,113 @@ def test_reason_precedence_and_no_change():
     assert run(model, Descriptor.delete(ROUTE, 2), reason=Reason.OK, slot=64)
 
 
-def test_region_full_and_no_placement():
+def add_route_region(model, region, base, size):
+    for reg, value in (
+        (RegionCsr.BASE, base),
+        (RegionCsr.SIZE, size),
+        (RegionCsr.DEFAULT_ACTION, 0xD0 + region),
+        (RegionCsr.FAIL_ACTION, 0xF0 + region),
+        (RegionCsr.CFG, region_cfg_word(True, False, 32)),
+    ):
+        assert model.csr_write(region_csr(region, reg), value, RESP_OKAY) == []
+
+
+def slots_of(model, region):
+    return {rule.handle: rule.slot for rule in model.rules[region].values()}
+
+
+def test_region_full_and_moves():
     model = make_model()
-    for i in range(15):
-        assert run(model, Descriptor.insert(ACL, 100 + i, 0, 0, i, priority=i), slot=64 + i) == []
-    assert model.expected_reasons(Descriptor.insert(ACL, 200, 0, 0, 1, priority=0)) == {
-        Reason.NO_PLACEMENT
-    }
-    assert model.expected_reasons(Descriptor.insert(ACL, 200, 0, 0, 1, priority=20)) == {
-        Reason.OK
-    }
-    assert run(model, Descriptor.insert(ACL, 200, 0, 0, 1, priority=20), slot=79) == []
-    assert model.expected_reasons(Descriptor.insert(ACL, 201, 0, 0, 1, priority=30)) == {
+
+    # ACL: bands 0..6 at 64..70, a hole at 71, bands 7..13 at 72..78, a hole at 79
+    for i in range(14):
+        slot = 64 + i + (i >= 7)
+        assert run(model, Descriptor.insert(ACL, 100 + i, 0, 0, i, priority=i), slot=slot) == []
+    tied = Descriptor.insert(ACL, 200, 0, 0, 0x200, priority=3)
+    assert model.expected_reasons(tied) == {Reason.OK}
+    free, plans, chain = model.insert_plans(ACL, tied)
+    assert free == [] and chain == 13
+    assert plans == [Plan(68, ((70, 71), (69, 70), (68, 69)), "up")]
+
+    # A wrong move count or slot is reported, the planned one accepted
+    probe = make_model()
+    for i in range(14):
+        run(probe, Descriptor.insert(ACL, 100 + i, 0, 0, i, priority=i), slot=64 + i + (i >= 7))
+    assert any("moves 2" in e for e in run(probe, tied, slot=68, moves=2))
+    assert run(model, tied, slot=68, moves=3) == []
+    assert slots_of(model, ACL)[104] == 69 and slots_of(model, ACL)[106] == 71
+    assert model.ordering_errors(ACL) == []
+
+    # One band up beats five bands down
+    late = Descriptor.insert(ACL, 201, 0, 0, 0x201, priority=12)
+    _, plans, _ = model.insert_plans(ACL, late)
+    assert plans == [Plan(78, ((78, 79),), "up")]
+    assert run(model, late, slot=78, moves=1) == []
+    assert model.expected_reasons(Descriptor.insert(ACL, 202, 0, 0, 1, priority=30)) == {
         Reason.REGION_FULL
     }
 
-    # Route: /8 at 1 and /16 at 0 leave no room for a /24 below both
-    assert run(model, route(1, 0x0A, 8, 1), slot=1) == []
-    assert run(model, route(2, 0x0A01, 16, 2), slot=0) == []
-    assert model.expected_reasons(route(3, 0x0A0102, 24, 3)) == {Reason.NO_PLACEMENT}
-    assert model.expected_reasons(route(3, 0x0B02, 16, 3)) == {Reason.OK}
+    # Route upward: /24, /16 and /8 shift up into the free slot 5
+    assert run(model, route(1, 0x0B000001, 32, 1), slot=0) == []
+    assert run(model, route(2, 0x0A0102, 24, 2), slot=1) == []
+    assert run(model, route(3, 0x0A01, 16, 3), slot=2) == []
+    assert run(model, route(4, 0x0A, 8, 4), slot=3) == []
+    assert run(model, route(5, 0x0C, 8, 5), slot=4) == []
+    host = route(6, 0x0A010203, 32, 6)
+    assert model.expected_reasons(host) == {Reason.OK}
+    _, plans, chain = model.insert_plans(ROUTE, host)
+    assert chain == 3
+    assert plans == [Plan(1, ((3, 5), (2, 3), (1, 2)), "up")]
+    assert run(model, host, slot=1, moves=3) == []
+    assert slots_of(model, ROUTE) == {1: 0, 2: 2, 3: 3, 4: 5, 5: 4, 6: 1}
+    assert model.ordering_errors(ROUTE) == []
+
+    # Route downward: the max-descendant chain shifts down into slot 80
+    add_route_region(model, 2, 80, 6)
+    key = 0x0A010203
+    model.set_key_pool([(2, key)])
+    for handle, (prefix, length, slot) in enumerate(
+        [(0x0A, 8, 85), (0x0A01, 16, 84), (0x0A0102, 24, 83), (0x0B, 8, 81), (0x0C, 8, 82)]
+    ):
+        assert run(model, route(20 + handle, prefix, length, 0x20 + handle, table=2),
+                   slot=slot) == []
+    top = route(30, 0x0, 4, 0x30, table=2)
+    _, plans, _ = model.insert_plans(2, top)
+    assert plans == [Plan(85, ((83, 80), (84, 83), (85, 84)), "down")]
+    before = len(model.versions) - 1
+    assert run(model, top, slot=85, moves=3) == []
+    # The table before the move accepts the moved /24 at either slot
+    assert {o.slot for o in model.answers[before][(2, key)]} == {83, 80}
+    assert {o.slot for o in model.answers[-1][(2, key)]} == {80}
+    # A key outside the answer cache gets both slots as well
+    assert {o.slot for o in model.answer(before, 2, 0x0A01FF00)} == {84, 83}
+    assert model.expected_reasons(route(31, 0x0D, 8, 1, table=2)) == {Reason.REGION_FULL}
+
+    # A tie: one move up or one move down, either is accepted
+    for slot in (92, 91):
+        tie = make_model()
+        add_route_region(tie, 3, 90, 4)
+        assert run(tie, route(40, 0x0A0102, 24, 1, table=3), slot=91) == []
+        assert run(tie, route(41, 0x0A, 8, 2, table=3), slot=92) == []
+        middle = route(42, 0x0A01, 16, 3, table=3)
+        _, plans, _ = tie.insert_plans(3, middle)
+        assert {p.direction for p in plans} == {"up", "down"}
+        assert run(tie, middle, slot=slot, moves=1) == []
+        assert tie.ordering_errors(3) == []
+
+    # A failed insert keeps the moves it finished and adds no rule
+    failed = make_model()
+    add_route_region(failed, 2, 80, 6)
+    for handle, (prefix, length, slot) in enumerate(
+        [(0x0A, 8, 85), (0x0A01, 16, 84), (0x0A0102, 24, 83), (0x0B, 8, 81), (0x0C, 8, 82)]
+    ):
+        run(failed, route(20 + handle, prefix, length, 0x20 + handle, table=2), slot=slot)
+    cpl = Completion(opcode=top.opcode, reason=Reason.DEVICE_ERROR, handle=top.handle, moves=2)
+    assert failed.step(top, cpl, 0, device_fault=True) == []
+    assert slots_of(failed, 2) == {20: 85, 21: 83, 22: 80, 23: 81, 24: 82}
+    assert failed.rule_by_handle(30) is None
+    stats = model.move_stats()
+    assert stats[:4] == (len(model.inserts), 10, 3, 13) and stats[4] == []
 
 
 def test_read_and_modify_fields():
@@ -275,3 +363,131 @@ def test_ring_index_rules():
     assert not cpl_cons_legal(5, 0, 4, size)
     assert cpl_cons_legal(1, 30, 3, size)
     assert not cpl_cons_legal(29, 30, 3, size)
+
+
+def test_flush_region_empties_and_recovers():
+    model = make_model()
+    assert run(model, route(1, 0x0A, 8, 0x100), slot=60) == []
+    assert run(model, route(2, 0x0A01, 16, 0x200), slot=40) == []
+    assert run(model, Descriptor.insert(ACL, 3, 0x5, 0xF, 0x300, priority=2), slot=70) == []
+    model.set_region_flags(ROUTE, degraded=True, fail_closed=True)
+    assert model.expected_reasons(Descriptor.delete(ROUTE, 1)) == {Reason.REGION_DEGRADED}
+    assert model.expected_reasons(Descriptor.flush(ROUTE)) == {Reason.OK}
+    assert model.expected_reasons(Descriptor.flush(ROUTE), device_fault=True) == {
+        Reason.OK,
+        Reason.DEVICE_ERROR,
+    }
+
+    # A clean flush empties the region and clears its flags, the ACL region keeps its rule
+    assert run(model, Descriptor.flush(ROUTE), start=100, end=200) == []
+    assert model.expect_lookup(ROUTE, 0x0A010000) == {(0, 0xD0, Status.OK, 0)}
+    assert not model.regions[ROUTE].degraded and not model.regions[ROUTE].fail_closed
+    assert model.rule_by_handle(1) is None and model.rule_by_handle(3) is not None
+    assert model.expected_reasons(Descriptor.read(ROUTE, 1)) == {Reason.UNKNOWN_HANDLE}
+    assert model.expected_reasons(route(1, 0x0A, 8, 0x100)) == {Reason.OK}
+
+    # A failed flush empties the region and leaves it degraded and fail-closed
+    model.set_key_pool([(ROUTE, 0x0B000000)])
+    checker = OrderingChecker(model)
+    assert run(model, route(4, 0x0B, 8, 0x400), slot=50, start=250, end=260) == []
+    flush = Descriptor.flush(ROUTE)
+    failed = Completion(opcode=flush.opcode, reason=Reason.DEVICE_ERROR)
+    assert model.step(flush, failed, 0, start=300, end=400, device_fault=True) == []
+    assert model.expect_lookup(ROUTE, 0x0B000000) == {(0, 0xF0, Status.FAIL_CLOSED, 0)}
+    assert model.rule_by_handle(4) is None
+    assert model.expected_reasons(route(4, 0x0B, 8, 0x400)) == {Reason.REGION_DEGRADED}
+
+    # Searches see the rule, the flushed miss, then fail-closed, and never go back
+    key = 0x0B000000
+    checker.add_result(280, ROUTE, key, 1, 0x400, Status.OK, 50)
+    checker.add_result(310, ROUTE, key, 0, 0xD0, Status.OK, 0)
+    checker.add_result(330, ROUTE, key, 0, 0xF0, Status.FAIL_CLOSED, 0)
+    assert checker.check() == []
+    checker.add_result(350, ROUTE, key, 0, 0xD0, Status.OK, 0)
+    checker.add_result(410, ROUTE, key, 1, 0x400, Status.OK, 50)
+    assert len(checker.check()) == 2
+
+
+def test_move_plans_keep_order_on_random_tables():
+    """Every plan the model accepts keeps the ordering invariant, moves at most
+    the chain length, and fills the region before REGION_FULL (fixed seed)."""
+    import random
+
+    rng = random.Random(5)
+    moved = 0
+    for trial in range(40):
+        model = make_model()
+        add_route_region(model, 2, 100, 24)
+        handle = 1000
+        for step in range(60):
+            if rng.random() < 0.5:
+                length = rng.choice([0, 2, 4, 6, 8, 10, 12])
+                prefix = rng.getrandbits(12) >> (12 - length) if length else 0
+                key, mask = prefix_key_mask(32, prefix, length)
+                desc = Descriptor.insert(2, handle, key, mask, handle)
+                region = 2
+            else:
+                desc = Descriptor.insert(ACL, handle, 0, 0, handle, priority=rng.randrange(6))
+                region = ACL
+            reasons = model.expected_reasons(desc)
+            if reasons == {Reason.DUPLICATE_PREFIX} or reasons == {Reason.REGION_FULL}:
+                if reasons == {Reason.REGION_FULL}:
+                    used = model.used_slots(region)
+                    cfg = model.regions[region]
+                    assert len(used) == cfg.size
+                    victim = rng.choice(list(model.rules[region]))
+                    assert run(model, Descriptor.delete(region, victim),
+                               slot=model.rules[region][victim].slot) == []
+                continue
+            assert reasons == {Reason.OK}, reasons
+            free, plans, chain = model.insert_plans(region, desc)
+            if free:
+                slot, moves = rng.choice(free), 0
+            else:
+                plan = rng.choice(plans)
+                slot, moves = plan.slot, len(plan.moves)
+                assert moves <= chain
+            assert run(model, desc, slot=slot, moves=moves) == [], (trial, step)
+            assert model.ordering_errors(region) == []
+            handle += 1
+        moved += model.moves_done
+    assert moved > 100, f"only {moved} moves in the random tables"
+
+
+def test_trie_free_list_set_aside():
+    model = make_model()
+    slots = {1: 60, 2: 50, 3: 49, 4: 40, 5: 39, 6: 30, 7: 35}
+    assert run(model, route(1, 0x0A, 8, 0x100), slot=60) == []
+    assert run(model, route(2, 0x0A01, 16, 0x200), slot=50) == []
+    assert run(model, route(3, 0x0AC8, 16, 0x300), slot=49) == []
+    assert run(model, route(4, 0x0AC801, 24, 0x400), slot=40) == []
+    assert run(model, route(5, 0x0AC881, 24, 0x500), slot=39) == []
+    assert run(model, route(6, 0xAC1001, 24, 0x600), slot=30) == []
+    assert run(model, route(7, 0xAC10, 16, 0x700), slot=35) == []
+    model.set_trie_aside()
+    probe = route(9, 0x0A0102, 24, 0x900)
+
+    def delete(handle):
+        return run(model, Descriptor.delete(ROUTE, handle), slot=slots[handle])
+
+    # Nothing freed: only TRIE_FULL, and an OK completion is a mismatch
+    assert model.expected_reasons(probe) == {Reason.TRIE_FULL}
+    assert run(model, probe, slot=20) != []
+
+    # Prefixes with rules on both sides free none, one with one side at most one
+    for handle in (1, 3, 7):
+        assert delete(handle) == []
+        assert model.expected_reasons(probe) == {Reason.TRIE_FULL}
+
+    # Each leaf frees one or two nodes
+    assert delete(4) == []
+    assert model.expected_reasons(probe) == {Reason.TRIE_FULL, Reason.OK}
+    assert delete(6) == []
+    assert model.expected_reasons(probe) == {Reason.OK}
+
+    # ACL inserts never need a node, and a route region's flush rebuilds the list
+    model.set_trie_aside()
+    acl = Descriptor.insert(ACL, 20, 0x1, 0xF, 0x20, 3)
+    assert model.expected_reasons(acl) == {Reason.OK}
+    assert run(model, Descriptor.flush(ROUTE)) == []
+    assert model.expected_reasons(probe) == {Reason.OK}

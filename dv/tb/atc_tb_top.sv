@@ -143,6 +143,17 @@ module atc_tb;
   logic [          31:0] dev_parity_discard_count;
   logic [          31:0] dev_fault_fired_count;
 
+  // RAM soft errors and dumps
+  logic [          31:0] ram_seq;
+  logic [           1:0] ram_kind;
+  logic [           2:0] ram_select;
+  logic [          15:0] ram_row;
+  logic [          15:0] ram_bit_a;
+  logic [          15:0] ram_bit_b;
+  logic [          31:0] ram_done_seq;
+  logic [          31:0] ram_width;
+  logic [          31:0] ram_depth;
+
   // Lookup driver controls
   logic                  drv_enable;
   logic [          31:0] drv_count;
@@ -303,6 +314,20 @@ module atc_tb;
       .fault_fired_count     (dev_fault_fired_count)
   );
 
+  // Protected RAM backdoor
+  atc_tb_ram_access ram_access (
+      .clk     (clk),
+      .seq     (ram_seq),
+      .kind    (ram_kind),
+      .ram     (ram_select),
+      .row     (ram_row),
+      .bit_a   (ram_bit_a),
+      .bit_b   (ram_bit_b),
+      .done_seq(ram_done_seq),
+      .width   (ram_width),
+      .depth   (ram_depth)
+  );
+
   // Start values of everything the tests drive
   initial begin
     clk = 1'b0;
@@ -317,6 +342,7 @@ module atc_tb;
     {m_axi_arready, m_axi_rvalid, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast} = '0;
     {fault_seq, fault_kind, fault_slot, fault_field, fault_bit} = '0;
     {fault_op, fault_any_op, fault_index_only, fault_perform, fault_tag, fault_count, peek_slot} = '0;
+    {ram_seq, ram_kind, ram_select, ram_row, ram_bit_a, ram_bit_b} = '0;
     drv_enable = 1'b0;
     drv_count = '0;
     drv_rate = 9'd256;

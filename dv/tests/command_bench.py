@@ -11,6 +11,7 @@ from atc_defs import (
     CTRL_START,
     DESC_BYTES,
     KEY_MASK,
+    Opcode,
     RESP_DECERR,
     RESP_OKAY,
     Csr,
@@ -24,7 +25,7 @@ from atc_defs import (
 from atc_model import AtcModel
 from atc_ordering import OrderingChecker, SearchRecord
 from env import AtcEnv
-from env.records import PoolEntry, search_word, tcam_mask_word
+from env.records import PoolEntry, TcamOp, search_word, tcam_mask_word
 
 CASES = Path(__file__).resolve().parent / "cases"
 
@@ -140,6 +141,14 @@ class CommandBench:
         self._decerr_ranges = []
         self._decerr_pending = 0
         self._hook_memory()
+        # Device op checking, on for the move tests only: run() then reads the
+        # device's op log after every batch and compares it with the model
+        self.check_ops = False
+        self.expected_ops = []
+        self.ops_checked = 0
+        self.last_ops = []
+        self.invalidated_at = {}
+        self.quarantine_gaps = []
 
     # Memory hooks
 
@@ -308,11 +317,12 @@ class CommandBench:
         return start, end
 
     def check_completions(self, descriptors, indices, completions, submit_cycle, collect_cycle,
-                          fetch_errors=(), device_fault=False):
+                          fetch_errors=(), device_fault=False, moves_seen=None):
         """Check completions in order against the model, which applies each command."""
         if len(completions) != len(descriptors):
             self.fail([f"{len(completions)} completions for {len(descriptors)} commands"])
         self.last_windows = []
+        self.expected_ops = []
         for position, (desc, index, cpl) in enumerate(zip(descriptors, indices, completions)):
             start, end = self._window(index, submit_cycle, collect_cycle)
             self.last_windows.append((start, end))
@@ -325,8 +335,11 @@ class CommandBench:
                     end=end,
                     fetch_error=position in fetch_errors,
                     device_fault=device_fault,
+                    moves_seen=moves_seen,
                 )
             )
+            self.expected_ops += [(op, slot, self.commands_checked) for op, slot in
+                                  command_ops(desc, cpl, self.model.last_moves)]
             self.commands_checked += 1
             try:
                 name = Reason(cpl.reason).name
@@ -357,7 +370,106 @@ class CommandBench:
         self.check_completions(descriptors, indices, completions, submit_cycle, collect_cycle,
                                fetch_errors)
         self.fail(self.checker.check())
+        if self.check_ops:
+            self.check_device_ops(label or "batch")
         return completions
+
+    def check_device_ops(self, label, faulted=False):
+        """Compare the device's op log since the last batch with the writes the model
+        expects, and check the spacing rules: each op of a move or insert after the
+        response of the one before, and no write into a slot before every search
+        taken ahead of its INVALIDATE has read its action."""
+        ops = [op for op in self.env.device.read_ops() if op.op != TcamOp.READ]
+        self.last_ops = ops
+        latency = self.env.latency
+        seen = [(op.op, op.index) for op in ops]
+        expected = [(op, slot) for op, slot, _ in self.expected_ops]
+        command_of = [number for _, _, number in self.expected_ops]
+        self.expected_ops = []
+        self.ops_checked += len(ops)
+        if seen != expected:
+            at = next((i for i, pair in enumerate(zip(seen, expected)) if pair[0] != pair[1]),
+                      min(len(seen), len(expected)))
+            def show(items):
+                return ", ".join(f"{TcamOp(op).name} {slot}" for op, slot in items)
+            self.fail([f"{label}: device ops differ from the model at op {at} of {len(seen)} "
+                       f"(expected {len(expected)}): seen [{show(seen[at:at + 6])}], expected "
+                       f"[{show(expected[at:at + 6])}]"])
+        errors = []
+        previous = None
+        for position, op in enumerate(ops):
+            if not op.performed and not faulted:
+                errors.append(f"{label}: {op.op.name} {op.index} at cycle {op.cycle} discarded by "
+                              "the device with no fault armed")
+            if op.op in (TcamOp.WRITE_DATA, TcamOp.WRITE_MASK_VALID):
+                freed = self.invalidated_at.get(op.index)
+                if freed is not None:
+                    gap = op.cycle - freed
+                    self.quarantine_gaps.append(gap)
+                    if gap < latency + 1:
+                        errors.append(f"{label}: {op.op.name} {op.index} at cycle {op.cycle}, "
+                                      f"{gap} cycles after its INVALIDATE (needs {latency + 1})")
+                    del self.invalidated_at[op.index]
+            if op.op == TcamOp.INVALIDATE:
+                self.invalidated_at[op.index] = op.cycle
+            same_command = (seen == expected and position > 0
+                            and command_of[position] == command_of[position - 1])
+            if same_command and op.cycle - previous.cycle <= latency:
+                errors.append(f"{label}: {op.op.name} {op.index} at cycle {op.cycle} only "
+                              f"{op.cycle - previous.cycle} cycles after {previous.op.name} "
+                              f"{previous.index}, before its response")
+            previous = op
+        self.fail(errors)
+
+    def enable_op_checks(self):
+        """Check the device's op log after every batch from here on."""
+        self.env.device.read_ops()
+        self.expected_ops = []
+        self.invalidated_at = {}
+        self.check_ops = True
+
+    def device_order_errors(self, entries):
+        """Ordering invariant read from the device alone: in every enabled route
+        region each valid prefix lies below its nearest valid ancestor."""
+        errors = []
+        for region, cfg in enumerate(self.model.regions):
+            if not cfg.enable or cfg.acl:
+                continue
+            width = cfg.key_width
+            field = (1 << width) - 1
+            prefixes = {}
+            for entry in entries:
+                if not entry.valid or entry.table != region or not cfg.holds_slot(entry.slot):
+                    continue
+                if entry.slot in self.model.stuck[region]:
+                    continue
+                mask = entry.mask & field
+                length = bin(mask).count("1")
+                key = entry.data & mask
+                if (length, key) in prefixes:
+                    errors.append(f"device: region {region} /{length} prefix 0x{key:x} valid at "
+                                  f"slots {prefixes[(length, key)]} and {entry.slot}")
+                prefixes[(length, key)] = entry.slot
+            for (length, key), slot in prefixes.items():
+                for shorter in range(length - 1, -1, -1):
+                    up_mask = ((1 << shorter) - 1) << (width - shorter) if shorter else 0
+                    parent = prefixes.get((shorter, key & up_mask))
+                    if parent is None:
+                        continue
+                    if not slot < parent:
+                        errors.append(f"device: region {region} /{length} at slot {slot} not "
+                                      f"below its ancestor /{shorter} at slot {parent}")
+                    break
+        return errors
+
+    async def check_usage(self, regions):
+        """REGION_STATUS.USED against the slots the model accounts used."""
+        for region in regions:
+            status = await self.env.region_status(region)
+            used = (status >> 16) & 0x1FFF
+            expected = self.model.region_used(region)
+            self.expect(used == expected,
+                        f"region {region}: REGION_STATUS.USED {used}, expected {expected}")
 
     # Searches
 
@@ -426,11 +538,13 @@ class CommandBench:
         for region in range(len(self.model.rules)):
             for rule in self.model.rules[region].values():
                 by_slot[rule.slot] = rule
+        stranded = set().union(*self.model.stuck)
         mismatches = []
         for entry in entries:
             rule = by_slot.get(entry.slot)
             if rule is None:
-                if entry.valid:
+                # A stranded copy of a move may be valid or not
+                if entry.valid and entry.slot not in stranded:
                     mismatches.append(f"device slot {entry.slot} valid with no rule in the model")
                 continue
             data = search_word(rule.key, rule.table)
@@ -442,6 +556,7 @@ class CommandBench:
                     f"mask 0x{mask:x}"
                 )
         self.fail(mismatches)
+        self.fail(self.device_order_errors(entries))
         for region in range(len(self.model.rules)):
             self.fail(self.model.ordering_errors(region))
         self.log.info("device contents checked, %d rules", len(by_slot))
@@ -463,3 +578,143 @@ def rule_pool(rules, key_width, rng, extra_tables=(7,)):
     for table in extra_tables:
         entries.append(PoolEntry(rng.getrandbits(64) & KEY_MASK, table))
     return list(dict.fromkeys(entries))
+
+
+# Device op checks
+
+
+def command_ops(desc, cpl, moves):
+    """Device writes the specification gives for one completed command, as (op, slot).
+
+    A move from s to t is WRITE_DATA t, WRITE_MASK_VALID t, INVALIDATE s, and an
+    INSERT then writes its own rule. Commands that fail or touch no device slot
+    give none (a failed command is checked by its own test).
+    """
+    if cpl.reason != Reason.OK:
+        return []
+    if desc.opcode == Opcode.INSERT:
+        ops = []
+        for source, target in moves:
+            ops += [(TcamOp.WRITE_DATA, target), (TcamOp.WRITE_MASK_VALID, target),
+                    (TcamOp.INVALIDATE, source)]
+        return ops + [(TcamOp.WRITE_DATA, cpl.slot), (TcamOp.WRITE_MASK_VALID, cpl.slot)]
+    if desc.opcode == Opcode.DELETE:
+        return [(TcamOp.INVALIDATE, cpl.slot)]
+    return []
+
+
+def moves_from_ops(ops):
+    """(source, target) moves seen in a device op log: an INVALIDATE of s after
+    a WRITE_MASK_VALID of another slot t that no INVALIDATE has answered yet."""
+    moves = []
+    pending = None
+    for op in ops:
+        if op.op == TcamOp.WRITE_MASK_VALID:
+            pending = op.index
+        elif op.op == TcamOp.INVALIDATE:
+            if pending is not None and op.index != pending:
+                moves.append((op.index, pending))
+            pending = None
+        elif op.op == TcamOp.WRITE_DATA:
+            pending = None
+    return moves
+
+
+# Move test builders
+
+
+def chain_rule(table, handle, address, length, width, action):
+    """Route prefix of `address` with a probe key that hits it and no longer
+    prefix of the same address (the bit after the prefix is flipped)."""
+    key, mask = prefix_key_mask(width, address >> (width - length) if length else 0, length)
+    rule = RuleSpec(table, handle, key, mask, action, 0, length)
+    rule.probe_key = address ^ (1 << (width - length - 1)) if length < width else address
+    return rule
+
+
+def chain(table, width, address, lengths, first_handle, action_base):
+    return [chain_rule(table, first_handle + n, address, length, width, action_base + n)
+            for n, length in enumerate(lengths)]
+
+
+def acl_rule(table, handle, priority, key, action, mask=(1 << 64) - 1):
+    rule = RuleSpec(table, handle, key & mask, mask, action, priority)
+    rule.probe_key = key & mask
+    return rule
+
+
+def with_misses(rules, table, count=2, width=32, seed=5):
+    """Pool of every rule's probe plus keys that no rule of the table holds."""
+    entries = [rule.entry() for rule in rules]
+    value = seed
+    for _ in range(count):
+        value = (value * 6364136223846793005 + 1442695040888963407) & ((1 << 64) - 1)
+        entries.append(PoolEntry((value >> 3) & ((1 << width) - 1) | (1 << (width - 1)), table))
+    return list(dict.fromkeys(entries))
+
+
+def slot_of(bench, rule):
+    found = bench.model.rule_by_handle(rule.handle)
+    return None if found is None else found.slot
+
+
+def expect_plan(bench, desc, direction, moves, label):
+    """The model's plan for an INSERT must be the case the test was built for."""
+    free, plans, chain_length = bench.model.insert_plans(desc.table, desc)
+    shown = [(plan.direction, len(plan.moves), plan.slot) for plan in plans]
+    bench.log.info("%s: model plans %s, free in window %s, chain %d", label, shown, free[:4],
+                   chain_length)
+    match = [plan for plan in plans if plan.direction == direction and len(plan.moves) == moves]
+    if free or not match:
+        raise AssertionError(f"{label}: the table was not built as planned: plans {shown}, "
+                             f"free slots in the window {free[:4]}, wanted {direction} {moves}")
+    return match[0]
+
+
+async def insert_all(bench, rules, pool, label, batch=8):
+    for first in range(0, len(rules), batch):
+        cpls = await bench.run([rule.insert() for rule in rules[first:first + batch]], pool=pool,
+                               label=f"{label} {first}")
+        bad = [str(cpl) for cpl in cpls if cpl.reason != Reason.OK]
+        bench.expect(not bad, f"{label}: inserts refused {bad}")
+
+
+async def one(bench, desc, pool, label, reason=Reason.OK):
+    cpls = await bench.run([desc], pool=pool, label=label)
+    bench.expect(cpls[0].reason == reason, f"{label}: {cpls[0]}, expected {reason.name}")
+    return cpls[0]
+
+
+def _placed(bench, rules, label):
+    placed = [rule for rule in rules if slot_of(bench, rule) is not None]
+    if not placed:
+        raise AssertionError(f"{label}: none of handles {[rule.handle for rule in rules]} "
+                             "holds a slot, so the table was not built")
+    return placed
+
+
+async def delete_lowest(bench, rules, pool, label):
+    """Delete whichever of the rules sits lowest; returns it."""
+    lowest = min(_placed(bench, rules, label), key=lambda rule: slot_of(bench, rule))
+    await one(bench, lowest.delete(), pool, f"{label}: delete handle {lowest.handle} at slot "
+              f"{slot_of(bench, lowest)}")
+    return lowest
+
+
+async def delete_highest(bench, rules, pool, label):
+    highest = max(_placed(bench, rules, label), key=lambda rule: slot_of(bench, rule))
+    await one(bench, highest.delete(), pool, f"{label}: delete handle {highest.handle} at slot "
+              f"{slot_of(bench, highest)}")
+    return highest
+
+
+def search_coverage(bench, batch, ops, key_entries):
+    """Fraction of the cycles between the first and last device op in which a
+    search for one of key_entries was taken."""
+    if not ops:
+        return 0.0, 0
+    first, last = ops[0].cycle, ops[-1].cycle
+    cycles = {request.cycle for request, _ in batch.pairs()
+              if request.entry in key_entries and first - 1 <= request.cycle <= last}
+    span = last - first + 1
+    return len(cycles) / span, span

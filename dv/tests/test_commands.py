@@ -75,9 +75,8 @@ def v6_rules(rng, count=None):
 def acl_rules(rng, count=None):
     """ACL rule set, best priority first apart from every fifth rule.
 
-    First-free placement with no moves can put a rule only after every rule of
-    better priority, so most rules go in in priority order and the few out of
-    order ones are expected to complete NO_PLACEMENT or land where room is left.
+    Most rules go in in priority order, and the few out of order ones make the
+    block move rules to open a slot in their band's window.
     """
     rules = assign_probes(load_acl_rules("acl_rules.txt", ACL.region), rng, 104)
     rules = rules[:count] if count else rules
@@ -262,7 +261,6 @@ async def test_reason_codes_change_nothing(dut):
         Reason.REGION_FULL: [
             Descriptor.insert(SMALL_ACL.region, 900, 0x33, 0xFF, 1, priority=0),
         ],
-        Reason.UNSUPPORTED: [Descriptor.flush(V4.region)],
     }
     for reason, descriptors in breakers.items():
         for desc in descriptors:
@@ -273,7 +271,7 @@ async def test_reason_codes_change_nothing(dut):
     await bench.read_all()
     await bench.check_device()
 
-    # Drive a tiny route region until a legal window has no free slot
+    # Fill a tiny route region with one chain, out of order, until it is full
     chain = [0, 32, 16, 8, 24, 4, 28, 12, 20, 2, 30]
     address = 0x0A010203
 
@@ -282,20 +280,17 @@ async def test_reason_codes_change_nothing(dut):
         return route_rule(TINY_ROUTE.region, handle, prefix, length, 0x9500 + length).insert()
 
     placed = 0
-    found = False
     for length in chain:
-        for other in chain:
-            desc = chain_insert(other, 1000 + other)
-            if bench.model.expected_reasons(desc) == {Reason.NO_PLACEMENT}:
-                await bench.run([desc], pool=pool, label=f"NO_PLACEMENT for /{other}")
-                found = True
-                break
-        if found or bench.model.region_used(TINY_ROUTE.region) >= TINY_ROUTE.size:
+        desc = chain_insert(length, 950 + length)
+        if bench.model.region_used(TINY_ROUTE.region) >= TINY_ROUTE.size:
+            bench.expect(bench.model.expected_reasons(desc) == {Reason.REGION_FULL},
+                         f"test setup: /{length} into a full tiny region")
+            await bench.run([desc], pool=pool, label=f"REGION_FULL for /{length}")
             break
-        await bench.run([chain_insert(length, 950 + length)], pool=pool,
-                        label=f"tiny region /{length}")
+        await bench.run([desc], pool=pool, label=f"tiny region /{length}")
         placed += 1
-    bench.expect(found, f"no NO_PLACEMENT case reached after {placed} tiny-region inserts")
+    bench.expect(placed == TINY_ROUTE.size,
+                 f"tiny region took {placed} rules, expected {TINY_ROUTE.size} before REGION_FULL")
     await bench.read_all()
     await bench.check_device()
     bench.finish()
@@ -536,7 +531,6 @@ async def test_region_degraded_refuses_commands(dut):
         Descriptor.modify(V4.region, other.handle, 0x902),
         victim.read(),
         other.read(),
-        Descriptor.flush(V4.region),
         acls[0].delete(),
         acls[0].insert(action=0x903),
     ]

@@ -40,6 +40,7 @@ __all__ = [
     "LookupBatch",
     "LookupRequest",
     "LookupResult",
+    "RamAccess",
     "TcamDevice",
 ]
 
@@ -49,6 +50,7 @@ REQUEST_LOG = "lookup_requests.log"
 RESULT_LOG = "lookup_results.log"
 DUMP_FILE = "tcam_dump.hex"
 OP_LOG = "tcam_ops.log"
+RAM_DUMP_FILE = "ram_dump.hex"
 POOL_DEPTH = 16384
 
 # Clock of 64 MHz, high for the odd picosecond
@@ -70,7 +72,7 @@ _LOG_READERS = {}
 _CLOCK = {"task": None}
 
 # Request numbers of the testbench's control ports, kept for the whole run
-_SEQUENCES = {"fault": 0, "pool": 0, "flush": 0}
+_SEQUENCES = {"fault": 0, "pool": 0, "flush": 0, "ram": 0}
 
 
 def _log_reader(name):
@@ -296,6 +298,93 @@ class TcamDevice:
             parity_discards=int(dut.dev_parity_discard_count.value),
             faults_fired=int(dut.dev_fault_fired_count.value),
         )
+
+
+# ----------------------------------------------------------------------------
+# Protected RAMs
+
+
+class RamAccess:
+    """Soft errors and dumps of the five protected RAMs through the RAM models.
+
+    ``ram`` is a Ram number (SHADOW, ACTION, HANDLE, TRIE, BAND), which
+    follows the order of the block's ECC walk. A row is one RAM word as the
+    model stores it, check bits included, so flipping one bit of a row makes a
+    correctable error and flipping two bits of one SECDED word an
+    uncorrectable one. Which bits form one SECDED word inside a wide row is the
+    block's business; ``flip`` with two adjacent low bits stays within the
+    first word of any row.
+    """
+
+    SHADOW = 0
+    ACTION = 1
+    HANDLE = 2
+    TRIE = 3
+    BAND = 4
+    NAMES = ("shadow", "action", "handle", "trie", "band")
+
+    KIND_FLIP = 0
+    KIND_DUMP = 1
+    KIND_SIZE = 2
+    NO_BIT = 0xFFFF
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self._sizes = {}
+
+    async def _request(self, kind, ram, row=0, bit_a=0, bit_b=NO_BIT):
+        dut = self.dut
+        dut.ram_kind.value = kind
+        dut.ram_select.value = ram
+        dut.ram_row.value = row
+        dut.ram_bit_a.value = bit_a
+        dut.ram_bit_b.value = bit_b
+        self.env.sequence["ram"] += 1
+        dut.ram_seq.value = self.env.sequence["ram"]
+        for _ in range(8):
+            await RisingEdge(dut.clk)
+            if int(dut.ram_done_seq.value) == self.env.sequence["ram"]:
+                return
+        raise EnvTimeout("RAM backdoor request not taken")
+
+    async def size(self, ram):
+        """(row width in bits, row count) of one RAM."""
+        if ram not in self._sizes:
+            await self._request(self.KIND_SIZE, ram)
+            self._sizes[ram] = (int(self.dut.ram_width.value), int(self.dut.ram_depth.value))
+        return self._sizes[ram]
+
+    async def flip(self, ram, row, bits):
+        """Invert one or two bits of a row (a single-bit or a double-bit error)."""
+        bits = list(bits)
+        if not 1 <= len(bits) <= 2:
+            raise ValueError("flip one or two bits")
+        width, depth = await self.size(ram)
+        if not 0 <= row < depth or not all(0 <= bit < width for bit in bits):
+            raise ValueError(f"{self.NAMES[ram]} row {row} bits {bits} outside {depth} x {width}")
+        second = bits[1] if len(bits) == 2 else self.NO_BIT
+        await self._request(self.KIND_FLIP, ram, row, bits[0], second)
+        self.env.log.info("RAM %s row %d: flipped bits %s", self.NAMES[ram], row, bits)
+
+    async def dump(self, ram):
+        """Every row of one RAM as an integer (None for a row with unknown bits)."""
+        path = os.path.join(os.getcwd(), RAM_DUMP_FILE)
+        if os.path.exists(path):
+            os.remove(path)
+        await self._request(self.KIND_DUMP, ram)
+        rows = []
+        with open(path) as handle:
+            for line in handle:
+                text = line.strip()
+                try:
+                    rows.append(int(text, 16))
+                except ValueError:
+                    rows.append(None)
+        _, depth = await self.size(ram)
+        if len(rows) != depth:
+            raise AssertionError(f"{self.NAMES[ram]} dump has {len(rows)} rows, expected {depth}")
+        return rows
 
 
 # ----------------------------------------------------------------------------
@@ -557,6 +646,7 @@ class AtcEnv:
         self.axil.write_if.log.setLevel(logging.WARNING)
         self.axil.read_if.log.setLevel(logging.WARNING)
         self.device = TcamDevice(self)
+        self.rams = RamAccess(self)
         self.lookups = LookupTraffic(self)
         self.submitted = {}
         self._read_errors = []
@@ -635,7 +725,10 @@ class AtcEnv:
                     if pause:
                         channel.set_pause_generator(_pause_generator(random.Random(self.rng.random()), pause))
                     else:
+                        # Clearing the generator leaves the channel paused if its last
+                        # value was a pause, so release the channel as well
                         channel.clear_pause_generator()
+                        channel.pause = False
 
     def _install_error_hooks(self):
         read_original = self.ram.read_if._read

@@ -43,7 +43,7 @@ from atc_defs import (  # noqa: F401
     region_csr,
 )
 
-COUNTER_COUNT = 20
+COUNTER_COUNT = 22
 
 
 class Counter(IntEnum):
@@ -67,6 +67,8 @@ class Counter(IntEnum):
     SCRUB_REPAIRS = 17
     INDEX_ILLEGAL = 18
     FETCH_ERRORS = 19
+    SCRUB_MISMATCHES = 20
+    SCRUB_PASSES = 21
 
 
 class FaultCode(IntEnum):
@@ -97,6 +99,25 @@ class TcamOp(IntEnum):
     WRITE_MASK_VALID = 2
     READ = 3
     INVALIDATE = 4
+
+
+class ScrubCause(IntEnum):
+    """Bits of a SCRUB_MISMATCH record's detail field."""
+
+    DATA = 1 << 0
+    MASK = 1 << 1
+    VALID = 1 << 2
+    PARITY = 1 << 3
+
+
+class RepairOutcome(IntEnum):
+    """Detail field of a SCRUB_REPAIR record."""
+
+    AGREED = 0
+    INVALIDATED = 1
+    REWRITTEN = 2
+    FAILED = 3
+    SKIPPED = 4
 
 
 class TcamField(IntEnum):
