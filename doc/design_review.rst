@@ -35,13 +35,17 @@ First review
      - high
      - The update engine publishes its busy slot from its first op to commit.
        Scrub drops overlapping comparisons, and a repair re-reads first.
-     - None yet. The busy slot is published, the scrub is not built.
+     - ``test_scrub_no_false_repair`` in ``test_scrub``.
    * - R3
      - A scrub ECC write-back undoes a newer write of the same word.
      - high
      - Write-back is a locked read, correct and write, or is dropped when the
        word was written since the read.
-     - None yet. The ECC walk is not built.
+     - ``test_ecc_writeback_against_host_write`` in ``test_scrub`` spreads
+       MODIFY_ACTION commands over the walk and checks that the newer action
+       survives, but cannot aim a command at the walk's read-to-write window.
+       The walk cases of the shadow, trie and free map unit testbenches force
+       the race in both orders, a write taken first and a walk taken first.
    * - R4
      - Power-up RAM contents decode as ECC errors and degrade every region.
      - high
@@ -64,8 +68,10 @@ First review
      - ``test_device_errors`` (errors and dropped responses on each write of
        an insert, INVALIDATE retries),
        ``test_region_degraded_refuses_commands`` and
-       ``test_fail_closed_after_invalidate_failures``, and the update engine's
-       unit testbench. Moves and flush are not built.
+       ``test_fail_closed_after_invalidate_failures``, the update engine's
+       unit testbench, ``test_move_device_errors`` in ``test_moves`` (each
+       write of a move, and a source INVALIDATE that fails four times), and
+       ``test_flush_failing_invalidate`` in ``test_flush``.
    * - R7
      - AXI bursts in flight at reset finish after it and look like new ring
        entries.
@@ -87,20 +93,22 @@ First review
        permit rule.
      - high
      - The region's fail-closed override is set for the repair window.
-     - None yet. The scrub is not built. The lookup path honours the override.
+     - ``test_scrub_live_repair_fails_closed`` in ``test_scrub``.
    * - R10
      - The insert budget left out the scrub share and the response waits, so
        insert bursts miss 250,000 per second.
      - high
      - WRITE_MASK_VALID waits for WRITE_DATA's clean response, scrub uses a
        credit, and the device latency is at most 12.
-     - None yet. The performance test needs the move planner.
+     - ``test_update_rate_full_table`` in ``test_update_rate``.
    * - R11
      - A 129-entry chain buffer overflows on ACL inserts that move one rule per
        band.
      - medium
      - The move list holds 256 entries, and a route key width is at most 128.
-     - None yet. Moves are not built.
+     - ``test_ipv6_chain_129`` and ``test_acl_255_bands`` in
+       ``test_moves``, and the /0 to /32 shift of
+       ``test_chain_shift_down_ipv4`` in the same module.
    * - R12
      - Full-size target tests do not fit CI, and formal proofs at a 16-cycle
        period are too deep.
@@ -108,13 +116,18 @@ First review
      - A fast device model with per-table valid lists, SystemVerilog-side
        lookup traffic, and parameters for a small formal build.
      - The TCAM device model's unit testbench and the full-rate lookup tests.
-       Formal is not built.
+       ``make formal`` runs the proofs of the free map, the arbiter and the
+       update engine at 16 slots, a slot period of 2 and a device latency of
+       2, and Formal proofs gives each run's method and depth.
    * - R13
      - The ECC walk covered only two of five RAMs, so a second upset in the
        others became uncorrectable.
      - medium
      - The walk covers every protected RAM.
-     - None yet. The ECC walk is not built.
+     - ``test_ecc_walk_writes_back`` in ``test_scrub``, and the walk cases
+       of the shadow (shadow entries, handle map, action bank), trie and free
+       map (band table) unit testbenches, which write back a single-bit error
+       and report a double-bit error.
 
 Second review
 -------------
@@ -152,8 +165,8 @@ Second review
      - The device reports array parity only on SEARCH and READ. The scrub is
        to treat a READ parity error as a mismatch.
      - The TCAM device model's unit testbench, and
-       ``test_array_parity_on_hit`` in ``test_lookup``. The scrub part is not
-       built.
+       ``test_array_parity_on_hit`` in ``test_lookup``, and
+       ``test_scrub_parity_bit_alone`` in ``test_scrub`` for the scrub part.
    * - S4
      - A WRITE_MASK_VALID with a flipped bus bit widened a live rule for L
        cycles, or wrote another slot through a flipped index bit.
@@ -168,7 +181,8 @@ Second review
      - high
      - FLUSH_REGION is to invalidate every slot of the region's range and
        clear the degraded state only when all responses are clean.
-     - None yet. Moves and flush are not built.
+     - ``test_flush_degraded_by_move_source`` in ``test_flush``. The same
+       case ends ``test_move_device_errors`` in ``test_moves``.
    * - S6
      - An uncorrectable handle map or trie word survived a flush and degraded
        the regions again.
@@ -176,4 +190,5 @@ Second review
      - FLUSH_REGION is to rewrite unreadable words with valid codewords,
        rebuild handle words from the shadow entries and the trie free list by
        scanning the node RAM.
-     - None yet. Flush is not built.
+     - ``test_flush_after_uncorrectable_words`` and
+       ``test_flush_after_uncorrectable_action_word`` in ``test_flush``.

@@ -11,10 +11,10 @@ which design review case each one covers.
 Running the tests
 -----------------
 
-``make test-model`` runs the model's self-tests with pytest. ``make
-top-test_commands`` runs the command-path tests and ``make top-test_lookup``
-the lookup-path tests. To run one test alone, call the runner directly, for
-example::
+``make test-model`` runs the model's self-tests with pytest. Each top-level
+module has its own target, ``make top-<module>`` (for example ``make
+top-test_commands`` or ``make top-test_moves``), and ``make test-top`` runs
+them all. To run one test alone, call the runner directly, for example::
 
    python3 dv/run_cocotb.py --module test_commands --testcase test_handle_region
 
@@ -25,8 +25,9 @@ all of them listed in the log.
 Reference model
 ---------------
 
-The model in ``dv/model`` holds the region registers, the rules by handle
-and the slot each rule was reported at. From these it gives:
+The model in ``dv/model`` holds the region registers, the rules by handle,
+the slot each rule was reported at, and the slots still held by a copy that a
+failed move left behind. From these it gives:
 
 - For a lookup, the set of acceptable answers (hit, action, status and slot).
   The status is selected in the specification's order: no table, key parity,
@@ -34,16 +35,27 @@ and the slot each rule was reported at. From these it gives:
   with the longest matching prefix. An ACL region answers with the matching
   rule of best priority, and any of several tied rules is accepted.
 - For a command, the set of acceptable completion reasons, in the
-  specification's check order. NO_PLACEMENT is accepted only when the legal
-  window holds no free slot, which the model computes from the slots
-  reported in earlier completions. TRIE_FULL is accepted only once the route
-  rules could have used up the node pool. The model checks every other field
-  of the completion: index, opcode, handle, slot, zero moves, and the rule
+  specification's check order. REGION_FULL is accepted only when every slot
+  of the region is used, by rules or by copies left behind. TRIE_FULL is
+  accepted only once the route rules could have used up the node pool, or
+  after an uncorrectable free-list word has set the free list aside and
+  deletes have freed fewer than two nodes since. The model checks every other
+  field of the completion: index, opcode, handle, slot, moves, and the rule
   returned by READ.
-- For an INSERT, the slot the block chose is checked to lie in the region, to
-  be free, and to keep the order rules: below every ancestor and above every
-  descendant in a route region, and between the priority bands in an ACL
-  region.
+- For an INSERT, the model works out the free slots of the legal window from
+  the slots reported in earlier completions. If there are any, the block must
+  report one of them with zero moves. Otherwise the model builds the upward
+  and downward move plans of the specification and keeps those with the
+  fewest moves (both on a tie), and the completion's slot and moves must match
+  one of them. Where a test reads the device's op log, the moves on the bus
+  must follow that plan too. The model then moves the rules, checks the order
+  rules on every rule that changed, and records the moves against the
+  insert's chain length. A failed INSERT keeps the moves its completion
+  reports, and the rule of the failed move may also answer from the move's
+  target slot.
+- For a FLUSH_REGION, one new table version that empties the region and
+  clears DEGRADED and FAIL_CLOSED. A flush that completes DEVICE_ERROR also
+  empties the region and leaves it degraded and fail-closed.
 - For a CSR write, the expected response (OKAY or SLVERR) under the region,
   ring and device-latency rules.
 
@@ -58,10 +70,15 @@ allowed version explains, or that only an older version explains, is a
 failure. This checks the first invariant: a search returns the table before
 or after the command running when it was issued, and never goes back.
 Answers are kept per version for the test's key pool, so checking is fast.
+While a rule is being moved both copies are valid, so the table before the
+insert answers a moved rule from either slot, and results are compared by hit
+and action.
 
 After each step the tests also dump the device and compare every slot with
 the model: a rule's slot holds exactly its data and mask words and is valid,
-and every other slot is invalid.
+and every other slot is invalid, except a copy left behind by a failed move,
+which may be either. The dump is also checked on its own for the route order
+(every valid prefix below its nearest valid ancestor).
 
 Model self-tests
 ~~~~~~~~~~~~~~~~
@@ -82,8 +99,11 @@ Model self-tests
    * - test_reason_precedence_and_no_change
      - Each reason from one broken rule, several precedence pairs, and that a
        rejection makes no new table version
-   * - test_region_full_and_no_placement
-     - REGION_FULL, and NO_PLACEMENT in ACL and route windows
+   * - test_region_full_and_moves
+     - ACL and route plans upward and downward with their slots and moves, a
+       wrong move count refused, a moved rule answered from either slot by the
+       table before the insert, either direction accepted on a tie, a failed
+       insert keeping the moves it finished, and REGION_FULL
    * - test_read_and_modify_fields
      - READ contents and MODIFY_ACTION
    * - test_ordering_checker_catches_stale_answer
@@ -95,6 +115,18 @@ Model self-tests
        after START
    * - test_ring_index_rules
      - CMD_PROD and CPL_CONS legality at the edges
+   * - test_flush_region_empties_and_recovers
+     - FLUSH_REGION accepted on a degraded region, a clean flush empties the
+       region and clears its flags, a failed one leaves it degraded and
+       fail-closed, and answers that go back across the flush are reported
+   * - test_move_plans_keep_order_on_random_tables
+     - On 40 random route and ACL tables (fixed seed), every plan the model
+       accepts keeps the order rules and moves at most the chain length, and
+       REGION_FULL comes only with every slot used
+   * - test_trie_free_list_set_aside
+     - With the free list set aside, TRIE_FULL until deletes have freed two
+       nodes (counted by the kind of prefix deleted), ACL inserts unaffected,
+       and a route region's flush rebuilds the list
 
 Command-path tests
 ------------------
@@ -127,9 +159,9 @@ results are checked by the ordering checker. Rule sets come from
    * - test_acl_insert_delete
      - The same with 40 ACL rules (key width 104) with tied and distinct
        priorities and overlapping masks. Four fifths of the rules go in best
-       priority first. The rest go in out of order. The block has no moves
-       yet, so any of those whose legal window is full completes
-       NO_PLACEMENT, which the model confirms.
+       priority first. The rest go in out of order, and where their legal
+       window is full the block moves rules, which the model checks against
+       its plans.
      - 1, 2, 3, 5
      -
    * - test_reason_codes_change_nothing
@@ -138,10 +170,10 @@ results are checked by the ordering checker. Rule sets come from
        field an opcode does not use), UNKNOWN_OPCODE, TABLE_INVALID (table 8
        and above, disabled and never configured regions), HANDLE_RANGE,
        UNKNOWN_HANDLE, DUPLICATE_HANDLE (also across tables), PREFIX_TOO_LONG,
-       MASK_NONCONTIG, KEY_OUTSIDE_MASK, DUPLICATE_PREFIX, REGION_FULL,
-       UNSUPPORTED (FLUSH_REGION), and NO_PLACEMENT in a four-slot route
-       region driven until a window is closed. Searches, READ of every handle
-       and the device contents show no change.
+       MASK_NONCONTIG, KEY_OUTSIDE_MASK, DUPLICATE_PREFIX and REGION_FULL
+       (a two-slot ACL region, and a four-slot route region filled with one
+       chain out of order, so that its inserts move rules). Searches, READ
+       of every handle and the device contents show no change.
      - 1, 5
      -
    * - test_region_degraded_refuses_commands
@@ -149,10 +181,9 @@ results are checked by the ordering checker. Rule sets come from
        op not performed) completes DEVICE_ERROR with the rule kept. The region
        reads DEGRADED and FAIL_CLOSED, an INVALIDATE_FAILED fault is queued,
        its searches answer FAIL_CLOSED, INSERT, DELETE and MODIFY_ACTION are
-       refused with REGION_DEGRADED ahead of later checks, FLUSH_REGION may
-       complete REGION_DEGRADED or UNSUPPORTED while flush is not built, READ
-       still works, the region cannot be disabled, and an ACL region
-       goes on normally.
+       refused with REGION_DEGRADED ahead of later checks, READ still works,
+       the region cannot be disabled, and an ACL region goes on normally.
+       Recovery by FLUSH_REGION is in the flush tests.
      - 1, 5
      - R6 (INVALIDATE only)
    * - test_handle_region
@@ -247,10 +278,13 @@ a freed slot not reused before searches issued before its invalidation have
 returned, 5 a rejected command changes nothing, 6 searches never delayed or
 dropped. Invariant 6 is checked in every test by the testbench itself (15
 accepts in any 16 cycles with a request held, fixed latency, no lost result).
-Invariant 3 is checked only through search results and the device dumps
-between steps, since the environment does not check device contents on every
-cycle. Invariant 4 is checked through search results only: a slot reused too
-early would show as a wrong action.
+Invariant 3 is checked through search results and the device dumps between
+steps, since the environment does not check device contents on every cycle.
+The move and update rate tests also check in the device op log that each
+write waits for the response of the one before. Invariant 4 is checked
+through search results, where a slot reused too early would show as a wrong
+action, and in the move and update rate tests also in the op log: no slot is
+written sooner than L + 1 cycles after its INVALIDATE.
 
 Device error tests
 ------------------
@@ -298,6 +332,443 @@ device contents.
      - 1, 5
      - R6 (INVALIDATE below four failures)
 
+Move tests
+----------
+
+All tests are in ``dv/tests/test_moves.py`` (``make top-test_moves``). Each
+test fills a small region so that the legal window of the next insert has no
+free slot, then checks that the block moves exactly the rules of one of the
+model's fewest-move plans. After every batch the device's op log is compared
+with the ops the plans call for: for each move the target's WRITE_DATA and
+WRITE_MASK_VALID, then the INVALIDATE of the source. Each op must wait for the
+response of the one before, and no slot may be written sooner than L + 1
+cycles after its INVALIDATE. The tests also check the MOVES counter, that no
+insert moves more rules than its chain holds, REGION_STATUS.USED, READ of
+every handle and the device contents. Searches run at full rate during every
+command unless noted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_chain_shift_down_ipv4
+     - A /1 to /32 chain and a sibling /32 fill a 33-slot region, the lower
+       /32 is deleted, and /0 goes in: the whole chain shifts down one slot
+       (32 moves) and /0 takes the top slot.
+     - 1, 2, 3, 4
+     - R11
+   * - test_chain_shift_up_ipv4
+     - In a 33-slot region with an unrelated /1 in the top slot, /1 of the
+       chain is inserted again and its 31 descendants shift down into the
+       freed bottom slot. The top slot is then freed, and a new /32 pushes
+       its 31 ancestors up into it.
+     - 1, 2, 3, 4
+     -
+   * - test_ipv6_chain_129
+     - A /1 to /128 IPv6 chain and a sibling /128 fill a 129-slot region, the
+       lower /128 is deleted, and /0 goes in with 128 moves. The cycles from
+       submit to completion are logged.
+     - 1, 2, 3, 4
+     - R11
+   * - test_search_moved_key_every_cycle
+     - In four five-slot route regions, a /4 goes in over a /8, /16, /24 and
+       /32 chain with four moves, and only one chain member is searched, a
+       different one in each region. In an ACL region, a priority 1 rule
+       pushes one rule of each of four bands up while only the priority 3 rule
+       is searched. A search for that key must be taken in at least 15/16
+       less 0.02 of the cycles from the first to the last device op of the
+       moves.
+     - 1, 3, 6
+     -
+   * - test_move_device_errors
+     - At L = 7, the second move of a four-move insert gets the parity flag on
+       the target's WRITE_MASK_VALID or WRITE_DATA, with the op discarded or
+       performed, or loses its response. Each completes DEVICE_ERROR with one
+       move and slot 0, the target is invalidated and the second move's
+       source never is, counters and records are exact, the region stays
+       healthy, and the same insert then succeeds. Then the source INVALIDATE
+       of a move fails four times: DEVICE_ERROR, four UPDATE_DEVICE_ERROR
+       records and one INVALIDATE_FAILED, the region degraded and fail-closed
+       with both copies counted in USED, READ naming either slot, INSERT
+       refused with REGION_DEGRADED, and FLUSH_REGION invalidating every slot
+       and recovering the region.
+     - 1, 3, 4, 5
+     - R6, S5
+   * - test_acl_255_bands
+     - A 257-slot ACL region holds one rule of each priority 0 to 255 and a
+       second rule of priority 255. The higher of the two 255 rules is
+       deleted, and a priority 0 insert moves one rule of every band 1 to 255
+       up (255 moves).
+     - 1, 2, 3, 4
+     - R11
+   * - test_acl_moves_up_and_down
+     - Priorities 1 to 10 fill a ten-slot ACL region, and the bottom and top
+       slots are freed. Priority 3 goes in with one move down rather than six
+       up, and priority 8 with one move up rather than five down.
+     - 1, 2
+     -
+   * - test_move_into_quarantined_slot
+     - At L = 12, DELETE of the lowest rule followed at once by an INSERT
+       whose first move targets the slot just freed: the WRITE_DATA comes at
+       least L + 1 cycles after the INVALIDATE, and a search for the deleted
+       rule's key on every cycle never returns the action of the rule moved
+       in.
+     - 1, 4
+     -
+   * - test_delete_ancestor_reinsert_full_region
+     - In a full four-slot region, DELETE of a /16, an INSERT of a /20 that
+       takes its slot, and the /16 again with a new action, which moves two
+       rules down, all back to back. Then DELETE and re-insert under a new
+       handle and back under the first one.
+     - 1, 2, 4
+     -
+   * - test_reset_mid_move
+     - At L = 12, a reset after about 20 of the 128 moves of an IPv6 insert,
+       with searches at full rate. Results before the reset are checked
+       against the tables before and after the insert, no search taken well
+       before the reset is lost, ID reads back in the first access after the
+       reset, and the held search goes in the first cycle lookup_ready rises.
+       After a new start a four-move insert works.
+     - 1, 6
+     -
+   * - test_random_near_full_seed1
+     - Random INSERT, DELETE and MODIFY_ACTION in batches of eight over an
+       IPv4 region of 256 slots, an IPv6 region of 128 and an ACL region of
+       128, kept at about 90% full, 480 commands on seed 81, with AXI
+       backpressure (0.3 on host memory, 0.2 on the registers). Device
+       contents and USED every ten batches.
+     - 1, 2, 3, 4, 5
+     -
+   * - test_random_near_full_seed2
+     - The same on seed 82.
+     - 1, 2, 3, 4, 5
+     -
+
+Update rate test
+----------------
+
+``dv/tests/test_update_rate.py`` (``make top-test_update_rate``) measures the
+route update rate and the moves per insert under the requirements' load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_update_rate_full_table
+     - At L = 12, an IPv4 and an IPv6 route region of 2,048 slots each are
+       filled with 1,844 nested prefixes each from ``gen_rule_sets.py``
+       (3,688 of 4,096 slots). With a search offered on every cycle, 256
+       insert and delete pairs run as one ring batch, then a burst of 256
+       inserts. Each rate is taken from the first command's last descriptor
+       beat to the last completion write. Both rates must reach 250,000 per
+       second, the average moves per insert must stay at 2.0 or below, and no
+       insert may move more rules than its own chain holds, which is tighter
+       than the requirement's longest chain plus one. Searches must be taken
+       in 15 of every 16 cycles of each window, and every command completes
+       OK and is checked by the model, with the device op log, contents and
+       USED. The figures, and where the cycles of an insert go, are logged on
+       lines marked FIGURE.
+     - 1, 2, 6
+     - R10
+
+Flush tests
+-----------
+
+All tests are in ``dv/tests/test_flush.py`` (``make top-test_flush``). Each
+flush is checked in the device op log: every slot of the region is
+invalidated, first attempts from the highest slot down, with no write and no
+op outside the region. The completion carries slot 0 and no moves, and
+REGION_STATUS, USED, the counters and the fault queue are read after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_flush_under_full_search_traffic
+     - At L = 12, FLUSH_REGION of a route, an ACL and an IPv6 region in turn,
+       with searches of every region on every cycle: the region misses from
+       the flush on, exactly one INVALIDATE per slot, COMMANDS_OK counted, no
+       record, READ of the flushed handles UNKNOWN_HANDLE and the other
+       regions untouched. Then every rule goes in again, the ACL rules in
+       reverse priority order.
+     - 1, 2
+     -
+   * - test_flush_degraded_by_move_source
+     - A five-slot region holds a /8 to /24 chain, and the /8 is deleted. A
+       /28 insert must move the chain up, and the first source INVALIDATE
+       fails four times: DEVICE_ERROR, both copies valid in the device, the
+       region degraded and fail-closed, INVALIDATE_FAILED queued. FLUSH_REGION
+       then invalidates all five slots, the move's target included, the
+       region is healthy with every slot invalid, and the rules go in again.
+     - 1, 3
+     - R6, S5
+   * - test_flush_failing_invalidate
+     - A 48-slot region with 30 rules is flushed while the INVALIDATE of one
+       slot fails four times: DEVICE_ERROR after 51 INVALIDATEs, exact
+       counters and records, the region empty but degraded and fail-closed,
+       with USED 1 when the failing slot held a rule and 0 otherwise. A second
+       flush with a clean device recovers the region.
+     - 1
+     - R6
+   * - test_flush_after_uncorrectable_words
+     - Uncorrectable words, met by commands with the scrub off. Free trie
+       nodes at the head of the free list: the route INSERT that meets one
+       completes ECC_ERROR with an ECC_TRIE record that names no region,
+       nothing is degraded, and later route inserts complete TRIE_FULL while
+       ACL inserts go on. A flush of the empty IPv6 region rebuilds the list
+       and rewrites the other spoiled words. A trie node on a route's path:
+       that region alone is degraded. A handle map word: every region is
+       degraded. Flushes recover them all, every rule goes in again, and the
+       ECC walk then sweeps every RAM twice and finds nothing.
+     - 1, 5
+     - S6
+   * - test_flush_with_queued_commands
+     - At L = 12, a FLUSH_REGION followed by ACL inserts, FENCE and two READs,
+       with searches: REGION_STATUS.FLUSH_ACTIVE is seen and a disable of the
+       region is refused with SLVERR while the flush runs, the commands behind
+       it complete in ring order, and the disable is accepted once the flush
+       is done.
+     - 1
+     -
+   * - test_flush_reset_in_flight
+     - A reset 200 to 3,000 cycles after the flush's first INVALIDATE, with
+       searches at full rate: ID and STATUS read in the first access after
+       the reset, the held search goes in the first cycle lookup_ready rises,
+       latency is fixed, every region reads 0 and no slot is valid after the
+       start-up sweep. The rules and a flush then work again.
+     - 6
+     -
+   * - test_flush_after_uncorrectable_action_word
+     - An uncorrectable action word of a live rule: its searches return the
+       fail action with status ECC and the region is degraded. FLUSH_REGION
+       recovers the region, and the ECC walk then sweeps every RAM twice
+       without meeting the word again.
+     - 1
+     - S6
+
+Scrub tests
+-----------
+
+All tests are in ``dv/tests/test_scrub.py`` (``make top-test_scrub``). They
+corrupt device slots through the device model and single words of the
+protected RAMs through the testbench's RAM backdoor, and they read the fault
+queue as a log. A corrupted slot must give exactly one SCRUB_MISMATCH with the
+right cause bits and one SCRUB_REPAIR with the right outcome, nothing else,
+exact counters, and a clean slot afterwards. During a live repair the region
+is fail-closed from the repair's INVALIDATE until its last clean response,
+which the tests take from the device op log for the ordering checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_scrub_repairs_every_kind
+     - With no searches, two clean passes give no record. Then rounds of 1,
+       12, 12 and 12 corruptions at random slots and bits: data, mask, valid
+       or the stored parity bit, in live and free slots, a quarter of the
+       live data and mask ones with the parity bit flipped too. Each is found
+       with the right cause and repaired within one pass of its injection.
+       The regions stay healthy, the device and its parity are clean, and
+       READ of every handle matches.
+     -
+     -
+   * - test_scrub_parity_bit_alone
+     - At L = 9, the stored parity bit alone flipped in a live and a free
+       slot: a mismatch with the parity cause only, the live slot rewritten
+       and the free one invalidated, searches of the other rules at full rate
+       checked, and FAIL_CLOSED_RESULTS equal to the FAIL_CLOSED results seen.
+     - 1, 6
+     - S3
+   * - test_scrub_live_repair_fails_closed
+     - At L = 12, an ACL deny rule above a permit rule, and a /24 route over
+       its /8, each corrupted where no search can see it (a data bit under a
+       zero mask bit, with the parity bit flipped too). Searches of their keys
+       run on every cycle through the repair: none returns the lower rule's
+       action, some return FAIL_CLOSED, the repair's ops are exactly
+       INVALIDATE, WRITE_DATA and WRITE_MASK_VALID, and IRQ_STATUS.FAULT and
+       the irq_fault pin are set.
+     - 1
+     - R9
+   * - test_scrub_disable_and_enable
+     - With the scrub disabled for three pass times, no READ reaches the
+       device, the scrub counters stay and no record is queued. Enabled
+       again, it repairs the waiting corruption within one pass.
+     -
+     -
+   * - test_scrub_reset_in_repair
+     - A reset at a random point of a live repair's device ops, with searches
+       at full rate: ID read in the first access after the reset,
+       lookup_ready low, the held search taken in the first cycle it rises,
+       and fixed latency. After a new start, three more corruptions are
+       repaired and every search checks.
+     - 1, 6
+     -
+   * - test_scrub_no_false_repair
+     - At L = 4, the scrub runs while two rounds of inserts of the IPv4 rule
+       set in random order, a 13-prefix chain inserted longest first into a
+       40-slot region, 24 deletes with their re-inserts, and deletes of every
+       rule go through, with searches on a quarter of the cycles. No record,
+       no SCRUB_MISMATCHES or SCRUB_REPAIRS, more than 4,096 scrub reads,
+       every search checked, and the device contents at the end.
+     - 1
+     - R2
+   * - test_scrub_corrupted_slot_moved
+     - In a five-slot region, two rules of a /12 to /24 chain are corrupted
+       just before a /28 insert moves the chain up into the freed top slot.
+       The moves copy from the shadow, so the copies are clean. Any repair
+       agrees, rewrites or invalidates, no other record is queued, at least
+       one rule moved, and the device, its parity and the searches are
+       clean.
+     - 1, 2
+     -
+   * - test_ecc_walk_writes_back
+     - A single-bit error in a used and an unused row of each protected RAM
+       (shadow entries, action bank, handle map, trie nodes, band table), one
+       at a time, with the scrub on: the walk restores the row within 400,000
+       cycles, ECC_CORRECTED moves, ECC_UNCORRECTABLE does not, no ECC record
+       is queued and no region is degraded.
+     -
+     - R13
+   * - test_ecc_writeback_against_host_write
+     - Sixteen rules each get a single-bit error in their shadow entry and
+       action word, followed 0 to 399 cycles later by a MODIFY_ACTION of the
+       rule, with the walk running. ECC_UNCORRECTABLE stays 0, and READ and
+       searches return the new action. The delays spread the commands over
+       the walk, because the top level cannot place one inside the walk's
+       read-to-write window on purpose.
+     - 1
+     - R3
+   * - test_scrub_pass_time_full_load
+     - At L = 12 with a search offered on every cycle, one whole pass with no
+       updates, then the next one with route inserts and deletes offered at
+       250,000 per second. Each pass must take at most 640,000 cycles (10 ms
+       at 64 MHz), the updates must complete at 99% of the offered rate or
+       better, all OK and checked, and no record is queued.
+     - 1, 6
+     -
+
+Fault-path tests
+----------------
+
+All tests are in ``dv/tests/test_faults.py`` (``make top-test_faults``).
+Around each case they read the counters, the fault queue, IRQ_STATUS and the
+irq_fault pin. Every error counter that a case does not name must stay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_fetch_protocol_errors
+     - A beat with a wrong RID, an early RLAST and a missing RLAST, each on
+       one descriptor among eleven commands: FETCH_ERROR, nothing changed,
+       FETCH_ERRORS 3, three records and ERR_STATUS.FETCH_ERROR, the others
+       normal. Then an R beat with no read outstanding: FETCH_ERRORS 1 and
+       one record, charged to the next descriptor or to none.
+     - 1, 5
+     -
+   * - test_error_rows_lookup
+     - Bad key parity, the device's parity flag, a missing response and a
+       wrong tag on one search each, a disabled table, misses, and an extra
+       response, with searches at full rate checked by the model. Records
+       plus FAULT_OVERFLOW must account for every KEY_PARITY result.
+     - 1, 6
+     -
+   * - test_error_rows_update
+     - A WRITE_DATA error on an INSERT, a WRITE_MASK_VALID error on a move,
+       and an INVALIDATE that fails four times (region degraded and
+       fail-closed, FAIL_CLOSED results counted), then FLUSH_REGION recovers
+       the region and every rule goes in again.
+     - 1, 5
+     - R6
+   * - test_error_rows_ecc
+     - A correctable action word (results unchanged, ECC_CORRECTED counted),
+       an uncorrectable action word (status ECC with the fail action,
+       ACTION_ECC exact, region degraded), an uncorrectable band word met by
+       an ACL INSERT (OK or ECC_ERROR, one ECC_BAND record, region degraded)
+       and an uncorrectable shadow entry met by a MODIFY_ACTION (ECC_ERROR,
+       one ECC_SHADOW record). FLUSH_REGION recovers each region.
+     - 1, 5
+     -
+   * - test_trie_full
+     - TRIE_FULL through the set-aside free list: an uncorrectable free node
+       word fails the route INSERT that meets it with ECC_ERROR, and later
+       route inserts complete TRIE_FULL with no delete, after deleting a
+       prefix with rules on both sides and after one with rules on one side.
+       Each refusal counts COMMANDS_REJECTED, queues nothing and leaves the
+       trie RAM, the device and USED alone, while ACL inserts go on. Two
+       deleted leaves free enough nodes for the refused INSERT.
+     - 5
+     -
+   * - test_axi_errors_during_moves
+     - SLVERR and DECERR on descriptor fetches among inserts that move rules,
+       then SLVERR and in turn DECERR on the completion write of a READ while
+       the next INSERT moves rules: the completion ring halts with
+       CPL_WRITE_ERROR, and after it is enabled again the refused completion
+       is written first, the held ones follow, all match the model, and
+       CMD_CONS reaches CMD_PROD.
+     - 1, 5
+     -
+   * - test_malformed_ring_reset_with_moves_and_flushes
+     - A ring of inserts (many of them moving rules), flushes, deletes, a
+       FENCE and ten malformed descriptors, run whole with searches at full
+       rate. The same ring again with a reset 3,000 to 9,000 cycles in: ID
+       read in the first access after the reset, lookup_ready low, the held
+       search in the first ready cycle, then a new start runs the ring to its
+       end and the state matches the model.
+     - 1, 5, 6
+     -
+   * - test_completion_fields_after_fault
+     - An OK, a rejected and a failed completion in one batch: each carries
+       its index, opcode and handle and no READ fields, and COMMANDS_OK,
+       COMMANDS_REJECTED and COMMANDS_FAILED split them exactly.
+     - 5
+     -
+
+Long random test
+----------------
+
+``dv/tests/test_random_long.py`` (``make top-test_random_long``) holds one
+test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_random_long
+     - Seeds 401 (L = 4) and 402 (L = 5), two epochs each of five batches of
+       16 random commands of all six kinds over a route region of 68 slots,
+       an ACL region of 42 and a route region of 12, with the odd malformed
+       descriptor. In about two batches of three one device fault is armed on
+       an update op (the parity flag, op performed or not, or a lost
+       response), and in one batch of five a DELETE follows whose INVALIDATE
+       fails four times. Single-bit errors go into random RAM rows, AXI
+       backpressure is 0, 0.3 or 0.6, the scrub runs and searches run on
+       every cycle. The region flags must match the model after every batch,
+       degraded regions are flushed at the end of an epoch, only the fault
+       codes the armed faults can cause may appear, and ECC_UNCORRECTABLE
+       stays 0. Each epoch ends with a reset under traffic and an ID read in
+       the first access after it.
+     - 1, 2, 3, 4, 5, 6
+     - R6
+
 Design review cases
 -------------------
 
@@ -309,30 +780,53 @@ Design review cases
    * - R1 MODIFY_ACTION seen too early
      - test_modify_action_own_searches, with the weakness described below
    * - R2 scrub flags a freshly written slot
-     - not built (scrub)
+     - test_scrub_no_false_repair
    * - R3 scrub write-back undoes a newer write
-     - not built (scrub)
+     - test_ecc_writeback_against_host_write, which cannot aim a command at
+       the walk's read-to-write window, and the walk cases of the unit
+       testbenches of the shadow, the trie and the free map, which force the
+       race in both orders
    * - R4 power-up RAM contents
      - not in this plan (a random initial state run)
    * - R5 ring index rules
      - test_ring_index_rules
    * - R6 device error with uncertain outcome
-     - test_region_degraded_refuses_commands, and the device error tests for
-       the writes of an insert and INVALIDATE retries
+     - test_region_degraded_refuses_commands, the device error tests for the
+       writes of an insert and INVALIDATE retries, test_move_device_errors,
+       test_flush_degraded_by_move_source, test_flush_failing_invalidate,
+       test_error_rows_update and test_random_long
    * - R7 AXI transactions in flight at reset
      - test_reset_under_traffic (lookup-path tests)
    * - R8 region disabled with a command past the syntax check
      - test_region_disable_with_queued_commands
    * - R9 scrub repair fails open
-     - not built (scrub)
+     - test_scrub_live_repair_fails_closed
    * - R10 insert budget
-     - not built (moves); no performance test yet
+     - test_update_rate_full_table
    * - R11 move list size
-     - not built (moves)
+     - test_ipv6_chain_129 and test_acl_255_bands, and the /0 to /32 shift of
+       test_chain_shift_down_ipv4
    * - R12 CI run time and formal depth
-     - not in this plan
+     - not in this plan (runs)
    * - R13 ECC walk of every RAM
-     - not built (scrub)
+     - test_ecc_walk_writes_back, and the walk cases of the unit testbenches
+       of the shadow (shadow entries, handle map, action bank), the trie and
+       the free map (band table)
+   * - S1 handle of another region
+     - test_handle_region
+   * - S2 device latency changed after start
+     - test_device_latency_after_start
+   * - S3 array parity on a slot
+     - test_array_parity_on_hit (lookup-path tests) and
+       test_scrub_parity_bit_alone
+   * - S4 command with bad parity
+     - not in this plan (the TCAM device model's unit testbench)
+   * - S5 flush trusts the free map
+     - test_flush_degraded_by_move_source, and the last case of
+       test_move_device_errors
+   * - S6 uncorrectable words survive a flush
+     - test_flush_after_uncorrectable_words and
+       test_flush_after_uncorrectable_action_word
 
 Lookup-path tests
 -----------------
@@ -353,24 +847,45 @@ Cover points
      - Where
    * - Every opcode
      - INSERT, DELETE and READ in every test, MODIFY_ACTION in
-       test_modify_action_own_searches, FENCE in test_read_and_fence and
-       test_ring_index_rules, FLUSH_REGION (UNSUPPORTED) in
-       test_reason_codes_change_nothing
+       test_modify_action_own_searches and the random tests, FENCE in
+       test_read_and_fence and test_ring_index_rules, FLUSH_REGION in the
+       flush tests, test_move_device_errors and test_random_long
    * - Every reason code
      - test_reason_codes_change_nothing, test_handle_region,
-       test_fetch_error_slverr_decerr, test_region_degraded_refuses_commands.
-       Not reached: TRIE_FULL and ECC_ERROR (see below)
+       test_fetch_error_slverr_decerr, test_region_degraded_refuses_commands,
+       DEVICE_ERROR in the device error, move and flush tests, TRIE_FULL in
+       test_trie_full and test_flush_after_uncorrectable_words, ECC_ERROR in
+       test_error_rows_ecc, test_trie_full and
+       test_flush_after_uncorrectable_words
    * - Every result status
      - OK, KEY_PARITY and NO_TABLE in every command test's pool, FAIL_CLOSED
-       in test_region_degraded_refuses_commands, the others in the
-       lookup-path tests
+       in test_region_degraded_refuses_commands and the live repair tests,
+       DEVICE_ERROR in the lookup-path tests and test_error_rows_lookup, ECC
+       in test_error_rows_ecc and test_flush_after_uncorrectable_action_word
    * - Route prefix lengths /0, /1 to /32, and up to /128
-     - test_route_ipv4_insert_delete, test_route_ipv6_insert_delete
+     - test_route_ipv4_insert_delete, test_route_ipv6_insert_delete,
+       test_chain_shift_down_ipv4, test_ipv6_chain_129
    * - ACL tie answered by either rule
      - test_acl_insert_delete, test_modify_action_own_searches
    * - Search on the key of the running command, every cycle
      - the first twelve commands of each insert and delete phase,
        test_delete_ancestor_then_reinsert, test_modify_action_own_searches
+   * - Search on the key of a rule being moved, every cycle of the move
+     - test_search_moved_key_every_cycle (each member of a route chain in
+       turn, and an ACL rule)
+   * - Whole chain shifted into the only free slot, down and up
+     - test_chain_shift_down_ipv4, test_chain_shift_up_ipv4,
+       test_ipv6_chain_129
+   * - Moves up and down in route and ACL regions, and ties
+     - test_chain_shift_up_ipv4, test_acl_moves_up_and_down,
+       test_region_full_and_moves (model)
+   * - One move in each of 255 ACL bands
+     - test_acl_255_bands
+   * - Device error on each write of a move, op performed or not, and on the
+       source INVALIDATE
+     - test_move_device_errors
+   * - Move into a slot still in quarantine
+     - test_move_into_quarantined_slot
    * - Completion ring full, execute stage held
      - test_completion_ring_full_slow_host, test_region_disable_with_queued_commands,
        test_ring_index_rules
@@ -378,39 +893,48 @@ Cover points
      - test_ring_index_rules
    * - Fetch error on first beat, last beat, all beats; SLVERR and DECERR
      - test_fetch_error_slverr_decerr
+   * - Wrong RID, early and missing RLAST, stray R beat
+     - test_fetch_protocol_errors
+   * - Completion write error, then the ring enabled again
+     - test_axi_errors_during_moves
    * - Backpressure on every AXI channel
-     - test_axi_backpressure_all_channels
+     - test_axi_backpressure_all_channels, test_random_long
+   * - Flush of a healthy, a degraded and an empty region, and a flush that
+       fails
+     - test_flush_under_full_search_traffic, test_flush_degraded_by_move_source,
+       test_flush_after_uncorrectable_words, test_flush_failing_invalidate
+   * - Scrub mismatch causes data, mask, valid and parity, in live and free
+       slots
+     - test_scrub_repairs_every_kind, test_scrub_parity_bit_alone
+   * - Repair outcomes agreed, invalidated and rewritten
+     - test_scrub_repairs_every_kind, test_scrub_corrupted_slot_moved
+   * - Single-bit error in a used and an unused row of each protected RAM
+     - test_ecc_walk_writes_back
+   * - Uncorrectable word in each protected RAM
+     - test_error_rows_ecc (action, shadow, band),
+       test_flush_after_uncorrectable_words (trie node, free list, handle map)
+   * - Reset in the middle of a move, a flush, a repair and a ring
+     - test_reset_mid_move, test_flush_reset_in_flight,
+       test_scrub_reset_in_repair,
+       test_malformed_ring_reset_with_moves_and_flushes, test_random_long
 
 Not covered yet
 ---------------
 
-The following are not built in the block yet, so no test covers them:
+These are not covered by a top-level test:
 
-- Moves (the planner and shuffler moves). NO_PLACEMENT stands in. The
-  requirement's corner cases of a /0 to /32 chain shifted into the only free
-  slot and a search for the key being moved on every cycle of the move, and
-  review cases R10 (insert rate, 90% full) and R11 (ACL insert through every
-  band) wait for it.
-- FLUSH_REGION (completes UNSUPPORTED). The flush override status path is in
-  the model but not exercised. When it is built, its tests must cover review
-  cases S5 (a move whose source INVALIDATE failed four times leaves a valid
-  slot that the free map calls free: the flush must invalidate every slot of
-  the range and clear DEGRADED only on clean responses) and S6 (an
-  uncorrectable handle map, trie or band word in the region: after the flush
-  the ECC walk must find no error and no region may be degraded again).
-- The scrub, with review cases R2, R3, R9 and R13, and the scrub side of S3 (a
-  slot whose stored parity bit alone is flipped reads back with the parity
-  flag and must be repaired within one pass).
-
-These are reachable but not yet covered by a command-path test:
-
-- TRIE_FULL needs more than 4,090 route rules.
-- ECC_ERROR needs an uncorrectable error in a shadow RAM, which no port can
-  inject.
+- TRIE_FULL by node count. 8,192 trie nodes hold any 4,096 route rules, so a
+  route region fills before the trie does, and TRIE_FULL is reached only
+  through a free list set aside after an uncorrectable word.
 - A read-back after a failed WRITE_MASK_VALID that finds the slot valid with a
   wrong mask, which needs a device fault that corrupts the written mask.
-- Review case R4 (random initial state) and R12 (CI run time) are runs, not
-  tests of this plan.
+- The repair outcomes failed and skipped, and a repair whose INVALIDATE fails
+  four times and degrades its region.
+- test_scrub_no_false_repair does not check that any of its inserts moved a
+  rule, so the scrub against a move's target is reached only if the rule set
+  happens to need one.
+- Review case R4 (random initial state) and R12 (CI run time and formal
+  depth) are runs, not tests of this plan.
 
 Known weakness
 --------------
@@ -429,11 +953,10 @@ write against the execute-stage entry covers it inside the block.
 Status
 ------
 
-The model's self-tests pass (``make test-model``: 10 passed). ``make
-top-test_commands`` runs all 17 command-path tests on the block, and all
-pass with 0 mismatches, at about 50 seconds of wall time. To check that the
-checks can fail, copies of the tests and model were run with single faults of
-their own: longest match turned into shortest, a command window closed at
-either end, a wrong READ priority, an illegal ring index expected to be
-accepted, and DEVICE_LATENCY writable after START. Each one failed the tests
-it concerns. The lookup-path tests were not run for this plan.
+Results of the runs, and the tests kept as known issues, are recorded in the
+README. To check that the checks can fail, copies of the command-path tests
+and the model were run with single faults of their own: longest match turned
+into shortest, a command window closed at either end, a wrong READ priority,
+an illegal ring index expected to be accepted, and DEVICE_LATENCY writable
+after START. Each one failed the tests it concerns. No such run is recorded
+for the tests added since.
