@@ -25,6 +25,7 @@ module atc_arb_chk
     input logic              search_req_valid,
     input logic [WORD_W-1:0] search_req_word,
     input logic              search_rsp_valid,
+    input logic              search_rsp_missing,
 
     input logic                 shuf_req_valid,
     input logic                 shuf_req_ready,
@@ -33,6 +34,7 @@ module atc_arb_chk
     input logic [   WORD_W-1:0] shuf_req_data,
     input logic                 shuf_req_word_sel,
     input logic                 shuf_rsp_valid,
+    input logic                 shuf_rsp_missing,
 
     input logic                 scrub_req_valid,
     input logic                 scrub_req_ready,
@@ -41,6 +43,10 @@ module atc_arb_chk
     input logic [   WORD_W-1:0] scrub_req_data,
     input logic                 scrub_req_word_sel,
     input logic                 scrub_rsp_valid,
+    input logic                 scrub_rsp_missing,
+
+    input logic                  tcam_rsp_valid,
+    input logic [TCAM_TAG_W-1:0] tcam_rsp_tag,
 
     input logic started,
     input logic arb_done,
@@ -228,6 +234,52 @@ module atc_arb_chk
   assert property (shuf_rsp_valid == (due_owner == OWNER_SHUF));
   a_scrub_response :
   assert property (scrub_rsp_valid == (due_owner == OWNER_SCRUB));
+
+  // Track the tags on the bus and how long an update op waits
+  logic [TCAM_TAG_W-1:0] tag_history_q[DEVICE_LATENCY_MAX];
+  logic [TCAM_TAG_W-1:0] due_tag;
+  logic                  rsp_matched;
+  logic [          15:0] shuf_wait_q;
+
+  always_ff @(posedge clk) begin
+    tag_history_q[0] <= tcam_cmd_tag;
+    for (int k = 1; k < DEVICE_LATENCY_MAX; k++) begin
+      tag_history_q[k] <= tag_history_q[k-1];
+    end
+  end
+
+  always_comb begin
+    due_tag = tag_history_q[0];
+    for (int k = 0; k < DEVICE_LATENCY_MAX; k++) begin
+      if (LATENCY_W'(k) == latency - 1'b1) begin
+        due_tag = tag_history_q[k];
+      end
+    end
+  end
+
+  assign rsp_matched = tcam_rsp_valid && (tcam_rsp_tag == due_tag);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shuf_wait_q <= '0;
+    end else if (shuf_req_valid && !shuf_req_ready && arb_done) begin
+      shuf_wait_q <= shuf_wait_q + 1'b1;
+    end else begin
+      shuf_wait_q <= '0;
+    end
+  end
+
+  // A response is missing exactly when the device answer was absent or carried another tag
+  a_search_missing :
+  assert property (search_rsp_valid |-> search_rsp_missing == !$past(rsp_matched));
+  a_shuf_missing :
+  assert property (shuf_rsp_valid |-> shuf_rsp_missing == !$past(rsp_matched));
+  a_scrub_missing :
+  assert property (scrub_rsp_valid |-> scrub_rsp_missing == !$past(rsp_matched));
+
+  // An update op waits at most six reserved slots taken by scrub credit, plus one period
+  a_shuf_progress :
+  assert property (shuf_wait_q < 16'(7 * SLOT_PERIOD));
 
   // Requesters hold an op until it is granted (requester rule)
   a_shuf_hold :
