@@ -1248,6 +1248,11 @@ and band table are corrected on read and counted. An uncorrectable word is
 counted, queues a fault and marks its region degraded, or every region when
 the word does not tell its region (a handle map word, for example).
 
+A shadow entry word tells its region by its slot, through the base and size
+of the enabled region that holds the slot. For a slot that no enabled region
+holds, the region named in the entry is used if that part of the entry can be
+read, and every region is degraded otherwise.
+
 An uncorrectable word met while a command commits, after its device writes
 took effect (a band table word of an ACL INSERT or DELETE, for example),
 degrades the region, and the command completes with the outcome of its device
