@@ -3,12 +3,21 @@
 include tools/tools.mk
 
 TOP := atc_top
+RESET := rst_n
 BUILD := build
 PYTHON ?= python3
 SEED ?= 1
 RANDOM_INIT_SEED ?= 7
 
 RTL_FILES := rtl/atc_top.f
+SDC_FILE := syn/atc_top.sdc
+SYNTH_BUILD := $(BUILD)/syn
+
+# Simulation models of the SG13G2 SRAM macros that the RAM wrappers use
+RAM_MODELS := rtl/ram/atc_ram_macros.f
+RAM_MODEL_FILES := $(shell cat $(RAM_MODELS))
+RAM_MACROS := $(patsubst rtl/ram/models/%.sv,%,$(filter rtl/ram/models/RM_%,$(RAM_MODEL_FILES)))
+
 UNIT_TESTS := $(patsubst dv/unit/%/tb.f,%,$(wildcard dv/unit/*/tb.f))
 TOP_TESTS ?= $(patsubst dv/tests/%.py,%,$(wildcard dv/tests/test_*.py))
 
@@ -17,25 +26,40 @@ export ATC_SIM_ARGS := $(SIM_COCOTB_ARGS)
 export ATC_SIM_SEED_ARG := $(SIM_SEED_ARG)
 export ATC_SIM_RANDOM_INIT_ARGS := $(SIM_RANDOM_INIT_ARGS)
 
-.PHONY: all ci model mutants lint lint-verilator lint-slang test test-units test-model test-top elab clean
+.PHONY: all ci ci-checks model mutants mutants-ci lint lint-verilator lint-slang test test-units test-model test-top elab synth clean
 
 all: lint test elab
 
-# Checks run on every landing
-ci: lint test elab
+# Checks run on every landing, two jobs at a time on the two-core CI machine
+CI_JOBS ?= 2
+
+ci:
+	$(MAKE) -j$(CI_JOBS) --output-sync=target ci-checks
+
+ci-checks: lint test elab mutants-ci formal
 
 # Lint the shipped build
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall rtl/atc_lint.vlt -f $(RTL_FILES) --top-module $(TOP)
+	verilator --lint-only -Wall rtl/atc_lint.vlt -f $(RTL_FILES) -f $(RAM_MODELS) --top-module $(TOP)
 
 lint-slang:
-	slang --top $(TOP) -f $(RTL_FILES)
+	slang --top $(TOP) -f $(RTL_FILES) -f $(RAM_MODELS)
 
 # Design read by the synthesis tool
 elab:
 	$(ELAB) --top $(TOP) -f $(RTL_FILES)
+
+# Whole design at full size, slow corner, with its timing and area summary
+synth:
+	@mkdir -p $(SYNTH_BUILD)
+	@echo "synthesis of $(TOP) into $(SYNTH_BUILD)"
+	@$(SYNTH_RUN) > $(SYNTH_BUILD)/synth.log 2>&1 || { tail -40 $(SYNTH_BUILD)/synth.log; echo "FAIL synth"; exit 1; }
+	@echo "static timing of the netlist"
+	@LIB_FILES="$(SYNTH_LIBS)" NETLIST=$(SYNTH_BUILD)/$(TOP).v TOP=$(TOP) SDC_FILE=$(SDC_FILE) \
+	  sta -no_init -exit syn/sta.tcl > $(SYNTH_BUILD)/sta.rpt 2>&1 || { tail -40 $(SYNTH_BUILD)/sta.rpt; echo "FAIL sta"; exit 1; }
+	@$(SYNTH_REPORT) $(SYNTH_BUILD)
 
 # Self-checking tests
 test: test-model test-units test-top
@@ -58,9 +82,15 @@ test-top: $(addprefix top-,$(TOP_TESTS))
 top-%:
 	$(PYTHON) dv/run_cocotb.py --module $* --build $(BUILD)/top/$*
 
-# Run the drawn RTL faults against their tests (outside CI until every unit runs at the top)
+# Run every drawn RTL fault against its test
+MUTANT_JOBS ?= 2
+
 mutants:
-	$(PYTHON) dv/mutants/run.py
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
+
+# Run the faults of every unit whose own testbench passes
+mutants-ci:
+	$(PYTHON) dv/mutants/run.py --ci --jobs $(MUTANT_JOBS)
 
 # Line and branch coverage of the RTL under Verilator
 COVERAGE_BUILD := $(BUILD)/coverage
@@ -83,6 +113,21 @@ model-%:
 	timeout 300 $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 || { tail -40 $(BUILD)/model/$*.log; exit 1; }
 	@grep -q 'No error found' $(BUILD)/model/$*.log || { tail -40 $(BUILD)/model/$*.log; exit 1; }
 	@grep -E 'states' $(BUILD)/model/$*.log
+
+# Prove the free map, arbiter and update engine properties at small sizes
+FORMAL_BUILD := $(abspath $(BUILD))/formal
+FORMAL_RUNS := atc_free.quarantine atc_free.quarantine_depth2 atc_free.count atc_free.response \
+  atc_arb.order atc_arb.progress atc_arb.progress_period4 atc_shuf.bmc atc_shuf.cover
+
+.PHONY: formal
+formal: $(addprefix formal-,$(FORMAL_RUNS))
+
+formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@echo "proof $*"
+	@cd dv/formal && timeout 900 sby -f -d $(FORMAL_BUILD)/$* $(basename $*).sby $(patsubst .%,%,$(suffix $*)) \
+	  > $(FORMAL_BUILD)/$*.log 2>&1 || { tail -20 $(FORMAL_BUILD)/$*.log; echo "FAIL formal $*"; exit 1; }
+	@grep -E 'summary: (Elapsed clock|successful|engine_0)|DONE' $(FORMAL_BUILD)/$*.log
 
 clean:
 	rm -rf $(BUILD)
