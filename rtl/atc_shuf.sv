@@ -46,7 +46,6 @@ module atc_shuf
     SHUF_MODIFY_WAIT,
     SHUF_ACTION,
     SHUF_COMMIT,
-    SHUF_WITHDRAW,
     SHUF_FENCE_WAIT,
     SHUF_FLUSH,
     SHUF_REPAIR,
@@ -96,31 +95,27 @@ module atc_shuf
   logic cpl_taken;
   logic repair_taken;
 
-  // Device ops and trie insert of an install, joined once both have answered
+  // Trie insert of a route rule, answered while the moves and install run
   logic rollback_sent_q;
   logic stuck_q;
-  logic ops_seen_q;
-  logic ops_good_q;
-  logic ops_stuck_q;
   logic trie_seen_q;
   logic trie_good_q;
   logic trie_full_q;
-  logic ops_seen;
-  logic ops_good;
-  logic ops_stuck;
   logic trie_seen;
   logic trie_good;
   logic trie_full;
+  logic mask_allow;
+  logic mask_abort;
 
   // Sub-sequencer controls
   logic ops_install_start;
   logic ops_invalidate_start;
-  logic ops_withdraw_start;
   logic ops_action_start;
   logic ops_done;
   logic ops_succeeded;
   logic ops_invalidate_failed;
   logic ops_failed_on_source;
+  logic ops_aborted;
   logic ops_error_valid;
   atc_tcam_op_e ops_error_op;
   logic ops_error_missing;
@@ -214,7 +209,6 @@ module atc_shuf
     busy_d = busy_q;
     ops_install_start = 1'b0;
     ops_invalidate_start = 1'b0;
-    ops_withdraw_start = 1'b0;
     ops_action_start = 1'b0;
     commit_fetch_start = 1'b0;
     commit_trie_start = 1'b0;
@@ -306,17 +300,17 @@ module atc_shuf
         end
       end
 
-      // A route rule's trie node is inserted while its device ops run; an install that failed
-      // takes the node back, and a node that could not be inserted takes the rule back
+      // The new rule's WRITE_MASK_VALID waits for a good trie answer. A failed install takes
+      // the node back in the rollback, and a trie that could not insert leaves the target
+      // invalidated with nothing committed.
       SHUF_INSTALL: begin
-        if (ops_seen && trie_seen) begin
-          if (ops_good && trie_good) begin
+        if (ops_done) begin
+          if (ops_succeeded) begin
             commit_insert_start = 1'b1;
             state_d = SHUF_COMMIT;
-          end else if (ops_good) begin
+          end else if (ops_aborted && !ops_invalidate_failed) begin
             reason_d = trie_full ? RSN_TRIE_FULL : RSN_ECC_ERROR;
-            ops_withdraw_start = 1'b1;
-            state_d = SHUF_WITHDRAW;
+            state_d  = SHUF_ROLLBACK;
           end else begin
             reason_d = RSN_DEVICE_ERROR;
             state_d  = SHUF_ROLLBACK;
@@ -370,18 +364,6 @@ module atc_shuf
         if (commit_done) begin
           cpl_slot_valid_d = 1'b1;
           state_d = SHUF_COMPLETE;
-        end
-      end
-
-      // Take back an installed rule whose state could not be committed
-      SHUF_WITHDRAW: begin
-        if (ops_done) begin
-          if (ops_invalidate_failed) begin
-            reason_d = RSN_DEVICE_ERROR;
-            state_d  = SHUF_STUCK_RECORD;
-          end else begin
-            state_d = SHUF_COMPLETE;
-          end
         end
       end
 
@@ -503,40 +485,30 @@ module atc_shuf
     end
   end
 
-  // Join the install's device ops and the trie insert sent at the command's start
-  assign ops_seen  = ops_seen_q || ops_done;
-  assign ops_good  = ops_seen_q ? ops_good_q : ops_succeeded;
-  assign ops_stuck = ops_seen_q ? ops_stuck_q : ops_invalidate_failed;
+  // Keep the answer to the trie insert sent at the command's start
   assign trie_seen = trie_seen_q || commit_trie_answer;
   assign trie_good = trie_seen_q ? trie_good_q : !(commit_trie_full || commit_trie_uncorrectable);
   assign trie_full = trie_seen_q ? trie_full_q : commit_trie_full;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ops_seen_q  <= 1'b0;
-      ops_good_q  <= 1'b0;
-      ops_stuck_q <= 1'b0;
       trie_seen_q <= 1'b0;
       trie_good_q <= 1'b0;
       trie_full_q <= 1'b0;
     end else if (plan_start) begin
-      ops_seen_q  <= 1'b0;
       trie_seen_q <= !commit_trie_start;
       trie_good_q <= 1'b1;
       trie_full_q <= 1'b0;
-    end else begin
-      if ((state_q == SHUF_INSTALL) && ops_done) begin
-        ops_seen_q  <= 1'b1;
-        ops_good_q  <= ops_succeeded;
-        ops_stuck_q <= ops_invalidate_failed;
-      end
-      if (commit_trie_answer) begin
-        trie_seen_q <= 1'b1;
-        trie_good_q <= !(commit_trie_full || commit_trie_uncorrectable);
-        trie_full_q <= commit_trie_full;
-      end
+    end else if (commit_trie_answer) begin
+      trie_seen_q <= 1'b1;
+      trie_good_q <= !(commit_trie_full || commit_trie_uncorrectable);
+      trie_full_q <= commit_trie_full;
     end
   end
+
+  // Gate the install's WRITE_MASK_VALID on the trie answer; other jobs write the mask freely
+  assign mask_allow = (state_q != SHUF_INSTALL) || (trie_seen && trie_good);
+  assign mask_abort = (state_q == SHUF_INSTALL) && trie_seen && !trie_good;
 
   // Remember a stuck slot and the sent take-back across the rollback
   always_ff @(posedge clk) begin
@@ -546,7 +518,7 @@ module atc_shuf
     end else begin
       if (state_q != SHUF_ROLLBACK) begin
         rollback_sent_q <= 1'b0;
-        stuck_q <= (state_q == SHUF_MOVES) ? move_stuck : ops_stuck;
+        stuck_q <= (state_q == SHUF_MOVES) ? move_stuck : ops_invalidate_failed;
       end else if (commit_rollback_start) begin
         rollback_sent_q <= 1'b1;
       end
@@ -562,12 +534,13 @@ module atc_shuf
       .rst_n             (rst_n),
       .install_start     (ops_install_start),
       .invalidate_start  (ops_invalidate_start || ops_loop_invalidate_start),
-      .withdraw_start    (ops_withdraw_start),
       .action_start      (ops_action_start),
       .move_start        (ops_move_start),
       .rewrite_start     (ops_rewrite_start),
       .probe_start       (ops_probe_start),
       .slot              (ops_slot),
+      .mask_allow        (mask_allow),
+      .mask_abort        (mask_abort),
       .sweep_active      (ops_sweep_active),
       .sweep_issue       (ops_sweep_issue),
       .sweep_taken       (ops_sweep_taken),
@@ -582,6 +555,7 @@ module atc_shuf
       .succeeded         (ops_succeeded),
       .invalidate_failed (ops_invalidate_failed),
       .failed_on_source  (ops_failed_on_source),
+      .aborted           (ops_aborted),
       .probe_data        (probe_data),
       .probe_mask        (probe_mask),
       .probe_entry_valid (probe_entry_valid),

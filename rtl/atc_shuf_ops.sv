@@ -14,12 +14,14 @@ module atc_shuf_ops
     // Jobs, one at a time
     input logic install_start,
     input logic invalidate_start,
-    input logic withdraw_start,
     input logic action_start,
     input logic move_start,
     input logic rewrite_start,
     input logic probe_start,
     input logic [SLOT_W-1:0] slot,
+    // An install's WRITE_MASK_VALID waits for mask_allow; mask_abort takes the data word back
+    input logic mask_allow,
+    input logic mask_abort,
     // Flush INVALIDATEs, issued at slot while source_slot names the oldest one out
     input logic sweep_active,
     input logic sweep_issue,
@@ -37,6 +39,7 @@ module atc_shuf_ops
     output logic succeeded,
     output logic invalidate_failed,
     output logic failed_on_source,
+    output logic aborted,
 
     // Slot words read by a probe, held until the next probe
     output logic [DEV_WORD_W-1:0] probe_data,
@@ -80,6 +83,8 @@ module atc_shuf_ops
   logic action_only_d;
   logic rollback_q;
   logic rollback_d;
+  logic abort_q;
+  logic abort_d;
   logic hold_q;
   logic hold_d;
   logic move_q;
@@ -118,7 +123,7 @@ module atc_shuf_ops
         dev.req_data = data_word;
       end
       OPS_MASK_REQ: begin
-        dev.req_valid = rst_n;
+        dev.req_valid = rst_n && (move_q || mask_allow);
         dev.req_op = TCAM_WRITE_MASK_VALID;
         dev.req_data = mask_word;
       end
@@ -167,6 +172,7 @@ module atc_shuf_ops
     state_d = state_q;
     action_only_d = action_only_q;
     rollback_d = rollback_q;
+    abort_d = abort_q;
     hold_d = hold_q;
     move_d = move_q;
     on_source_d = on_source_q;
@@ -181,6 +187,7 @@ module atc_shuf_ops
     unique case (state_q)
       OPS_IDLE: begin
         rollback_d = 1'b0;
+        abort_d = 1'b0;
         attempts_d = '0;
         move_d = 1'b0;
         on_source_d = 1'b0;
@@ -198,10 +205,10 @@ module atc_shuf_ops
         end else if (invalidate_start) begin
           state_d = OPS_INVALIDATE_REQ;
           hold_d  = 1'b0;
-        end else if (withdraw_start || rewrite_start) begin
+        end else if (rewrite_start) begin
           state_d = OPS_INVALIDATE_REQ;
           hold_d = 1'b1;
-          then_install_d = rewrite_start;
+          then_install_d = 1'b1;
         end else if (probe_start) begin
           state_d = OPS_PROBE_REQ;
         end else if (sweep_active) begin
@@ -247,9 +254,14 @@ module atc_shuf_ops
         end
       end
 
+      // Invalidate and quarantine the target when the install may not go on
       OPS_MASK_REQ: begin
         if (request_taken) begin
           state_d = OPS_MASK_RSP;
+        end else if (!move_q && mask_abort) begin
+          rollback_d = 1'b1;
+          abort_d = 1'b1;
+          state_d = OPS_INVALIDATE_REQ;
         end
       end
 
@@ -385,6 +397,7 @@ module atc_shuf_ops
       state_q <= OPS_IDLE;
       action_only_q <= 1'b0;
       rollback_q <= 1'b0;
+      abort_q <= 1'b0;
       hold_q <= 1'b0;
       move_q <= 1'b0;
       on_source_q <= 1'b0;
@@ -396,6 +409,7 @@ module atc_shuf_ops
       succeeded <= 1'b0;
       invalidate_failed <= 1'b0;
       failed_on_source <= 1'b0;
+      aborted <= 1'b0;
       error_valid <= 1'b0;
       error_op <= TCAM_WRITE_DATA;
       error_missing <= 1'b0;
@@ -404,6 +418,7 @@ module atc_shuf_ops
       state_q <= state_d;
       action_only_q <= action_only_d;
       rollback_q <= rollback_d;
+      abort_q <= abort_d;
       hold_q <= hold_d;
       move_q <= move_d;
       on_source_q <= on_source_d;
@@ -415,6 +430,7 @@ module atc_shuf_ops
       succeeded <= succeeded_d;
       invalidate_failed <= invalidate_failed_d;
       failed_on_source <= on_source_q;
+      aborted <= done_d && abort_q;
       error_valid <= error_d;
       if (error_d) begin
         error_op <= dev_op_of(state_q);

@@ -17,6 +17,7 @@ module atc_shuf_chk
     input logic                           plan_ready,
     input logic        [ CMD_INDEX_W-1:0] plan_index,
     input atc_opcode_e                    plan_opcode,
+    input logic                           plan_acl,
     input atc_reason_e                    plan_reason,
     input logic        [      SLOT_W-1:0] plan_target,
     input logic        [      SLOT_W-1:0] plan_slot,
@@ -63,6 +64,9 @@ module atc_shuf_chk
     input atc_trie_op_e              trie_req_op,
     input logic         [SLOT_W-1:0] trie_req_slot,
     input logic         [NODE_W-1:0] trie_req_node,
+    input logic                      trie_rsp_valid,
+    input logic                      trie_rsp_full,
+    input logic                      trie_rsp_uncorrectable,
 
     // Free map and quarantine
     input logic                          free_req_valid,
@@ -701,6 +705,52 @@ module atc_shuf_chk
   else begin
     failures++;
     $error("move source invalidated before its copy was valid");
+  end
+
+  // Follow the answer to a route insert's TRIE_INSERT. Trie requests go out one at a time, so
+  // the first response after the request is its answer.
+  logic              route_insert_q;
+  logic [SLOT_W-1:0] route_target_q;
+  logic              insert_asked_q;
+  logic              insert_answered_q;
+  logic              insert_failed_q;
+  logic              route_mask_offered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      route_insert_q <= 1'b0;
+      route_target_q <= '0;
+      insert_asked_q <= 1'b0;
+      insert_answered_q <= 1'b0;
+      insert_failed_q <= 1'b0;
+    end else begin
+      if (plan_taken) begin
+        route_insert_q <= (plan_opcode == OPC_INSERT) && !plan_acl && (plan_reason == RSN_OK);
+        route_target_q <= plan_target;
+      end
+      if (cpl_taken) begin
+        insert_asked_q <= 1'b0;
+        insert_answered_q <= 1'b0;
+        insert_failed_q <= 1'b0;
+      end else if (trie_req_valid && trie_req_ready && (trie_req_op == TRIE_INSERT)) begin
+        insert_asked_q <= 1'b1;
+      end else if (trie_rsp_valid && insert_asked_q && !insert_answered_q) begin
+        insert_answered_q <= 1'b1;
+        insert_failed_q   <= trie_rsp_full || trie_rsp_uncorrectable;
+      end
+    end
+  end
+
+  assign route_mask_offered = dev_req_valid && (dev_req_op == TCAM_WRITE_MASK_VALID)
+      && cmd_open_q && route_insert_q && !move_active && (dev_req_index == route_target_q);
+
+  // A route rule becomes valid only after a good answer to its TRIE_INSERT
+  a_route_mask_after_trie :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      route_mask_offered |-> insert_answered_q && !insert_failed_q)
+  else begin
+    failures++;
+    $error("route insert's WRITE_MASK_VALID offered before a good TRIE_INSERT answer");
   end
 
   logic unused_inputs;

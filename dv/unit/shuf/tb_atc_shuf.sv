@@ -252,6 +252,9 @@ module tb_atc_shuf #(
   } dev_rsp_t;
   dev_rsp_t dev_rsp_q[$];
   longint unsigned dev_last_due;
+  longint unsigned data_due_cycle;
+  longint unsigned mask_cycle;
+  longint unsigned invalidate_due[SC];
   int dev_pending_max;
 
   always @(posedge clk) begin
@@ -320,6 +323,9 @@ module tb_atc_shuf #(
         rsp.due = cycle + 2 + longint'(rng_dev % (DL + 2)) + longint'(dev_extra_delay);
         if ((dev_rsp_q.size() > 0) && (rsp.due <= dev_last_due)) rsp.due = dev_last_due + 1;
         dev_last_due = rsp.due;
+        if (dev.req_op == TCAM_WRITE_DATA) data_due_cycle = rsp.due;
+        if (dev.req_op == TCAM_WRITE_MASK_VALID) mask_cycle = cycle;
+        if (dev.req_op == TCAM_INVALIDATE) invalidate_due[idx] = rsp.due;
         rsp.error = err;
         rsp.missing = err && fail_missing;
         rsp.data = '0;
@@ -505,10 +511,13 @@ module tb_atc_shuf #(
   // ------------------------------------------------------------------
   int next_node;
   logic trie_full_next;
+  logic trie_uncorrectable_next;
   int trie_extra_delay;
   logic trie_pending;
   int trie_delay;
   logic trie_pending_full;
+  logic trie_pending_uncorrectable;
+  longint unsigned trie_answer_cycle;
   logic [NODE_W-1:0] trie_pending_node;
   logic [PW-1:0] trie_last_prefix;
   logic [PLW-1:0] trie_last_len;
@@ -536,13 +545,16 @@ module tb_atc_shuf #(
       rng_trie = xorshift(rng_trie);
       trie.req_ready <= (int'(rng_trie % 100) < ready_pct);
       trie.rsp_valid <= 1'b0;
-      trie.rsp_full  <= 1'b0;
+      trie.rsp_full <= 1'b0;
+      trie.rsp_uncorrectable <= 1'b0;
       if (trie_pending) begin
         if (trie_delay == 0) begin
           trie.rsp_valid <= 1'b1;
-          trie.rsp_full  <= trie_pending_full;
-          trie.rsp_node  <= trie_pending_node;
-          trie_pending   <= 1'b0;
+          trie.rsp_full <= trie_pending_full;
+          trie.rsp_uncorrectable <= trie_pending_uncorrectable;
+          trie.rsp_node <= trie_pending_node;
+          trie_pending <= 1'b0;
+          trie_answer_cycle = cycle + 1;
         end else begin
           trie_delay <= trie_delay - 1;
         end
@@ -552,6 +564,7 @@ module tb_atc_shuf #(
         trie_pending <= 1'b1;
         trie_delay <= 1 + int'(rng_trie % 4) + trie_extra_delay;
         trie_pending_full <= 1'b0;
+        trie_pending_uncorrectable <= 1'b0;
         trie_pending_node <= '0;
         if (trie.req_op == TRIE_SET_SLOT) begin
           trie_set_prefix.push_back(trie.req_prefix);
@@ -564,6 +577,9 @@ module tb_atc_shuf #(
           if (trie_full_next) begin
             trie_pending_full <= 1'b1;
             trie_full_next = 1'b0;
+          end else if (trie_uncorrectable_next) begin
+            trie_pending_uncorrectable <= 1'b1;
+            trie_uncorrectable_next = 1'b0;
           end else begin
             trie_pending_node <= NODE_W'(next_node);
             next_node++;
@@ -706,12 +722,16 @@ module tb_atc_shuf #(
     expected = expected_in;
     expected_at = -1;
     logged_at = -1;
-    foreach (expected[i]) if (expected[i].kind == LG_TRIE && expected[i].op == TRIE_INSERT) expected_at = i;
+    foreach (expected[i])
+      if (expected[i].kind == LG_TRIE && expected[i].op == TRIE_INSERT) expected_at = i;
     foreach (log_q[i]) if (log_q[i].kind == LG_TRIE && log_q[i].op == TRIE_INSERT) logged_at = i;
     if (expected_at >= 0 && logged_at >= 0) begin
       check(log_q[logged_at] == expected[expected_at], $sformatf(
-            "%s: TRIE_INSERT slot %0d, expected slot %0d", what, log_q[logged_at].slot,
-            expected[expected_at].slot));
+            "%s: TRIE_INSERT slot %0d, expected slot %0d",
+            what,
+            log_q[logged_at].slot,
+            expected[expected_at].slot
+            ));
       expected.delete(expected_at);
       latest = expected_at;
       while (latest < expected.size() &&
@@ -720,8 +740,12 @@ module tb_atc_shuf #(
         latest++;
       end
       check(logged_at >= expected_at && logged_at <= latest, $sformatf(
-            "%s: TRIE_INSERT at request %0d, expected from %0d to %0d", what, logged_at,
-            expected_at, latest));
+            "%s: TRIE_INSERT at request %0d, expected from %0d to %0d",
+            what,
+            logged_at,
+            expected_at,
+            latest
+            ));
       log_q.delete(logged_at);
     end
     check(log_q.size() == expected.size(), $sformatf(
@@ -881,6 +905,14 @@ module tb_atc_shuf #(
     q.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, c.slot, mask_word(c)));
   endtask
 
+  // Install of a route rule whose trie insert failed: the data word is written and taken back
+  task automatic expect_data_taken_back(inout log_t q[$], input cmd_t c);
+    q.push_back(mk(LG_TRIE, TRIE_INSERT, c.slot, '0));
+    q.push_back(mk(LG_ACTION, 0, c.slot, WW'(c.action)));
+    q.push_back(mk(LG_DEV, TCAM_WRITE_DATA, c.slot, data_word(c)));
+    q.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
+  endtask
+
   task automatic expect_insert_commit(inout log_t q[$], input cmd_t c, input int node);
     q.push_back(mk(LG_ENTRY_WRITE, 1, c.slot, WW'(c.action)));
     q.push_back(mk(LG_HANDLE_WRITE, 1, c.slot, WW'(c.handle)));
@@ -923,6 +955,7 @@ module tb_atc_shuf #(
     fail_slot = -1;
     readback_corrupt = 1'b0;
     trie_full_next = 1'b0;
+    trie_uncorrectable_next = 1'b0;
     trie_extra_delay = 0;
     force_busy_left = 0;
   endtask
@@ -1273,8 +1306,7 @@ module tb_atc_shuf #(
         event_count[EV_COMMANDS_REJECTED] == rejected_before + 1
           && event_count[EV_COMMANDS_FAILED] == failed_before,
         "trie full counts as rejected");
-    expect_install(exp, c);
-    exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
+    expect_data_taken_back(exp, c);
     check_log(exp, "trie full");
     check(!dv_valid[c.slot] && !sh_entry[c.slot].valid && !hm_mapped[c.handle], "rule taken back");
   endtask
@@ -1294,6 +1326,7 @@ module tb_atc_shuf #(
     run_cmd(c, r);
     check(r.reason == RSN_OK && r.slot == 16'(c.slot), "slow trie: insert OK");
     check(entry_matches(c.slot, c, node) && dv_valid[c.slot], "slow trie: rule committed");
+    check(mask_cycle > trie_answer_cycle, "slow trie: WRITE_MASK_VALID after the trie answer");
     expect_install(exp, c);
     expect_insert_commit(exp, c, node);
     check_log(exp, "slow trie: insert");
@@ -1320,10 +1353,92 @@ module tb_atc_shuf #(
     check(!dv_valid[c.slot] && !sh_entry[c.slot].valid && !hm_mapped[c.handle],
           "slow trie: rule taken back");
     exp.delete();
-    expect_install(exp, c);
-    exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
+    expect_data_taken_back(exp, c);
     check_log(exp, "slow trie: trie full");
     trie_extra_delay = 0;
+  endtask
+
+  // A trie that answers full or uncorrectable after the WRITE_DATA response: the rule never
+  // becomes valid, the target is invalidated and quarantined, and nothing is committed
+  task automatic test_slow_trie_failure(input logic uncorrectable, input int invalidate_failures);
+    cmd_t c;
+    cmd_t next;
+    atc_cpl_t r;
+    log_t exp[$];
+    int rejected_before;
+    int failed_before;
+    int ok_before;
+    int err_before;
+    int rec_before;
+    int node;
+    $display("[%0d] test: slow trie answers %s after WRITE_DATA, %0d INVALIDATE failures", cycle,
+             uncorrectable ? "uncorrectable" : "full", invalidate_failures);
+    clear_models();
+    rejected_before = event_count[EV_COMMANDS_REJECTED];
+    failed_before = event_count[EV_COMMANDS_FAILED];
+    ok_before = event_count[EV_COMMANDS_OK];
+    err_before = event_count[EV_UPDATE_DEVICE_ERROR];
+    rec_before = rec_log.size() + drop_count;
+    trie_extra_delay = 120;
+    if (uncorrectable) trie_uncorrectable_next = 1'b1;
+    else trie_full_next = 1'b1;
+    fail_count[TCAM_INVALIDATE] = invalidate_failures;
+    c = route_rule(uncorrectable ? 35 : 36, uncorrectable ? 160 : 161, 10);
+    run_cmd(c, r);
+    trie_extra_delay = 0;
+    check(trie_answer_cycle > data_due_cycle, "slow trie failure: trie answered after WRITE_DATA");
+    check(r.slot == 0, "slow trie failure: no slot reported");
+    exp.push_back(mk(LG_TRIE, TRIE_INSERT, c.slot, '0));
+    exp.push_back(mk(LG_ACTION, 0, c.slot, WW'(c.action)));
+    exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, c.slot, data_word(c)));
+    for (int i = 0; i < invalidate_failures + 1 && i < INVALIDATE_ATTEMPTS; i++) begin
+      exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
+    end
+    check_log(exp, "slow trie failure: no WRITE_MASK_VALID, target invalidated");
+    check(!sh_entry[c.slot].valid && !hm_mapped[c.handle] && !used[c.slot],
+          "slow trie failure: nothing committed");
+    check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + invalidate_failures,
+          "slow trie failure: update device errors counted");
+    check(event_count[EV_COMMANDS_OK] == ok_before, "slow trie failure: not counted OK");
+    if (invalidate_failures >= INVALIDATE_ATTEMPTS) begin
+      check(r.reason == RSN_DEVICE_ERROR, "slow trie failure: stuck target fails the insert");
+      check(
+          event_count[EV_COMMANDS_FAILED] == failed_before + 1
+              && event_count[EV_COMMANDS_REJECTED] == rejected_before,
+          "slow trie failure: stuck target counted failed");
+      check(degraded_seen[c.region] && fail_closed_seen[c.region],
+            "slow trie failure: region degraded and fail-closed");
+      check(rec_log.size() > 0 && rec_log[rec_log.size()-1].code == FLT_INVALIDATE_FAILED,
+            "slow trie failure: INVALIDATE_FAILED record delivered");
+      degraded_seen = '0;
+      fail_closed_seen = '0;
+      return;
+    end
+    check(!dv_valid[c.slot], "slow trie failure: target invalid");
+    check(rec_log.size() + drop_count == rec_before + invalidate_failures,
+          "slow trie failure: one record per failed INVALIDATE");
+    if (uncorrectable) begin
+      check(r.reason == RSN_ECC_ERROR, "slow trie failure: ECC_ERROR reported");
+      check(
+          event_count[EV_COMMANDS_FAILED] == failed_before + 1
+              && event_count[EV_COMMANDS_REJECTED] == rejected_before,
+          "slow trie failure: ECC_ERROR counted failed");
+    end else begin
+      check(r.reason == RSN_TRIE_FULL, "slow trie failure: TRIE_FULL reported");
+      check(
+          event_count[EV_COMMANDS_REJECTED] == rejected_before + 1
+              && event_count[EV_COMMANDS_FAILED] == failed_before,
+          "slow trie failure: TRIE_FULL counted rejected");
+    end
+
+    // Reuse the target at once: its writes must wait out the quarantine
+    next = route_rule(c.slot, c.handle + 20, 10);
+    node = next_node;
+    run_cmd(next, r);
+    check(r.reason == RSN_OK && entry_matches(next.slot, next, node) && dv_valid[next.slot],
+          "slow trie failure: target reused");
+    check(action_cycle[c.slot] >= invalidate_due[c.slot] + QUARANTINE_CYCLES,
+          "slow trie failure: target quarantined before reuse");
   endtask
 
   // Take back an insert whose INVALIDATE never comes back clean
@@ -1351,9 +1466,6 @@ module tb_atc_shuf #(
     exp.push_back(mk(LG_TRIE, TRIE_INSERT, c.slot, '0));
     exp.push_back(mk(LG_ACTION, 0, c.slot, WW'(c.action)));
     exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, c.slot, data_word(c)));
-    if (after_trie_full) begin
-      exp.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, c.slot, mask_word(c)));
-    end
     for (int i = 0; i < INVALIDATE_ATTEMPTS; i++) begin
       exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
     end
@@ -2482,6 +2594,11 @@ module tb_atc_shuf #(
     test_insert_stuck(1'b0);
     test_insert_stuck(1'b1);
     test_slow_trie();
+    for (int u = 0; u < 2; u++) begin
+      test_slow_trie_failure(u[0], 0);
+      test_slow_trie_failure(u[0], 2);
+    end
+    test_slow_trie_failure(1'b1, INVALIDATE_ATTEMPTS);
     test_record_backpressure();
     test_rollback_reuse();
 
