@@ -739,7 +739,11 @@ effect at one point in search order:
   after the clean response of the one before. While both copies are valid they
   hold the same rule and action, so a search returns the same rule from
   either. An INSERT with moves takes effect at its own rule's
-  WRITE_MASK_VALID, after the last move.
+  WRITE_MASK_VALID, after the last move. A route INSERT's WRITE_MASK_VALID
+  waits for its trie update, and if that update fails (TRIE_FULL, or
+  ECC_ERROR from an unreadable node word) the mask is never written: the
+  target is invalidated and quarantined, moves already done stay, and no
+  search sees the rule.
 - FLUSH_REGION takes effect when its flush override is set, before its first
   INVALIDATE: searches of the region taken from then on miss with the default
   action, which is the table after the flush.
