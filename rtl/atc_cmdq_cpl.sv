@@ -45,6 +45,7 @@ module atc_cmdq_cpl
   logic [RING_INDEX_W-1:0] entry;
 
   // Write in progress
+  logic                    can_write;
   logic                    take;
   logic                    retake;
   logic                    start;
@@ -64,11 +65,12 @@ module atc_cmdq_cpl
   assign entry = cpl_prod & (ring_size - RING_INDEX_W'(1));
 
   // Take a completion only when it can be written at once
-  assign cpl_ready = !active && !advance && cpl_enable && !halted && !quiesce && room && !retry_q;
+  assign can_write = !active && !advance && cpl_enable && !halted && !quiesce && room;
+  assign cpl_ready = can_write && !retry_q;
   assign take = cpl_valid && cpl_ready;
 
   // Write a refused completion again once the ring is enabled again, so none is lost
-  assign retake = retry_q && !active && !advance && cpl_enable && !halted && !quiesce && room;
+  assign retake = can_write && retry_q;
   assign start = take || retake;
   assign response_taken = b_valid && b_ready;
 
