@@ -1243,6 +1243,10 @@ FAULT_HEAD0 and FAULT_HEAD1, then write FAULT_POP.
    * - 0x13
      - INIT_SWEEP_ERROR
      - The start-up INVALIDATE sweep failed four passes
+   * - 0x14
+     - SCRUB_UNREADABLE
+     - The scrub could not compare a slot, because its shadow entry is
+       uncorrectable
 
 ECC
 ~~~

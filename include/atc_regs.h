@@ -193,6 +193,7 @@
 #define ATC_FLT_SCRUB_REPAIR         0x11u
 #define ATC_FLT_SCRUB_MISMATCH       0x12u
 #define ATC_FLT_INIT_SWEEP_ERROR     0x13u
+#define ATC_FLT_SCRUB_UNREADABLE     0x14u
 
 /* Command opcodes (descriptor word 0 bits 7:0) */
 #define ATC_OPC_INSERT         0x01u

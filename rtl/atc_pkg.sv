@@ -144,7 +144,8 @@ package atc_pkg;
     FLT_CPL_WRITE_ERROR     = 8'h10,
     FLT_SCRUB_REPAIR        = 8'h11,
     FLT_SCRUB_MISMATCH      = 8'h12,
-    FLT_INIT_SWEEP_ERROR    = 8'h13
+    FLT_INIT_SWEEP_ERROR    = 8'h13,
+    FLT_SCRUB_UNREADABLE    = 8'h14
   } atc_fault_code_e;
 
   // Event counter ids and the units that strobe them; a counter adds one for

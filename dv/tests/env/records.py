@@ -91,6 +91,7 @@ class FaultCode(IntEnum):
     SCRUB_REPAIR = 0x11
     SCRUB_MISMATCH = 0x12
     INIT_SWEEP_ERROR = 0x13
+    SCRUB_UNREADABLE = 0x14
 
 
 class TcamOp(IntEnum):
