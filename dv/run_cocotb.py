@@ -9,6 +9,7 @@ ends in _random_init always runs from random initial design state.
 
 import argparse
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -47,6 +48,25 @@ def cocotb_setting(option):
         [sys.executable, "-m", "cocotb_tools.config", option], capture_output=True, text=True, check=True
     )
     return result.stdout.strip()
+
+
+KNOWN_FAILURES = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
+
+
+def known_failures(module):
+    """Return the tests of a module that the known-issues list expects to fail."""
+    names = set()
+    with open(KNOWN_FAILURES) as handle:
+        for raw in handle:
+            line = raw.split("#")[0].strip()
+            if not line:
+                continue
+            listed_module, _, test = line.split()[0].partition("::")
+            if not test:
+                raise ValueError(f"{KNOWN_FAILURES}: cannot parse '{raw.strip()}'")
+            if listed_module == module:
+                names.add(test)
+    return names
 
 
 def judge(results_path):
@@ -88,20 +108,14 @@ def main():
     file_list = os.path.join(build, "files.f")
     with open(file_list, "w") as handle:
         handle.write("\n".join(expand_file_list(os.path.join(ROOT, args.files))) + "\n")
-    results = os.path.join(build, "results.xml")
-    if os.path.exists(results):
-        os.remove(results)
 
     # cocotb settings
     env = dict(os.environ)
     env["COCOTB_TEST_MODULES"] = args.module
     env["COCOTB_TOPLEVEL"] = args.top
-    env["COCOTB_RESULTS_FILE"] = results
     env["COCOTB_RANDOM_SEED"] = str(args.seed)
     env["PYGPI_PYTHON_BIN"] = sys.executable
     env["GPI_USERS"] = cocotb_setting("--libpython") + ";" + cocotb_setting("--pygpi-entry-point")
-    if args.testcase:
-        env["COCOTB_TEST_FILTER"] = args.testcase
     paths = [os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")]
     env["PYTHONPATH"] = os.pathsep.join(paths + [env.get("PYTHONPATH", "")]).rstrip(os.pathsep)
 
@@ -117,9 +131,54 @@ def main():
         command += shlex.split(random_args)
     command += ["-f", file_list, "--top", args.top]
 
-    print(f"run {args.module} on {args.top} in {build}", flush=True)
+    # Run the known failures apart, so that they cannot hide another test's assertion
+    expected = known_failures(args.module)
+    listed = "|".join(re.escape(name) for name in sorted(expected))
+    # cocotb searches each filter in the test's full name, module.test
+    strict_filter = f"(?=.*(?:{args.testcase or ''}))"
+    if expected:
+        strict_filter = f"^(?!.*\\.(?:{listed})$){strict_filter}"
+    runs = [("", strict_filter)]
+    if expected and not args.testcase:
+        runs.append(("known", f"\\.(?:{listed})$"))
+
+    passed, failed, known = 0, 0, []
+    for name, test_filter in runs:
+        env["COCOTB_TEST_FILTER"] = test_filter
+        outcome = simulate(command, build, env, args, name)
+        if outcome is None:
+            return 1
+        run_passed, run_failed, failures = outcome
+        if name == "known":
+            known = failures
+            fixed = sorted(expected - set(failures))
+            for test in fixed:
+                print(f"  listed as a known failure but passed: {test} (take it off the list)")
+            failed += len(fixed)
+        else:
+            passed += run_passed
+            failed += run_failed
+            if run_passed + run_failed == 0 and not expected:
+                print(f"FAIL: {args.module} ran no test")
+                return 1
+    if known:
+        print(f"{len(known)} known failures, listed in dv/tests/known_failures.txt")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+def simulate(command, build, env, args, name):
+    """Run the simulator once and return (passed, failed, names of failures)."""
+    suffix = f"_{name}" if name else ""
+    results = os.path.join(build, f"results{suffix}.xml")
+    if os.path.exists(results):
+        os.remove(results)
+    env = dict(env, COCOTB_RESULTS_FILE=results)
+    label = f"{args.module} ({name})" if name else args.module
+
+    print(f"run {label} on {args.top} in {build}", flush=True)
     started = time.time()
-    log_path = os.path.join(build, "sim.log")
+    log_path = os.path.join(build, f"sim{suffix}.log")
     sim_errors = []
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=build, env=env, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
@@ -133,20 +192,17 @@ def main():
             code = process.wait(timeout=args.timeout)
         except subprocess.TimeoutExpired:
             process.kill()
-            print(f"FAIL: {args.module} ran past {args.timeout} s")
-            return 1
+            print(f"FAIL: {label} ran past {args.timeout} s")
+            return None
     elapsed = time.time() - started
 
     if not os.path.exists(results):
-        print(f"FAIL: {args.module} wrote no results (simulator exit {code})")
-        return 1
+        print(f"FAIL: {label} wrote no results (simulator exit {code})")
+        return None
     passed, failed, failures = judge(results)
-    print(f"{args.module}: simulator exit {code}, {elapsed:.0f} s")
-    for name in failures:
-        print(f"  failed: {name}")
-    if passed + failed == 0:
-        print(f"FAIL: {args.module} ran no test")
-        return 1
+    print(f"{label}: simulator exit {code}, {elapsed:.0f} s")
+    for test in failures:
+        print(f"  {'known failure' if name == 'known' else 'failed'}: {test}")
     for line in sim_errors[:10]:
         print(f"  simulator: {line}")
     if len(sim_errors) > 10:
@@ -155,10 +211,9 @@ def main():
         # An $error or assertion in the simulation fails the run even when
         # every cocotb test passed.
         failed = 1
-        print("  failed: simulator exit status")
-    print(f"{passed} passed, {failed} failed")
-    return 0 if failed == 0 else 1
-
+        failures = failures + ["simulator exit status"]
+        print(f"  {'known failure' if name == 'known' else 'failed'}: simulator exit status")
+    return passed, failed, failures
 
 if __name__ == "__main__":
     sys.exit(main())
