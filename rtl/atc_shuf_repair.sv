@@ -60,6 +60,7 @@ module atc_shuf_repair
 );
 
   localparam int END_W = 14;
+  localparam int ATTEMPT_W = $clog2(INVALIDATE_ATTEMPTS + 1);
 
   typedef enum logic [3:0] {
     REPAIR_IDLE,
@@ -82,6 +83,7 @@ module atc_shuf_repair
   logic [KEY_WIDTH-1:0] key_q;
   logic [KEY_WIDTH-1:0] mask_q;
   logic stuck_q;
+  logic [ATTEMPT_W-1:0] attempts_q;
   logic start_pending_q;
   logic in_region;
   logic [REGION_W-1:0] region_of_slot;
@@ -131,6 +133,7 @@ module atc_shuf_repair
       mask_q <= '0;
       action_value <= '0;
       stuck_q <= 1'b0;
+      attempts_q <= '0;
       start_pending_q <= 1'b0;
       invalidate_start <= 1'b0;
       rewrite_start <= 1'b0;
@@ -196,6 +199,7 @@ module atc_shuf_repair
             override_repair[shadow_region_q] <= 1'b1;
             region_q <= shadow_region_q;
             in_region_q <= 1'b1;
+            attempts_q <= ATTEMPT_W'(1);
             rewrite_start <= 1'b1;
             state_q <= REPAIR_REWRITE;
           end else begin
@@ -226,6 +230,8 @@ module atc_shuf_repair
           end
         end
 
+        // Start the rewrite again after a rolled-back attempt, with the region still closed; an
+        // INVALIDATE that stuck has used its own retries, so the region is closed at once
         REPAIR_REWRITE: begin
           if (ops_done) begin
             if (ops_succeeded) begin
@@ -233,6 +239,10 @@ module atc_shuf_repair
               repair.done_result <= REPAIR_REWRITTEN;
               finish <= 1'b1;
               state_q <= REPAIR_IDLE;
+            end else if (!ops_invalidate_failed &&
+                         attempts_q != ATTEMPT_W'(INVALIDATE_ATTEMPTS)) begin
+              attempts_q <= attempts_q + 1'b1;
+              rewrite_start <= 1'b1;
             end else begin
               stuck_q <= ops_invalidate_failed;
               repair.done_result <= REPAIR_FAILED;

@@ -2329,8 +2329,16 @@ module tb_atc_shuf #(
     RP_FAILED_FREE,
     RP_FAILED_LIVE,
     RP_INVALIDATED_PARITY,
-    RP_REWRITTEN_MISSING
+    RP_REWRITTEN_MISSING,
+    RP_REWRITTEN_RETRY
   } repair_case_e;
+
+  // Rewrite attempts of a repair case that fail on their WRITE_DATA
+  function automatic int rewrite_failures(input repair_case_e kind);
+    if (kind == RP_FAILED_LIVE) return INVALIDATE_ATTEMPTS;
+    if (kind == RP_REWRITTEN_RETRY) return INVALIDATE_ATTEMPTS - 1;
+    return 0;
+  endfunction
 
   task automatic test_repair(input repair_case_e kind, input logic during_command);
     cmd_t c;
@@ -2352,7 +2360,8 @@ module tb_atc_shuf #(
     slot = 52 + kind;
     c = acl_rule(slot, 700 + kind, 9);
     if (kind == RP_AGREED_LIVE || kind == RP_SKIPPED || kind == RP_REWRITTEN
-        || kind == RP_REWRITTEN_PARITY || kind == RP_FAILED_LIVE || kind == RP_REWRITTEN_MISSING) begin
+        || kind == RP_REWRITTEN_PARITY || kind == RP_FAILED_LIVE || kind == RP_REWRITTEN_MISSING
+        || kind == RP_REWRITTEN_RETRY) begin
       place_rule(c, 0);
     end
     unique case (kind)
@@ -2397,10 +2406,17 @@ module tb_atc_shuf #(
         fail_skip[TCAM_READ] = 0;
         fail_count[TCAM_INVALIDATE] = INVALIDATE_ATTEMPTS;
       end
-      default: begin
+      // Every rewrite attempt fails on its WRITE_DATA and is rolled back
+      RP_FAILED_LIVE: begin
         expected = REPAIR_FAILED;
         dv_data[slot] = dv_data[slot] ^ WW'(2);
-        fail_count[TCAM_WRITE_DATA] = 1;
+        fail_count[TCAM_WRITE_DATA] = INVALIDATE_ATTEMPTS;
+      end
+      // All but the last rewrite attempt fail
+      default: begin
+        expected = REPAIR_REWRITTEN;
+        dv_data[slot] = dv_data[slot] ^ WW'(2);
+        fail_count[TCAM_WRITE_DATA] = INVALIDATE_ATTEMPTS - 1;
       end
     endcase
     seen = repair_results.size();
@@ -2452,13 +2468,17 @@ module tb_atc_shuf #(
         exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
       end
     end else if (kind == RP_REWRITTEN || kind == RP_REWRITTEN_PARITY || kind == RP_FAILED_LIVE
-        || kind == RP_REWRITTEN_MISSING) begin
-      exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
-      exp.push_back(mk(LG_ACTION, 0, slot, WW'(c.action)));
-      exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, slot, data_word(c)));
-      if (kind == RP_FAILED_LIVE) begin
+        || kind == RP_REWRITTEN_MISSING || kind == RP_REWRITTEN_RETRY) begin
+      for (int i = 0; i < rewrite_failures(kind); i++) begin
         exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
-      end else begin
+        exp.push_back(mk(LG_ACTION, 0, slot, WW'(c.action)));
+        exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, slot, data_word(c)));
+        exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
+      end
+      if (kind != RP_FAILED_LIVE) begin
+        exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
+        exp.push_back(mk(LG_ACTION, 0, slot, WW'(c.action)));
+        exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, slot, data_word(c)));
         exp.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, slot, mask_word(c)));
       end
     end
@@ -2467,7 +2487,7 @@ module tb_atc_shuf #(
     // Device, overrides and region state after the repair
     check(override.repair == '0, "repair override dropped");
     if (kind == RP_REWRITTEN || kind == RP_REWRITTEN_PARITY || kind == RP_AGREED_LIVE
-        || kind == RP_REWRITTEN_MISSING) begin
+        || kind == RP_REWRITTEN_MISSING || kind == RP_REWRITTEN_RETRY) begin
       check(dv_valid[slot] && dv_data[slot] == data_word(c) && dv_mask[slot] == mask_word(c
             ) && act_bank[slot] == c.action, "slot holds the shadow's rule");
     end
@@ -2489,7 +2509,7 @@ module tb_atc_shuf #(
           "failed repair's last record");
       check(
           rec_log.size() + drop_count == rec_before + ((kind == RP_FAILED_FREE) ?
-              INVALIDATE_ATTEMPTS + 1 : 1),
+              INVALIDATE_ATTEMPTS + 1 : INVALIDATE_ATTEMPTS),
           "records of the failed repair");
       @(negedge clk);
       degraded_q[5] = 1'b0;
@@ -2502,6 +2522,12 @@ module tb_atc_shuf #(
               && rec_log[rec_log.size()-1].detail[8],
           "missing READ response recorded");
       check(degraded_seen == '0, "repair degrades nothing");
+    end else if (kind == RP_REWRITTEN_RETRY) begin
+      check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + INVALIDATE_ATTEMPTS - 1,
+            "every failed rewrite attempt counted");
+      check(rec_log.size() + drop_count == rec_before + INVALIDATE_ATTEMPTS - 1,
+            "one record per failed rewrite attempt");
+      check(degraded_seen == '0 && fail_closed_seen == '0, "retried repair degrades nothing");
     end else begin
       // The parity flag of a READ is the mismatch under repair, not a failed op
       check(degraded_seen == '0, "repair degrades nothing");
@@ -2632,7 +2658,7 @@ module tb_atc_shuf #(
     test_flush_rate();
 
     // Every repair outcome
-    for (int k = 0; k <= RP_REWRITTEN_MISSING; k++) test_repair(repair_case_e'(k), 1'b0);
+    for (int k = 0; k <= RP_REWRITTEN_RETRY; k++) test_repair(repair_case_e'(k), 1'b0);
     test_repair(RP_REWRITTEN, 1'b1);
     clear_models();
     plans_before = plan_count;
