@@ -30,6 +30,8 @@ module atc_scrub
   logic                     record_free;
   logic                     repair_free;
   logic                     mismatch_valid;
+  logic                     report_valid;
+  logic                     report_unreadable;
   logic [       SLOT_W-1:0] mismatch_slot;
   logic [     REGION_W-1:0] mismatch_region;
   logic                     mismatch_region_known;
@@ -57,6 +59,8 @@ module atc_scrub
       .record_free          (record_free),
       .repair_free          (repair_free),
       .mismatch_valid       (mismatch_valid),
+      .report_valid         (report_valid),
+      .report_unreadable    (report_unreadable),
       .mismatch_slot        (mismatch_slot),
       .mismatch_region      (mismatch_region),
       .mismatch_region_known(mismatch_region_known),
@@ -73,6 +77,8 @@ module atc_scrub
       .clk                  (clk),
       .rst_n                (rst_n),
       .mismatch_valid       (mismatch_valid),
+      .report_valid         (report_valid),
+      .report_unreadable    (report_unreadable),
       .mismatch_slot        (mismatch_slot),
       .mismatch_region      (mismatch_region),
       .mismatch_region_known(mismatch_region_known),

@@ -24,6 +24,8 @@ module atc_scrub_compare
 
     // Finished comparisons
     output logic                     mismatch_valid,
+    output logic                     report_valid,
+    output logic                     report_unreadable,
     output logic [       SLOT_W-1:0] mismatch_slot,
     output logic [     REGION_W-1:0] mismatch_region,
     output logic                     mismatch_region_known,
@@ -96,6 +98,11 @@ module atc_scrub_compare
   logic                                       head_dropped;
   logic [SCRUB_CAUSE_W-1:0]                   head_cause;
   logic                                       head_mismatch;
+  logic                                       head_unreadable;
+  logic                                       head_noted;
+  logic                                       head_quiet;
+  logic                                       head_settled;
+  logic                                       note_clear_busy;
   logic [     REGION_W-1:0]                   head_region;
   logic                                       head_region_known;
   logic                                       head_degraded;
@@ -223,8 +230,9 @@ module atc_scrub_compare
 
   always_comb begin
     head_region = expect_region_q[head_q];
-    head_region_known = expect_valid_q[head_q];
-    if (!expect_valid_q[head_q]) begin
+    head_region_known = expect_valid_q[head_q] && !expect_bad_q[head_q];
+    if (!head_region_known) begin
+      head_region = '0;
       for (int r = REGION_COUNT - 1; r >= 0; r--) begin
         if (head_owner[r]) begin
           head_region = REGION_W'(r);
@@ -245,10 +253,31 @@ module atc_scrub_compare
   // invalidated would look like a mismatch. Pass over slots of a region under flush instead.
   assign head_flushed = flush_q[head_q] || ((head_owner & override.flush) != '0);
 
-  // An unreadable shadow entry gives nothing to compare against, so the slot is passed over
+  // An unreadable shadow entry gives nothing to compare against, so it is reported on its own
   assign head_mismatch = !expect_bad_q[head_q] && (head_cause != '0);
+  assign head_unreadable = expect_bad_q[head_q];
 
-  // Retire in order, holding a dropped or mismatched head until there is room
+  // Report a slot once while its region stays degraded. An unreadable entry degrades its region
+  // through the shadow a few cycles later, so it counts as degraded already.
+  assign head_settled = head_degraded || head_unreadable;
+  assign head_quiet = head_settled && head_noted;
+
+  atc_scrub_note #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_note (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (region.cfg),
+      .degraded        (region.degraded),
+      .query_slot_valid(used_q[head_q]),
+      .query_slot      (slot_q[head_q]),
+      .noted           (head_noted),
+      .update          (retire && !head_flushed && !head_dropped),
+      .update_noted    ((head_mismatch || head_unreadable) && head_settled),
+      .clear_busy      (note_clear_busy)
+  );
+
+  // Retire in order, holding a dropped or reported head until there is room
   always_comb begin
     retire = 1'b0;
     if (head_complete) begin
@@ -256,6 +285,12 @@ module atc_scrub_compare
         retire = 1'b1;
       end else if (head_dropped) begin
         retire = !redo_valid_q;
+      end else if ((head_mismatch || head_unreadable) && note_clear_busy) begin
+        retire = 1'b0;
+      end else if (head_quiet) begin
+        retire = 1'b1;
+      end else if (head_unreadable) begin
+        retire = record_free && repair_free;
       end else if (head_mismatch) begin
         retire = record_free && (head_degraded || repair_free);
       end else begin
@@ -265,11 +300,14 @@ module atc_scrub_compare
   end
 
   assign mismatch_valid = retire && !head_flushed && !head_dropped && head_mismatch;
+  assign report_valid = retire && !head_flushed && !head_dropped &&
+      (head_mismatch || head_unreadable) && !head_quiet;
+  assign report_unreadable = head_unreadable;
   assign mismatch_slot = slot_q[head_q];
   assign mismatch_region = head_region;
   assign mismatch_region_known = head_region_known;
-  assign mismatch_cause = head_cause;
-  assign mismatch_repair = !head_degraded;
+  assign mismatch_cause = head_unreadable ? '0 : head_cause;
+  assign mismatch_repair = head_unreadable || !head_degraded;
   assign pass_done = retire && (head_flushed || !head_dropped) && (slot_q[head_q] == SLOT_LAST);
 
   // Entry flags and pointers

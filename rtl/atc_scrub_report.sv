@@ -11,6 +11,8 @@ module atc_scrub_report
 
     // Finished comparisons
     input logic                     mismatch_valid,
+    input logic                     report_valid,
+    input logic                     report_unreadable,
     input logic [       SLOT_W-1:0] mismatch_slot,
     input logic [     REGION_W-1:0] mismatch_region,
     input logic                     mismatch_region_known,
@@ -33,6 +35,7 @@ module atc_scrub_report
   logic       [SCRUB_CAUSE_W-1:0] request_cause_q;
   logic       [     REGION_W-1:0] request_region_q;
   logic                           request_region_known_q;
+  logic                           request_unreadable_q;
   logic                           request_accept;
   logic                           repair_done;
   logic                           repair_counted;
@@ -64,6 +67,7 @@ module atc_scrub_report
       request_cause_q        <= '0;
       request_region_q       <= '0;
       request_region_known_q <= 1'b0;
+      request_unreadable_q   <= 1'b0;
     end else begin
       if (request_accept) begin
         request_valid_q <= 1'b0;
@@ -72,12 +76,13 @@ module atc_scrub_report
       if (repair_done) begin
         wait_done_q <= 1'b0;
       end
-      if (mismatch_valid && mismatch_repair) begin
+      if (report_valid && mismatch_repair) begin
         request_valid_q        <= 1'b1;
         request_slot_q         <= mismatch_slot;
         request_cause_q        <= mismatch_cause;
         request_region_q       <= mismatch_region;
         request_region_known_q <= mismatch_region_known;
+        request_unreadable_q   <= report_unreadable;
       end
     end
   end
@@ -103,14 +108,14 @@ module atc_scrub_report
         end
       end
 
-      if (mismatch_valid) begin
-        mismatch_held_q                <= 1'b1;
-        mismatch_record_q              <= '0;
-        mismatch_record_q.code         <= FLT_SCRUB_MISMATCH;
-        mismatch_record_q.region       <= mismatch_region;
+      if (report_valid) begin
+        mismatch_held_q <= 1'b1;
+        mismatch_record_q <= '0;
+        mismatch_record_q.code <= report_unreadable ? FLT_SCRUB_UNREADABLE : FLT_SCRUB_MISMATCH;
+        mismatch_record_q.region <= mismatch_region;
         mismatch_record_q.region_valid <= mismatch_region_known;
-        mismatch_record_q.slot         <= 12'(mismatch_slot);
-        mismatch_record_q.detail       <= FAULT_DETAIL_W'(mismatch_cause);
+        mismatch_record_q.slot <= 12'(mismatch_slot);
+        mismatch_record_q.detail <= FAULT_DETAIL_W'(mismatch_cause);
       end
 
       if (repair_done) begin

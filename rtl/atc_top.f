@@ -46,6 +46,7 @@ rtl/atc_shuf_repair.sv
 rtl/atc_shuf_report.sv
 rtl/atc_shuf_route.sv
 rtl/atc_shuf.sv
+rtl/atc_scrub_note.sv
 rtl/atc_scrub_compare.sv
 rtl/atc_scrub_report.sv
 rtl/atc_scrub_walk.sv

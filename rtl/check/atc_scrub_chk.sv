@@ -42,6 +42,7 @@ module atc_scrub_chk
     input atc_repair_e                     repair_done_result,
     input logic        [     REGION_W-1:0] repair_region,
     input logic                            repair_region_known,
+    input logic                            repair_unreadable,
 
     // Walks
     input logic          [WALK_COUNT-1:0]                 walk_req_valid,
@@ -62,6 +63,9 @@ module atc_scrub_chk
 
     // Internal: finished comparisons and the compare depth
     input logic                           mismatch_valid,
+    input logic                           report_valid,
+    input logic                           report_unreadable,
+    input logic                           note_clear_busy,
     input logic                           pass_done,
     input logic [             SLOT_W-1:0] head_slot,
     input logic [$clog2(COMPARE_DEPTH):0] in_flight
@@ -189,13 +193,14 @@ module atc_scrub_chk
   a_repair_done_expected :
   assert property (repair_done_valid |-> repair_open_q);
   a_repair_cause :
-  assert property (repair_req_valid |-> repair_req_cause != '0);
+  assert property (repair_req_valid |-> (repair_req_cause != '0) != repair_unreadable);
 
-  // Never ask to repair a busy slot or a slot of a degraded region
+  // Never ask to repair a busy slot, nor a slot of a degraded region unless its entry is unreadable
   a_repair_not_busy :
   assert property (new_repair |-> !busy_before);
   a_repair_not_degraded :
-  assert property (new_repair |-> !(repair_region_known && degraded_q[repair_region]));
+  assert property (new_repair && !repair_unreadable |->
+                   !(repair_region_known && degraded_q[repair_region]));
 
   // Walks: one row per owner at a time, held until taken
   for (genvar w = 0; w < WALK_COUNT; w++) begin : g_walk
@@ -222,13 +227,20 @@ module atc_scrub_chk
   a_record_hold :
   assert property (rec_valid && !rec_ready |=> rec_valid && $stable(rec));
   a_record_kind :
-  assert property (rec_valid |-> rec.code == FLT_SCRUB_MISMATCH || rec.code == FLT_SCRUB_REPAIR);
+  assert property (rec_valid |-> rec.code == FLT_SCRUB_MISMATCH || rec.code == FLT_SCRUB_REPAIR ||
+                   rec.code == FLT_SCRUB_UNREADABLE);
   a_no_drop :
   assert property (!rec_drop);
   a_no_region_requests :
   assert property (degrade == '0 && fail_close == '0 && recover == '0);
   a_mismatch_record :
-  assert property (mismatch_valid |=> rec_valid);
+  assert property (report_valid |=> rec_valid);
+
+  // A record only for a mismatch or an unreadable entry, and none while reported slots are cleared
+  a_report_cause :
+  assert property (report_valid |-> mismatch_valid || report_unreadable);
+  a_report_not_in_clear :
+  assert property (report_valid |-> !note_clear_busy);
 
   // Event strobes, one per event and only the scrub's own
   a_event_reads :

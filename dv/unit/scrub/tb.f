@@ -1,5 +1,6 @@
 -f rtl/atc_base.f
 -f rtl/ram/atc_ram_models.f
+rtl/atc_scrub_note.sv
 rtl/atc_scrub_compare.sv
 rtl/atc_scrub_report.sv
 rtl/atc_scrub_walk.sv

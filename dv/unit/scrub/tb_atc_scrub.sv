@@ -180,6 +180,8 @@ module tb_atc_scrub;
   int requests_seen;
   int requests_by_slot[SLOTS];
   int mismatches_by_slot[SLOTS];
+  int unreadable_records;
+  int unreadable_by_slot[SLOTS];
   logic [SCRUB_CAUSE_W-1:0] request_cause_of[SLOTS];
   int update_end_cycle[SLOTS];
   bit redo_seen[SLOTS];
@@ -525,7 +527,7 @@ module tb_atc_scrub;
           requests_by_slot[repair_slot]++;
           request_cause_of[repair_slot] = repair_cause;
           check(repair.req_valid, "repair request dropped before it was taken");
-          check(repair_cause == expected_cause(repair_slot), $sformatf(
+          check(repair_cause == (sh_bad[repair_slot] ? '0 : expected_cause(repair_slot)), $sformatf(
                 "repair of slot %0d: cause %b, expected %b",
                 repair_slot,
                 repair_cause,
@@ -533,7 +535,8 @@ module tb_atc_scrub;
                     repair_slot
                 )
                 ));
-          check(region_of(repair_slot) < 0 || !region.degraded[region_of(repair_slot)], $sformatf(
+          check(sh_bad[repair_slot] || region_of(repair_slot) < 0 || !region.degraded[region_of(
+                repair_slot)], $sformatf(
                 "repair asked for slot %0d of a degraded region", repair_slot));
           repair_timer = 4 + $urandom_range(repair_delay_max);
           override.busy_valid[0] <= 1'b1;
@@ -547,7 +550,9 @@ module tb_atc_scrub;
               write_back(repair_slot);
               repair_agree_next = 1'b0;
             end
-            if (expected_cause(repair_slot) == '0) begin
+            if (sh_bad[repair_slot]) begin
+              result = REPAIR_SKIPPED;
+            end else if (expected_cause(repair_slot) == '0) begin
               result = REPAIR_AGREED;
             end else if (repair_fail_next) begin
               result = REPAIR_FAILED;
@@ -610,6 +615,27 @@ module tb_atc_scrub;
                 rec.region,
                 rec.region_valid,
                 region_of(
+                    slot
+                )
+                ));
+        end else if (rec.code == FLT_SCRUB_UNREADABLE) begin
+          int slot;
+          slot = int'(rec.slot);
+          unreadable_records++;
+          unreadable_by_slot[slot]++;
+          check(sh_bad[slot] && rec.detail == '0, $sformatf(
+                "unreadable record of slot %0d: entry bad %0d, detail %0d",
+                slot,
+                sh_bad[slot],
+                rec.detail
+                ));
+          check(rec.region_valid == (owner_of(slot) >= 0) && (owner_of(slot
+                ) < 0 || int'(rec.region) == owner_of(slot)), $sformatf(
+                "unreadable record of slot %0d: region %0d valid %0d, expected %0d",
+                slot,
+                rec.region,
+                rec.region_valid,
+                owner_of(
                     slot
                 )
                 ));
@@ -731,6 +757,8 @@ module tb_atc_scrub;
     repair_records = 0;
     repairs_counted = 0;
     requests_seen = 0;
+    unreadable_records = 0;
+    foreach (unreadable_by_slot[s]) unreadable_by_slot[s] = 0;
     records.delete();
     foreach (events_seen[e]) events_seen[e] = 0;
     foreach (data_reads_of[s]) data_reads_of[s] = 0;
@@ -834,67 +862,142 @@ module tb_atc_scrub;
     check(open_faults() == 0, "updates left faults");
   endtask
 
-  // Degraded regions are reported and never repaired
-  task automatic test_degraded();
-    int live_slot;
-    int free_slot;
-    int requests_before;
+  // Wait for a number of finished passes
+  task automatic wait_passes(int count);
     int passes_before;
-    $display("cycle %0d: degraded region", cycle);
-    live_slot = NO_SLOT;
-    free_slot = NO_SLOT;
-    for (int s = 14; s < 28; s++) begin
-      if (sh_valid[s] && live_slot == NO_SLOT) live_slot = s;
-      if (!sh_valid[s] && free_slot == NO_SLOT) free_slot = s;
-    end
-    @(negedge clk);
-    region.degraded[1] = 1'b1;
-    requests_before = requests_seen;
-    inject(live_slot, 0);
-    inject(free_slot, 2);
-    mismatches_by_slot[live_slot] = 0;
-    mismatches_by_slot[free_slot] = 0;
     passes_before = passes_expected;
-    while (passes_expected - passes_before < 3) begin
+    while (passes_expected - passes_before < count) begin
       @(posedge clk);
     end
     run_cycles(300);
+  endtask
+
+  // First live and free slot of a region
+  function automatic int live_in(int region_id);
+    for (
+        int s = int'(region.cfg[region_id].base);
+        s < int'(region.cfg[region_id].base) + int'(region.cfg[region_id].size);
+        s++
+    ) begin
+      if (sh_valid[s]) return s;
+    end
+    return NO_SLOT;
+  endfunction
+
+  function automatic int free_in(int region_id);
+    for (
+        int s = int'(region.cfg[region_id].base);
+        s < int'(region.cfg[region_id].base) + int'(region.cfg[region_id].size);
+        s++
+    ) begin
+      if (!sh_valid[s]) return s;
+    end
+    return NO_SLOT;
+  endfunction
+
+  // Degraded regions: each slot reported once per degraded spell and never repaired, every
+  // mismatch counted, and a recovered region's slots reported afresh
+  task automatic test_degraded();
+    int live_slot;
+    int free_slot;
+    int other_slot;
+    int requests_before;
+    int events_before;
+    $display("cycle %0d: degraded region", cycle);
+    live_slot  = live_in(1);
+    free_slot  = free_in(1);
+    other_slot = live_in(3);
+    @(negedge clk);
+    region.degraded[1] = 1'b1;
+    region.degraded[3] = 1'b1;
+    requests_before = requests_seen;
+    events_before = events_seen[EV_SCRUB_MISMATCHES];
+    inject(live_slot, 0);
+    inject(free_slot, 2);
+    inject(other_slot, 1);
+    mismatches_by_slot[live_slot]  = 0;
+    mismatches_by_slot[free_slot]  = 0;
+    mismatches_by_slot[other_slot] = 0;
+    wait_passes(3);
     check(requests_seen == requests_before, "repair asked in a degraded region");
-    check(mismatches_by_slot[live_slot] >= 2 && mismatches_by_slot[free_slot] >= 2, $sformatf(
-          "degraded region: %0d and %0d reports",
-          mismatches_by_slot[live_slot],
-          mismatches_by_slot[free_slot]
+    check(
+        mismatches_by_slot[live_slot] == 1 && mismatches_by_slot[free_slot] == 1 &&
+          mismatches_by_slot[other_slot] == 1,
+        $sformatf(
+        "degraded regions over three passes: %0d, %0d and %0d reports, expected one each",
+        mismatches_by_slot[live_slot],
+        mismatches_by_slot[free_slot],
+        mismatches_by_slot[other_slot]
+        ));
+    // Three finished passes read each slot at least twice after its fault
+    check(events_seen[EV_SCRUB_MISMATCHES] - events_before >= 6, $sformatf(
+          "degraded regions: SCRUB_MISMATCHES went up %0d in three passes over three slots",
+          events_seen[EV_SCRUB_MISMATCHES] - events_before
+          ));
+
+    // Region 1 recovers and is repaired, region 3 stays degraded and quiet
+    @(negedge clk);
+    region.degraded[1] = 1'b0;
+    wait_passes(2);
+    check(expected_cause(live_slot) == '0 && expected_cause(free_slot) == '0,
+          "recovered region not repaired");
+    check(mismatches_by_slot[other_slot] == 1, $sformatf(
+          "slot %0d of the region still degraded reported %0d times after another region recovered",
+          other_slot,
+          mismatches_by_slot[other_slot]
+          ));
+
+    // Degraded again: the same slot is reported once more
+    @(negedge clk);
+    region.degraded[1] = 1'b1;
+    inject(live_slot, 1);
+    mismatches_by_slot[live_slot] = 0;
+    wait_passes(2);
+    check(mismatches_by_slot[live_slot] == 1, $sformatf(
+          "slot %0d reported %0d times in its region's second degraded spell",
+          live_slot,
+          mismatches_by_slot[live_slot]
           ));
     @(negedge clk);
     region.degraded[1] = 1'b0;
-    wait_repaired("degraded region recovered", 2);
+    region.degraded[3] = 1'b0;
+    wait_repaired("degraded regions recovered", 2);
   endtask
 
-  // An unreadable shadow entry gives no comparison, so no report and no repair
+  // An unreadable shadow entry is reported on its own once and handed to a repair, which skips it
   task automatic test_shadow_unreadable();
     int slot;
-    int passes_before;
+    int requests_before;
     slot = 9;
     $display("cycle %0d: unreadable shadow entry", cycle);
     @(negedge clk);
     sh_bad[slot] = 1'b1;
     inject(slot, 2);
     mismatches_by_slot[slot] = 0;
+    unreadable_by_slot[slot] = 0;
     requests_by_slot[slot] = 0;
-    passes_before = passes_expected;
-    while (passes_expected - passes_before < 2) begin
-      @(posedge clk);
-    end
-    run_cycles(100);
-    check(mismatches_by_slot[slot] == 0 && requests_by_slot[slot] == 0, $sformatf(
-          "unreadable shadow entry of slot %0d: %0d reports, %0d repairs",
-          slot,
-          mismatches_by_slot[slot],
-          requests_by_slot[slot]
-          ));
+    requests_before = requests_seen;
+    wait_passes(3);
+    check(
+        mismatches_by_slot[slot] == 0 && unreadable_by_slot[slot] == 1 &&
+          requests_by_slot[slot] == 1,
+        $sformatf(
+        "unreadable shadow entry of slot %0d: %0d mismatch and %0d unreadable records, %0d repairs",
+        slot,
+        mismatches_by_slot[slot],
+        unreadable_by_slot[slot],
+        requests_by_slot[slot]
+        ));
+    check(open_faults() == 0, "other slots left apart");
     @(negedge clk);
     sh_bad[slot] = 1'b0;
     wait_repaired("shadow readable again", 2);
+    check(mismatches_by_slot[slot] == 1 && unreadable_by_slot[slot] == 1, $sformatf(
+          "slot %0d readable again: %0d mismatch and %0d unreadable records",
+          slot,
+          mismatches_by_slot[slot],
+          unreadable_by_slot[slot]
+          ));
   endtask
 
   // A region flush invalidates its slots one by one and clears the shadow at the end
