@@ -27,13 +27,14 @@ module atc_trie
   localparam logic OWNER_PLAN = 1'b0;
   localparam logic OWNER_SHUF = 1'b1;
 
-  // Node word, also the free-list link (child 0) while the node is free
+  // Node word, also the free-list link (child 0) while the node is free. The owner fields
+  // (region, is_prefix, child_valid) come first, so that they share one SECDED word
   typedef struct packed {
     logic [REGION_W-1:0]                   region;
     logic                                  is_prefix;
+    logic [CHILD_COUNT-1:0]                child_valid;
     logic [PREFIX_LEN_W-1:0]               len;
     logic [SLOT_W-1:0]                     slot;
-    logic [CHILD_COUNT-1:0]                child_valid;
     logic [CHILD_COUNT-1:0][NODE_ID_W-1:0] child;
     logic [CHILD_COUNT-1:0]                max_valid;
     logic [CHILD_COUNT-1:0][SLOT_W-1:0]    child_max;
@@ -42,6 +43,9 @@ module atc_trie
 
   localparam int NODE_DATA_W = $bits(node_t);
   localparam int WORD_COUNT = (NODE_DATA_W + 63) / 64;
+  localparam int OWNER_W = REGION_W + 1 + CHILD_COUNT;
+  localparam int OWNER_LAST_WORD = (NODE_DATA_W - 1) / 64;
+  localparam int OWNER_FIRST_WORD = (NODE_DATA_W - OWNER_W) / 64;
 
   // ECC event tallies: new requests wait while either holds TALLY_HOLD or more,
   // and one request reads each node at most twice, so the tally cannot wrap
@@ -89,6 +93,8 @@ module atc_trie
   node_t                           store_read_node;
   logic                            store_read_corrected;
   logic                            store_read_uncorrectable;
+  logic                            store_owner_uncorrectable;
+  logic         [REGION_COUNT-1:0] route_regions;
   logic         [  WORD_COUNT-1:0] store_word_corrected;
   logic         [  WORD_COUNT-1:0] store_word_uncorrectable;
   logic                            engine_read_req;
@@ -124,6 +130,9 @@ module atc_trie
   logic                            flush_busy;
   logic                            flush_done;
   logic                            flush_uncorrectable;
+  logic         [REGION_COUNT-1:0] sweep_degrade;
+  logic                            sweep_fault_region_valid;
+  logic         [    REGION_W-1:0] sweep_fault_region;
 
   // ECC walk
   logic                            walk_grant;
@@ -256,6 +265,16 @@ module atc_trie
       .fault_node         (engine_fault_node)
   );
 
+  // Tell whether the word that holds a node's owner fields can be read
+  assign store_owner_uncorrectable = |store_word_uncorrectable[OWNER_LAST_WORD:OWNER_FIRST_WORD];
+
+  // Route regions that may own a node
+  always_comb begin
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      route_regions[r] = region.cfg[r].enable && !region.cfg[r].acl;
+    end
+  end
+
   // Free list, start-up sweep and flush sweep
   atc_trie_free #(
       .NODE_COUNT(NODE_COUNT),
@@ -287,7 +306,12 @@ module atc_trie
       .read_node          (store_read_node),
       .read_corrected     (store_read_corrected),
       .read_uncorrectable (store_read_uncorrectable),
+      .read_owner_bad     (store_owner_uncorrectable),
+      .route_regions      (route_regions),
+      .degrade            (sweep_degrade),
       .fault_valid        (sweep_fault),
+      .fault_region_valid (sweep_fault_region_valid),
+      .fault_region       (sweep_fault_region),
       .fault_node         (sweep_fault_node)
   );
 
@@ -368,8 +392,9 @@ module atc_trie
 
   // Merge the fault sources, which never fire together
   assign fault_any = engine_fault || sweep_fault || walk_fault;
-  assign fault_region_valid = engine_fault && engine_fault_region_valid;
-  assign fault_region = engine_fault_region;
+  assign fault_region_valid = engine_fault ? engine_fault_region_valid :
+      sweep_fault && sweep_fault_region_valid;
+  assign fault_region = engine_fault ? engine_fault_region : sweep_fault_region;
   assign fault_node = engine_fault ? engine_fault_node :
       sweep_fault ? sweep_fault_node : walk_fault_node;
 
@@ -389,8 +414,8 @@ module atc_trie
     end
   end
 
-  // Queue the fault record of an unreadable node word; only a word reached
-  // from a region's root degrades that region
+  // Queue the fault record of an unreadable node word. A word reached from a region's root, or
+  // met by a flush sweep with its owner fields readable, degrades its region.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fault_valid_q <= 1'b0;
@@ -399,7 +424,7 @@ module atc_trie
       degrade_q <= '0;
     end else begin
       fault_drop_q <= 1'b0;
-      degrade_q <= '0;
+      degrade_q <= sweep_degrade;
       if (fault_valid_q && fault.rec_ready) begin
         fault_valid_q <= 1'b0;
       end

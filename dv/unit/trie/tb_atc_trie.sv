@@ -85,6 +85,7 @@ module tb_atc_trie;
   int port_sel;
   bit drive_now;
   logic small_fault_ready;
+  atc_region_cfg_t [REGION_COUNT-1:0] small_cfg = '0;
 
   atc_trie_if #(
       .SLOT_COUNT(TB_SLOT_COUNT),
@@ -150,7 +151,7 @@ module tb_atc_trie;
   assign big_region.scrub_enable = 1'b0;
   assign big_region.degraded = '0;
   assign big_region.fail_closed = '0;
-  assign small_region.cfg = '0;
+  assign small_region.cfg = small_cfg;
   assign small_region.global_fail_action = '0;
   assign small_region.device_latency = '0;
   assign small_region.started = 1'b0;
@@ -965,6 +966,93 @@ module tb_atc_trie;
     return int'(key[PREFIX_LEN_W-1:0]);
   endfunction
 
+  // Route regions 2, 5 and 7 and ACL region 3 of the small trie
+  task automatic set_small_regions();
+    @(negedge clk);
+    small_cfg = '0;
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      small_cfg[r].enable = (r == int'(MODEL_REGION[0])) || (r == int'(MODEL_REGION[1])) ||
+          (r == int'(SPARE_REGION)) || (r == 3);
+      small_cfg[r].acl = (r == 3);
+    end
+  endtask
+
+  // A node whose owner word cannot be read stays allocated, degrades every other route region
+  // once, and is freed by the flush that leaves no region that may own it
+  task automatic orphan_tests();
+    bit [MODEL_KEY_W-1:0] key;
+    int node;
+    int mark;
+    int corrected_count;
+    int uncorrectable_count;
+    int degrade_before[REGION_COUNT];
+    logic [REGION_COUNT-1:0] suspects;
+
+    $display("[%0t] node whose owner cannot be read", $time);
+    set_small_regions();
+    fill_small(6);
+    if (model[0].num() == 0) begin
+      check(1'b0, "no prefix in region 2 to spoil");
+      return;
+    end
+    pick_entry(0, key);
+    node = model[0][key].node;
+    flip_small(node, 2 * CODE_WORD_W + 1);
+    flip_small(node, 2 * CODE_WORD_W + 2);
+    suspects = '0;
+    suspects[MODEL_REGION[0]] = 1'b1;
+    suspects[SPARE_REGION] = 1'b1;
+
+    // The first flush to meet it degrades every other enabled route region
+    degrade_before = degrade_count;
+    mark = small_records.size();
+    flush_check(int'(MODEL_REGION[1]), 1'b1, "flush over an orphan");
+    record_check(mark, node, 1'b0, 0, "orphan met by a flush");
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      check(degrade_count[r] == degrade_before[r] + int'(suspects[r]), $sformatf(
+            "orphan: region %0d degraded %0d times, expected %0d",
+            r,
+            degrade_count[r] - degrade_before[r],
+            suspects[r]
+            ));
+    end
+    check_free_nodes("orphan kept");
+
+    // Later flushes degrade nothing more, and the node stays until the last suspect is flushed
+    degrade_before = degrade_count;
+    flush_check(int'(MODEL_REGION[1]), 1'b1, "second flush over the orphan");
+    flush_check(int'(MODEL_REGION[0]), 1'b1, "flush of a region that may own the orphan");
+    @(negedge clk);
+    check(free_nodes(DUT_SMALL) == SMALL_NODE_COUNT - 1, $sformatf(
+          "orphan kept while region 7 may own it: %0d free nodes", free_nodes(DUT_SMALL)));
+    mark = small_records.size();
+    flush_check(int'(SPARE_REGION), 1'b1, "flush of the last region that may own the orphan");
+    record_check(mark, node, 1'b0, 0, "orphan freed");
+    check(degrade_count == degrade_before, "orphan degrades nothing more");
+    check(free_nodes(DUT_SMALL) == SMALL_NODE_COUNT, "orphan freed");
+    walk_all_rows(corrected_count, uncorrectable_count);
+    check(corrected_count == 0 && uncorrectable_count == 0, "RAM clean after the orphan is freed");
+
+    // With no other route region enabled, the flush frees the node at once
+    fill_small(4);
+    if (model[0].num() != 0) begin
+      pick_entry(0, key);
+      node = model[0][key].node;
+      flip_small(node, 2 * CODE_WORD_W + 3);
+      flip_small(node, 2 * CODE_WORD_W + 4);
+      @(negedge clk);
+      small_cfg[MODEL_REGION[1]].enable = 1'b0;
+      small_cfg[SPARE_REGION].enable = 1'b0;
+      degrade_before = degrade_count;
+      flush_check(int'(MODEL_REGION[0]), 1'b1, "flush of the only route region over its orphan");
+      check(degrade_count == degrade_before, "orphan of the only route region degrades nothing");
+      flush_check(int'(MODEL_REGION[1]), 1'b0, "flush of a disabled region's leftovers");
+      check(free_nodes(DUT_SMALL) == SMALL_NODE_COUNT, "orphan of the only route region freed");
+    end
+    @(negedge clk);
+    small_cfg = '0;
+  endtask
+
   // ECC walk of the node words, and flushes that meet unreadable words
   task automatic ecc_tests();
     bit [MODEL_KEY_W-1:0] key;
@@ -1075,21 +1163,27 @@ module tb_atc_trie;
     walk_all_rows(corrected_count, uncorrectable_count);
     check(corrected_count == 0 && uncorrectable_count == 0, "RAM clean after the region flush");
 
-    // A flush frees an unreadable node of another region, whose next walk then fails
+    // A flush keeps an unreadable node of another region whose owner word reads, and degrades
+    // that region at once; its own flush frees the node
+    fill_small(6);
     if (model[0].num() != 0) begin
       pick_entry(0, key);
       node = model[0][key].node;
       flip_small(node, 7);
       flip_small(node, 8);
+      degrade_before = degrade_count;
+      mark = small_records.size();
       flush_check(int'(MODEL_REGION[1]), 1'b1, "flush over another region's unreadable node");
-      request(TRIE_WALK, int'(MODEL_REGION[0]), key_prefix(key), key_len(key), 0, 0, rsp);
-      check(rsp.uncorrectable, "walk to a node freed by another flush fails");
-      repeat (2) @(negedge clk);
+      record_check(mark, node, 1'b1, int'(MODEL_REGION[0]), "another region's unreadable node");
       check(degrade_count[MODEL_REGION[0]] == degrade_before[MODEL_REGION[0]] + 1,
-            "freed node degrades the region that still links to it");
-      flush_check(int'(MODEL_REGION[0]), 1'b0, "flush of the broken region");
-      check_free_nodes("broken region flushed");
+            "flush degrades the owner of an unreadable node it keeps");
+      check_free_nodes("another region's unreadable node kept");
+      request(TRIE_WALK, int'(MODEL_REGION[0]), key_prefix(key), key_len(key), 0, 0, rsp);
+      check(rsp.uncorrectable, "walk to the kept unreadable node fails");
+      flush_check(int'(MODEL_REGION[0]), 1'b1, "flush of the owner");
+      check_free_nodes("owner flushed");
     end
+    orphan_tests();
     check(free_nodes(DUT_SMALL) == SMALL_NODE_COUNT, "small free list full after the ECC tests");
   endtask
 
