@@ -332,6 +332,12 @@ module tb_atc_trie;
   int corrected_events;
   int uncorrectable_events;
   atc_fault_t small_records[$];
+  bit big_events_allowed = 1'b0;
+  int big_corrected_events;
+  int big_uncorrectable_events;
+  int big_records;
+  int big_drops;
+  int big_hold_cycles;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int r = 0; r < REGION_COUNT; r++) begin
@@ -345,7 +351,22 @@ module tb_atc_trie;
         errors++;
         $error("small trie strobes an event other than the ECC ones");
       end
-      if ((big_fault.degrade != '0) || big_fault.rec_valid || (big_fault.event_strobe != '0)) begin
+      if (big_events_allowed) begin
+        if (big_fault.event_strobe[EV_ECC_CORRECTED]) big_corrected_events++;
+        if (big_fault.event_strobe[EV_ECC_UNCORRECTABLE]) big_uncorrectable_events++;
+        if (big_fault.rec_valid && big_fault.rec_ready) big_records++;
+        if (big_fault.rec_drop) big_drops++;
+        if (big_plan.req_valid && !big_plan.req_ready && dut_big.tally_high) big_hold_cycles++;
+        if (big_plan.req_valid && big_plan.req_ready && dut_big.tally_high) begin
+          errors++;
+          $error("full-size trie took a request with 128 or more ECC events waiting");
+        end
+        if ((big_fault.degrade != '0) || ((big_fault.event_strobe & ~ECC_EVENTS) != '0)) begin
+          errors++;
+          $error("unexpected degrade or event from the full-size trie");
+        end
+      end else if ((big_fault.degrade != '0) || big_fault.rec_valid ||
+                   (big_fault.event_strobe != '0)) begin
         errors++;
         $error("unexpected fault or event from the full-size trie");
       end
@@ -734,6 +755,15 @@ module tb_atc_trie;
     end
   endtask
 
+  // Flip one stored bit of a node word in the full-size trie's RAM model
+  task automatic flip_big(int node, int position);
+    if ((node % 2) == 0) begin
+      dut_big.u_nodes.g_bank[0].u_ram.backdoor.flip(node / 2, position);
+    end else begin
+      dut_big.u_nodes.g_bank[1].u_ram.backdoor.flip(node / 2, position);
+    end
+  endtask
+
   // Flip one stored bit of a node word in the small trie's RAM model
   task automatic flip_small(int node, int position);
     if ((node % 2) == 0) begin
@@ -965,6 +995,58 @@ module tb_atc_trie;
   function automatic int key_len(bit [MODEL_KEY_W-1:0] key);
     return int'(key[PREFIX_LEN_W-1:0]);
   endfunction
+
+  // A flush sweep over many spoiled words at the end of the node RAM leaves 128 or more ECC
+  // events waiting: the next request is held until they drain, and every event is counted
+  task automatic event_hold_tests();
+    localparam int BIG_WORD_COUNT = 4;
+    int spoiled;
+    bit [MODEL_KEY_W-1:0] key;
+    response_t rsp;
+    for (int pass = 0; pass < 2; pass++) begin
+      // Single-bit errors in every word of the last 96 nodes, then double-bit ones in the last 64
+      spoiled = (pass == 0) ? 96 : 64;
+      $display("[%0t] ECC event hold, %0d nodes with %s errors in every word", $time, spoiled,
+               (pass == 0) ? "single-bit" : "double-bit");
+      big_corrected_events = 0;
+      big_uncorrectable_events = 0;
+      big_records = 0;
+      big_drops = 0;
+      big_hold_cycles = 0;
+      big_events_allowed = 1'b1;
+      for (int n = BIG_NODE_COUNT - spoiled; n < BIG_NODE_COUNT; n++) begin
+        for (int w = 0; w < BIG_WORD_COUNT; w++) begin
+          flip_big(n, w * CODE_WORD_W + (n % 50));
+          if (pass == 1) flip_big(n, w * CODE_WORD_W + (n % 50) + 1);
+        end
+      end
+      dut_sel = DUT_BIG;
+      flush_check(int'(SPARE_REGION), pass == 1, "flush over spoiled words");
+      check(dut_big.tally_high, "ECC events waiting at the end of the flush below the hold");
+      port_sel = PORT_PLAN;
+      request(TRIE_WALK, int'(MODEL_REGION[0]), '0, 0, 0, 0, rsp);
+      check(big_hold_cycles > 0, "request after the flush not held by the waiting ECC events");
+      repeat (BIG_WORD_COUNT * spoiled) @(negedge clk);
+      check(
+          big_corrected_events == ((pass == 0) ? BIG_WORD_COUNT * spoiled : 0) &&
+            big_uncorrectable_events == ((pass == 1) ? BIG_WORD_COUNT * spoiled : 0),
+          $sformatf(
+          "ECC events after the hold: %0d corrected, %0d uncorrectable, expected %0d",
+          big_corrected_events,
+          big_uncorrectable_events,
+          BIG_WORD_COUNT * spoiled
+          ));
+      check(big_records == ((pass == 1) ? spoiled : 0) && big_drops == 0, $sformatf(
+            "ECC_TRIE records after the hold: %0d taken, %0d dropped", big_records, big_drops));
+      check(
+          !dut_big.tally_high && dut_big.corrected_tally_q == '0 &&
+            dut_big.uncorrectable_tally_q == '0,
+          "ECC event tallies drained");
+      check(free_nodes(DUT_BIG) == BIG_NODE_COUNT, "flush over spoiled words keeps every node");
+      $display("[%0t] request held %0d cycles", $time, big_hold_cycles);
+      big_events_allowed = 1'b0;
+    end
+  endtask
 
   // Route regions 2, 5 and 7 and ACL region 3 of the small trie
   task automatic set_small_regions();
@@ -1448,6 +1530,7 @@ module tb_atc_trie;
     $display("[%0t] deleting %0d prefixes", $time, model[0].num() + model[1].num());
     delete_all();
     check(free_nodes(DUT_BIG) == BIG_NODE_COUNT, "free list full again after deleting all");
+    event_hold_tests();
 
     // Node exhaustion on the small trie
     $display("[%0t] node exhaustion with %0d nodes", $time, SMALL_NODE_COUNT);
