@@ -865,14 +865,31 @@ like any command:
    cleared. Words that cannot be read
    are not trusted: an unreadable handle map word is rebuilt from the shadow
    entries, the region's trie nodes are found by sweeping the whole node RAM,
-   every unreadable word met is rewritten with a valid codeword, and the trie
-   node free list is rebuilt.
+   every unreadable word met is rewritten with a valid codeword unless another
+   region may own its node (see below), and the trie node free list is
+   rebuilt.
 4. If every INVALIDATE response was clean, DEGRADED and FAIL_CLOSED are
    cleared, the override is dropped and the command completes OK. Otherwise
    the region stays degraded and fail-closed, the override is dropped, and
    the command completes DEVICE_ERROR. A slot whose INVALIDATE failed every
    retry stays counted as used, because the device may still hold it, until
    a later FLUSH_REGION invalidates it cleanly.
+
+The sweep tells a trie node's owner from its region, prefix flag and child
+flags, which sit together in one SECDED word of the node, so they can be read
+even when another word of the node cannot. A flush never frees or rewrites a
+node that another region may own:
+
+- A node of another region is kept. If another of its words cannot be read,
+  it is left as it is, and that region is degraded.
+- A node whose owner word cannot be read is kept allocated and not
+  rewritten. Every other enabled route region is degraded once, because any
+  of them may own it. Each later flush of a route region takes that region
+  off the node's list of possible owners, and the flush that takes off the
+  last one frees the node. With no other route region enabled, it is freed at
+  once. The block tracks up to four such nodes at a time. A further one is
+  kept allocated until reset, queues ``ECC_TRIE`` at every flush that meets
+  it and degrades nothing.
 
 The completion is written after the last response. FLUSH_REGION is allowed on
 a degraded region. It takes about one reserved bus cycle per slot of the
@@ -897,15 +914,26 @@ with no search. A pass takes at most 10 ms at 64 MHz with searches on every
 cycle.
 
 A slot whose region has its flush override set is passed over, because the
-flush is clearing it. A slot whose shadow entry cannot be read is not
-compared. A slot that an update is working on while the scrub reads it is read
-again later. When the scrub is disabled, reads already issued finish, and the
-scrub resumes at the next slot when it is enabled again.
+flush is clearing it. A slot that an update is working on while the scrub
+reads it is read again later. When the scrub is disabled, reads already issued
+finish, and the scrub resumes at the next slot when it is enabled again.
 
 A mismatch counts SCRUB_MISMATCHES and queues fault ``SCRUB_MISMATCH`` with
 the slot and the cause bits in the detail field (bit 0 data, bit 1 mask, bit
 2 valid, bit 3 parity). A slot of a degraded region is reported and never
-rewritten. Any other mismatch becomes a repair, which runs between commands:
+rewritten. While its region stays degraded, a slot that keeps mismatching is
+reported at its first mismatch only, and its later mismatches count
+SCRUB_MISMATCHES without a record. When the region leaves degraded, its slots
+are reported afresh.
+
+A slot whose shadow entry cannot be read is not compared. It queues fault
+``SCRUB_UNREADABLE`` with the slot, the region whose range holds it (if any)
+and a detail of 0, and it does not count SCRUB_MISMATCHES. The shadow's read
+also degrades the region (see ECC), so while the entry stays unreadable the
+slot is reported once. It is then handed to a repair, which reads the entry
+again and finishes SKIPPED while it still cannot be read.
+
+Any other mismatch becomes a repair, which runs between commands:
 
 1. The slot is read again and compared with the shadow as it is then. If they
    agree, nothing is done.
@@ -916,12 +944,19 @@ rewritten. Any other mismatch becomes a repair, which runs between commands:
    fail-closed override is cleared when the last response is clean. So a
    search of the region during a repair returns the fail action or the right
    rule, never a lower one.
+4. A rewrite whose WRITE_DATA or WRITE_MASK_VALID fails is undone as a failed
+   insert is (see Device errors during execution) and started again from its
+   INVALIDATE, with the region still fail-closed, up to four attempts in all.
 
 Every finished repair queues fault ``SCRUB_REPAIR`` with the outcome in the
 detail field (0 agreed, 1 invalidated, 2 rewritten, 3 failed, 4 skipped), and
-an invalidated or rewritten slot counts SCRUB_REPAIRS. A repair whose device
-ops fail follows the device error rules, so after four failed INVALIDATEs the
-region is degraded and fail-closed.
+an invalidated or rewritten slot counts SCRUB_REPAIRS. A repair is skipped,
+with nothing written, when the slot's shadow entry cannot be read or its
+region is degraded by the time the repair runs. A repair fails when an
+INVALIDATE fails four times or the fourth rewrite attempt fails. The region is
+then degraded and fail-closed, and an INVALIDATE that failed four times also
+queues ``INVALIDATE_FAILED``. Every failed op counts and queues
+``UPDATE_DEVICE_ERROR`` as the device error rules say.
 
 The scrub also walks every word of the five protected RAMs (shadow entries,
 action bank, handle map, trie nodes and band table). A corrected word is
@@ -1268,9 +1303,11 @@ writes.
 
 Trie node words are the exception to the last rule. A node reached from a
 region's root that cannot be read degrades that region. A node word whose
-region cannot be told (a free node met by the ECC walk, the free list or a
-flush sweep) queues fault ``ECC_TRIE`` without a region and degrades nothing,
-because no rule depends on it. A route INSERT that meets such a word while it
+region cannot be told (a node met by the ECC walk, a free-list word, or a free
+node met by a flush sweep) queues fault ``ECC_TRIE`` without a region and
+degrades nothing, because no rule depends on a free node. A flush sweep that
+meets another region's node or a node whose owner cannot be read follows the
+rules of FLUSH_REGION. A route INSERT that meets such a word while it
 takes nodes off the free list completes ECC_ERROR and changes nothing. The
 word is rewritten with a valid codeword and the rest of the free list is set
 aside, so later route inserts use only the nodes that deletes free, and
@@ -1279,6 +1316,8 @@ region, even an empty one, rebuilds the free list from the whole node RAM.
 
 The ECC counters are exact at any error rate. Each counter takes one event per
 cycle, and any excess waits in a backlog. While the backlog holds 128 or more
-events, the shadow takes no new command or scrub access until it drains.
+events, the shadow takes no new command or scrub access until it drains, and
+the trie, which keeps a backlog of its own, takes no new request or ECC walk
+read.
 Searches never wait, because the action reads of lookups add at most one event
 per cycle.
