@@ -35,7 +35,6 @@ module atc_scrub_report
   logic       [SCRUB_CAUSE_W-1:0] request_cause_q;
   logic       [     REGION_W-1:0] request_region_q;
   logic                           request_region_known_q;
-  logic                           request_unreadable_q;
   logic                           request_accept;
   logic                           repair_done;
   logic                           repair_counted;
@@ -67,7 +66,6 @@ module atc_scrub_report
       request_cause_q        <= '0;
       request_region_q       <= '0;
       request_region_known_q <= 1'b0;
-      request_unreadable_q   <= 1'b0;
     end else begin
       if (request_accept) begin
         request_valid_q <= 1'b0;
@@ -82,7 +80,6 @@ module atc_scrub_report
         request_cause_q        <= mismatch_cause;
         request_region_q       <= mismatch_region;
         request_region_known_q <= mismatch_region_known;
-        request_unreadable_q   <= report_unreadable;
       end
     end
   end

@@ -30,7 +30,6 @@ bind atc_scrub atc_scrub_chk #(
     .repair_done_result (repair.done_result),
     .repair_region      (u_report.request_region_q),
     .repair_region_known(u_report.request_region_known_q),
-    .repair_unreadable  (u_report.request_unreadable_q),
     .walk_req_valid     ({free_walk.req_valid, trie_walk.req_valid, shadow_walk.req_valid}),
     .walk_req_ready     ({free_walk.req_ready, trie_walk.req_ready, shadow_walk.req_ready}),
     .walk_req_ram       ({free_walk.req_ram, trie_walk.req_ram, shadow_walk.req_ram}),

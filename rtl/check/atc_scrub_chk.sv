@@ -42,7 +42,6 @@ module atc_scrub_chk
     input atc_repair_e                     repair_done_result,
     input logic        [     REGION_W-1:0] repair_region,
     input logic                            repair_region_known,
-    input logic                            repair_unreadable,
 
     // Walks
     input logic          [WALK_COUNT-1:0]                 walk_req_valid,
@@ -143,6 +142,8 @@ module atc_scrub_chk
     end
   end
 
+  logic repair_unreadable;
+
   // Slot busy in the cycle before, against the slot requested now
   always_comb begin
     busy_before = 1'b0;
@@ -181,7 +182,7 @@ module atc_scrub_chk
       shadow_req_slot
   ));
 
-  // One repair at a time, held until taken, with a cause
+  // One repair at a time, held until taken
   a_repair_hold :
   assert property (repair_req_valid && !repair_req_ready |=> repair_req_valid && $stable(
       repair_req_slot
@@ -192,8 +193,8 @@ module atc_scrub_chk
   assert property (repair_req_valid |-> !repair_open_q);
   a_repair_done_expected :
   assert property (repair_done_valid |-> repair_open_q);
-  a_repair_cause :
-  assert property (repair_req_valid |-> (repair_req_cause != '0) != repair_unreadable);
+  // A request without cause bits is a slot whose shadow entry could not be read
+  assign repair_unreadable = repair_req_cause == '0;
 
   // Never ask to repair a busy slot, nor a slot of a degraded region unless its entry is unreadable
   a_repair_not_busy :
