@@ -189,6 +189,8 @@ Second review
      - medium
      - FLUSH_REGION is to rewrite unreadable words with valid codewords,
        rebuild handle words from the shadow entries and the trie free list by
-       scanning the node RAM.
+       scanning the node RAM. A trie node that another region may own is kept
+       and never rewritten.
      - ``test_flush_after_uncorrectable_words`` and
-       ``test_flush_after_uncorrectable_action_word`` in ``test_flush``.
+       ``test_flush_after_uncorrectable_action_word`` in ``test_flush``. The
+       kept nodes only in the trie unit testbench.

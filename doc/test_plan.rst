@@ -930,6 +930,12 @@ These are not covered by a top-level test:
   wrong mask, which needs a device fault that corrupts the written mask.
 - The repair outcomes failed and skipped, and a repair whose INVALIDATE fails
   four times and degrades its region.
+- A repair rewrite that fails and is retried, a scrub mismatch of a degraded
+  region reported once per degraded spell, and SCRUB_UNREADABLE. The unit
+  testbenches of the update engine and the scrub cover them.
+- A flush that meets a trie node of another region or a node whose owner
+  cannot be read, and the trie's hold at 128 waiting ECC events. The trie
+  unit testbench covers them.
 - test_scrub_no_false_repair does not check that any of its inserts moved a
   rule, so the scrub against a move's target is reached only if the rule set
   happens to need one.
