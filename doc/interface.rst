@@ -887,9 +887,9 @@ node that another region may own:
   of them may own it. Each later flush of a route region takes that region
   off the node's list of possible owners, and the flush that takes off the
   last one frees the node. With no other route region enabled, it is freed at
-  once. The block tracks up to four such nodes at a time. A further one is
-  kept allocated until reset, queues ``ECC_TRIE`` at every flush that meets
-  it and degrades nothing.
+  once. The block tracks up to eight such nodes at a time. A further one is
+  kept allocated and degrades nothing, and it is handled as a new one by the
+  first later flush that meets it with room in the table.
 
 The completion is written after the last response. FLUSH_REGION is allowed on
 a degraded region. It takes about one reserved bus cycle per slot of the

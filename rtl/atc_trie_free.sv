@@ -44,7 +44,7 @@ module atc_trie_free
 );
 
   localparam int LAST_NODE = NODE_COUNT - 1;
-  localparam int ORPHAN_COUNT = 4;
+  localparam int ORPHAN_COUNT = 8;
 
   typedef enum logic [1:0] {
     FS_INIT,
