@@ -40,5 +40,13 @@ bind atc_trie atc_trie_chk #(
     .trie_done             (init.trie_done),
     .fault_valid           (fault.rec_valid),
     .fault_ready           (fault.rec_ready),
-    .fault_rec             (fault.rec)
+    .fault_rec             (fault.rec),
+    .tally_high            (tally_high),
+    .sweep_decode_valid    (u_free.decode_valid_q),
+    .sweep_keep            (u_free.sweep_keep),
+    .sweep_push            (u_free.sweep_free),
+    .sweep_write           (u_free.write_req && u_free.flush_busy),
+    .sweep_uncorrectable   (u_free.decode_uncorrectable_q),
+    .sweep_owner_bad       (u_free.decode_owner_bad_q),
+    .sweep_write_same      (u_free.write_node == u_free.decode_word_q)
 );

@@ -44,7 +44,15 @@ module atc_trie_chk
     input logic                                             trie_done,
     input logic                                             fault_valid,
     input logic                                             fault_ready,
-    input atc_fault_t                                       fault_rec
+    input atc_fault_t                                       fault_rec,
+    input logic                                             tally_high,
+    input logic                                             sweep_decode_valid,
+    input logic                                             sweep_keep,
+    input logic                                             sweep_push,
+    input logic                                             sweep_write,
+    input logic                                             sweep_uncorrectable,
+    input logic                                             sweep_owner_bad,
+    input logic                                             sweep_write_same
 );
 
   // Longest legal request: a walk and a path update over the deepest path, or a flush sweep
@@ -125,6 +133,21 @@ module atc_trie_chk
       end
     end
   end
+
+  // Take no request and no ECC walk read while 128 or more ECC events wait
+  a_hold_requests :
+  assert property (@(posedge clk) disable iff (!rst_n) tally_high |-> (accept == '0) && !walk_grant);
+
+  // A flush never frees a node another region may own, and rewrites a kept node only with its
+  // own corrected contents
+  a_flush_keeps_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_decode_valid && sweep_keep |-> !sweep_push &&
+      (!sweep_write || (!sweep_uncorrectable && sweep_write_same)));
+
+  a_flush_no_rewrite_unknown_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_decode_valid && sweep_owner_bad && sweep_write |-> sweep_push);
 
   // Keep the two ports apart
   a_ports_exclusive :
