@@ -138,8 +138,8 @@ module atc_trie_free
   assign orphan_hit = orphan_match != '0;
   assign orphan_suspects = route_regions & ~region_bit;
 
-  // Keep an orphan that another region may still own; one that no table entry can hold stays
-  // allocated until reset
+  // Keep an orphan that another region may still own. One met while the table is full is kept
+  // without an entry and degrades nothing, because it is never freed until a flush tracks it.
   assign orphan_hold = orphan && (orphan_hit ? (orphan_left != '0) : (orphan_suspects != '0));
   assign orphan_add = decode_valid_q && orphan && !orphan_hit && (orphan_suspects != '0) &&
       orphan_room;
