@@ -11,6 +11,8 @@ module atc_scrub_report
 
     // Finished comparisons
     input logic                     mismatch_valid,
+    input logic                     report_valid,
+    input logic                     report_unreadable,
     input logic [       SLOT_W-1:0] mismatch_slot,
     input logic [     REGION_W-1:0] mismatch_region,
     input logic                     mismatch_region_known,
@@ -72,7 +74,7 @@ module atc_scrub_report
       if (repair_done) begin
         wait_done_q <= 1'b0;
       end
-      if (mismatch_valid && mismatch_repair) begin
+      if (report_valid && mismatch_repair) begin
         request_valid_q        <= 1'b1;
         request_slot_q         <= mismatch_slot;
         request_cause_q        <= mismatch_cause;
@@ -103,14 +105,14 @@ module atc_scrub_report
         end
       end
 
-      if (mismatch_valid) begin
-        mismatch_held_q                <= 1'b1;
-        mismatch_record_q              <= '0;
-        mismatch_record_q.code         <= FLT_SCRUB_MISMATCH;
-        mismatch_record_q.region       <= mismatch_region;
+      if (report_valid) begin
+        mismatch_held_q <= 1'b1;
+        mismatch_record_q <= '0;
+        mismatch_record_q.code <= report_unreadable ? FLT_SCRUB_UNREADABLE : FLT_SCRUB_MISMATCH;
+        mismatch_record_q.region <= mismatch_region;
         mismatch_record_q.region_valid <= mismatch_region_known;
-        mismatch_record_q.slot         <= 12'(mismatch_slot);
-        mismatch_record_q.detail       <= FAULT_DETAIL_W'(mismatch_cause);
+        mismatch_record_q.slot <= 12'(mismatch_slot);
+        mismatch_record_q.detail <= FAULT_DETAIL_W'(mismatch_cause);
       end
 
       if (repair_done) begin

@@ -44,6 +44,9 @@ bind atc_scrub atc_scrub_chk #(
     .fail_close         (fault_scrub.fail_close),
     .recover            (fault_scrub.recover),
     .mismatch_valid     (mismatch_valid),
+    .report_valid       (report_valid),
+    .report_unreadable  (report_unreadable),
+    .note_clear_busy    (u_compare.note_clear_busy),
     .pass_done          (pass_done),
     .head_slot          (mismatch_slot),
     .in_flight          (u_compare.count_q)

@@ -85,6 +85,7 @@ module tb_atc_trie;
   int port_sel;
   bit drive_now;
   logic small_fault_ready;
+  atc_region_cfg_t [REGION_COUNT-1:0] small_cfg = '0;
 
   atc_trie_if #(
       .SLOT_COUNT(TB_SLOT_COUNT),
@@ -150,7 +151,7 @@ module tb_atc_trie;
   assign big_region.scrub_enable = 1'b0;
   assign big_region.degraded = '0;
   assign big_region.fail_closed = '0;
-  assign small_region.cfg = '0;
+  assign small_region.cfg = small_cfg;
   assign small_region.global_fail_action = '0;
   assign small_region.device_latency = '0;
   assign small_region.started = 1'b0;
@@ -331,6 +332,12 @@ module tb_atc_trie;
   int corrected_events;
   int uncorrectable_events;
   atc_fault_t small_records[$];
+  bit big_events_allowed = 1'b0;
+  int big_corrected_events;
+  int big_uncorrectable_events;
+  int big_records;
+  int big_drops;
+  int big_hold_cycles;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int r = 0; r < REGION_COUNT; r++) begin
@@ -344,7 +351,22 @@ module tb_atc_trie;
         errors++;
         $error("small trie strobes an event other than the ECC ones");
       end
-      if ((big_fault.degrade != '0) || big_fault.rec_valid || (big_fault.event_strobe != '0)) begin
+      if (big_events_allowed) begin
+        if (big_fault.event_strobe[EV_ECC_CORRECTED]) big_corrected_events++;
+        if (big_fault.event_strobe[EV_ECC_UNCORRECTABLE]) big_uncorrectable_events++;
+        if (big_fault.rec_valid && big_fault.rec_ready) big_records++;
+        if (big_fault.rec_drop) big_drops++;
+        if (big_plan.req_valid && !big_plan.req_ready && dut_big.tally_high) big_hold_cycles++;
+        if (big_plan.req_valid && big_plan.req_ready && dut_big.tally_high) begin
+          errors++;
+          $error("full-size trie took a request with 128 or more ECC events waiting");
+        end
+        if ((big_fault.degrade != '0) || ((big_fault.event_strobe & ~ECC_EVENTS) != '0)) begin
+          errors++;
+          $error("unexpected degrade or event from the full-size trie");
+        end
+      end else if ((big_fault.degrade != '0) || big_fault.rec_valid ||
+                   (big_fault.event_strobe != '0)) begin
         errors++;
         $error("unexpected fault or event from the full-size trie");
       end
@@ -733,6 +755,15 @@ module tb_atc_trie;
     end
   endtask
 
+  // Flip one stored bit of a node word in the full-size trie's RAM model
+  task automatic flip_big(int node, int position);
+    if ((node % 2) == 0) begin
+      dut_big.u_nodes.g_bank[0].u_ram.backdoor.flip(node / 2, position);
+    end else begin
+      dut_big.u_nodes.g_bank[1].u_ram.backdoor.flip(node / 2, position);
+    end
+  endtask
+
   // Flip one stored bit of a node word in the small trie's RAM model
   task automatic flip_small(int node, int position);
     if ((node % 2) == 0) begin
@@ -965,6 +996,145 @@ module tb_atc_trie;
     return int'(key[PREFIX_LEN_W-1:0]);
   endfunction
 
+  // A flush sweep over many spoiled words at the end of the node RAM leaves 128 or more ECC
+  // events waiting: the next request is held until they drain, and every event is counted
+  task automatic event_hold_tests();
+    localparam int BIG_WORD_COUNT = 4;
+    int spoiled;
+    bit [MODEL_KEY_W-1:0] key;
+    response_t rsp;
+    for (int pass = 0; pass < 2; pass++) begin
+      // Single-bit errors in every word of the last 96 nodes, then double-bit ones in the last 64
+      spoiled = (pass == 0) ? 96 : 64;
+      $display("[%0t] ECC event hold, %0d nodes with %s errors in every word", $time, spoiled,
+               (pass == 0) ? "single-bit" : "double-bit");
+      big_corrected_events = 0;
+      big_uncorrectable_events = 0;
+      big_records = 0;
+      big_drops = 0;
+      big_hold_cycles = 0;
+      big_events_allowed = 1'b1;
+      for (int n = BIG_NODE_COUNT - spoiled; n < BIG_NODE_COUNT; n++) begin
+        for (int w = 0; w < BIG_WORD_COUNT; w++) begin
+          flip_big(n, w * CODE_WORD_W + (n % 50));
+          if (pass == 1) flip_big(n, w * CODE_WORD_W + (n % 50) + 1);
+        end
+      end
+      dut_sel = DUT_BIG;
+      flush_check(int'(SPARE_REGION), pass == 1, "flush over spoiled words");
+      check(dut_big.tally_high, "ECC events waiting at the end of the flush below the hold");
+      port_sel = PORT_PLAN;
+      request(TRIE_WALK, int'(MODEL_REGION[0]), '0, 0, 0, 0, rsp);
+      check(big_hold_cycles > 0, "request after the flush not held by the waiting ECC events");
+      repeat (BIG_WORD_COUNT * spoiled) @(negedge clk);
+      check(
+          big_corrected_events == ((pass == 0) ? BIG_WORD_COUNT * spoiled : 0) &&
+            big_uncorrectable_events == ((pass == 1) ? BIG_WORD_COUNT * spoiled : 0),
+          $sformatf(
+          "ECC events after the hold: %0d corrected, %0d uncorrectable, expected %0d",
+          big_corrected_events,
+          big_uncorrectable_events,
+          BIG_WORD_COUNT * spoiled
+          ));
+      check(big_records == ((pass == 1) ? spoiled : 0) && big_drops == 0, $sformatf(
+            "ECC_TRIE records after the hold: %0d taken, %0d dropped", big_records, big_drops));
+      check(
+          !dut_big.tally_high && dut_big.corrected_tally_q == '0 &&
+            dut_big.uncorrectable_tally_q == '0,
+          "ECC event tallies drained");
+      check(free_nodes(DUT_BIG) == BIG_NODE_COUNT, "flush over spoiled words keeps every node");
+      $display("[%0t] request held %0d cycles", $time, big_hold_cycles);
+      big_events_allowed = 1'b0;
+    end
+  endtask
+
+  // Route regions 2, 5 and 7 and ACL region 3 of the small trie
+  task automatic set_small_regions();
+    @(negedge clk);
+    small_cfg = '0;
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      small_cfg[r].enable = (r == int'(MODEL_REGION[0])) || (r == int'(MODEL_REGION[1])) ||
+          (r == int'(SPARE_REGION)) || (r == 3);
+      small_cfg[r].acl = (r == 3);
+    end
+  endtask
+
+  // A node whose owner word cannot be read stays allocated, degrades every other route region
+  // once, and is freed by the flush that leaves no region that may own it
+  task automatic orphan_tests();
+    bit [MODEL_KEY_W-1:0] key;
+    int node;
+    int mark;
+    int corrected_count;
+    int uncorrectable_count;
+    int degrade_before[REGION_COUNT];
+    logic [REGION_COUNT-1:0] suspects;
+
+    $display("[%0t] node whose owner cannot be read", $time);
+    set_small_regions();
+    fill_small(6);
+    if (model[0].num() == 0) begin
+      check(1'b0, "no prefix in region 2 to spoil");
+      return;
+    end
+    pick_entry(0, key);
+    node = model[0][key].node;
+    flip_small(node, 2 * CODE_WORD_W + 1);
+    flip_small(node, 2 * CODE_WORD_W + 2);
+    suspects = '0;
+    suspects[MODEL_REGION[0]] = 1'b1;
+    suspects[SPARE_REGION] = 1'b1;
+
+    // The first flush to meet it degrades every other enabled route region
+    degrade_before = degrade_count;
+    mark = small_records.size();
+    flush_check(int'(MODEL_REGION[1]), 1'b1, "flush over an orphan");
+    record_check(mark, node, 1'b0, 0, "orphan met by a flush");
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      check(degrade_count[r] == degrade_before[r] + int'(suspects[r]), $sformatf(
+            "orphan: region %0d degraded %0d times, expected %0d",
+            r,
+            degrade_count[r] - degrade_before[r],
+            suspects[r]
+            ));
+    end
+    check_free_nodes("orphan kept");
+
+    // Later flushes degrade nothing more, and the node stays until the last suspect is flushed
+    degrade_before = degrade_count;
+    flush_check(int'(MODEL_REGION[1]), 1'b1, "second flush over the orphan");
+    flush_check(int'(MODEL_REGION[0]), 1'b1, "flush of a region that may own the orphan");
+    @(negedge clk);
+    check(free_nodes(DUT_SMALL) == SMALL_NODE_COUNT - 1, $sformatf(
+          "orphan kept while region 7 may own it: %0d free nodes", free_nodes(DUT_SMALL)));
+    mark = small_records.size();
+    flush_check(int'(SPARE_REGION), 1'b1, "flush of the last region that may own the orphan");
+    record_check(mark, node, 1'b0, 0, "orphan freed");
+    check(degrade_count == degrade_before, "orphan degrades nothing more");
+    check(free_nodes(DUT_SMALL) == SMALL_NODE_COUNT, "orphan freed");
+    walk_all_rows(corrected_count, uncorrectable_count);
+    check(corrected_count == 0 && uncorrectable_count == 0, "RAM clean after the orphan is freed");
+
+    // With no other route region enabled, the flush frees the node at once
+    fill_small(4);
+    if (model[0].num() != 0) begin
+      pick_entry(0, key);
+      node = model[0][key].node;
+      flip_small(node, 2 * CODE_WORD_W + 3);
+      flip_small(node, 2 * CODE_WORD_W + 4);
+      @(negedge clk);
+      small_cfg[MODEL_REGION[1]].enable = 1'b0;
+      small_cfg[SPARE_REGION].enable = 1'b0;
+      degrade_before = degrade_count;
+      flush_check(int'(MODEL_REGION[0]), 1'b1, "flush of the only route region over its orphan");
+      check(degrade_count == degrade_before, "orphan of the only route region degrades nothing");
+      flush_check(int'(MODEL_REGION[1]), 1'b0, "flush of a disabled region's leftovers");
+      check(free_nodes(DUT_SMALL) == SMALL_NODE_COUNT, "orphan of the only route region freed");
+    end
+    @(negedge clk);
+    small_cfg = '0;
+  endtask
+
   // ECC walk of the node words, and flushes that meet unreadable words
   task automatic ecc_tests();
     bit [MODEL_KEY_W-1:0] key;
@@ -1075,21 +1245,27 @@ module tb_atc_trie;
     walk_all_rows(corrected_count, uncorrectable_count);
     check(corrected_count == 0 && uncorrectable_count == 0, "RAM clean after the region flush");
 
-    // A flush frees an unreadable node of another region, whose next walk then fails
+    // A flush keeps an unreadable node of another region whose owner word reads, and degrades
+    // that region at once; its own flush frees the node
+    fill_small(6);
     if (model[0].num() != 0) begin
       pick_entry(0, key);
       node = model[0][key].node;
       flip_small(node, 7);
       flip_small(node, 8);
+      degrade_before = degrade_count;
+      mark = small_records.size();
       flush_check(int'(MODEL_REGION[1]), 1'b1, "flush over another region's unreadable node");
-      request(TRIE_WALK, int'(MODEL_REGION[0]), key_prefix(key), key_len(key), 0, 0, rsp);
-      check(rsp.uncorrectable, "walk to a node freed by another flush fails");
-      repeat (2) @(negedge clk);
+      record_check(mark, node, 1'b1, int'(MODEL_REGION[0]), "another region's unreadable node");
       check(degrade_count[MODEL_REGION[0]] == degrade_before[MODEL_REGION[0]] + 1,
-            "freed node degrades the region that still links to it");
-      flush_check(int'(MODEL_REGION[0]), 1'b0, "flush of the broken region");
-      check_free_nodes("broken region flushed");
+            "flush degrades the owner of an unreadable node it keeps");
+      check_free_nodes("another region's unreadable node kept");
+      request(TRIE_WALK, int'(MODEL_REGION[0]), key_prefix(key), key_len(key), 0, 0, rsp);
+      check(rsp.uncorrectable, "walk to the kept unreadable node fails");
+      flush_check(int'(MODEL_REGION[0]), 1'b1, "flush of the owner");
+      check_free_nodes("owner flushed");
     end
+    orphan_tests();
     check(free_nodes(DUT_SMALL) == SMALL_NODE_COUNT, "small free list full after the ECC tests");
   endtask
 
@@ -1354,6 +1530,7 @@ module tb_atc_trie;
     $display("[%0t] deleting %0d prefixes", $time, model[0].num() + model[1].num());
     delete_all();
     check(free_nodes(DUT_BIG) == BIG_NODE_COUNT, "free list full again after deleting all");
+    event_hold_tests();
 
     // Node exhaustion on the small trie
     $display("[%0t] node exhaustion with %0d nodes", $time, SMALL_NODE_COUNT);
