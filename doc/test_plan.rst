@@ -465,17 +465,70 @@ route update rate and the moves per insert under the requirements' load.
        filled with 1,844 nested prefixes each from ``gen_rule_sets.py``
        (3,688 of 4,096 slots). With a search offered on every cycle, 256
        insert and delete pairs run as one ring batch, then a burst of 256
-       inserts. Each rate is taken from the first command's last descriptor
-       beat to the last completion write. Both rates must reach 250,000 per
-       second, the average moves per insert must stay at 2.0 or below, and no
-       insert may move more rules than its own chain holds, which is tighter
-       than the requirement's longest chain plus one. Searches must be taken
+       inserts. The block is then reset and filled again by the same
+       commands, every rule must take the same slot as in the first fill,
+       and the same two runs are repeated with the scrub enabled, each
+       command with the same slot and moves as without the scrub. Last, with
+       the scrub still on, 768 insert and delete pairs run as a stream longer
+       than the 1,024-entry command ring, which is topped up while the block
+       works through it. Each rate is taken from the first command's last
+       descriptor beat to the last completion write, and each run's moves per
+       insert are logged beside it. Every rate must reach 250,000 per second,
+       the average moves per insert of each of the four runs and of all four
+       together must stay at 2.0 or below, and no insert may move more rules
+       than the chain length the model computes for it plus one (the model
+       itself flags any insert over its chain alone). In each window with the
+       scrub on, the scrub's READs and the slots they advanced must imply a
+       pass of at most 10 ms, and where the overload window holds a whole turn
+       of the scrub, that turn must take at most 10 ms. Searches must be taken
        in 15 of every 16 cycles of each window, and every command completes
        OK and is checked by the model, with the device op log, contents and
        USED. The figures, and where the cycles of an insert go, are logged on
        lines marked FIGURE.
      - 1, 2, 6
      - R10
+
+Move timing tests
+-----------------
+
+``dv/tests/test_move_cycles.py`` (``make top-test_move_cycles``) runs whole
+chain shifts at L = 12 with the scrub on and searches on every cycle, and
+reads the cycles per move from the TCAM bus: the cycles between the first ops
+of successive moves, the cycles from a response to the next op of the same
+move and to the first op of the next move, and how the reserved bus cycles
+of the insert were shared between update ops, scrub READs and none. The
+figures are logged as the test runs, on lines marked FIGURE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_root_chain_shift_searched
+     - /1 to /32 and a sibling /32 fill a 33-slot region and the lower /32 is
+       deleted. /0 goes in and the /0 to /32 chain shifts its whole length
+       into the only free slot (32 moves down). /0 is then deleted and the
+       other /32 pushes its 31 ancestors up into the top slot, and the lowest
+       /32 is deleted, which restores the table. Over 16 rounds each of the
+       32 rules that move is searched alone, on every cycle of one shift that
+       moves it, and its key must be taken in at least 15/16 less 0.02 of the
+       cycles of that shift's moves. Every command is checked by
+       the model and the device op log, and the scrub must find no mismatch.
+     - 1, 2, 3, 4, 6
+     - R11
+   * - test_ipv6_chain_129_cycles
+     - A /1 to /128 IPv6 chain and a sibling /128 fill a 129-slot region, the
+       lower /128 is deleted, and /0 goes in with 128 moves under searches
+       of the whole chain, with the scrub on.
+     - 1, 2, 3, 4
+     - R11
+
+A shift up through /0 itself cannot be set up at the ports. The block places
+a new /0 in the highest free slot of its window, which is the region's top
+slot, and no rule may sit above /0, so no free slot is ever left above it.
+The upward whole-chain shifts therefore move /1 to /31.
 
 Flush tests
 -----------
