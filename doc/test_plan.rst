@@ -525,10 +525,10 @@ figures are logged as the test runs, on lines marked FIGURE.
      - 1, 2, 3, 4
      - R11
 
-A shift up through /0 itself cannot be set up at the ports. The block places
-a new /0 in the highest free slot of its window, which is the region's top
-slot, and no rule may sit above /0, so no free slot is ever left above it.
-The upward whole-chain shifts therefore move /1 to /31.
+A shift up through /0 itself cannot be set up at the ports. In the block as
+built, a new /0 takes the highest free slot of its window, which is the
+region's top slot, and no rule may sit above /0, so no free slot is ever left
+above it. The upward whole-chain shifts therefore move /1 to /31.
 
 Flush tests
 -----------
