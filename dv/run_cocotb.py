@@ -150,7 +150,9 @@ def main():
             return 1
         run_passed, run_failed, failures = outcome
         if name == "known":
-            known = failures
+            # A design assertion fails the run without naming its test, so every
+            # listed test of a run that the simulator failed counts as failing
+            known = sorted(expected) if "simulator exit status" in failures else failures
             fixed = sorted(expected - set(failures))
             for test in fixed:
                 print(f"  listed as a known failure but passed: {test} (take it off the list)")
