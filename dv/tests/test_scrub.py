@@ -506,8 +506,10 @@ async def test_scrub_reset_in_repair(dut):
 @cocotb.test()
 async def test_scrub_no_false_repair(dut):
     """Design review R2: the scrub runs on every idle bus cycle while inserts,
-    deletes, re-inserts and moves rewrite slots. No comparison that overlapped
-    an update may be reported or repaired, and every search checks."""
+    deletes, re-inserts and moves rewrite slots. A full five-slot chain takes a
+    /4 in each round, so rules move. No comparison that overlapped an update
+    may be reported or repaired, every search checks, and the test fails
+    unless rules moved and a scrub pass finished during the churn."""
     bench = FaultBench(dut, "test_scrub_no_false_repair", latency=4, seed=106, budget=6_000_000)
     rng = bench.rng
     small = RegionSpec(2, base=1600, size=40, key_width=32, default_action=0xD0000002,
@@ -518,8 +520,17 @@ async def test_scrub_no_false_repair(dut):
         chain.append(RuleSpec(small.region, 900 + length, 0, 0, 0x90000000 | length, 0, length))
         chain[-1].key, chain[-1].mask = prefix_key_mask(32, 0xC0A80101 >> (32 - length), length)
     assign_probes(chain, rng, 32)
-    pool = clean_pool(rule_pool(routes + chain, 32, rng))
-    await bench.bring_up([ROUTE, small], pool=pool)
+
+    # A full five-slot chain whose top insert must move the other four down
+    tight = RegionSpec(3, base=1700, size=5, key_width=32, default_action=0xD0000003,
+                       fail_action=0xF0000003)
+    stack = []
+    for number, length in enumerate((8, 12, 16, 20, 24, 4)):
+        key, mask = prefix_key_mask(32, 0x0A0B0C0D >> (32 - length), length)
+        stack.append(RuleSpec(tight.region, 960 + number, key, mask, 0x96000000 | number, 0, length))
+    assign_probes(stack, rng, 32)
+    pool = clean_pool(rule_pool(routes + chain + stack, 32, rng))
+    await bench.bring_up([ROUTE, small, tight], pool=pool)
     await bench.set_scrub(True)
     before = await bench.counters()
 
@@ -535,7 +546,13 @@ async def test_scrub_no_false_repair(dut):
         await bench.run([rule.delete() for rule in victims] + [rule.insert(action=rule.action ^ 0x100)
                                                                for rule in victims],
                         pool=pool, rate=0.25, label=f"round {round_index}: delete and re-insert")
-        await bench.run([rule.delete() for rule in routes + chain], pool=pool, rate=0.25,
+        await bench.run([rule.insert() for rule in stack[:5]], pool=pool, rate=0.25,
+                        label=f"round {round_index}: fill the five-slot region")
+        lowest = min(stack[:5], key=lambda rule: bench.model.rule_by_handle(rule.handle).slot)
+        await bench.run([lowest.delete(), stack[5].insert()], pool=pool, rate=0.25,
+                        label=f"round {round_index}: /4 over a full chain")
+        live = [rule for rule in stack if bench.model.rule_by_handle(rule.handle)]
+        await bench.run([rule.delete() for rule in routes + chain + live], pool=pool, rate=0.25,
                         label=f"round {round_index}: delete all")
     deltas = bench.deltas(before, await bench.counters())
     await bench.pull_records()
@@ -543,8 +560,15 @@ async def test_scrub_no_false_repair(dut):
     bench.expect(not records, f"fault records during updates: {[str(r) for r in records[:8]]}")
     bench.check_counter_deltas("R2", deltas, {Counter.SCRUB_MISMATCHES: 0, Counter.SCRUB_REPAIRS: 0})
     bench.expect(deltas[Counter.SCRUB_READS] > 4096, f"only {deltas[Counter.SCRUB_READS]} scrub reads")
-    bench.log.info("%d scrub reads and %d passes during %d commands, no mismatch",
-                   deltas[Counter.SCRUB_READS], deltas[Counter.SCRUB_PASSES], bench.commands_checked)
+
+    # The scrub must have run against moves, not only plain writes
+    bench.expect(deltas[Counter.MOVES] > 0 and bench.model.moves_done > 0,
+                 f"no rule moved during the scrub (MOVES +{deltas[Counter.MOVES]}, completions "
+                 f"report {bench.model.moves_done})")
+    bench.expect(deltas[Counter.SCRUB_PASSES] > 0, "no scrub pass finished during the churn")
+    bench.log.info("%d scrub reads and %d passes during %d commands with %d moves, no mismatch",
+                   deltas[Counter.SCRUB_READS], deltas[Counter.SCRUB_PASSES], bench.commands_checked,
+                   deltas[Counter.MOVES])
     await bench.check_device()
     bench.finish()
 
