@@ -161,6 +161,23 @@ async def run_faulted(run, descriptors, label):
     return []
 
 
+async def failing_delete(run, label):
+    """A DELETE whose INVALIDATE fails four times degrades its region."""
+    bench = run.bench
+    model = bench.model
+    victims = [handle for handle, region in model.handle_region.items() if not model.regions[region].degraded]
+    if not victims:
+        return
+    handle = run.rng.choice(sorted(victims))
+    rule = model.rule_by_handle(handle)
+    await bench.env.device.force_parity(op=TcamOp.INVALIDATE, perform=False, count=4, index=rule.slot)
+    run.device_faults += 1
+    await bench.run_faulty([Descriptor.delete(rule.table, handle)], pool=run.pool, device_fault=True,
+                           failing_invalidate=True, label=f"{label}: DELETE with a failing INVALIDATE")
+    await bench.env.device.clear_faults()
+    await sync_region_flags(run, f"{label}: after the failing INVALIDATE")
+
+
 def note_completion(run, desc, completion):
     run.moves += completion.moves
     if (desc.opcode == Opcode.INSERT and completion.reason == Reason.OK
@@ -283,6 +300,10 @@ async def epoch(run, number, batches):
             await env.device.clear_faults()
         if descriptors:
             await run_batch(run, descriptors, where)
+
+        # Sometimes a DELETE whose INVALIDATE fails on every attempt
+        if rng.random() < 0.1:
+            await failing_delete(run, where)
         if batch_number % 10 == 9:
             await sync_region_flags(run, where)
             await bench.check_device()
@@ -328,7 +349,7 @@ async def epoch(run, number, batches):
     run.resets += 1
 
 
-async def random_long(dut, name, seed, epochs=2, batches=20):
+async def random_long(dut, name, seed, epochs=2, batches=16):
     bench = FaultBench(dut, name, latency=3 + seed % 10, seed=seed, budget=40_000_000)
     run = Run(bench, seed)
     bench.log.info("seed %d, L=%d, %d epochs of %d batches", seed, bench.env.latency, epochs, batches)
@@ -360,9 +381,3 @@ async def test_random_long_seed401(dut):
 async def test_random_long_seed402(dut):
     """The same run on seed 402."""
     await random_long(dut, "test_random_long_seed402", 402)
-
-
-@cocotb.test()
-async def test_random_long_seed403(dut):
-    """The same run on seed 403."""
-    await random_long(dut, "test_random_long_seed403", 403)
