@@ -618,10 +618,12 @@ which the tests take from the device op log for the ordering checker.
    * - test_scrub_no_false_repair
      - At L = 4, the scrub runs while two rounds of inserts of the IPv4 rule
        set in random order, a 13-prefix chain inserted longest first into a
-       40-slot region, 24 deletes with their re-inserts, and deletes of every
-       rule go through, with searches on a quarter of the cycles. No record,
-       no SCRUB_MISMATCHES or SCRUB_REPAIRS, more than 4,096 scrub reads,
-       every search checked, and the device contents at the end.
+       40-slot region, a /4 inserted over a full five-slot chain (four moves
+       down), 24 deletes with their re-inserts, and deletes of every rule go
+       through, with searches on a quarter of the cycles. No record, no
+       SCRUB_MISMATCHES or SCRUB_REPAIRS, more than 4,096 scrub reads, every
+       search checked, and the device contents at the end. The test fails
+       unless MOVES moved and a scrub pass finished during the churn.
      - 1
      - R2
    * - test_scrub_corrupted_slot_moved
@@ -739,11 +741,16 @@ irq_fault pin. Every error counter that a case does not name must stay.
      - 5
      -
 
-Long random test
-----------------
+Recovery tests
+--------------
 
-``dv/tests/test_random_long.py`` (``make top-test_random_long``) holds one
-test.
+``dv/tests/test_recovery.py`` and ``dv/tests/test_recovery_scrub.py`` (``make
+top-test_recovery`` and ``make top-test_recovery_scrub``) check how a region
+gets back from an error that the block cannot attribute or cannot repair.
+Where the specification lets the block degrade a region or not, a test
+accepts both and checks each outcome by the model: commands of a degraded
+region are refused, and its searches answer the model's rule or the fail
+action, never another rule.
 
 .. list-table::
    :header-rows: 1
@@ -752,20 +759,148 @@ test.
      - What it checks
      - Invariants
      - Review cases
-   * - test_random_long
-     - Seeds 401 (L = 4) and 402 (L = 5), two epochs each of five batches of
-       16 random commands of all six kinds over a route region of 68 slots,
-       an ACL region of 42 and a route region of 12, with the odd malformed
-       descriptor. In about two batches of three one device fault is armed on
-       an update op (the parity flag, op performed or not, or a lost
-       response), and in one batch of five a DELETE follows whose INVALIDATE
-       fails four times. Single-bit errors go into random RAM rows, AXI
-       backpressure is 0, 0.3 or 0.6, the scrub runs and searches run on
-       every cycle. The region flags must match the model after every batch,
-       degraded regions are flushed at the end of an epoch, only the fault
-       codes the armed faults can cause may appear, and ECC_UNCORRECTABLE
-       stays 0. Each epoch ends with a reset under traffic and an ID read in
-       the first access after it.
+   * - test_flush_spares_other_region_nodes
+     - The trie nodes that a /32 leaf of route region 1 took are made
+       uncorrectable, and route region 0 is flushed, so its sweep meets them
+       without knowing their region. Region 1 then inserts (a node freed by
+       the flush would come back to it), deletes the leaf and more, and
+       region 0 is filled, emptied and filled again, one command at a time,
+       all checked by the model with searches of both regions. A region 1
+       command that completes ECC_ERROR must have counted an uncorrectable
+       word.
+     - 1, 2, 5
+     - S6
+   * - test_move_target_kept_after_failed_invalidate
+     - The first move of a four-move insert fails at its target (WRITE_DATA
+       discarded with the parity flag, or WRITE_MASK_VALID performed with its
+       response lost), and all four INVALIDATEs of the target fail. The
+       region is degraded and fail-closed with USED counting the target, a
+       flush that fails on the target again leaves USED at 1 and writes
+       nothing to it, and a clean flush frees it for a full refill.
+     - 1, 3, 5
+     - R6, S5
+   * - test_repair_rewrite_retried
+     - A live repair whose WRITE_DATA fails once is retried and ends
+       REWRITTEN, with the region healthy and the slot clean. Searches of the
+       region during the repair answer the right rule or the fail action.
+     - 1
+     - R9
+   * - test_repair_rewrite_fails_every_retry
+     - A live repair whose WRITE_DATA fails on all four attempts ends FAILED,
+       with the region degraded and fail-closed until FLUSH_REGION.
+     - 1, 5
+     -
+   * - test_repair_outcome_failed
+     - A free ACL slot that reads valid, whose four INVALIDATEs fail: outcome
+       FAILED, INVALIDATE_FAILED queued, SCRUB_REPAIRS unchanged, region
+       degraded and fail-closed until FLUSH_REGION.
+     - 1
+     -
+   * - test_repair_outcome_skipped
+     - A mismatch found while a FLUSH_REGION of a 2,048-slot region runs,
+       whose region is degraded before the flush ends by a search that meets
+       an uncorrectable action word: outcome SKIPPED, the slot left as it is,
+       the flush checked by the model.
+     - 1
+     -
+   * - test_degraded_mismatch_reported_once
+     - Eight corrupted slots of an ACL region degraded by a failed DELETE,
+       over five passes with the fault queue left alone: one SCRUB_MISMATCH
+       per slot, no repair, SCRUB_MISMATCHES counting every comparison, and a
+       later KEY_PARITY record in the queue with FAULT_OVERFLOW at 0.
+     -
+     -
+   * - test_scrub_unreadable_shadow
+     - Uncorrectable shadow entries of a live and a free route slot give
+       SCRUB_UNREADABLE for each, no mismatch or repair of them, ECC_SHADOW,
+       and a degraded region that a flush recovers.
+     -
+     -
+
+Reset tests
+-----------
+
+``dv/tests/test_resets.py`` (``make top-test_resets``) resets the block with
+searches of every region on every cycle, in the middle of one kind of work
+at a time. Searches before the reset must return the table before or after
+the interrupted command, and only those in flight may go unanswered. In the
+first cycle after the reset, ID is read, the held lookup request waits with
+lookup_ready low and goes in the first cycle it rises, and the device sends a
+response that nothing asked for. The AXI manager port must stay quiet until
+the rings are enabled. After a new start every region is loaded from scratch,
+and deletes, modifies, inserts, an insert with four moves, READ of every
+handle and searches are checked by the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_reset_in_move_ops
+     - A reset 0 to L + 2 cycles after the second move of a four-move insert
+       puts its WRITE_DATA, its WRITE_MASK_VALID and its source INVALIDATE on
+       the bus, one case each, at L = 7.
+     - 1, 2, 3, 6
+     - R7
+   * - test_reset_in_commands
+     - A reset around the INVALIDATE of a DELETE, inside the hold of a
+       MODIFY_ACTION, and 100 to 2,000 cycles into a FLUSH_REGION, at L = 5.
+     - 1, 4, 6
+     - R7
+   * - test_reset_in_scrub_work
+     - A reset at a live repair's INVALIDATE or WRITE_DATA, and one while the
+       ECC walk has written back some of 64 corrected shadow rows and not all
+       of them, at L = 9.
+     - 1, 6
+     - R13
+
+Long random test
+----------------
+
+``dv/tests/test_random_long.py`` and ``dv/tests/test_resets_random.py`` (``make
+top-test_random_long`` and ``make top-test_resets_random``) hold one test per
+named seed, two in each module so that they run in parallel. Each runs two
+epochs over an IPv4 route region of 128
+slots, an IPv6 route region of 48, an ACL region of 96 and a route region of
+12, filled to 90% and kept between 90% and 95% full by 16 batches of 16
+random commands of all six kinds, with the odd malformed descriptor, unknown
+handle, handle of another region and flush. In a quarter of the batches a
+device fault is armed on an update op (the parity flag, op performed or not,
+or a lost response), and those commands run one at a time with the moves the
+device saw. After one batch in ten a DELETE follows whose INVALIDATE fails
+four times, and the degraded region is flushed. One batch in seven gets
+SLVERR or DECERR on one descriptor beat.
+Single-bit errors go into random RAM rows, free device slots outside the
+regions are corrupted for the scrub to repair, AXI backpressure is 0, 0.3 or
+0.6, the scrub runs, and searches take half the cycles. The region flags must
+match the model, only the fault codes the faults can cause may appear, and
+ECC_UNCORRECTABLE stays 0. Each epoch ends with a reset under traffic and an
+ID read in the first access after it. A seed fails unless rules moved, a
+scrub pass finished and a repair happened.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed and device latency
+     - Invariants
+     - Review cases
+   * - test_random_long_seed401
+     - 401, L = 4
+     - 1, 2, 3, 4, 5, 6
+     - R6
+   * - test_random_long_seed402
+     - 402, L = 5
+     - 1, 2, 3, 4, 5, 6
+     - R6
+   * - test_random_long_seed403 (test_resets_random)
+     - 403, L = 6
+     - 1, 2, 3, 4, 5, 6
+     - R6
+   * - test_random_long_seed404 (test_resets_random)
+     - 404, L = 7
      - 1, 2, 3, 4, 5, 6
      - R6
 
@@ -794,9 +929,10 @@ Design review cases
      - test_region_degraded_refuses_commands, the device error tests for the
        writes of an insert and INVALIDATE retries, test_move_device_errors,
        test_flush_degraded_by_move_source, test_flush_failing_invalidate,
-       test_error_rows_update and test_random_long
+       test_error_rows_update, test_move_target_kept_after_failed_invalidate
+       and the random long tests
    * - R7 AXI transactions in flight at reset
-     - test_reset_under_traffic (lookup-path tests)
+     - test_reset_under_traffic (lookup-path tests) and the reset tests
    * - R8 region disabled with a command past the syntax check
      - test_region_disable_with_queued_commands
    * - R9 scrub repair fails open
@@ -825,8 +961,9 @@ Design review cases
      - test_flush_degraded_by_move_source, and the last case of
        test_move_device_errors
    * - S6 uncorrectable words survive a flush
-     - test_flush_after_uncorrectable_words and
-       test_flush_after_uncorrectable_action_word
+     - test_flush_after_uncorrectable_words,
+       test_flush_after_uncorrectable_action_word and
+       test_flush_spares_other_region_nodes
 
 Lookup-path tests
 -----------------
@@ -849,7 +986,7 @@ Cover points
      - INSERT, DELETE and READ in every test, MODIFY_ACTION in
        test_modify_action_own_searches and the random tests, FENCE in
        test_read_and_fence and test_ring_index_rules, FLUSH_REGION in the
-       flush tests, test_move_device_errors and test_random_long
+       flush tests, test_move_device_errors and the random long tests
    * - Every reason code
      - test_reason_codes_change_nothing, test_handle_region,
        test_fetch_error_slverr_decerr, test_region_degraded_refuses_commands,
@@ -898,7 +1035,7 @@ Cover points
    * - Completion write error, then the ring enabled again
      - test_axi_errors_during_moves
    * - Backpressure on every AXI channel
-     - test_axi_backpressure_all_channels, test_random_long
+     - test_axi_backpressure_all_channels, the random long tests
    * - Flush of a healthy, a degraded and an empty region, and a flush that
        fails
      - test_flush_under_full_search_traffic, test_flush_degraded_by_move_source,
@@ -908,6 +1045,9 @@ Cover points
      - test_scrub_repairs_every_kind, test_scrub_parity_bit_alone
    * - Repair outcomes agreed, invalidated and rewritten
      - test_scrub_repairs_every_kind, test_scrub_corrupted_slot_moved
+   * - Repair outcomes failed and skipped, a rewrite retried
+     - test_repair_outcome_failed, test_repair_rewrite_fails_every_retry,
+       test_repair_outcome_skipped, test_repair_rewrite_retried
    * - Single-bit error in a used and an unused row of each protected RAM
      - test_ecc_walk_writes_back
    * - Uncorrectable word in each protected RAM
@@ -916,7 +1056,10 @@ Cover points
    * - Reset in the middle of a move, a flush, a repair and a ring
      - test_reset_mid_move, test_flush_reset_in_flight,
        test_scrub_reset_in_repair,
-       test_malformed_ring_reset_with_moves_and_flushes, test_random_long
+       test_malformed_ring_reset_with_moves_and_flushes, the random long tests
+   * - Reset in each device op of a move, in a DELETE, a MODIFY_ACTION, a
+       FLUSH_REGION, a repair and an ECC write-back
+     - test_reset_in_move_ops, test_reset_in_commands, test_reset_in_scrub_work
 
 Not covered yet
 ---------------
@@ -928,11 +1071,14 @@ These are not covered by a top-level test:
   through a free list set aside after an uncorrectable word.
 - A read-back after a failed WRITE_MASK_VALID that finds the slot valid with a
   wrong mask, which needs a device fault that corrupts the written mask.
-- The repair outcomes failed and skipped, and a repair whose INVALIDATE fails
-  four times and degrades its region.
-- test_scrub_no_false_repair does not check that any of its inserts moved a
-  rule, so the scrub against a move's target is reached only if the rule set
-  happens to need one.
+- The trie node free list coming round. That takes more than 4,096 route
+  inserts, several times what the random long tests can run in their share
+  of the CI time, and they make about 500 per seed (seed 401 made 571).
+- A completion write error in the random long tests, which run with the
+  completion ring enabled throughout.
+- An uncorrectable RAM word in the random long tests, which inject
+  single-bit errors only, because the model cannot tell which regions such a
+  word degrades.
 - Review case R4 (random initial state) and R12 (CI run time and formal
   depth) are runs, not tests of this plan.
 
