@@ -744,8 +744,8 @@ irq_fault pin. Every error counter that a case does not name must stay.
 Recovery tests
 --------------
 
-``dv/tests/test_recovery.py`` and ``dv/tests/test_recovery_scrub.py`` (``make
-top-test_recovery`` and ``make top-test_recovery_scrub``) check how a region
+``dv/tests/test_recovery.py``, ``dv/tests/test_recovery_scrub.py`` and
+``dv/tests/test_recovery_free_map.py`` (``make top-<module>``) check how a region
 gets back from an error that the block cannot attribute or cannot repair.
 Where the specification lets the block degrade a region or not, a test
 accepts both and checks each outcome by the model: commands of a degraded
@@ -815,6 +815,14 @@ action, never another rule.
        SCRUB_UNREADABLE for each, no mismatch or repair of them, ECC_SHADOW,
        and a degraded region that a flush recovers.
      -
+     -
+   * - test_repairs_between_commands (``test_recovery_free_map.py``)
+     - Sixty free slots outside every region are corrupted while route rules
+       are deleted and inserted again, one at a time and in batches, with
+       searches on half the cycles. Every slot is repaired, every command and
+       search checks, and the free map's checker assertions stay quiet (the
+       simulator's exit status).
+     - 1
      -
 
 Reset tests
