@@ -2,16 +2,17 @@
 #
 # Run from the project folder as
 #   gatesyn tools/synth.tcl top=T reset=RESET files=LIST.f sdc=FILE out=DIR \
-#     threads=N lib=FILE.. lef=FILE..
+#     threads=N lib=FILE.. lef=FILE.. [param=NAME=VALUE..] [stages=DIR]
+# stages= keeps the inner stages that guide the equivalence check.
 # Liberty files are read in the order given: the standard cells first, since the
 # first sets the units, then the macros.
 
-set settings [dict create threads 1 lib {} lef {}]
+set settings [dict create threads 1 lib {} lef {} param {}]
 foreach word $argv {
   if {![regexp {^([a-z]+)=(.*)$} $word -> key value]} {
     error "synth.tcl: word '$word' is not key=value"
   }
-  if {$key in {lib lef}} {
+  if {$key in {lib lef param}} {
     dict lappend settings $key $value
   } else {
     dict set settings $key $value
@@ -66,12 +67,21 @@ set_reset_inputs [dict get $settings reset]
 # Read the design and its constraints
 set sources [list_sources [dict get $settings files]]
 puts "synth: reading [llength $sources] sources for $top"
-read_rtl -top $top {*}$sources
+set overrides {}
+foreach param [dict get $settings param] {
+  puts "synth: parameter $param"
+  lappend overrides -parameter $param
+}
+read_rtl -top $top {*}$overrides {*}$sources
 read_sdc [dict get $settings sdc]
 
 # Build for the clock of the constraints
 puts "synth: synthesizing"
-synthesize
+if {[dict exists $settings stages]} {
+  synthesize -stages [dict get $settings stages]
+} else {
+  synthesize
+}
 
 # Write the netlist and the reports that tools/synth_report.py reads
 write_netlist $out/$top.v

@@ -26,8 +26,20 @@ SYNTH_LEFS = $(SG13G2_REF)/sg13g2_stdcell/lef/sg13g2_tech.lef \
   $(SG13G2_REF)/sg13g2_stdcell/lef/sg13g2_stdcell.lef \
   $(foreach macro,$(RAM_MACROS),$(SG13G2_REF)/sg13g2_sram/lef/$(macro).lef)
 SYNTH_THREADS ?= 2
+SYNTH_PARAMS ?=
+SYNTH_STAGES ?=
 SYNTH_RUN = $(SYNTH) tools/synth.tcl top=$(TOP) reset=$(RESET) files=$(RTL_FILES) sdc=$(SDC_FILE) \
-  out=$(SYNTH_BUILD) threads=$(SYNTH_THREADS) $(addprefix lib=,$(SYNTH_LIBS)) $(addprefix lef=,$(SYNTH_LEFS))
+  out=$(SYNTH_BUILD) threads=$(SYNTH_THREADS) $(addprefix lib=,$(SYNTH_LIBS)) $(addprefix lef=,$(SYNTH_LEFS)) \
+  $(addprefix param=,$(SYNTH_PARAMS)) $(if $(SYNTH_STAGES),stages=$(SYNTH_STAGES))
 SYNTH_REPORT = $(PYTHON) tools/synth_report.py
+
+# Layout: the stock OpenROAD flow scripts, with the router in place of openroad
+FLOW_HOME ?= /opt/orfs/flow
+PNR_EXE_PATH := $(shell command -v $(PNR_EXE))
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE_PATH)
+
+# Equivalence of a netlist to the RTL, with the slow corner libraries
+EQUIV_RUN = tools/equiv.sh
+EQUIV_LIBS = $(SYNTH_LIBS)
 
 TOOL_VERSIONS := poppy gatesyn laypnr eqcheck
