@@ -131,3 +131,48 @@ formal-%:
 
 clean:
 	rm -rf $(BUILD)
+
+# Layout of the whole top at reduced size, then the routed netlist proved
+# against the RTL (outside CI). 2,048 slots is the smallest size at which the
+# RAM wrappers still pick every kind of SRAM macro that the full size uses.
+PNR_BUILD := $(BUILD)/pnr
+PNR_PARAMS := SLOT_COUNT=2048
+PNR_CONFIG := syn/pnr/config.mk
+PNR_CORES ?= 3
+PNR_FLOW_BUILD := $(PNR_BUILD)/flow
+PNR_RESULTS := $(PNR_FLOW_BUILD)/results/ihp-sg13g2/$(TOP)/base
+EQUIV_WALL_S ?= 3600
+
+.PHONY: pnr pnr-synth pnr-flow pnr-report equiv
+
+pnr:
+	@$(MAKE) --no-print-directory pnr-synth
+	@$(MAKE) --no-print-directory pnr-flow
+	@status=0; \
+	  $(MAKE) --no-print-directory pnr-report || status=1; \
+	  $(MAKE) --no-print-directory equiv || status=1; \
+	  if [ $$status -ne 0 ]; then echo "FAIL pnr"; exit 1; fi; echo "PASS pnr"
+
+pnr-synth: SYNTH_BUILD := $(PNR_BUILD)/syn
+pnr-synth: SYNTH_PARAMS := $(PNR_PARAMS)
+pnr-synth: SYNTH_STAGES := $(PNR_BUILD)/syn/stages
+pnr-synth:
+	@rm -rf $(SYNTH_BUILD) && mkdir -p $(SYNTH_BUILD)
+	@echo "synthesis of $(TOP) at layout size ($(PNR_PARAMS)) into $(SYNTH_BUILD)"
+	@$(SYNTH_RUN) > $(SYNTH_BUILD)/synth.log 2>&1 || { tail -40 $(SYNTH_BUILD)/synth.log; echo "FAIL pnr-synth"; exit 1; }
+
+pnr-flow:
+	@test -n "$(PNR_EXE_PATH)" || { echo "FAIL pnr-flow: the router is not installed"; exit 1; }
+	@test -d "$(FLOW_HOME)" || { echo "FAIL pnr-flow: no flow scripts in $(FLOW_HOME)"; exit 1; }
+	@rm -rf $(PNR_FLOW_BUILD) && mkdir -p $(PNR_FLOW_BUILD)
+	@echo "layout of $(TOP) into $(PNR_FLOW_BUILD), $(PNR_CORES) cores"
+	@$(PNR_FLOW) DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_FLOW_BUILD)) \
+	  NUM_CORES=$(PNR_CORES) SYNTH_NETLIST_FILES=$(abspath $(PNR_BUILD)/syn/$(TOP).v) \
+	  > $(PNR_FLOW_BUILD)/flow.log 2>&1 || { tail -40 $(PNR_FLOW_BUILD)/flow.log; echo "FAIL pnr-flow"; exit 1; }
+
+pnr-report:
+	$(PYTHON) syn/pnr/pnr_report.py $(PNR_FLOW_BUILD) $(TOP)
+
+equiv:
+	@$(EQUIV_RUN) $(PNR_BUILD)/equiv $(TOP) $(RTL_FILES) $(PNR_RESULTS)/6_final.v $(PNR_BUILD)/syn/stages \
+	  $(EQUIV_WALL_S) "$(PNR_PARAMS)" $(EQUIV_LIBS)
