@@ -147,6 +147,7 @@ module atc_shuf
   logic ops_loop_invalidate_start;
   logic ops_rewrite_start;
   logic ops_probe_start;
+  logic ops_source_allow;
   logic ops_sweep_active;
   logic ops_sweep_issue;
   logic ops_sweep_taken;
@@ -167,6 +168,8 @@ module atc_shuf
   logic commit_loop_fetch_start;
   logic commit_move_start;
   logic commit_copy_start;
+  logic commit_hold_start;
+  logic commit_released;
   logic commit_flush_slot_start;
   logic commit_flush_tables_start;
   logic move_start;
@@ -547,6 +550,7 @@ module atc_shuf
       .sweep_answer_valid(ops_sweep_answer_valid),
       .sweep_answer_error(ops_sweep_answer_error),
       .source_slot       (ops_source),
+      .source_allow      (ops_source_allow),
       .data_word         (ops_data_word),
       .mask_word         (ops_mask_word),
       .action_value      (ops_action),
@@ -587,6 +591,7 @@ module atc_shuf
       .modify_start      (commit_modify_start),
       .move_start        (commit_move_start),
       .copy_start        (commit_copy_start),
+      .hold_start        (commit_hold_start),
       .flush_slot_start  (commit_flush_slot_start),
       .flush_tables_start(commit_flush_tables_start),
       .slot              (commit_slot),
@@ -602,6 +607,7 @@ module atc_shuf
       .prefix_len        (commit_prefix_len),
       .node              (commit_node),
       .done              (commit_done),
+      .released          (commit_released),
       .trie_answer       (commit_trie_answer),
       .trie_uncorrectable(commit_trie_uncorrectable),
       .uncorrectable     (commit_uncorrectable),
@@ -644,6 +650,7 @@ module atc_shuf
       .ops_invalidate_start     (ops_loop_invalidate_start),
       .ops_rewrite_start        (ops_rewrite_start),
       .ops_probe_start          (ops_probe_start),
+      .ops_source_allow         (ops_source_allow),
       .ops_sweep_active         (ops_sweep_active),
       .ops_sweep_issue          (ops_sweep_issue),
       .ops_sweep_taken          (ops_sweep_taken),
@@ -666,6 +673,8 @@ module atc_shuf
       .commit_fetch_start       (commit_loop_fetch_start),
       .commit_move_start        (commit_move_start),
       .commit_copy_start        (commit_copy_start),
+      .commit_hold_start        (commit_hold_start),
+      .commit_released          (commit_released),
       .commit_flush_slot_start  (commit_flush_slot_start),
       .commit_flush_tables_start(commit_flush_tables_start),
       .commit_done              (commit_done),
@@ -684,6 +693,7 @@ module atc_shuf
       .commit_prefix_len        (commit_prefix_len),
       .commit_node              (commit_node),
       .entry_valid              (shadow.entry_rsp_entry_valid),
+      .entry_uncorrectable      (shadow.entry_rsp_uncorrectable),
       .entry_region             (shadow.entry_rsp_region),
       .entry_key                (shadow.entry_rsp_key),
       .entry_mask               (shadow.entry_rsp_mask),

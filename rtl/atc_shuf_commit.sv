@@ -21,6 +21,7 @@ module atc_shuf_commit
     input logic modify_start,
     input logic move_start,
     input logic copy_start,
+    input logic hold_start,
     input logic flush_slot_start,
     input logic flush_tables_start,
 
@@ -44,8 +45,9 @@ module atc_shuf_commit
     input logic [PREFIX_LEN_W-1:0] prefix_len,
     input logic [NODE_W-1:0] node,
 
-    // Job outcome, one cycle
+    // Job outcome, one cycle; released follows a move's source release
     output logic done,
+    output logic released,
     output logic trie_answer,
     output logic trie_uncorrectable,
     output logic uncorrectable,
@@ -91,7 +93,8 @@ module atc_shuf_commit
     JOB_MOVE,
     JOB_COPY,
     JOB_DELETE,
-    JOB_ROLLBACK
+    JOB_ROLLBACK,
+    JOB_HOLD
   } job_e;
 
   commit_state_e state_q;
@@ -343,10 +346,13 @@ module atc_shuf_commit
           state_d = COMMIT_ENTRY_WRITE;
         end else if (move_start) begin
           job_d   = JOB_MOVE;
-          state_d = COMMIT_ENTRY_WRITE;
+          state_d = COMMIT_SOURCE_RELEASE;
         end else if (copy_start) begin
           job_d   = JOB_COPY;
           state_d = COMMIT_ENTRY_WRITE;
+        end else if (hold_start) begin
+          job_d   = JOB_HOLD;
+          state_d = COMMIT_ALLOC;
         end else if (flush_slot_start) begin
           state_d = COMMIT_FLUSH_SLOT;
         end else if (flush_tables_start) begin
@@ -403,8 +409,8 @@ module atc_shuf_commit
 
       COMMIT_ALLOC: begin
         if (free_taken) begin
-          if (job_q == JOB_MOVE) begin
-            state_d = COMMIT_SOURCE_RELEASE;
+          if (acl && (job_q == JOB_MOVE)) begin
+            state_d = COMMIT_SOURCE_BAND_REMOVE;
           end else if (acl && (job_q == JOB_INSERT)) begin
             state_d = COMMIT_BAND_ADD;
           end else begin
@@ -414,14 +420,10 @@ module atc_shuf_commit
         end
       end
 
+      // Release the source first: the next move's write into it waits only for this
       COMMIT_SOURCE_RELEASE: begin
         if (free_taken) begin
-          if (acl) begin
-            state_d = COMMIT_SOURCE_BAND_REMOVE;
-          end else begin
-            state_d = COMMIT_IDLE;
-            done_d  = 1'b1;
-          end
+          state_d = COMMIT_ENTRY_WRITE;
         end
       end
 
@@ -534,6 +536,7 @@ module atc_shuf_commit
       job_q <= JOB_INSERT;
       node_q <= '0;
       done <= 1'b0;
+      released <= 1'b0;
       trie_answer <= 1'b0;
       trie_uncorrectable <= 1'b0;
       uncorrectable <= 1'b0;
@@ -543,6 +546,7 @@ module atc_shuf_commit
       job_q <= job_d;
       node_q <= node_d;
       done <= done_d;
+      released <= (state_q == COMMIT_SOURCE_RELEASE) && free_taken;
       trie_answer <= insert_owed_q && trie.rsp_valid;
       uncorrectable <= uncorrectable_d;
       trie_uncorrectable <= insert_owed_q && trie.rsp_valid && trie.rsp_uncorrectable;

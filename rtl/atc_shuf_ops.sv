@@ -29,6 +29,8 @@ module atc_shuf_ops
     output logic sweep_answer_valid,
     output logic sweep_answer_error,
     input logic [SLOT_W-1:0] source_slot,
+    // A move's source INVALIDATE waits for source_allow
+    input logic source_allow,
     input logic [DEV_WORD_W-1:0] data_word,
     input logic [DEV_WORD_W-1:0] mask_word,
     input logic [ACTION_W-1:0] action_value,
@@ -138,7 +140,7 @@ module atc_shuf_ops
         dev.req_word_sel = probe_mask_q ? WORD_SEL_MASK : WORD_SEL_DATA;
       end
       OPS_INVALIDATE_REQ: begin
-        dev.req_valid = rst_n;
+        dev.req_valid = rst_n && (source_allow || !on_source_q);
         dev.req_op = TCAM_INVALIDATE;
       end
       OPS_SWEEP: begin

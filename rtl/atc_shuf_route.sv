@@ -44,6 +44,7 @@ module atc_shuf_route
     output logic                  ops_invalidate_start,
     output logic                  ops_rewrite_start,
     output logic                  ops_probe_start,
+    output logic                  ops_source_allow,
     output logic                  ops_sweep_active,
     output logic                  ops_sweep_issue,
     input  logic                  ops_sweep_taken,
@@ -68,6 +69,8 @@ module atc_shuf_route
     output logic                    commit_fetch_start,
     output logic                    commit_move_start,
     output logic                    commit_copy_start,
+    output logic                    commit_hold_start,
+    input  logic                    commit_released,
     output logic                    commit_flush_slot_start,
     output logic                    commit_flush_tables_start,
     input  logic                    commit_done,
@@ -88,6 +91,7 @@ module atc_shuf_route
 
     // Shadow entry read by a fetch
     input logic                  entry_valid,
+    input logic                  entry_uncorrectable,
     input logic [  REGION_W-1:0] entry_region,
     input logic [ KEY_WIDTH-1:0] entry_key,
     input logic [ KEY_WIDTH-1:0] entry_mask,
@@ -123,13 +127,23 @@ module atc_shuf_route
 
   // Move loop
   logic move_fetch_start;
+  logic move_running;
+  // The move in the op sequencer is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic move_active;
-  logic move_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] move_busy;
+  logic [1:0][SLOT_W-1:0] move_busy_slot;
   logic [SLOT_W-1:0] move_target;
   logic [SLOT_W-1:0] move_source;
   logic [KEY_WIDTH-1:0] move_key;
   logic [KEY_WIDTH-1:0] move_mask;
   logic [ACTION_W-1:0] move_action;
+  logic [SLOT_W-1:0] move_commit_target;
+  logic [SLOT_W-1:0] move_commit_source;
+  logic [KEY_WIDTH-1:0] move_commit_key;
+  logic [KEY_WIDTH-1:0] move_commit_mask;
+  logic [ACTION_W-1:0] move_commit_action;
   logic [HANDLE_W-1:0] move_handle;
   logic [PRIORITY_W-1:0] move_priority;
   logic [NODE_W-1:0] move_node;
@@ -185,15 +199,17 @@ module atc_shuf_route
       .key_width            (region.cfg[cmd_region].key_width),
       .fetch_start          (move_fetch_start),
       .fetch_capture        (commit_fetch_capture),
-      .fetch_done           (commit_done),
-      .fetch_uncorrectable  (commit_uncorrectable),
+      .fetch_uncorrectable  (entry_uncorrectable),
       .ops_start            (ops_move_start),
       .ops_done             (ops_done),
       .ops_succeeded        (ops_succeeded),
       .ops_invalidate_failed(ops_invalidate_failed),
       .ops_failed_on_source (ops_failed_on_source),
+      .ops_source_allow     (ops_source_allow),
       .commit_move_start    (commit_move_start),
       .commit_copy_start    (commit_copy_start),
+      .commit_hold_start    (commit_hold_start),
+      .commit_released      (commit_released),
       .commit_done          (commit_done),
       .entry_key            (entry_key),
       .entry_mask           (entry_mask),
@@ -201,18 +217,25 @@ module atc_shuf_route
       .entry_handle         (entry_handle),
       .entry_priority       (entry_priority),
       .entry_node           (entry_node),
+      .running              (move_running),
       .active               (move_active),
-      .busy                 (move_busy),
       .target               (move_target),
       .source               (move_source),
       .rule_key             (move_key),
       .rule_mask            (move_mask),
       .rule_action          (move_action),
-      .rule_handle          (move_handle),
-      .rule_priority        (move_priority),
-      .rule_node            (move_node),
-      .rule_prefix          (move_prefix),
-      .rule_prefix_len      (move_prefix_len),
+      .commit_target        (move_commit_target),
+      .commit_source        (move_commit_source),
+      .commit_key           (move_commit_key),
+      .commit_mask          (move_commit_mask),
+      .commit_action        (move_commit_action),
+      .commit_handle        (move_handle),
+      .commit_priority      (move_priority),
+      .commit_node          (move_node),
+      .commit_prefix        (move_prefix),
+      .commit_prefix_len    (move_prefix_len),
+      .busy                 (move_busy),
+      .busy_slot            (move_busy_slot),
       .done                 (move_done),
       .device_error         (move_device_error),
       .stuck                (move_stuck),
@@ -326,19 +349,19 @@ module atc_shuf_route
     commit_prefix = cmd_prefix;
     commit_prefix_len = cmd_prefix_len;
     commit_node = cmd_node;
-    if (move_active) begin
+    if (move_running) begin
       ops_slot = move_target;
       ops_source = move_source;
       ops_data_word = {1'b0, TABLE_W'(cmd_region), move_key};
       ops_mask_word = {{WORD_FLAG_W{1'b1}}, move_mask};
       ops_action = move_action;
-      commit_slot = move_target;
-      commit_source = move_source;
+      commit_slot = move_commit_target;
+      commit_source = move_commit_source;
       commit_handle = move_handle;
       commit_priority = move_priority;
-      commit_action = move_action;
-      commit_key = move_key;
-      commit_mask = move_mask;
+      commit_action = move_commit_action;
+      commit_key = move_commit_key;
+      commit_mask = move_commit_mask;
       commit_prefix = move_prefix;
       commit_prefix_len = move_prefix_len;
       commit_node = move_node;
@@ -395,9 +418,9 @@ module atc_shuf_route
   always_comb begin
     override.busy_valid = '0;
     override.busy_slot  = '0;
-    if (move_active) begin
-      override.busy_valid = {move_busy, move_busy};
-      override.busy_slot  = {BUSY_SLOT_W'(move_source), BUSY_SLOT_W'(move_target)};
+    if (move_running) begin
+      override.busy_valid = move_busy;
+      override.busy_slot  = {BUSY_SLOT_W'(move_busy_slot[1]), BUSY_SLOT_W'(move_busy_slot[0])};
     end else if (flush_active) begin
       override.busy_valid = flush_busy;
       override.busy_slot  = {BUSY_SLOT_W'(flush_busy_slot[1]), BUSY_SLOT_W'(flush_busy_slot[0])};

@@ -767,6 +767,32 @@ module tb_atc_shuf #(
     end
   endtask
 
+  // Device-side requests (action writes and device ops) of a log, or the state-side rest
+  function automatic void log_side(input log_t from[$], input logic device, output log_t to[$]);
+    to.delete();
+    foreach (from[i]) begin
+      if (((from[i].kind == LG_ACTION) || (from[i].kind == LG_DEV)) == device)
+        to.push_back(from[i]);
+    end
+  endfunction
+
+  // The move loop commits one move beside the ops of the next, so its device-side and
+  // state-side requests are each checked in order but not against each other
+  task automatic check_log_sides(input log_t device_in[$], input log_t state_in[$],
+                                 input string what);
+    log_t logged_device[$];
+    log_t logged_state[$];
+    log_t all[$];
+    all = log_q;
+    log_side(all, 1'b1, logged_device);
+    log_side(all, 1'b0, logged_state);
+    log_q = logged_device;
+    check_log(device_in, {what, ", device side"});
+    log_q = logged_state;
+    check_log(state_in, {what, ", state side"});
+    log_q = all;
+  endtask
+
   function automatic logic [WW-1:0] data_word(cmd_t c);
     return {1'b0, TABLE_W'(c.region), c.key};
   endfunction
@@ -1834,23 +1860,23 @@ module tb_atc_shuf #(
     MV_SOURCE_RETRY
   } move_fault_e;
 
-  // Requests of one finished move of rule c from src to dst
-  task automatic expect_move(inout log_t q[$], input cmd_t c, input int src, input int dst,
-                             input int node);
-    cmd_t at_dst;
-    at_dst = c;
-    at_dst.slot = SW'(dst);
-    q.push_back(mk(LG_ENTRY_READ, 0, src, '0));
+  // Device ops of one finished move of rule c from src to dst
+  task automatic expect_move_ops(inout log_t q[$], input cmd_t c, input int src, input int dst);
     q.push_back(mk(LG_ACTION, 0, dst, WW'(c.action)));
     q.push_back(mk(LG_DEV, TCAM_WRITE_DATA, dst, data_word(c)));
     q.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, dst, mask_word(c)));
     q.push_back(mk(LG_DEV, TCAM_INVALIDATE, src, '0));
+  endtask
+
+  // Commit of one finished move, the source released first
+  task automatic expect_move_commit(inout log_t q[$], input cmd_t c, input int src, input int dst,
+                                    input int node);
+    q.push_back(mk(LG_FREE, FREE_RELEASE, src, WW'({c.region, 8'h00})));
     q.push_back(mk(LG_ENTRY_WRITE, 1, dst, WW'(c.action)));
     q.push_back(mk(LG_ENTRY_WRITE, 0, src, '0));
     q.push_back(mk(LG_HANDLE_WRITE, 1, dst, WW'(c.handle)));
     if (!c.acl) q.push_back(mk(LG_TRIE, TRIE_SET_SLOT, dst, WW'(node)));
     q.push_back(mk(LG_FREE, FREE_ALLOC, dst, WW'({c.region, 8'h00})));
-    q.push_back(mk(LG_FREE, FREE_RELEASE, src, WW'({c.region, 8'h00})));
     if (c.acl) begin
       q.push_back(mk(LG_FREE, FREE_BAND_REMOVE, src, WW'({c.region, c.rule_priority})));
       q.push_back(mk(LG_FREE, FREE_BAND_ADD, dst, WW'({c.region, c.rule_priority})));
@@ -1870,6 +1896,8 @@ module tb_atc_shuf #(
     cmd_t at;
     atc_cpl_t r;
     log_t exp[$];
+    log_t exp_device[$];
+    log_t exp_state[$];
     int done_moves;
     int moves_before;
     int err_before;
@@ -1957,54 +1985,91 @@ module tb_atc_shuf #(
     plan_moves = 0;
     plan_first_dst = 0;
 
-    // Expected requests, a retried source INVALIDATE repeated in place
+    // Expected device ops, a retried source INVALIDATE repeated in place
     for (int i = 0; i < done_moves; i++) begin
       int first_of_move;
-      first_of_move = exp.size();
-      expect_move(exp, rules[i], src[i], dst[i], nodes[i]);
+      first_of_move = exp_device.size();
+      expect_move_ops(exp_device, rules[i], src[i], dst[i]);
       if (fault == MV_SOURCE_RETRY && i == fail_at) begin
         for (int k = 0; k < INVALIDATE_ATTEMPTS - 1; k++) begin
-          exp.insert(first_of_move + 4, mk(LG_DEV, TCAM_INVALIDATE, src[i], '0));
+          exp_device.insert(first_of_move + 3, mk(LG_DEV, TCAM_INVALIDATE, src[i], '0));
         end
       end
     end
+
+    // Expected state requests: a source is read two moves ahead of its commit, after the
+    // commit of the move two back
+    exp_state.push_back(mk(LG_ENTRY_READ, 0, src[0], '0));
+    if (m > 1) exp_state.push_back(mk(LG_ENTRY_READ, 0, src[1], '0));
+    for (int i = 0; i < done_moves; i++) begin
+      expect_move_commit(exp_state, rules[i], src[i], dst[i], nodes[i]);
+      if (i + 2 < m && (done_moves == m || i + 2 <= fail_at + 1)) begin
+        exp_state.push_back(mk(LG_ENTRY_READ, 0, src[i+2], '0));
+      end
+    end
+
     if (done_moves == m) begin
       expect_install(exp, n);
       expect_insert_commit(exp, n, next_node - 1);
+      foreach (exp[i]) begin
+        if (exp[i].kind == LG_ACTION || exp[i].kind == LG_DEV) exp_device.push_back(exp[i]);
+        else exp_state.push_back(exp[i]);
+      end
     end else begin
       cmd_t c;
+      logic read_ahead;
       c = rules[fail_at];
-      exp.push_back(mk(LG_ENTRY_READ, 0, src[fail_at], '0));
-      exp.push_back(mk(LG_ACTION, 0, dst[fail_at], WW'(c.action)));
-      exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, dst[fail_at], data_word(c)));
+
+      // The read of the move after the failed one may or may not have gone out
+      read_ahead = 1'b0;
+      foreach (log_q[i]) begin
+        if (fail_at + 1 < m && log_q[i] == mk(LG_ENTRY_READ, 0, src[fail_at+1], '0)) begin
+          read_ahead = 1'b1;
+        end
+      end
+      if (!read_ahead && fail_at + 1 < m) begin
+        foreach (exp_state[i]) begin
+          if (exp_state[i] == mk(LG_ENTRY_READ, 0, src[fail_at+1], '0)) begin
+            exp_state.delete(i);
+            break;
+          end
+        end
+      end
+      exp_device.push_back(mk(LG_ACTION, 0, dst[fail_at], WW'(c.action)));
+      exp_device.push_back(mk(LG_DEV, TCAM_WRITE_DATA, dst[fail_at], data_word(c)));
       if (fault == MV_MASK_ERROR || fault == MV_SOURCE_STUCK) begin
-        exp.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, dst[fail_at], mask_word(c)));
+        exp_device.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, dst[fail_at], mask_word(c)));
       end
       if (fault == MV_SOURCE_STUCK) begin
         for (int i = 0; i < INVALIDATE_ATTEMPTS; i++) begin
-          exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, src[fail_at], '0));
+          exp_device.push_back(mk(LG_DEV, TCAM_INVALIDATE, src[fail_at], '0));
         end
-        exp.push_back(mk(LG_ENTRY_WRITE, 1, dst[fail_at], WW'(c.action)));
-        exp.push_back(mk(LG_FREE, FREE_ALLOC, dst[fail_at], WW'({c.region, 8'h00})));
+        exp_state.push_back(mk(LG_ENTRY_WRITE, 1, dst[fail_at], WW'(c.action)));
+        exp_state.push_back(mk(LG_FREE, FREE_ALLOC, dst[fail_at], WW'({c.region, 8'h00})));
       end else begin
         for (int i = 0; i < ((fault == MV_TARGET_STUCK) ? INVALIDATE_ATTEMPTS : 1); i++) begin
-          exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, dst[fail_at], '0));
+          exp_device.push_back(mk(LG_DEV, TCAM_INVALIDATE, dst[fail_at], '0));
+        end
+
+        // A target that could not be invalidated stays counted used
+        if (fault == MV_TARGET_STUCK) begin
+          exp_state.push_back(mk(LG_FREE, FREE_ALLOC, dst[fail_at], WW'({c.region, 8'h00})));
         end
       end
     end
 
     // The new route rule's trie insert goes first, and a failed command takes its node back
     if (!acl) begin
-      foreach (exp[i]) begin
-        if (exp[i].kind == LG_TRIE && exp[i].op == TRIE_INSERT) begin
-          exp.delete(i);
+      foreach (exp_state[i]) begin
+        if (exp_state[i].kind == LG_TRIE && exp_state[i].op == TRIE_INSERT) begin
+          exp_state.delete(i);
           break;
         end
       end
-      exp.push_front(mk(LG_TRIE, TRIE_INSERT, n.slot, '0));
-      if (done_moves != m) exp.push_back(mk(LG_TRIE, TRIE_DELETE, 0, WW'(next_node - 1)));
+      exp_state.push_front(mk(LG_TRIE, TRIE_INSERT, n.slot, '0));
+      if (done_moves != m) exp_state.push_back(mk(LG_TRIE, TRIE_DELETE, 0, WW'(next_node - 1)));
     end
-    check_log(exp, {"moves, ", name});
+    check_log_sides(exp_device, exp_state, {"moves, ", name});
 
     // Completion and counters
     check(r.reason == ((done_moves == m) ? RSN_OK : RSN_DEVICE_ERROR), "move command reason");
@@ -2059,6 +2124,8 @@ module tb_atc_shuf #(
       if (fault == MV_SOURCE_STUCK) begin
         check(entry_matches(t, rules[fail_at], nodes[fail_at]) && dv_valid[t] && used[t],
               "both copies valid and accounted used");
+      end else if (fault == MV_TARGET_STUCK) begin
+        check(!sh_entry[t].valid && used[t], "stuck target accounted used, its entry clear");
       end else begin
         check(!dv_valid[t] && !sh_entry[t].valid && !used[t], "target taken back");
       end
