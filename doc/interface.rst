@@ -836,6 +836,10 @@ effect, so the block commits nothing on such an outcome.
   stops and completes DEVICE_ERROR. Moves finished before it stay, because
   each left every search result unchanged. The completion's ``moves`` gives
   the moves finished.
+- The target of a failed move is not invalidated in four attempts: the region
+  is degraded and fail-closed, and the target stays accounted as used, since
+  the device may hold a partial or whole copy there. Its shadow entry stays
+  clear, the source keeps the rule, and FLUSH_REGION invalidates the target.
 - The INVALIDATE of a move's source fails four times: the region is degraded
   and fail-closed, and the block keeps both copies accounted as used, since
   both may be valid in the device. That move is not counted in the

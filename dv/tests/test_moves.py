@@ -3,9 +3,9 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
-from atc_defs import Completion, Csr, Descriptor, Reason
+from atc_defs import CTRL_SCRUB_ENABLE, Completion, Csr, Descriptor, Reason
 from atc_model import AtcModel
 from atc_ordering import OrderingChecker
 from command_bench import (
@@ -168,6 +168,119 @@ async def test_ipv6_chain_129(dut):
     bench.expect(cpl.moves + 1 <= 129, "moves plus the write exceed the chain plus one")
     await bench.check_device()
     await bench.check_usage([region.region])
+    await bench.read_all()
+    await log_moves(bench)
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Cycles per move
+
+# Op sequencer states, in the order of their declaration
+OPS_IDLE, OPS_QUARANTINE, OPS_DATA_REQ, OPS_DATA_RSP, OPS_MASK_REQ, OPS_MASK_RSP = range(6)
+OPS_INVALIDATE_REQ, OPS_INVALIDATE_RSP = 8, 9
+MOVE_SLOT_PERIOD = 16
+
+
+class MoveLoopProbe:
+    """Counts, for every cycle that the move loop runs, what the update engine's
+    op sequencer waits for: a device response, the bus, a freed slot's quarantine,
+    the commit of the move before, or the shadow read of the next source."""
+
+    def __init__(self, dut):
+        shuf = dut.dut.u_shuf
+        self.clk = dut.clk
+        self.ops_state = shuf.u_ops.state_q
+        self.on_source = shuf.u_ops.on_source_q
+        move = shuf.u_route.u_move
+        self.running = move.running_q
+        self.ops_valid = move.ops_valid_q
+        self.next_valid = move.next_valid_q
+        self.commit_pending = move.commit_pending_q
+        self.counts = {}
+        self.active = True
+
+    def classify(self):
+        state = int(self.ops_state.value)
+        pending = int(self.commit_pending.value)
+        if state in (OPS_DATA_RSP, OPS_MASK_RSP, OPS_INVALIDATE_RSP):
+            return "response"
+        if state == OPS_INVALIDATE_REQ and int(self.on_source.value) and pending:
+            return "commit"
+        if state in (OPS_DATA_REQ, OPS_MASK_REQ, OPS_INVALIDATE_REQ):
+            return "bus"
+        if state == OPS_QUARANTINE:
+            return "quarantine"
+        if state == OPS_IDLE:
+            if int(self.ops_valid.value) or (pending and not int(self.next_valid.value)):
+                return "commit"
+            if pending:
+                return "release"
+            return "fetch"
+        return "other"
+
+    async def sample(self):
+        while self.active:
+            await RisingEdge(self.clk)
+            await ReadOnly()
+            if int(self.running.value):
+                kind = self.classify()
+                self.counts[kind] = self.counts.get(kind, 0) + 1
+
+
+async def measured_insert(bench, desc, pool, label):
+    """Run one insert with its move loop probed; returns its completion, the cycles
+    per move and the split of those cycles."""
+    probe = MoveLoopProbe(bench.env.dut)
+    task = cocotb.start_soon(probe.sample())
+    cpl = await one(bench, desc, pool, label)
+    probe.active = False
+    await task
+    moves = max(cpl.moves, 1)
+    total = sum(probe.counts.values())
+    ops = [op for op in bench.last_ops if op.op == TcamOp.WRITE_DATA]
+    gaps = [b.cycle - a.cycle for a, b in zip(ops, ops[1:])][:cpl.moves]
+    split = ", ".join(f"{kind} {count / moves:.1f}" for kind, count in sorted(probe.counts.items()))
+    bench.log.info("FIGURE %s: %d moves, %.1f cycles per move (%s); WRITE_DATA every %.1f "
+                   "cycles, %.2f reserved slots per move, %d of %d moves at three slots",
+                   label, cpl.moves, total / moves, split, sum(gaps) / max(len(gaps), 1),
+                   sum(gaps) / max(len(gaps), 1) / MOVE_SLOT_PERIOD,
+                   sum(1 for gap in gaps if gap <= 3 * MOVE_SLOT_PERIOD), len(gaps))
+    return cpl, total / moves
+
+
+@cocotb.test()
+async def test_move_cycles(dut):
+    """Cycles per move of the /0 to /32 IPv4 shift and the 129-prefix IPv6 shift at
+    L = 12, searches on every cycle and the scrub running, split by what the op
+    sequencer waited for. The plan budgets three reserved slots per move."""
+    bench = CommandBench(dut, "test_move_cycles", seed=79)
+    ipv4 = route_region(0, base=100, size=33)
+    ipv6 = route_region(2, base=200, size=129, key_width=128)
+    rules4 = chain(ipv4.region, 32, ADDRESS, range(1, 33), 1000, 0x41000000)
+    sibling4 = chain_rule(ipv4.region, 1040, ADDRESS ^ 1, 32, 32, 0x41000040)
+    top4 = chain_rule(ipv4.region, 1050, ADDRESS, 0, 32, 0x41000050)
+    rules6 = chain(ipv6.region, 128, ADDRESS6, range(1, 129), 1200, 0x43000000)
+    sibling6 = chain_rule(ipv6.region, 1330, ADDRESS6 ^ 1, 128, 128, 0x43000100)
+    top6 = chain_rule(ipv6.region, 1340, ADDRESS6, 0, 128, 0x43000200)
+    pool = (with_misses(rules4 + [sibling4, top4], ipv4.region)
+            + with_misses(rules6 + [sibling6, top6], ipv6.region, width=128))
+    await bench.bring_up([ipv4, ipv6], pool=pool)
+    bench.enable_op_checks()
+    await insert_all(bench, rules4 + [sibling4], pool, "fill /1../32")
+    await insert_all(bench, rules6 + [sibling6], pool, "fill /1../128", batch=16)
+    await delete_lowest(bench, [rules4[-1], sibling4], pool, "open the IPv4 bottom slot")
+    await delete_lowest(bench, [rules6[-1], sibling6], pool, "open the IPv6 bottom slot")
+
+    # Run the scrub beside the moves
+    ctrl = await bench.env.csr_read(Csr.CTRL)
+    await bench.csr_write(Csr.CTRL, ctrl | CTRL_SCRUB_ENABLE)
+
+    cpl4, _ = await measured_insert(bench, top4.insert(), pool, "IPv4 /0 over /1../32")
+    bench.expect(cpl4.moves == 32, f"IPv4 /0: {cpl4}, expected 32 moves")
+    cpl6, _ = await measured_insert(bench, top6.insert(), pool, "IPv6 /0 over /1../128")
+    bench.expect(cpl6.moves == 128, f"IPv6 /0: {cpl6}, expected 128 moves")
+    await bench.check_device()
     await bench.read_all()
     await log_moves(bench)
     bench.finish()
