@@ -25,12 +25,8 @@ module atc_shuf
 );
 
   localparam int SLOT_W = $clog2(SLOT_COUNT);
-  localparam int DEV_WORD_W = KEY_WIDTH + TABLE_W + 1;
   localparam int PREFIX_W = (KEY_WIDTH < ROUTE_KEY_MAX) ? KEY_WIDTH : ROUTE_KEY_MAX;
   localparam int PREFIX_LEN_W = $clog2(PREFIX_W + 1);
-  localparam int CPL_SLOT_W = 16;
-  localparam int CPL_MOVES_W = 16;
-  localparam int CPL_KEY_W = atc_pkg::KEY_WIDTH;
 
   // Searches accepted before a command entered execute have read their action after this many
   // cycles; the margin over the device latency is the lookup pipeline's
@@ -58,11 +54,9 @@ module atc_shuf
   shuf_state_e state_d;
 
   // Command registers
-  logic [CMD_INDEX_W-1:0] index_q;
   atc_opcode_e opcode_q;
   logic [REGION_W-1:0] region_q;
   logic acl_q;
-  logic [HANDLE_FIELD_W-1:0] handle_field_q;
   logic [HANDLE_W-1:0] handle_q;
   logic [PREFIX_W-1:0] prefix_q;
   logic [PREFIX_LEN_W-1:0] prefix_len_q;
@@ -98,9 +92,6 @@ module atc_shuf
   // Trie insert of a route rule, answered while the moves and install run
   logic rollback_sent_q;
   logic stuck_q;
-  logic trie_seen_q;
-  logic trie_good_q;
-  logic trie_full_q;
   logic trie_seen;
   logic trie_good;
   logic trie_full;
@@ -114,16 +105,11 @@ module atc_shuf
   logic ops_done;
   logic ops_succeeded;
   logic ops_invalidate_failed;
-  logic ops_failed_on_source;
   logic ops_aborted;
   logic ops_error_valid;
   atc_tcam_op_e ops_error_op;
   logic ops_error_missing;
   logic [SLOT_W-1:0] ops_error_slot;
-  logic [DEV_WORD_W-1:0] probe_data;
-  logic [DEV_WORD_W-1:0] probe_mask;
-  logic probe_entry_valid;
-  logic probe_error;
   logic commit_fetch_start;
   logic commit_trie_start;
   logic commit_insert_start;
@@ -137,41 +123,7 @@ module atc_shuf
   logic commit_trie_full;
   logic commit_fetch_capture;
 
-  // Shared sequencer operands and loops
-  logic [SLOT_W-1:0] ops_slot;
-  logic [SLOT_W-1:0] ops_source;
-  logic [DEV_WORD_W-1:0] ops_data_word;
-  logic [DEV_WORD_W-1:0] ops_mask_word;
-  logic [ACTION_W-1:0] ops_action;
-  logic ops_move_start;
-  logic ops_loop_invalidate_start;
-  logic ops_rewrite_start;
-  logic ops_probe_start;
-  logic ops_source_allow;
-  logic ops_sweep_active;
-  logic ops_sweep_issue;
-  logic ops_sweep_taken;
-  logic ops_sweep_answer_valid;
-  logic ops_sweep_answer_error;
-  logic [SLOT_W-1:0] commit_slot;
-  logic [SLOT_W-1:0] commit_source;
-  logic [REGION_W-1:0] commit_region;
-  logic commit_acl;
-  logic [HANDLE_W-1:0] commit_handle;
-  logic [PRIORITY_W-1:0] commit_priority;
-  logic [ACTION_W-1:0] commit_action;
-  logic [KEY_WIDTH-1:0] commit_key;
-  logic [KEY_WIDTH-1:0] commit_mask;
-  logic [PREFIX_W-1:0] commit_prefix;
-  logic [PREFIX_LEN_W-1:0] commit_prefix_len;
-  logic [NODE_W-1:0] commit_node;
-  logic commit_loop_fetch_start;
-  logic commit_move_start;
-  logic commit_copy_start;
-  logic commit_hold_start;
-  logic commit_released;
-  logic commit_flush_slot_start;
-  logic commit_flush_tables_start;
+  // Move, flush and repair loops
   logic move_start;
   logic move_done;
   logic move_device_error;
@@ -417,50 +369,6 @@ module atc_shuf
     endcase
   end
 
-  // Command and rule registers
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      index_q <= '0;
-      opcode_q <= OPC_NONE;
-      region_q <= '0;
-      acl_q <= 1'b0;
-      handle_field_q <= '0;
-      handle_q <= '0;
-      prefix_q <= '0;
-      prefix_len_q <= '0;
-      work_slot_q <= '0;
-      rule_priority_q <= '0;
-      rule_action_q <= '0;
-      rule_key_q <= '0;
-      rule_mask_q <= '0;
-      rule_node_q <= '0;
-    end else if (plan_start) begin
-      index_q <= plan.index;
-      opcode_q <= plan.opcode;
-      region_q <= plan.region;
-      acl_q <= (plan.opcode == OPC_FLUSH_REGION) ? region.cfg[plan.region].acl : plan.acl;
-      handle_field_q <= plan.handle_field;
-      handle_q <= plan.handle;
-      prefix_q <= plan.prefix;
-      prefix_len_q <= plan.prefix_len;
-      work_slot_q <= (plan.opcode == OPC_INSERT) ? plan.target : plan.slot;
-      rule_priority_q <= plan.rule_priority;
-      rule_action_q <= plan.action;
-      rule_key_q <= plan.key;
-      rule_mask_q <= plan.mask;
-      rule_node_q <= '0;
-    end else if (commit_fetch_capture && (state_q == SHUF_FETCH)) begin
-      // Keep the new action of a MODIFY_ACTION
-      rule_priority_q <= shadow.entry_rsp_priority;
-      rule_key_q <= shadow.entry_rsp_key;
-      rule_mask_q <= shadow.entry_rsp_mask;
-      rule_node_q <= shadow.entry_rsp_node;
-      if (opcode_q != OPC_MODIFY_ACTION) begin
-        rule_action_q <= shadow.entry_rsp_action;
-      end
-    end
-  end
-
   // Sequence registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -488,26 +396,61 @@ module atc_shuf
     end
   end
 
-  // Keep the answer to the trie insert sent at the command's start
-  assign trie_seen = trie_seen_q || commit_trie_answer;
-  assign trie_good = trie_seen_q ? trie_good_q : !(commit_trie_full || commit_trie_uncorrectable);
-  assign trie_full = trie_seen_q ? trie_full_q : commit_trie_full;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      trie_seen_q <= 1'b0;
-      trie_good_q <= 1'b0;
-      trie_full_q <= 1'b0;
-    end else if (plan_start) begin
-      trie_seen_q <= !commit_trie_start;
-      trie_good_q <= 1'b1;
-      trie_full_q <= 1'b0;
-    end else if (commit_trie_answer) begin
-      trie_seen_q <= 1'b1;
-      trie_good_q <= !(commit_trie_full || commit_trie_uncorrectable);
-      trie_full_q <= commit_trie_full;
-    end
-  end
+  // Command and rule registers
+  atc_shuf_cmd #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .KEY_WIDTH (KEY_WIDTH)
+  ) u_cmd (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .plan_start               (plan_start),
+      .plan_index               (plan.index),
+      .plan_opcode              (plan.opcode),
+      .plan_region              (plan.region),
+      .plan_acl                 (plan.acl),
+      .region_acl               (region.cfg[plan.region].acl),
+      .plan_handle_field        (plan.handle_field),
+      .plan_handle              (plan.handle),
+      .plan_prefix              (plan.prefix),
+      .plan_prefix_len          (plan.prefix_len),
+      .plan_target              (plan.target),
+      .plan_slot                (plan.slot),
+      .plan_priority            (plan.rule_priority),
+      .plan_action              (plan.action),
+      .plan_key                 (plan.key),
+      .plan_mask                (plan.mask),
+      .entry_capture            (commit_fetch_capture && (state_q == SHUF_FETCH)),
+      .entry_priority           (shadow.entry_rsp_priority),
+      .entry_action             (shadow.entry_rsp_action),
+      .entry_key                (shadow.entry_rsp_key),
+      .entry_mask               (shadow.entry_rsp_mask),
+      .entry_node               (shadow.entry_rsp_node),
+      .trie_start               (commit_trie_start),
+      .trie_answer              (commit_trie_answer),
+      .trie_answer_full         (commit_trie_full),
+      .trie_answer_uncorrectable(commit_trie_uncorrectable),
+      .trie_seen                (trie_seen),
+      .trie_good                (trie_good),
+      .trie_full                (trie_full),
+      .opcode                   (opcode_q),
+      .region                   (region_q),
+      .acl                      (acl_q),
+      .handle                   (handle_q),
+      .prefix                   (prefix_q),
+      .prefix_len               (prefix_len_q),
+      .work_slot                (work_slot_q),
+      .rule_priority            (rule_priority_q),
+      .rule_action              (rule_action_q),
+      .rule_key                 (rule_key_q),
+      .rule_mask                (rule_mask_q),
+      .rule_node                (rule_node_q),
+      .reason                   (reason_q),
+      .cpl_slot_valid           (cpl_slot_valid_q),
+      .cpl_rule                 (cpl_rule_q),
+      .moves_valid              (moves_valid_q),
+      .moves_done               (moves_done),
+      .record                   (cpl.cpl)
+  );
 
   // Gate the install's WRITE_MASK_VALID on the trie answer; other jobs write the mask freely
   assign mask_allow = (state_q != SHUF_INSTALL) || (trie_seen && trie_good);
@@ -527,96 +470,6 @@ module atc_shuf
       end
     end
   end
-
-  // Device op sequencer
-  atc_shuf_ops #(
-      .SLOT_COUNT(SLOT_COUNT),
-      .KEY_WIDTH (KEY_WIDTH)
-  ) u_ops (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .install_start     (ops_install_start),
-      .invalidate_start  (ops_invalidate_start || ops_loop_invalidate_start),
-      .action_start      (ops_action_start),
-      .move_start        (ops_move_start),
-      .rewrite_start     (ops_rewrite_start),
-      .probe_start       (ops_probe_start),
-      .slot              (ops_slot),
-      .mask_allow        (mask_allow),
-      .mask_abort        (mask_abort),
-      .sweep_active      (ops_sweep_active),
-      .sweep_issue       (ops_sweep_issue),
-      .sweep_taken       (ops_sweep_taken),
-      .sweep_answer_valid(ops_sweep_answer_valid),
-      .sweep_answer_error(ops_sweep_answer_error),
-      .source_slot       (ops_source),
-      .source_allow      (ops_source_allow),
-      .data_word         (ops_data_word),
-      .mask_word         (ops_mask_word),
-      .action_value      (ops_action),
-      .q_busy            (free.q_busy),
-      .done              (ops_done),
-      .succeeded         (ops_succeeded),
-      .invalidate_failed (ops_invalidate_failed),
-      .failed_on_source  (ops_failed_on_source),
-      .aborted           (ops_aborted),
-      .probe_data        (probe_data),
-      .probe_mask        (probe_mask),
-      .probe_entry_valid (probe_entry_valid),
-      .probe_error       (probe_error),
-      .error_valid       (ops_error_valid),
-      .error_op          (ops_error_op),
-      .error_missing     (ops_error_missing),
-      .error_slot        (ops_error_slot),
-      .dev               (dev),
-      .action            (action)
-  );
-
-  // State access and commit sequencer
-  atc_shuf_commit #(
-      .SLOT_COUNT(SLOT_COUNT),
-      .KEY_WIDTH (KEY_WIDTH)
-  ) u_commit (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .fetch_start       (commit_fetch_start || commit_loop_fetch_start),
-      .trie_insert_start (commit_trie_start),
-      .insert_region     (plan.region),
-      .insert_prefix     (plan.prefix),
-      .insert_len        (plan.prefix_len),
-      .insert_slot       (plan.target),
-      .insert_start      (commit_insert_start),
-      .rollback_start    (commit_rollback_start),
-      .delete_start      (commit_delete_start),
-      .modify_start      (commit_modify_start),
-      .move_start        (commit_move_start),
-      .copy_start        (commit_copy_start),
-      .hold_start        (commit_hold_start),
-      .flush_slot_start  (commit_flush_slot_start),
-      .flush_tables_start(commit_flush_tables_start),
-      .slot              (commit_slot),
-      .source            (commit_source),
-      .region            (commit_region),
-      .acl               (commit_acl),
-      .handle            (commit_handle),
-      .rule_priority     (commit_priority),
-      .rule_action       (commit_action),
-      .key               (commit_key),
-      .mask              (commit_mask),
-      .prefix            (commit_prefix),
-      .prefix_len        (commit_prefix_len),
-      .node              (commit_node),
-      .done              (commit_done),
-      .released          (commit_released),
-      .trie_answer       (commit_trie_answer),
-      .trie_uncorrectable(commit_trie_uncorrectable),
-      .uncorrectable     (commit_uncorrectable),
-      .trie_full         (commit_trie_full),
-      .fetch_capture     (commit_fetch_capture),
-      .shadow            (shadow),
-      .trie              (trie),
-      .free              (free)
-  );
 
   // Move, flush and repair loops
   atc_shuf_route #(
@@ -646,61 +499,35 @@ module atc_shuf
       .cmd_prefix               (prefix_q),
       .cmd_prefix_len           (prefix_len_q),
       .cmd_node                 (rule_node_q),
-      .ops_move_start           (ops_move_start),
-      .ops_invalidate_start     (ops_loop_invalidate_start),
-      .ops_rewrite_start        (ops_rewrite_start),
-      .ops_probe_start          (ops_probe_start),
-      .ops_source_allow         (ops_source_allow),
-      .ops_sweep_active         (ops_sweep_active),
-      .ops_sweep_issue          (ops_sweep_issue),
-      .ops_sweep_taken          (ops_sweep_taken),
-      .ops_sweep_answer_valid   (ops_sweep_answer_valid),
-      .ops_sweep_answer_error   (ops_sweep_answer_error),
+      .ops_install_start        (ops_install_start),
+      .ops_invalidate_start     (ops_invalidate_start),
+      .ops_action_start         (ops_action_start),
+      .mask_allow               (mask_allow),
+      .mask_abort               (mask_abort),
       .ops_done                 (ops_done),
       .ops_succeeded            (ops_succeeded),
       .ops_invalidate_failed    (ops_invalidate_failed),
-      .ops_failed_on_source     (ops_failed_on_source),
+      .ops_aborted              (ops_aborted),
+      .ops_error_valid          (ops_error_valid),
+      .ops_error_op             (ops_error_op),
+      .ops_error_missing        (ops_error_missing),
       .ops_error_slot           (ops_error_slot),
-      .probe_data               (probe_data),
-      .probe_mask               (probe_mask),
-      .probe_entry_valid        (probe_entry_valid),
-      .probe_error              (probe_error),
-      .ops_slot                 (ops_slot),
-      .ops_source               (ops_source),
-      .ops_data_word            (ops_data_word),
-      .ops_mask_word            (ops_mask_word),
-      .ops_action               (ops_action),
-      .commit_fetch_start       (commit_loop_fetch_start),
-      .commit_move_start        (commit_move_start),
-      .commit_copy_start        (commit_copy_start),
-      .commit_hold_start        (commit_hold_start),
-      .commit_released          (commit_released),
-      .commit_flush_slot_start  (commit_flush_slot_start),
-      .commit_flush_tables_start(commit_flush_tables_start),
+      .commit_fetch_start       (commit_fetch_start),
+      .commit_trie_start        (commit_trie_start),
+      .insert_region            (plan.region),
+      .insert_prefix            (plan.prefix),
+      .insert_len               (plan.prefix_len),
+      .insert_slot              (plan.target),
+      .commit_insert_start      (commit_insert_start),
+      .commit_rollback_start    (commit_rollback_start),
+      .commit_delete_start      (commit_delete_start),
+      .commit_modify_start      (commit_modify_start),
       .commit_done              (commit_done),
+      .commit_trie_answer       (commit_trie_answer),
+      .commit_trie_uncorrectable(commit_trie_uncorrectable),
       .commit_uncorrectable     (commit_uncorrectable),
+      .commit_trie_full         (commit_trie_full),
       .commit_fetch_capture     (commit_fetch_capture),
-      .commit_slot              (commit_slot),
-      .commit_source            (commit_source),
-      .commit_region            (commit_region),
-      .commit_acl               (commit_acl),
-      .commit_handle            (commit_handle),
-      .commit_priority          (commit_priority),
-      .commit_action            (commit_action),
-      .commit_key               (commit_key),
-      .commit_mask              (commit_mask),
-      .commit_prefix            (commit_prefix),
-      .commit_prefix_len        (commit_prefix_len),
-      .commit_node              (commit_node),
-      .entry_valid              (shadow.entry_rsp_entry_valid),
-      .entry_uncorrectable      (shadow.entry_rsp_uncorrectable),
-      .entry_region             (shadow.entry_rsp_region),
-      .entry_key                (shadow.entry_rsp_key),
-      .entry_mask               (shadow.entry_rsp_mask),
-      .entry_action             (shadow.entry_rsp_action),
-      .entry_handle             (shadow.entry_rsp_handle),
-      .entry_priority           (shadow.entry_rsp_priority),
-      .entry_node               (shadow.entry_rsp_node),
       .move_done                (move_done),
       .move_device_error        (move_device_error),
       .move_stuck               (move_stuck),
@@ -716,30 +543,13 @@ module atc_shuf
       .stuck_record             (stuck_record),
       .region                   (region),
       .repair                   (repair),
-      .override                 (override)
+      .override                 (override),
+      .dev                      (dev),
+      .shadow                   (shadow),
+      .action                   (action),
+      .trie                     (trie),
+      .free                     (free)
   );
-
-  // Ask about quarantine for the slot the op sequencer writes
-  assign free.q_slot = ops_slot;
-
-  // Completion record
-  always_comb begin
-    cpl.cpl = '0;
-    cpl.cpl.index = index_q;
-    cpl.cpl.opcode = opcode_q;
-    cpl.cpl.reason = reason_q;
-    cpl.cpl.handle = handle_field_q;
-    cpl.cpl.moves = moves_valid_q ? CPL_MOVES_W'(moves_done) : '0;
-    if (cpl_slot_valid_q) begin
-      cpl.cpl.slot = CPL_SLOT_W'(work_slot_q);
-    end
-    if (cpl_rule_q) begin
-      cpl.cpl.rule_priority = rule_priority_q;
-      cpl.cpl.action = rule_action_q;
-      cpl.cpl.key = CPL_KEY_W'(rule_key_q);
-      cpl.cpl.mask = CPL_KEY_W'(rule_mask_q);
-    end
-  end
 
   assign cpl.valid = (state_q == SHUF_COMPLETE) && rst_n;
   assign exec.done = exec_done_q;
@@ -768,8 +578,5 @@ module atc_shuf
       .recover_region(region_q),
       .fault         (fault)
   );
-
-  logic unused_inputs;
-  assign unused_inputs = ^{free.q_full};
 
 endmodule

@@ -1,4 +1,4 @@
-// Update engine loops and sequencer routing
+// Update engine sequencers and loops
 
 module atc_shuf_route
   import atc_pkg::*;
@@ -39,66 +39,36 @@ module atc_shuf_route
     input logic [PREFIX_LEN_W-1:0] cmd_prefix_len,
     input logic [      NODE_W-1:0] cmd_node,
 
-    // Op sequencer
-    output logic                  ops_move_start,
-    output logic                  ops_invalidate_start,
-    output logic                  ops_rewrite_start,
-    output logic                  ops_probe_start,
-    output logic                  ops_source_allow,
-    output logic                  ops_sweep_active,
-    output logic                  ops_sweep_issue,
-    input  logic                  ops_sweep_taken,
-    input  logic                  ops_sweep_answer_valid,
-    input  logic                  ops_sweep_answer_error,
-    input  logic                  ops_done,
-    input  logic                  ops_succeeded,
-    input  logic                  ops_invalidate_failed,
-    input  logic                  ops_failed_on_source,
-    input  logic [    SLOT_W-1:0] ops_error_slot,
-    input  logic [DEV_WORD_W-1:0] probe_data,
-    input  logic [DEV_WORD_W-1:0] probe_mask,
-    input  logic                  probe_entry_valid,
-    input  logic                  probe_error,
-    output logic [    SLOT_W-1:0] ops_slot,
-    output logic [    SLOT_W-1:0] ops_source,
-    output logic [DEV_WORD_W-1:0] ops_data_word,
-    output logic [DEV_WORD_W-1:0] ops_mask_word,
-    output logic [  ACTION_W-1:0] ops_action,
-
-    // Commit sequencer
-    output logic                    commit_fetch_start,
-    output logic                    commit_move_start,
-    output logic                    commit_copy_start,
-    output logic                    commit_hold_start,
-    input  logic                    commit_released,
-    output logic                    commit_flush_slot_start,
-    output logic                    commit_flush_tables_start,
-    input  logic                    commit_done,
-    input  logic                    commit_uncorrectable,
-    input  logic                    commit_fetch_capture,
-    output logic [      SLOT_W-1:0] commit_slot,
-    output logic [      SLOT_W-1:0] commit_source,
-    output logic [    REGION_W-1:0] commit_region,
-    output logic                    commit_acl,
-    output logic [    HANDLE_W-1:0] commit_handle,
-    output logic [  PRIORITY_W-1:0] commit_priority,
-    output logic [    ACTION_W-1:0] commit_action,
-    output logic [   KEY_WIDTH-1:0] commit_key,
-    output logic [   KEY_WIDTH-1:0] commit_mask,
-    output logic [    PREFIX_W-1:0] commit_prefix,
-    output logic [PREFIX_LEN_W-1:0] commit_prefix_len,
-    output logic [      NODE_W-1:0] commit_node,
-
-    // Shadow entry read by a fetch
-    input logic                  entry_valid,
-    input logic                  entry_uncorrectable,
-    input logic [  REGION_W-1:0] entry_region,
-    input logic [ KEY_WIDTH-1:0] entry_key,
-    input logic [ KEY_WIDTH-1:0] entry_mask,
-    input logic [  ACTION_W-1:0] entry_action,
-    input logic [  HANDLE_W-1:0] entry_handle,
-    input logic [PRIORITY_W-1:0] entry_priority,
-    input logic [    NODE_W-1:0] entry_node,
+    // Command sequencer jobs
+    input  logic                            ops_install_start,
+    input  logic                            ops_invalidate_start,
+    input  logic                            ops_action_start,
+    input  logic                            mask_allow,
+    input  logic                            mask_abort,
+    output logic                            ops_done,
+    output logic                            ops_succeeded,
+    output logic                            ops_invalidate_failed,
+    output logic                            ops_aborted,
+    output logic                            ops_error_valid,
+    output atc_tcam_op_e                    ops_error_op,
+    output logic                            ops_error_missing,
+    output logic         [      SLOT_W-1:0] ops_error_slot,
+    input  logic                            commit_fetch_start,
+    input  logic                            commit_trie_start,
+    input  logic         [    REGION_W-1:0] insert_region,
+    input  logic         [    PREFIX_W-1:0] insert_prefix,
+    input  logic         [PREFIX_LEN_W-1:0] insert_len,
+    input  logic         [      SLOT_W-1:0] insert_slot,
+    input  logic                            commit_insert_start,
+    input  logic                            commit_rollback_start,
+    input  logic                            commit_delete_start,
+    input  logic                            commit_modify_start,
+    output logic                            commit_done,
+    output logic                            commit_trie_answer,
+    output logic                            commit_trie_uncorrectable,
+    output logic                            commit_uncorrectable,
+    output logic                            commit_trie_full,
+    output logic                            commit_fetch_capture,
 
     // Loop outcomes
     output logic                    move_done,
@@ -119,11 +89,57 @@ module atc_shuf_route
 
     atc_region_if.unit   region,
     atc_repair_if.shuf   repair,
-    atc_override_if.shuf override
+    atc_override_if.shuf override,
+    atc_dev_if.requester dev,
+    atc_shadow_if.client shadow,
+    atc_action_if.writer action,
+    atc_trie_if.client   trie,
+    atc_free_if.client   free
 );
 
   localparam int WORD_FLAG_W = DEV_WORD_W - KEY_WIDTH;
   localparam int BUSY_SLOT_W = 12;
+
+  // Op sequencer
+  logic ops_move_start;
+  logic ops_rewrite_start;
+  logic ops_probe_start;
+  logic ops_source_allow;
+  logic ops_sweep_active;
+  logic ops_sweep_issue;
+  logic ops_sweep_taken;
+  logic ops_sweep_answer_valid;
+  logic ops_sweep_answer_error;
+  logic ops_failed_on_source;
+  logic [DEV_WORD_W-1:0] probe_data;
+  logic [DEV_WORD_W-1:0] probe_mask;
+  logic probe_entry_valid;
+  logic probe_error;
+  logic [SLOT_W-1:0] ops_slot;
+  logic [SLOT_W-1:0] ops_source;
+  logic [DEV_WORD_W-1:0] ops_data_word;
+  logic [DEV_WORD_W-1:0] ops_mask_word;
+  logic [ACTION_W-1:0] ops_action;
+
+  // Commit sequencer
+  logic commit_move_start;
+  logic commit_copy_start;
+  logic commit_hold_start;
+  logic commit_released;
+  logic commit_flush_slot_start;
+  logic commit_flush_tables_start;
+  logic [SLOT_W-1:0] commit_slot;
+  logic [SLOT_W-1:0] commit_source;
+  logic [REGION_W-1:0] commit_region;
+  logic commit_acl;
+  logic [HANDLE_W-1:0] commit_handle;
+  logic [PRIORITY_W-1:0] commit_priority;
+  logic [ACTION_W-1:0] commit_action;
+  logic [KEY_WIDTH-1:0] commit_key;
+  logic [KEY_WIDTH-1:0] commit_mask;
+  logic [PREFIX_W-1:0] commit_prefix;
+  logic [PREFIX_LEN_W-1:0] commit_prefix_len;
+  logic [NODE_W-1:0] commit_node;
 
   // Move loop
   logic move_fetch_start;
@@ -177,8 +193,99 @@ module atc_shuf_route
   logic [REGION_W-1:0] repair_region;
   logic repair_posted_q;
 
-  assign ops_invalidate_start = repair_invalidate_start;
-  assign commit_fetch_start = move_fetch_start || repair_fetch_start;
+
+  // Device op sequencer
+  atc_shuf_ops #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .KEY_WIDTH (KEY_WIDTH)
+  ) u_ops (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .install_start     (ops_install_start),
+      .invalidate_start  (ops_invalidate_start || repair_invalidate_start),
+      .action_start      (ops_action_start),
+      .move_start        (ops_move_start),
+      .rewrite_start     (ops_rewrite_start),
+      .probe_start       (ops_probe_start),
+      .slot              (ops_slot),
+      .mask_allow        (mask_allow),
+      .mask_abort        (mask_abort),
+      .sweep_active      (ops_sweep_active),
+      .sweep_issue       (ops_sweep_issue),
+      .sweep_taken       (ops_sweep_taken),
+      .sweep_answer_valid(ops_sweep_answer_valid),
+      .sweep_answer_error(ops_sweep_answer_error),
+      .source_slot       (ops_source),
+      .source_allow      (ops_source_allow),
+      .data_word         (ops_data_word),
+      .mask_word         (ops_mask_word),
+      .action_value      (ops_action),
+      .q_busy            (free.q_busy),
+      .done              (ops_done),
+      .succeeded         (ops_succeeded),
+      .invalidate_failed (ops_invalidate_failed),
+      .failed_on_source  (ops_failed_on_source),
+      .aborted           (ops_aborted),
+      .probe_data        (probe_data),
+      .probe_mask        (probe_mask),
+      .probe_entry_valid (probe_entry_valid),
+      .probe_error       (probe_error),
+      .error_valid       (ops_error_valid),
+      .error_op          (ops_error_op),
+      .error_missing     (ops_error_missing),
+      .error_slot        (ops_error_slot),
+      .dev               (dev),
+      .action            (action)
+  );
+
+  // State access and commit sequencer
+  atc_shuf_commit #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .KEY_WIDTH (KEY_WIDTH)
+  ) u_commit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fetch_start       (commit_fetch_start || move_fetch_start || repair_fetch_start),
+      .trie_insert_start (commit_trie_start),
+      .insert_region     (insert_region),
+      .insert_prefix     (insert_prefix),
+      .insert_len        (insert_len),
+      .insert_slot       (insert_slot),
+      .insert_start      (commit_insert_start),
+      .rollback_start    (commit_rollback_start),
+      .delete_start      (commit_delete_start),
+      .modify_start      (commit_modify_start),
+      .move_start        (commit_move_start),
+      .copy_start        (commit_copy_start),
+      .hold_start        (commit_hold_start),
+      .flush_slot_start  (commit_flush_slot_start),
+      .flush_tables_start(commit_flush_tables_start),
+      .slot              (commit_slot),
+      .source            (commit_source),
+      .region            (commit_region),
+      .acl               (commit_acl),
+      .handle            (commit_handle),
+      .rule_priority     (commit_priority),
+      .rule_action       (commit_action),
+      .key               (commit_key),
+      .mask              (commit_mask),
+      .prefix            (commit_prefix),
+      .prefix_len        (commit_prefix_len),
+      .node              (commit_node),
+      .done              (commit_done),
+      .released          (commit_released),
+      .trie_answer       (commit_trie_answer),
+      .trie_uncorrectable(commit_trie_uncorrectable),
+      .uncorrectable     (commit_uncorrectable),
+      .trie_full         (commit_trie_full),
+      .fetch_capture     (commit_fetch_capture),
+      .shadow            (shadow),
+      .trie              (trie),
+      .free              (free)
+  );
+
+  // Ask about quarantine for the slot the op sequencer writes
+  assign free.q_slot = ops_slot;
 
   // A repaired slot that should be free may already be free in the map, so it is released the way
   // a flush releases its slots
@@ -199,7 +306,7 @@ module atc_shuf_route
       .key_width            (region.cfg[cmd_region].key_width),
       .fetch_start          (move_fetch_start),
       .fetch_capture        (commit_fetch_capture),
-      .fetch_uncorrectable  (entry_uncorrectable),
+      .fetch_uncorrectable  (shadow.entry_rsp_uncorrectable),
       .ops_start            (ops_move_start),
       .ops_done             (ops_done),
       .ops_succeeded        (ops_succeeded),
@@ -211,12 +318,12 @@ module atc_shuf_route
       .commit_hold_start    (commit_hold_start),
       .commit_released      (commit_released),
       .commit_done          (commit_done),
-      .entry_key            (entry_key),
-      .entry_mask           (entry_mask),
-      .entry_action         (entry_action),
-      .entry_handle         (entry_handle),
-      .entry_priority       (entry_priority),
-      .entry_node           (entry_node),
+      .entry_key            (shadow.entry_rsp_key),
+      .entry_mask           (shadow.entry_rsp_mask),
+      .entry_action         (shadow.entry_rsp_action),
+      .entry_handle         (shadow.entry_rsp_handle),
+      .entry_priority       (shadow.entry_rsp_priority),
+      .entry_node           (shadow.entry_rsp_node),
       .running              (move_running),
       .active               (move_active),
       .target               (move_target),
@@ -300,11 +407,11 @@ module atc_shuf_route
       .fetch_uncorrectable  (commit_uncorrectable),
       .quarantine_start     (repair_release_start),
       .commit_done          (commit_done),
-      .entry_valid          (entry_valid),
-      .entry_region         (entry_region),
-      .entry_key            (entry_key),
-      .entry_mask           (entry_mask),
-      .entry_action         (entry_action),
+      .entry_valid          (shadow.entry_rsp_entry_valid),
+      .entry_region         (shadow.entry_rsp_region),
+      .entry_key            (shadow.entry_rsp_key),
+      .entry_mask           (shadow.entry_rsp_mask),
+      .entry_action         (shadow.entry_rsp_action),
       .active               (repair_active),
       .busy                 (repair_busy),
       .slot                 (repair_slot),
@@ -435,6 +542,9 @@ module atc_shuf_route
 
   assign override.flush  = flush_override_q;
   assign override.repair = repair_override;
+
+  logic unused_free;
+  assign unused_free = ^{free.q_full};
 
   logic unused_region;
   assign unused_region = ^{

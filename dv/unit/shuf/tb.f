@@ -1,5 +1,6 @@
 -f rtl/atc_base.f
 -f rtl/ram/atc_ram_models.f
+rtl/atc_shuf_cmd.sv
 rtl/atc_shuf_ops.sv
 rtl/atc_shuf_commit.sv
 rtl/atc_shuf_move.sv
