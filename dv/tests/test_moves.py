@@ -190,8 +190,8 @@ class MoveLoopProbe:
     def __init__(self, dut):
         shuf = dut.dut.u_shuf
         self.clk = dut.clk
-        self.ops_state = shuf.u_ops.state_q
-        self.on_source = shuf.u_ops.on_source_q
+        self.ops_state = shuf.u_route.u_ops.state_q
+        self.on_source = shuf.u_route.u_ops.on_source_q
         move = shuf.u_route.u_move
         self.running = move.running_q
         self.ops_valid = move.ops_valid_q
@@ -236,6 +236,7 @@ async def measured_insert(bench, desc, pool, label):
     cpl = await one(bench, desc, pool, label)
     probe.active = False
     await task
+    await RisingEdge(probe.clk)
     moves = max(cpl.moves, 1)
     total = sum(probe.counts.values())
     ops = [op for op in bench.last_ops if op.op == TcamOp.WRITE_DATA]

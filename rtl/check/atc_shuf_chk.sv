@@ -707,6 +707,35 @@ module atc_shuf_chk
     $error("move source invalidated before its copy was valid");
   end
 
+  // Follow a write of an insert that failed; its rollback touches only that slot
+  logic              write_failed_q;
+  logic [SLOT_W-1:0] write_failed_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_failed_q <= 1'b0;
+      write_failed_slot_q <= '0;
+    end else if (plan_taken) begin
+      write_failed_q <= 1'b0;
+    end else if (dev_rsp_valid && dev_outstanding_q && dev_rsp_error && cmd_open_q
+                 && (cmd_opcode_q == OPC_INSERT) && !write_failed_q
+                 && ((dev_op_q == TCAM_WRITE_DATA) || (dev_op_q == TCAM_WRITE_MASK_VALID))) begin
+      write_failed_q <= 1'b1;
+      write_failed_slot_q <= dev_slot_q;
+    end
+  end
+
+  // A failed move or install is rolled back on its own target, so the move's source stays valid
+  a_rollback_keeps_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_taken && cmd_open_q && write_failed_q
+      |-> (dev_req_index == write_failed_slot_q)
+      && ((dev_req_op == TCAM_INVALIDATE) || (dev_req_op == TCAM_READ)))
+  else begin
+    failures++;
+    $error("device op other than the rollback of the failed write");
+  end
+
   // Follow the answer to a route insert's TRIE_INSERT. Trie requests go out one at a time, so
   // the first response after the request is its answer.
   logic              route_insert_q;
