@@ -707,7 +707,8 @@ module atc_shuf_chk
     $error("move source invalidated before its copy was valid");
   end
 
-  // Follow a write of an insert that failed; its rollback touches only that slot
+  // Follow a write of an insert that failed; its rollback touches only that slot. A plan with
+  // moves is taken once its last move is done, so a move's write counts by move_active.
   logic              write_failed_q;
   logic [SLOT_W-1:0] write_failed_slot_q;
 
@@ -715,10 +716,10 @@ module atc_shuf_chk
     if (!rst_n) begin
       write_failed_q <= 1'b0;
       write_failed_slot_q <= '0;
-    end else if (plan_taken) begin
+    end else if (cpl_taken) begin
       write_failed_q <= 1'b0;
-    end else if (dev_rsp_valid && dev_outstanding_q && dev_rsp_error && cmd_open_q
-                 && (cmd_opcode_q == OPC_INSERT) && !write_failed_q
+    end else if (dev_rsp_valid && dev_outstanding_q && dev_rsp_error && !write_failed_q
+                 && ((cmd_open_q && (cmd_opcode_q == OPC_INSERT)) || move_active)
                  && ((dev_op_q == TCAM_WRITE_DATA) || (dev_op_q == TCAM_WRITE_MASK_VALID))) begin
       write_failed_q <= 1'b1;
       write_failed_slot_q <= dev_slot_q;
@@ -728,7 +729,7 @@ module atc_shuf_chk
   // A failed move or install is rolled back on its own target, so the move's source stays valid
   a_rollback_keeps_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dev_taken && cmd_open_q && write_failed_q
+      dev_taken && write_failed_q
       |-> (dev_req_index == write_failed_slot_q)
       && ((dev_req_op == TCAM_INVALIDATE) || (dev_req_op == TCAM_READ)))
   else begin
