@@ -12,8 +12,14 @@ module atc_shuf_formal
     input logic rst_n
 );
 
-  // An op taken in cycle t is answered to its requester in t+2+L
+  // An op taken in cycle t is answered to its requester in t+2+L. The move tasks answer in
+  // t+2: the engine waits for each response and counts no latency on the move path, so the
+  // shorter answer only shortens the traces.
+`ifdef MOVE_ENV
+  localparam int RSP_DELAY = 2;
+`else
   localparam int RSP_DELAY = DEVICE_LATENCY_MAX + 2;
+`endif
 
   // Every input of the engine that is not driven here is free in every cycle
   atc_plan_if #(
@@ -167,6 +173,64 @@ module atc_shuf_formal
     end
   end
 
+`ifdef MOVE_ENV
+  // Run inserts with moves only, and let the neighbours answer at once: the shadow, trie and
+  // free map take every request and answer the cycle after, completions and fault records are
+  // taken at once, the region settings hold, and no repair is asked for. The bus grants,
+  // device errors, q_busy and the rest of the plan stay free. These inputs are driven rather
+  // than assumed, so that synthesis removes the flush and repair logic before the proof.
+  logic entry_taken_q;
+  logic trie_taken_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_taken_q <= 1'b0;
+      trie_taken_q  <= 1'b0;
+    end else begin
+      entry_taken_q <= shadow.entry_req_valid && shadow.entry_req_ready;
+      trie_taken_q  <= trie.req_valid && trie.req_ready;
+    end
+  end
+
+  assign repair.req_valid = 1'b0;
+  assign plan.opcode = OPC_INSERT;
+  assign plan.reason = RSN_OK;
+  assign plan.acl = 1'b0;
+  assign cpl.ready = 1'b1;
+  assign fault.rec_ready = 1'b1;
+  assign shadow.entry_req_ready = 1'b1;
+  assign shadow.handle_req_ready = 1'b1;
+  assign free.req_ready = 1'b1;
+  assign shadow.entry_rsp_valid = entry_taken_q;
+  assign trie.req_ready = 1'b1;
+  assign trie.rsp_valid = trie_taken_q;
+
+  atc_region_cfg_t [REGION_COUNT-1:0] cfg_q;
+  logic [REGION_COUNT-1:0] degraded_q;
+  logic [REGION_COUNT-1:0] fail_closed_q;
+
+  // Hold the region settings from the first cycle
+  always_ff @(posedge clk) begin
+    cfg_q <= region.cfg;
+    degraded_q <= region.degraded;
+    fail_closed_q <= region.fail_closed;
+  end
+
+  always_comb begin
+    if (!first_cycle) begin
+      assume ((region.cfg == cfg_q) && (region.degraded == degraded_q) &&
+              (region.fail_closed == fail_closed_q));
+    end
+    if (rst_n) begin
+      assume ((plan.move_count != '0) && (plan.move_count <= MOVE_COUNT_W'(2)));
+`ifdef COVER
+      // Let the covers grant the bus at once, with no slot in quarantine and one move a command
+      assume (dev.req_ready && !free.q_busy && (plan.move_count == MOVE_COUNT_W'(1)));
+`endif
+    end
+  end
+`endif
+
   // Follow the command in execution, from plan hand-over to completion, and its device ops
   logic                      insert_q;
   logic                      written_valid_q;
@@ -226,6 +290,31 @@ module atc_shuf_formal
     end
   end
 
+  // Follow a write of an insert that failed and the rollback behind it
+  localparam int ATTEMPT_W = $clog2(INVALIDATE_ATTEMPTS + 1);
+
+  logic                 write_failed_q;
+  logic [   SLOT_W-1:0] write_failed_slot_q;
+  logic [ATTEMPT_W-1:0] rollback_attempts_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_dut.plan_start) begin
+      write_failed_q <= 1'b0;
+      write_failed_slot_q <= '0;
+      rollback_attempts_q <= '0;
+    end else begin
+      if (dev.rsp_valid && dev.rsp_error && insert_q && !write_failed_q &&
+          ((last_op_q == TCAM_WRITE_DATA) || (last_op_q == TCAM_WRITE_MASK_VALID))) begin
+        write_failed_q <= 1'b1;
+        write_failed_slot_q <= last_slot_q;
+      end
+      if (dev_taken && write_failed_q && (dev.req_op == TCAM_INVALIDATE) &&
+          (rollback_attempts_q != ATTEMPT_W'(INVALIDATE_ATTEMPTS))) begin
+        rollback_attempts_q <= rollback_attempts_q + 1'b1;
+      end
+    end
+  end
+
   // Properties
   always_comb begin
     if (!first_cycle && rst_n) begin
@@ -252,12 +341,28 @@ module atc_shuf_formal
         assert (committed_q && (!source_valid_q || (dev.req_index == source_slot_q)));
       end
 
+      // After a failed write of an insert, only the failed slot is read or invalidated, so a
+      // rollback leaves the move's source valid
+      if (dev_taken && insert_q && write_failed_q) begin
+        a_rollback_keeps_source :
+        assert ((dev.req_index == write_failed_slot_q) &&
+                ((dev.req_op == TCAM_INVALIDATE) || (dev.req_op == TCAM_READ)));
+      end
+
 `ifdef COVER
       // Reach a WRITE_MASK_VALID and a move's source INVALIDATE within an insert
       c_mask_write : cover (dev_taken && (dev.req_op == TCAM_WRITE_MASK_VALID) && insert_q);
       c_move_source :
       cover (dev_taken && (dev.req_op == TCAM_INVALIDATE) && insert_q &&
                              written_valid_q && (dev.req_index != written_slot_q));
+
+`ifdef MOVE_ENV
+      // Complete an insert whose move failed on a write of its target, after every INVALIDATE
+      // attempt of the rollback
+      c_rollback_every_retry :
+      cover (cpl.valid && insert_q && write_failed_q && u_dut.moves_valid_q &&
+             (u_dut.moves_done == '0) && (rollback_attempts_q == ATTEMPT_W'(INVALIDATE_ATTEMPTS)));
+`endif
 `endif
     end
   end
