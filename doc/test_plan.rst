@@ -373,6 +373,14 @@ command unless noted.
        submit to completion are logged.
      - 1, 2, 3, 4
      - R11
+   * - test_move_cycles
+     - The /0 insert of test_chain_shift_down_ipv4 and of test_ipv6_chain_129,
+       at L = 12 with the scrub running. For every cycle of each move loop it
+       logs what the update engine waited for (a response, the bus, a
+       quarantine, the commit of the move before, the release into the
+       quarantine or a shadow read) and the reserved slots per move.
+     - 1, 2, 3, 4
+     -
    * - test_search_moved_key_every_cycle
      - In four five-slot route regions, a /4 goes in over a /8, /16, /24 and
        /32 chain with four moves, and only one chain member is searched, a
