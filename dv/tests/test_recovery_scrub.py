@@ -338,7 +338,7 @@ async def test_degraded_mismatch_reported_once(dut):
 async def test_scrub_unreadable_shadow(dut):
     """Uncorrectable shadow entries of a live and a free route slot: the scrub
     cannot compare them and reports each with SCRUB_UNREADABLE, not with a
-    mismatch or a repair. The region is degraded (ECC_SHADOW) and a flush
+    mismatch. The repair it is handed finishes SKIPPED. The region is degraded (ECC_SHADOW) and a flush
     recovers it."""
     bench = FaultBench(dut, "test_scrub_unreadable_shadow", latency=5, seed=316, budget=3_000_000)
     env = bench.env
@@ -360,8 +360,10 @@ async def test_scrub_unreadable_shadow(dut):
         bench.expect(unreadable, f"slot {slot}: no SCRUB_UNREADABLE record")
         bench.expect(all(r.region == ROUTE.region for r in unreadable if r.region_valid),
                      f"slot {slot}: SCRUB_UNREADABLE records {[str(r) for r in unreadable]}")
-        other = [str(r) for r in records if r.slot == slot
-                 and r.code in (FaultCode.SCRUB_MISMATCH, FaultCode.SCRUB_REPAIR)]
+        # The repair that follows reads the entry again and must give up on it
+        other = [str(r) for r in records if r.slot == slot and (
+            r.code == FaultCode.SCRUB_MISMATCH
+            or (r.code == FaultCode.SCRUB_REPAIR and r.detail != RepairOutcome.SKIPPED))]
         bench.expect(not other, f"slot {slot}: compared although unreadable: {other}")
     bench.expect(any(r.code == FaultCode.ECC_SHADOW for r in records), "no ECC_SHADOW record")
     status = await env.region_status(ROUTE.region)
