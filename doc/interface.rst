@@ -809,7 +809,10 @@ Where requests meet on one resource, the outcome is:
      - The command's write wins. The write-back is a locked read, correct and
        write, or is dropped when the word was written after the scrub read it.
    * - Scrub repair and a command
-     - A repair runs between commands, never inside one.
+     - A repair runs between commands, never inside one. It starts only when
+       no command is in the execute stage, and while a repair is requested or
+       running the next command waits to enter the stage. A command already in
+       the stage, including its planning, finishes first.
    * - A FLUSH_REGION and later commands or a region disable
      - Commands behind the flush execute after its completion. A disable of
        the region is refused while the flush is in the execute stage.

@@ -163,8 +163,8 @@ module atc_check_state
       (region.cfg[held_region].size != decode_size_q);
 
   // Enter the execute stage once it is empty and the decode still holds
-  assign entry = rst_n && (step_q == STEP_IDLE) && held_valid && (decode_q == DECODE_READY) &&
-      !decode_stale;
+  assign entry = rst_n && (step_q == STEP_IDLE) && !exec.hold && held_valid &&
+      (decode_q == DECODE_READY) && !decode_stale;
   assign held_ready = entry;
 
   // Decode the held descriptor one step a cycle

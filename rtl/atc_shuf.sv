@@ -88,6 +88,7 @@ module atc_shuf
   logic plan_moves;
   logic cpl_taken;
   logic repair_taken;
+  logic repair_allow;
 
   // Trie insert of a route rule, answered while the moves and install run
   logic rollback_sent_q;
@@ -144,14 +145,14 @@ module atc_shuf
   logic [REGION_W-1:0] stuck_region;
   logic stuck_record;
 
-  assign plan_start = (state_q == SHUF_IDLE) && plan.valid && !repair.req_valid && rst_n;
+  assign plan_start = (state_q == SHUF_IDLE) && plan.valid && rst_n;
   assign plan_moves = (plan.opcode == OPC_INSERT) && (plan.reason == RSN_OK) && (plan.move_count != '0);
   assign cpl_taken = cpl.valid && cpl.ready;
   assign repair_taken = repair.req_valid && repair.req_ready;
   assign wait_over = (wait_count_q == WAIT_W'(LOOKUP_WAIT));
 
-  // Start a plan only in idle, and let a waiting repair go first. The move list is read while
-  // the plan is offered, so a plan with moves is taken once its last move is done.
+  // Start a plan only in idle. The move list is read while the plan is offered, so a plan with
+  // moves is taken once its last move is done.
   assign plan.ready = rst_n && ((plan_start && !plan_moves) || ((state_q == SHUF_MOVES) && move_done));
 
   // Command sequence
@@ -485,7 +486,7 @@ module atc_shuf
       .move_src                 (plan.move_src),
       .flush_start              (flush_start),
       .flush_region             (plan.region),
-      .repair_allow             (state_q == SHUF_IDLE),
+      .repair_allow             (repair_allow),
       .stuck_post               (stuck_post),
       .cmd_busy                 (busy_q),
       .work_slot                (work_slot_q),
@@ -553,6 +554,11 @@ module atc_shuf
 
   assign cpl.valid = (state_q == SHUF_COMPLETE) && rst_n;
   assign exec.done = exec_done_q;
+
+  // Keep the next command out of the execute stage while a repair waits or runs. The planner
+  // and the repair share the free map, so a repair starts only once the stage is empty.
+  assign exec.hold = repair.req_valid || repair_active;
+  assign repair_allow = (state_q == SHUF_IDLE) && !exec.busy;
 
   // Fault records, events and region closing
   atc_shuf_report #(

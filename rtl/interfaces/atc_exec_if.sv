@@ -7,9 +7,10 @@ interface atc_exec_if
   logic                busy;
   logic [REGION_W-1:0] region;
   logic                done;
+  logic                hold;
 
-  modport check(output busy, output region, input done);
-  modport shuf(output done);
+  modport check(output busy, output region, input done, input hold);
+  modport shuf(input busy, output done, output hold);
   modport csr(input busy, input region);
 
 endinterface

@@ -409,6 +409,7 @@ module tb_atc_check;
     int countdown;
     cmd.ready = 1'b0;
     exec.done = 1'b0;
+    exec.hold = 1'b0;
     in_flight = 1'b0;
     countdown = 0;
     forever begin

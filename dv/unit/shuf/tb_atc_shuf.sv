@@ -72,6 +72,21 @@ module tb_atc_shuf #(
   ) plan ();
   atc_cpl_if cpl ();
   atc_exec_if exec ();
+
+  // Hold the execute stage busy from a plan's offer to its done, as the check stage does
+  logic exec_in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      exec_in_flight <= 1'b0;
+    end else if (exec.done) begin
+      exec_in_flight <= 1'b0;
+    end else if (plan.valid) begin
+      exec_in_flight <= 1'b1;
+    end
+  end
+
+  assign exec.busy = plan.valid || exec_in_flight;
   atc_region_if region ();
   atc_dev_if #(
       .SLOT_COUNT(SC),
@@ -811,6 +826,7 @@ module tb_atc_shuf #(
 
   // Drive the plan fields of a command
   task automatic drive_plan(input cmd_t c);
+    while (exec.hold === 1'b1) @(negedge clk);
     plan.valid = 1'b1;
     plan.index = CMD_INDEX_W'(plan_count + 7);
     plan.opcode = c.opcode;
