@@ -71,32 +71,21 @@ module atc_plan
   logic                           target_ready;
   logic        [     BOUND_W-1:0] target_slot;
 
-  // Window, clipped to the region, and the split between the two searches
+  // Exclusive window and the region's bounds
   logic                           window_lo_valid_q;
   logic        [      SLOT_W-1:0] window_lo_q;
   logic                           window_hi_valid_q;
   logic        [      SLOT_W-1:0] window_hi_q;
-  logic        [     BOUND_W-1:0] region_first;
-  logic        [     BOUND_W-1:0] region_end;
   logic        [     BOUND_W-1:0] region_end_q;
   logic        [     BOUND_W-1:0] command_end;
-  logic        [     BOUND_W-1:0] clip_lo;
-  logic        [     BOUND_W-1:0] clip_end;
-  logic        [     BOUND_W-1:0] split;
-  logic        [     BOUND_W-1:0] clip_lo_q;
-  logic        [     BOUND_W-1:0] clip_end_q;
-  logic        [     BOUND_W-1:0] split_q;
 
   // Free slot searches on both sides of a base, first from the target during the walk
-  logic                           find_start;
-  logic        [     BOUND_W-1:0] find_start_base;
   logic                           find_req_valid;
   logic        [      SLOT_W-1:0] find_req_lo;
   logic        [      SLOT_W-1:0] find_req_hi;
   logic                           find_req_first;
   logic                           find_busy;
   logic                           find_done;
-  logic        [     BOUND_W-1:0] find_base;
   logic                           find_up_found;
   logic        [      SLOT_W-1:0] find_up_slot;
   logic                           find_down_found;
@@ -173,65 +162,26 @@ module atc_plan
     end
   end
 
-  // Clip the exclusive window to the region, as a first slot and an end
-  always_comb begin
-    logic [BOUND_W-1:0] window_first;
-    logic [BOUND_W-1:0] window_end;
-    region_first = BOUND_W'(base_q);
-    region_end = region_end_q;
-    window_first = window_lo_valid_q ? BOUND_W'(window_lo_q) + 1'b1 : region_first;
-    window_end = window_hi_valid_q ? BOUND_W'(window_hi_q) : region_end;
-    clip_lo = (window_first > region_first) ? window_first : region_first;
-    clip_end = (window_end < region_end) ? window_end : region_end;
-    if (clip_end < clip_lo) begin
-      clip_end = clip_lo;
-    end
-  end
-
-  // Split the window at the clamped target, searching up from it and down below it
-  always_comb begin
-    if (target_slot < clip_lo) begin
-      split = clip_lo;
-    end else if (target_slot > clip_end) begin
-      split = clip_end;
-    end else begin
-      split = target_slot;
-    end
-  end
-
-  // Search from the target while the trie walks, and again from the split if a free slot
-  // lies between the two, where it could change either answer
-  assign find_start = ((state == P_WALK_WAIT) && target_ready && !find_busy && !find_done &&
-                       (target_slot >= region_first) && (target_slot < region_end)) ||
-      ((state == P_FIND) && ((!find_busy && !find_done) ||
-                             (find_done && !find_uncorrectable && !find_usable)));
-  assign find_start_base = (state == P_FIND) ? split_q : target_slot;
-
-  always_comb begin
-    if (find_base < split_q) begin
-      find_usable = !find_up_found || (BOUND_W'(find_up_slot) >= split_q);
-    end else if (find_base > split_q) begin
-      find_usable = !find_down_found || (BOUND_W'(find_down_slot) < split_q);
-    end else begin
-      find_usable = 1'b1;
-    end
-  end
-
-  assign find_up_placed   = find_up_found && (BOUND_W'(find_up_slot) < clip_end_q);
-  assign find_down_placed = find_down_found && (BOUND_W'(find_down_slot) >= clip_lo_q);
-
-  atc_plan_find #(
+  // Clip the window, and search for free slots on both sides of the target
+  atc_plan_window #(
       .SLOT_COUNT(SLOT_COUNT),
       .BOUND_W   (BOUND_W)
-  ) u_find (
+  ) u_window (
       .clk              (clk),
       .rst_n            (rst_n),
       .clear            (cmd.valid && cmd.ready),
       .cancel           (state == P_OUTPUT),
-      .start            (find_start),
-      .start_base       (find_start_base),
-      .region_first     (region_first),
-      .region_end       (region_end),
+      .walk_wait        (state == P_WALK_WAIT),
+      .clip_step        (state == P_CLIP),
+      .find_step        (state == P_FIND),
+      .region_first     (BOUND_W'(base_q)),
+      .region_end       (region_end_q),
+      .target_ready     (target_ready),
+      .target_slot      (target_slot),
+      .window_lo_valid  (window_lo_valid_q),
+      .window_lo        (window_lo_q),
+      .window_hi_valid  (window_hi_valid_q),
+      .window_hi        (window_hi_q),
       .req_valid        (find_req_valid),
       .req_ready        (free.req_ready),
       .req_lo           (find_req_lo),
@@ -243,12 +193,14 @@ module atc_plan
       .rsp_uncorrectable(free.rsp_uncorrectable),
       .busy             (find_busy),
       .done             (find_done),
-      .base             (find_base),
+      .usable           (find_usable),
+      .uncorrectable    (find_uncorrectable),
       .up_found         (find_up_found),
       .up_slot          (find_up_slot),
+      .up_placed        (find_up_placed),
       .down_found       (find_down_found),
       .down_slot        (find_down_slot),
-      .uncorrectable    (find_uncorrectable)
+      .down_placed      (find_down_placed)
   );
 
   // Route descendants share the list with the ancestors, from the top down
@@ -291,9 +243,6 @@ module atc_plan
       window_lo_q <= '0;
       window_hi_valid_q <= 1'b0;
       window_hi_q <= '0;
-      clip_lo_q <= '0;
-      clip_end_q <= '0;
-      split_q <= '0;
       up_found_q <= 1'b0;
       up_slot_q <= '0;
       down_found_q <= 1'b0;
@@ -406,9 +355,6 @@ module atc_plan
 
         P_CLIP: begin
           if (target_ready) begin
-            clip_lo_q <= clip_lo;
-            clip_end_q <= clip_end;
-            split_q <= split;
             state <= P_FIND;
           end
         end

@@ -37,6 +37,7 @@ rtl/atc_free.sv
 rtl/atc_plan_target.sv
 rtl/atc_plan_list.sv
 rtl/atc_plan_find.sv
+rtl/atc_plan_window.sv
 rtl/atc_plan.sv
 rtl/atc_shuf_ops.sv
 rtl/atc_shuf_commit.sv

@@ -3,6 +3,7 @@
 rtl/atc_plan_target.sv
 rtl/atc_plan_list.sv
 rtl/atc_plan_find.sv
+rtl/atc_plan_window.sv
 rtl/atc_plan.sv
 rtl/check/atc_plan_chk.sv
 rtl/check/atc_plan_bind.sv

@@ -254,10 +254,10 @@ module tb_atc_plan;
   // Count how the free slot searches sent from the target during the walk were used: as they
   // were, from a split beside the target, or sent again from the split
   always @(posedge clk) begin
-    if (rst_n && u_plan.find_start && u_plan.find_done) finds_again <= finds_again + 1;
+    if (rst_n && u_plan.u_window.find_start && u_plan.find_done) finds_again <= finds_again + 1;
     if (rst_n && plan.valid && plan.ready && (plan.opcode == OPC_INSERT) &&
         (plan.reason == RSN_OK) && !plan.acl) begin
-      if (u_plan.find_base != u_plan.split_q) begin
+      if (u_plan.u_window.find_base != u_plan.u_window.split_q) begin
         finds_shifted <= finds_shifted + 1;
       end else begin
         finds_at_target <= finds_at_target + 1;
