@@ -33,7 +33,6 @@ module atc_cmdq_cpl
 );
 
   localparam int BEAT_W = $clog2(DESC_BEATS);
-  localparam int ENTRY_SHIFT = $clog2(DESC_W / 8);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(DESC_BEATS - 1);
 
   // Ring state
@@ -42,7 +41,7 @@ module atc_cmdq_cpl
   logic [RING_INDEX_W-1:0] wrap_mask;
   logic [RING_INDEX_W-1:0] pending;
   logic                    room;
-  logic [RING_INDEX_W-1:0] entry;
+  logic [  AXI_ADDR_W-1:0] entry_addr;
 
   // Write in progress
   logic                    can_write;
@@ -62,7 +61,15 @@ module atc_cmdq_cpl
   assign wrap_mask = (ring_size << 1) - RING_INDEX_W'(1);
   assign pending = (cpl_prod - cpl_cons) & wrap_mask;
   assign room = pending < ring_size;
-  assign entry = cpl_prod & (ring_size - RING_INDEX_W'(1));
+
+  atc_cmdq_addr u_addr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .base     (cpl_base),
+      .log2_size(cpl_log2_size),
+      .index    (cpl_prod),
+      .addr     (entry_addr)
+  );
 
   // Take a completion only when it can be written at once
   assign can_write = !active && !advance && cpl_enable && !halted && !quiesce && room;
@@ -97,7 +104,7 @@ module atc_cmdq_cpl
         aw_valid_q <= 1'b1;
         w_valid_q <= 1'b1;
         beat <= '0;
-        aw_addr <= cpl_base + (AXI_ADDR_W'(entry) << ENTRY_SHIFT);
+        aw_addr <= entry_addr;
         write_index <= cpl_prod;
       end
       if (aw_valid_q && aw_ready) begin

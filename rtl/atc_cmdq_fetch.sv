@@ -37,7 +37,6 @@ module atc_cmdq_fetch
   localparam int BUFFER_W = $clog2(FETCH_DEPTH);
   localparam int ALLOC_W = BUFFER_W + 1;
   localparam int BEAT_W = $clog2(DESC_BEATS);
-  localparam int ENTRY_SHIFT = $clog2(DESC_W / 8);
   localparam logic [ALLOC_W-1:0] ALLOC_FULL = ALLOC_W'(FETCH_DEPTH);
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(DESC_BEATS - 1);
   localparam logic [AXI_ID_W-1:0] FETCH_ID = '0;
@@ -50,7 +49,7 @@ module atc_cmdq_fetch
   logic [RING_INDEX_W-1:0]                   fetch_ptr;
   logic [RING_INDEX_W-1:0]                   ring_size;
   logic [RING_INDEX_W-1:0]                   wrap_mask;
-  logic [RING_INDEX_W-1:0]                   entry;
+  logic [  AXI_ADDR_W-1:0]                   entry_addr;
   logic                                      can_fetch;
   logic                                      load_request;
   logic                                      request_done;
@@ -85,7 +84,15 @@ module atc_cmdq_fetch
   // Decode ring size
   assign ring_size = RING_INDEX_W'(1) << cmd_log2_size;
   assign wrap_mask = (ring_size << 1) - RING_INDEX_W'(1);
-  assign entry = fetch_ptr & (ring_size - RING_INDEX_W'(1));
+
+  atc_cmdq_addr u_addr (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .base     (cmd_base),
+      .log2_size(cmd_log2_size),
+      .index    (fetch_ptr),
+      .addr     (entry_addr)
+  );
 
   // Start a fetch while the ring holds unfetched entries and a buffer is free
   assign can_fetch = cmd_enable && cmd_enable_q && fetch_allowed && fetch_ptr != cmd_prod &&
@@ -109,7 +116,7 @@ module atc_cmdq_fetch
       end
       if (load_request) begin
         ar_valid_q <= 1'b1;
-        ar_addr <= cmd_base + (AXI_ADDR_W'(entry) << ENTRY_SHIFT);
+        ar_addr <= entry_addr;
         alloc_slot <= alloc_slot + BUFFER_W'(1);
       end else if (ar_ready) begin
         ar_valid_q <= 1'b0;

@@ -7,6 +7,7 @@ rtl/atc_csr_ctrl.sv
 rtl/atc_csr_region.sv
 rtl/atc_csr_fault.sv
 rtl/atc_csr.sv
+rtl/atc_cmdq_addr.sv
 rtl/atc_cmdq_fetch.sv
 rtl/atc_cmdq_cpl.sv
 rtl/atc_cmdq.sv

@@ -1,5 +1,6 @@
 -f rtl/atc_base.f
 -f rtl/ram/atc_ram_models.f
+rtl/atc_cmdq_addr.sv
 rtl/atc_cmdq_fetch.sv
 rtl/atc_cmdq_cpl.sv
 rtl/atc_cmdq.sv

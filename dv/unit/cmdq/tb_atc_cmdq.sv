@@ -4,7 +4,7 @@ module tb_atc_cmdq;
   import atc_pkg::*;
 
   localparam logic [63:0] CMD_BASE = 64'h0000_0001_2345_6780;
-  localparam logic [63:0] CPL_BASE = 64'h0000_0002_0000_0000;
+  localparam logic [63:0] CPL_BASE = 64'h0000_01FF_FFFF_FFC0;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int PHASE_LIMIT = 60000;
 
