@@ -31,3 +31,7 @@ SYNTH_RUN = $(SYNTH) tools/synth.tcl top=$(TOP) reset=$(RESET) files=$(RTL_FILES
 SYNTH_REPORT = $(PYTHON) tools/synth_report.py
 
 TOOL_VERSIONS := poppy gatesyn laypnr eqcheck
+
+# Netlist runs: the kit's cell models without their delays and timing checks
+SIM_NETLIST_ARGS = -nospecify
+SIM_TIMESCALE_ARGS = --timescale 1ns/1ps
