@@ -74,6 +74,8 @@ module atc_csr_fault
   logic                                           push;
   logic                                           pop;
   logic                                           drop_full;
+  logic                                           drop_full_q;
+  logic       [  UNIT_COUNT-1:0]                  unit_drop_q;
   logic       [  DROP_SUM_W-1:0]                  drop_sum;
   logic       [   COUNTER_W-1:0]                  overflow;
   atc_fault_t                                     head_rec;
@@ -208,10 +210,22 @@ module atc_csr_fault
   assign drop_full = grant_any && !push;
   assign record_queued = push;
 
+  // Register the drops before they are counted, since a unit's drop can come late
+  // in the cycle from a RAM read. A clear then keeps the drops of the cycle before its own.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_full_q <= 1'b0;
+      unit_drop_q <= '0;
+    end else begin
+      drop_full_q <= drop_full;
+      unit_drop_q <= unit_drop;
+    end
+  end
+
   always_comb begin
-    drop_sum = DROP_SUM_W'(drop_full);
+    drop_sum = DROP_SUM_W'(drop_full_q);
     for (int u = 0; u < UNIT_COUNT; u++) begin
-      drop_sum = drop_sum + DROP_SUM_W'(unit_drop[u]);
+      drop_sum = drop_sum + DROP_SUM_W'(unit_drop_q[u]);
     end
   end
 
