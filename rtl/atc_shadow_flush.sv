@@ -88,6 +88,9 @@ module atc_shadow_flush
   logic                          entry_clear_q;
   logic         [    SLOT_W-1:0] entry_clear_slot_q;
   logic                          rebuild_write;
+  logic                          rebuild_q;
+  logic         [  HANDLE_W-1:0] rebuild_handle_q;
+  logic         [    SLOT_W-1:0] rebuild_slot_q;
 
   // Take the region's range, clipped to the slots that exist
   always_comb begin
@@ -126,8 +129,22 @@ module atc_shadow_flush
   assign action_write = entry_issue && slot_in_range;
   assign action_slot = slot_next_q;
 
-  // A valid entry outside the range with clean words names its handle again
+  // A valid entry outside the range with clean words names its handle again. Write the
+  // handle a cycle after the entry read, since the read, its decode and the handle
+  // write missed the clock in one cycle.
   assign rebuild_write = entry_read_q && (entry_uncorrectable == '0) && entry_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rebuild_q <= 1'b0;
+      rebuild_handle_q <= '0;
+      rebuild_slot_q <= '0;
+    end else begin
+      rebuild_q <= rebuild_write;
+      rebuild_handle_q <= entry_handle;
+      rebuild_slot_q <= entry_read_slot_q;
+    end
+  end
 
   // Drive the entry RAM
   always_comb begin
@@ -141,15 +158,15 @@ module atc_shadow_flush
   always_comb begin
     map_t rebuilt;
     rebuilt.mapped = 1'b1;
-    rebuilt.slot = entry_read_slot_q;
-    handle_req = handle_clear_q || handle_read || rebuild_write;
-    handle_write = handle_clear_q || rebuild_write;
+    rebuilt.slot = rebuild_slot_q;
+    handle_req = handle_clear_q || handle_read || rebuild_q;
+    handle_write = handle_clear_q || rebuild_q;
     handle_index = handle_next_q;
     handle_wdata = '0;
     if (handle_clear_q) begin
       handle_index = handle_clear_index_q;
-    end else if (rebuild_write) begin
-      handle_index = entry_handle;
+    end else if (rebuild_q) begin
+      handle_index = rebuild_handle_q;
       handle_wdata = rebuilt;
     end
   end
@@ -235,7 +252,7 @@ module atc_shadow_flush
         end
 
         F_ENTRIES: begin
-          if (slot_issued_q && !entry_read_q && !entry_clear_q) begin
+          if (slot_issued_q && !entry_read_q && !entry_clear_q && !rebuild_q) begin
             state <= F_DONE;
           end
         end

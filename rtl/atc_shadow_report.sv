@@ -43,6 +43,9 @@ module atc_shadow_report
   logic       [  INCREMENT_W-1:0]                  corrected_increment;
   logic       [  INCREMENT_W-1:0]                  uncorrectable_increment;
   logic       [  INCREMENT_W-1:0]                  drop_increment;
+  logic       [  INCREMENT_W-1:0]                  corrected_increment_q;
+  logic       [  INCREMENT_W-1:0]                  uncorrectable_increment_q;
+  logic       [  INCREMENT_W-1:0]                  drop_increment_q;
   logic       [    PENDING_W-1:0]                  corrected_pending_q;
   logic       [    PENDING_W-1:0]                  uncorrectable_pending_q;
   logic       [    PENDING_W-1:0]                  drop_pending_q;
@@ -81,6 +84,20 @@ module atc_shadow_report
     end
   end
 
+  // Register the increments before the tallies, since the ECC flags come late in the
+  // cycle from the RAM reads. The half-range hold leaves room for the extra cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      corrected_increment_q <= '0;
+      uncorrectable_increment_q <= '0;
+      drop_increment_q <= '0;
+    end else begin
+      corrected_increment_q <= corrected_increment;
+      uncorrectable_increment_q <= uncorrectable_increment;
+      drop_increment_q <= drop_increment;
+    end
+  end
+
   // Drain each tally one strobe per cycle
   function automatic logic [PENDING_W:0] tally(logic [PENDING_W-1:0] pending,
                                                logic [INCREMENT_W-1:0] increment);
@@ -93,12 +110,12 @@ module atc_shadow_report
   endfunction
 
   assign {corrected_strobe, corrected_pending_next} = tally(
-      corrected_pending_q, corrected_increment
+      corrected_pending_q, corrected_increment_q
   );
   assign {uncorrectable_strobe, uncorrectable_pending_next} = tally(
-      uncorrectable_pending_q, uncorrectable_increment
+      uncorrectable_pending_q, uncorrectable_increment_q
   );
-  assign {drop_strobe, drop_pending_next} = tally(drop_pending_q, drop_increment);
+  assign {drop_strobe, drop_pending_next} = tally(drop_pending_q, drop_increment_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
