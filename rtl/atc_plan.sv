@@ -33,6 +33,7 @@ module atc_plan
     P_BAND_REQ,
     P_BAND_WAIT,
     P_CLIP,
+    P_SPLIT,
     P_FIND,
     P_COST,
     P_SCAN,
@@ -173,6 +174,7 @@ module atc_plan
       .cancel           (state == P_OUTPUT),
       .walk_wait        (state == P_WALK_WAIT),
       .clip_step        (state == P_CLIP),
+      .split_step       (state == P_SPLIT),
       .find_step        (state == P_FIND),
       .region_first     (BOUND_W'(base_q)),
       .region_end       (region_end_q),
@@ -354,6 +356,10 @@ module atc_plan
         end
 
         P_CLIP: begin
+          state <= P_SPLIT;
+        end
+
+        P_SPLIT: begin
           if (target_ready) begin
             state <= P_FIND;
           end
@@ -522,7 +528,7 @@ module atc_plan
         end
 
         P_OUTPUT: begin
-          if (plan.ready) begin
+          if (plan.ready && !find_busy) begin
             state <= P_IDLE;
           end
         end
@@ -610,7 +616,7 @@ module atc_plan
         free.req_valid = rst_n;
         free.req_op = FREE_BAND_WINDOW;
       end
-      P_WALK_REQ, P_WALK_WAIT, P_CLIP, P_FIND, P_OUTPUT, P_IDLE: begin
+      P_WALK_REQ, P_WALK_WAIT, P_CLIP, P_SPLIT, P_FIND, P_OUTPUT, P_IDLE: begin
         free.req_valid = find_req_valid;
       end
       P_NEXT_REQ: begin
@@ -635,8 +641,9 @@ module atc_plan
   // Quarantine state is not needed for planning
   assign free.q_slot = '0;
 
-  // Plan output
-  assign plan.valid = rst_n && (state == P_OUTPUT);
+  // Offer the plan once the cancelled searches have answered, so that no request of this
+  // command reaches the free map after its plan
+  assign plan.valid = rst_n && (state == P_OUTPUT) && !find_busy;
   assign plan.index = index_q;
   assign plan.opcode = opcode_q;
   assign plan.reason = reason_q;

@@ -15,6 +15,7 @@ module atc_plan_window
     input logic cancel,
     input logic walk_wait,
     input logic clip_step,
+    input logic split_step,
     input logic find_step,
 
     // Region, spread target and the exclusive window of the command
@@ -77,12 +78,14 @@ module atc_plan_window
     end
   end
 
-  // Split the window at the clamped target, searching up from it and down below it
+  // Split the window at the clamped target, searching up from it and down below it. The
+  // split is taken from the registered clip a cycle later, because the clip and the
+  // split together missed the clock.
   always_comb begin
-    if (target_slot < clip_lo) begin
-      split = clip_lo;
-    end else if (target_slot > clip_end) begin
-      split = clip_end;
+    if (target_slot < clip_lo_q) begin
+      split = clip_lo_q;
+    end else if (target_slot > clip_end_q) begin
+      split = clip_end_q;
     end else begin
       split = target_slot;
     end
@@ -93,10 +96,14 @@ module atc_plan_window
       clip_lo_q <= '0;
       clip_end_q <= '0;
       split_q <= '0;
-    end else if (clip_step && target_ready) begin
-      clip_lo_q <= clip_lo;
-      clip_end_q <= clip_end;
-      split_q <= split;
+    end else begin
+      if (clip_step) begin
+        clip_lo_q <= clip_lo;
+        clip_end_q <= clip_end;
+      end
+      if (split_step && target_ready) begin
+        split_q <= split;
+      end
     end
   end
 
