@@ -71,10 +71,12 @@ module atc_shadow_flush
   logic                          handle_read;
   logic                          handle_read_q;
   logic         [  HANDLE_W-1:0] handle_read_index_q;
-  logic                          handle_clear_q;
-  logic         [  HANDLE_W-1:0] handle_clear_index_q;
-  map_t                          read_map;
-  logic                          read_in_range;
+  logic                          check_q;
+  logic         [  HANDLE_W-1:0] check_index_q;
+  map_t                          check_map_q;
+  logic                          check_uncorrectable_q;
+  logic                          check_in_range;
+  logic                          handle_clear;
 
   // Entry sweep
   logic         [    SLOT_W-1:0] slot_next_q;
@@ -109,13 +111,14 @@ module atc_shadow_flush
   assign rsp_valid = (state == F_DONE);
   assign rsp_rebuilt = rebuilt_q;
 
-  // Decode the handle word read in the previous cycle
-  assign read_map = map_t'(handle_rdata);
-  assign read_in_range = read_map.mapped && (SLOT_END_W'(read_map.slot) >= range_lo_q) &&
-      (SLOT_END_W'(read_map.slot) < range_hi_q);
+  // Check the handle word registered after its read, and clear it in the same cycle.
+  // The range check straight after the read missed the clock.
+  assign check_in_range = check_map_q.mapped &&
+      (SLOT_END_W'(check_map_q.slot) >= range_lo_q) && (SLOT_END_W'(check_map_q.slot) < range_hi_q);
+  assign handle_clear = check_q && (check_uncorrectable_q || check_in_range);
 
   // Read one handle word per cycle, giving way to a clear of the one before
-  assign handle_read = (state == F_HANDLES) && !handle_clear_q && !handle_issued_q && !pause;
+  assign handle_read = (state == F_HANDLES) && !handle_clear && !handle_issued_q && !pause;
 
   // Visit one slot per cycle, giving way to a rewrite of an unreadable entry, and in the range
   // to a shuffler action write, since the bank has one write port
@@ -159,12 +162,12 @@ module atc_shadow_flush
     map_t rebuilt;
     rebuilt.mapped = 1'b1;
     rebuilt.slot = rebuild_slot_q;
-    handle_req = handle_clear_q || handle_read || rebuild_q;
-    handle_write = handle_clear_q || rebuild_q;
+    handle_req = handle_clear || handle_read || rebuild_q;
+    handle_write = handle_clear || rebuild_q;
     handle_index = handle_next_q;
     handle_wdata = '0;
-    if (handle_clear_q) begin
-      handle_index = handle_clear_index_q;
+    if (handle_clear) begin
+      handle_index = check_index_q;
     end else if (rebuild_q) begin
       handle_index = rebuild_handle_q;
       handle_wdata = rebuilt;
@@ -182,8 +185,10 @@ module atc_shadow_flush
       handle_issued_q <= 1'b0;
       handle_read_q <= 1'b0;
       handle_read_index_q <= '0;
-      handle_clear_q <= 1'b0;
-      handle_clear_index_q <= '0;
+      check_q <= 1'b0;
+      check_index_q <= '0;
+      check_map_q <= '0;
+      check_uncorrectable_q <= 1'b0;
       slot_next_q <= '0;
       slot_last_q <= '0;
       slot_issued_q <= 1'b0;
@@ -198,8 +203,10 @@ module atc_shadow_flush
       entry_read_slot_q <= slot_next_q;
 
       // Clear a handle that maps into the range, and rewrite one that cannot be read
-      handle_clear_q <= handle_read_q && (handle_uncorrectable || read_in_range);
-      handle_clear_index_q <= handle_read_index_q;
+      check_q <= handle_read_q;
+      check_index_q <= handle_read_index_q;
+      check_map_q <= map_t'(handle_rdata);
+      check_uncorrectable_q <= handle_uncorrectable;
       if (handle_read_q && handle_uncorrectable) begin
         rebuilt_q <= 1'b1;
       end
@@ -234,7 +241,7 @@ module atc_shadow_flush
 
         // Walk the whole entry RAM only when a handle word has to be rebuilt
         F_HANDLES: begin
-          if (handle_issued_q && !handle_read_q && !handle_clear_q) begin
+          if (handle_issued_q && !handle_read_q && !handle_clear) begin
             if (rebuilt_q) begin
               slot_next_q <= '0;
               slot_last_q <= SLOT_W'(SLOT_COUNT - 1);
