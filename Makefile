@@ -61,6 +61,42 @@ synth:
 	  sta -no_init -exit syn/sta.tcl > $(SYNTH_BUILD)/sta.rpt 2>&1 || { tail -40 $(SYNTH_BUILD)/sta.rpt; echo "FAIL sta"; exit 1; }
 	@$(SYNTH_REPORT) $(SYNTH_BUILD)
 
+# Synthesized netlist in the simulator from unknown state, with the kit's cell
+# models and the SRAM macro models (outside CI). Bound checkers and the RAM
+# backdoor reach into RTL hierarchy, so the netlist runs without them.
+GATE_BUILD := $(BUILD)/gate
+GATE_NETLIST := $(SYNTH_BUILD)/$(TOP).v
+GATE_CELL_MODELS = $(SG13G2_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v \
+  $(SG13G2_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
+GATE_TEST ?= test_moves
+GATE_CASE ?= test_delete_ancestor_reinsert_full_region
+
+.PHONY: gate gate-files gate-xreset gate-test
+gate: gate-xreset gate-test
+
+gate-files:
+	@test -s $(GATE_NETLIST) || { echo "FAIL gate: no netlist in $(GATE_NETLIST), run make synth first"; exit 1; }
+	@for model in $(GATE_CELL_MODELS); do test -s $$model || { echo "FAIL gate: no cell models in $$model"; exit 1; }; done
+	@mkdir -p $(GATE_BUILD)
+	@printf '%s\n' $(abspath $(GATE_NETLIST)) $(GATE_CELL_MODELS) > $(GATE_BUILD)/netlist.f
+	@printf '%s\n' "-f dv/gate/atc_gate_tb.f" "-f $(GATE_BUILD)/netlist.f" > $(GATE_BUILD)/gate_tb.f
+
+gate-xreset: gate-files
+	@echo "netlist from unknown state through reset"
+	@start=$$(date +%s); \
+	  $(SIM) $(SIM_TIMESCALE_ARGS) $(SIM_NETLIST_ARGS) -f $(GATE_BUILD)/netlist.f -f dv/gate/atc_gate_xreset.f \
+	  --top atc_gate_xreset_tb > $(GATE_BUILD)/xreset.log 2>&1 || \
+	  { tail -40 $(GATE_BUILD)/xreset.log; echo "FAIL gate-xreset"; exit 1; }; \
+	  grep -q '^PASS: ' $(GATE_BUILD)/xreset.log || { tail -40 $(GATE_BUILD)/xreset.log; echo "FAIL gate-xreset: no PASS line"; exit 1; }; \
+	  grep '^PASS: ' $(GATE_BUILD)/xreset.log; \
+	  echo "gate-xreset took $$(( $$(date +%s) - start )) s"
+
+gate-test: gate-files
+	@start=$$(date +%s); \
+	  ATC_SIM_ARGS="$(SIM_COCOTB_ARGS) $(SIM_NETLIST_ARGS)" $(PYTHON) dv/run_cocotb.py --module $(GATE_TEST) \
+	  --testcase '$(GATE_CASE)$$' --files $(GATE_BUILD)/gate_tb.f --build $(GATE_BUILD)/$(GATE_TEST) || exit 1; \
+	  echo "gate-test took $$(( $$(date +%s) - start )) s"
+
 # Self-checking tests
 test: test-model test-units test-top
 

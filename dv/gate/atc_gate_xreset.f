@@ -1,0 +1,3 @@
+rtl/atc_pkg.sv
+-f rtl/ram/atc_ram_macros.f
+dv/gate/atc_gate_xreset_tb.sv
