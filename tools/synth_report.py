@@ -95,6 +95,8 @@ def main():
     print(text, end="")
     if estimate_slack < 0:
         fail("the clock is missed by the layout estimate")
+    if checks_slack < 0:
+        fail("the clock is missed with wire loads by fan-out")
     if sta_setup < 0:
         fail("the clock is missed by static timing of the netlist")
 
