@@ -98,7 +98,7 @@ module atc_plan_window
       split_q <= '0;
     end else begin
       if (clip_step) begin
-        clip_lo_q <= clip_lo;
+        clip_lo_q  <= clip_lo;
         clip_end_q <= clip_end;
       end
       if (split_step && target_ready) begin

@@ -29,8 +29,7 @@ module atc_tb_ram_access #(
   // Refuse each request, then answer it so that the test ends
   always @(negedge clk) begin
     if (seq !== done_seq) begin
-      $error("ram access: no backdoor on the netlist (kind %0d, RAM %0d, row %0d)", kind, ram,
-             row);
+      $error("ram access: no backdoor on the netlist (kind %0d, RAM %0d, row %0d)", kind, ram, row);
       done_seq = seq;
     end
   end
