@@ -7,6 +7,7 @@ rtl/atc_csr_ctrl.sv
 rtl/atc_csr_region.sv
 rtl/atc_csr_fault.sv
 rtl/atc_csr.sv
+rtl/atc_cmdq_addr.sv
 rtl/atc_cmdq_fetch.sv
 rtl/atc_cmdq_cpl.sv
 rtl/atc_cmdq.sv
@@ -37,6 +38,7 @@ rtl/atc_free.sv
 rtl/atc_plan_target.sv
 rtl/atc_plan_list.sv
 rtl/atc_plan_find.sv
+rtl/atc_plan_window.sv
 rtl/atc_plan.sv
 rtl/atc_shuf_cmd.sv
 rtl/atc_shuf_ops.sv

@@ -43,3 +43,7 @@ EQUIV_RUN = tools/equiv.sh
 EQUIV_LIBS = $(SYNTH_LIBS)
 
 TOOL_VERSIONS := poppy gatesyn laypnr eqcheck
+
+# Netlist runs: the kit's cell models without their delays and timing checks
+SIM_NETLIST_ARGS = -nospecify
+SIM_TIMESCALE_ARGS = --timescale 1ns/1ps
