@@ -76,7 +76,7 @@ module atc_trie_engine
     ST_IDLE,
     ST_FETCH,
     ST_FETCH_LOAD,
-    ST_ROOT,
+    ST_FETCH_CHECK,
     ST_READ,
     ST_LOAD,
     ST_COMPARE,
@@ -130,6 +130,11 @@ module atc_trie_engine
   logic                                           hi_valid_q;
   logic         [      SLOT_W-1:0]                hi_slot_q;
   logic         [   NODE_ID_W-1:0]                hi_node_q;
+  logic                                           load_uncorrectable_q;
+  logic                                           node_max_valid_q;
+  logic         [      SLOT_W-1:0]                node_max_q;
+  logic                                           below_max_valid_q;
+  logic         [      SLOT_W-1:0]                below_max_q;
 
   // Max-descendant chain
   logic         [      SLOT_W-1:0]                desc_target_q;
@@ -184,8 +189,9 @@ module atc_trie_engine
 
   // Faults
   logic         [   NODE_ID_W-1:0]                read_addr_q;
-  logic                                           read_live;
-  logic                                           read_broken;
+  logic                                           node_live;
+  logic                                           node_broken;
+  logic                                           fetch_keep;
   logic                                           walk_fault;
   logic                                           walk_broken;
 
@@ -312,9 +318,9 @@ module atc_trie_engine
   assign target_found = (end_q == END_EXACT) && (cur_q == target_q) && node_q.is_prefix;
 
   // Take the first entry of the max-descendant chain where the walk stopped
-  assign first_valid = (end_q == END_ABOVE) ? node_max_valid :
-      (end_q == END_EXACT) && below_max_valid;
-  assign first_slot = (end_q == END_ABOVE) ? node_max : below_max;
+  assign first_valid = (end_q == END_ABOVE) ? node_max_valid_q :
+      (end_q == END_EXACT) && below_max_valid_q;
+  assign first_slot = (end_q == END_ABOVE) ? node_max_q : below_max_q;
 
   // Find the node holding the target slot, or after it the next lower maximum
   assign desc_found = node_q.is_prefix && (node_q.slot == desc_target_q) && !desc_skip_q;
@@ -343,15 +349,16 @@ module atc_trie_engine
         read_addr = ((start_op == TRIE_DELETE) || (start_op == TRIE_SET_SLOT)) ?
             start_node : root_id_q[start_region];
       end
-      ST_ROOT: begin
-        read_req = 1'b1;
+      ST_FETCH_CHECK: begin
+        read_req  = !load_uncorrectable_q && fetch_keep && root_valid_q[region_q];
+        read_addr = root_id_q[region_q];
       end
       ST_COMPARE: begin
-        read_req  = next_read;
+        read_req  = next_read && !node_broken;
         read_addr = node_q.child[cmp_key_bit];
       end
       ST_DESC_CHECK: begin
-        read_req  = desc_continue && desc_child_valid && !depth_full;
+        read_req  = desc_continue && desc_child_valid && !depth_full && !node_broken;
         read_addr = node_q.child[desc_pick];
       end
       ST_PATH: begin
@@ -363,16 +370,22 @@ module atc_trie_engine
     endcase
   end
 
-  // Check every node reached from a root: it must be live and of the walked region
-  assign read_live = read_node.is_prefix || (&read_node.child_valid);
-  assign read_broken = read_uncorrectable || !read_live || (read_node.region != region_q);
-  assign walk_fault = (((state_q == ST_LOAD) || (state_q == ST_DESC_LOAD)) && read_broken) ||
-      ((state_q == ST_FETCH_LOAD) && read_uncorrectable);
+  // Check every node reached from a root a cycle after its load: it must be live and of the
+  // walked region. The check waits for the node register because the RAM's decoded output
+  // leaves no time for it.
+  assign node_live = node_q.is_prefix || (&node_q.child_valid);
+  assign node_broken = load_uncorrectable_q || !node_live || (node_q.region != region_q);
+  assign walk_fault = (((state_q == ST_COMPARE) || (state_q == ST_DESC_CHECK)) && node_broken) ||
+      ((state_q == ST_FETCH_CHECK) && load_uncorrectable_q);
+
+  // Keep a node to delete or renumber only while it holds a prefix of the region
+  assign fetch_keep = node_q.is_prefix && (node_q.region == region_q);
 
   // A link that leads too deep or nowhere is reported as a broken node word
   assign walk_broken =
       ((state_q == ST_STEP) && step_descend && step_child_valid && depth_full) ||
-      ((state_q == ST_DESC_CHECK) && desc_continue && (!desc_child_valid || depth_full));
+      ((state_q == ST_DESC_CHECK) && !node_broken && desc_continue &&
+       (!desc_child_valid || depth_full));
 
   assign path_start = (state_q == ST_TERM) && (op_q != TRIE_WALK) && (op_q != TRIE_MAX_DESC) &&
       ((op_q == TRIE_INSERT) ? !((end_q == END_EXACT) && node_q.is_prefix) : target_found);
@@ -397,8 +410,11 @@ module atc_trie_engine
       rsp_full_q <= 1'b0;
       rsp_uncorrectable_q <= 1'b0;
       rsp_capped_q <= 1'b0;
+      load_uncorrectable_q <= 1'b0;
     end else begin
       chain_valid_q <= 1'b0;
+      load_uncorrectable_q <= ((state_q == ST_LOAD) || (state_q == ST_DESC_LOAD) ||
+          (state_q == ST_FETCH_LOAD)) && read_uncorrectable;
 
       unique case (state_q)
         // Take a request
@@ -456,23 +472,24 @@ module atc_trie_engine
         end
 
         ST_FETCH_LOAD: begin
+          node_q  <= read_node;
+          state_q <= ST_FETCH_CHECK;
+        end
+
+        // Check the node, then read the root
+        ST_FETCH_CHECK: begin
           rsp_node_q <= target_q;
-          key_q <= read_node.prefix;
-          len_q <= read_node.len;
-          if (!read_node.is_prefix || (read_node.region != region_q)) begin
+          key_q <= node_q.prefix;
+          len_q <= node_q.len;
+          if (!fetch_keep) begin
             state_q <= ST_RESPOND;
           end else if (root_valid_q[region_q]) begin
             cur_q   <= root_id_q[region_q];
-            state_q <= ST_ROOT;
+            state_q <= ST_READ;
           end else begin
             end_q   <= END_EMPTY;
             state_q <= ST_TERM;
           end
-        end
-
-        // Read the root once the node is known
-        ST_ROOT: begin
-          state_q <= ST_READ;
         end
 
         // Walk one level
@@ -486,6 +503,10 @@ module atc_trie_engine
         end
 
         ST_COMPARE: begin
+          node_max_valid_q <= node_max_valid;
+          node_max_q <= node_max;
+          below_max_valid_q <= below_max_valid;
+          below_max_q <= below_max;
           cmp_match_q <= cmp_match;
           cmp_first_q <= cmp_first;
           cmp_shorter_q <= cmp_shorter;
@@ -558,7 +579,7 @@ module atc_trie_engine
         // Stream the max-descendant chain, one node read per step
         ST_DESC_CHECK: begin
           desc_skip_q <= 1'b0;
-          if (desc_found) begin
+          if (desc_found && !node_broken) begin
             chain_valid_q <= 1'b1;
             chain_slot_q  <= node_q.slot;
             chain_node_q  <= cur_q;

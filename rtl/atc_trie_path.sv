@@ -77,6 +77,7 @@ module atc_trie_path
     PS_POP_READ,
     PS_POP_WAIT,
     PS_POP_LOAD,
+    PS_POP_CHECK,
     PS_POP_DROP,
     PS_WRITE_NEW,
     PS_WRITE_BRANCH,
@@ -109,6 +110,9 @@ module atc_trie_path
   logic                                         pop_last_q;
   logic                                         pop_second_q;
   logic        [  NODE_ID_W-1:0]                pop_next_q;
+  logic                                         pop_next_valid_q;
+  logic                                         pop_live_q;
+  logic                                         pop_uncorrectable_q;
   logic        [  NODE_ID_W-1:0]                read_addr_q;
   update_e                                      update_q;
   logic                                         replace_q;
@@ -116,6 +120,7 @@ module atc_trie_path
   logic                                         update_max_valid_q;
   logic        [     SLOT_W-1:0]                update_max_q;
   node_t                                        climb_q;
+  logic                                         climb_uncorrectable_q;
   logic                                         failed_q;
 
   node_t                                        leaf_node;
@@ -130,7 +135,7 @@ module atc_trie_path
   logic        [     SLOT_W-1:0]                up_max;
   logic                                         up_unchanged;
   logic        [     SLOT_W-1:0]                above_max;
-  logic                                         read_live;
+  logic                                         climb_live;
   logic                                         climb_broken;
   logic                                         pop_broken;
 
@@ -227,6 +232,10 @@ module atc_trie_path
         read_req  = 1'b1;
         read_addr = pop_second_q ? pop_next_q : free_head;
       end
+      PS_POP_CHECK: begin
+        read_req  = !pop_broken && !pop_last_q;
+        read_addr = pop_next_q;
+      end
       PS_POP_DROP: begin
         write_req  = 1'b1;
         write_addr = read_addr_q;
@@ -253,7 +262,7 @@ module atc_trie_path
         read_req = stack_ptr_q != '0;
       end
       PS_UP_WRITE: begin
-        write_req  = !up_unchanged;
+        write_req  = !up_unchanged && !climb_broken;
         write_addr = stack_top_id;
         if ((update_q == UPD_SET) || climb_q.is_prefix) begin
           write_node = up_node;
@@ -264,12 +273,12 @@ module atc_trie_path
     endcase
   end
 
-  // Check the words read: an ancestor must be a live node of the region, a
-  // free-list word must be free
-  assign read_live = read_node.is_prefix || (&read_node.child_valid);
-  assign climb_broken = (state_q == PS_UP_LOAD) &&
-      (read_uncorrectable || !read_live || (read_node.region != region));
-  assign pop_broken = (state_q == PS_POP_LOAD) && (read_uncorrectable || read_live);
+  // Check the words read a cycle after their load, since the RAM's decoded output leaves no
+  // time for it: an ancestor must be a live node of the region, a free-list word must be free
+  assign climb_live = climb_q.is_prefix || (&climb_q.child_valid);
+  assign climb_broken = (state_q == PS_UP_WRITE) &&
+      (climb_uncorrectable_q || !climb_live || (climb_q.region != region));
+  assign pop_broken = (state_q == PS_POP_CHECK) && (pop_uncorrectable_q || pop_live_q);
 
   // Allocate, write and update the path back to the root
   always_ff @(posedge clk) begin
@@ -281,6 +290,9 @@ module atc_trie_path
       update_q <= UPD_SET;
       replace_q <= 1'b0;
       failed_q <= 1'b0;
+      pop_live_q <= 1'b0;
+      pop_uncorrectable_q <= 1'b0;
+      climb_uncorrectable_q <= 1'b0;
     end else begin
       if (clear) begin
         stack_ptr_q <= '0;
@@ -311,7 +323,7 @@ module atc_trie_path
           end
         end
 
-        // Take nodes off the free list
+        // Take nodes off the free list, reading the second while the first is checked
         PS_POP_READ: begin
           alloc_q[pop_second_q] <= pop_second_q ? pop_next_q : free_head;
           state_q <= PS_POP_WAIT;
@@ -323,14 +335,22 @@ module atc_trie_path
 
         PS_POP_LOAD: begin
           pop_next_q <= read_node.child[0];
+          pop_next_valid_q <= read_node.child_valid[0];
+          pop_live_q <= read_node.is_prefix || (&read_node.child_valid);
+          pop_uncorrectable_q <= read_uncorrectable;
+          state_q <= PS_POP_CHECK;
+        end
+
+        PS_POP_CHECK: begin
           if (pop_broken) begin
             // Rewrite an unreadable free-list word so later reads see a valid codeword
             failed_q <= 1'b1;
-            state_q  <= read_uncorrectable ? PS_POP_DROP : PS_DONE;
+            state_q  <= pop_uncorrectable_q ? PS_POP_DROP : PS_DONE;
           end else if (!pop_last_q) begin
+            alloc_q[1] <= pop_next_q;
             pop_last_q <= 1'b1;
             pop_second_q <= 1'b1;
-            state_q <= PS_POP_READ;
+            state_q <= PS_POP_WAIT;
           end else begin
             state_q <= PS_WRITE_NEW;
           end
@@ -391,17 +411,17 @@ module atc_trie_path
 
         PS_UP_LOAD: begin
           climb_q <= read_node;
+          climb_uncorrectable_q <= read_uncorrectable;
           state_q <= PS_UP_WRITE;
-          if (climb_broken) begin
-            failed_q <= 1'b1;
-            state_q  <= PS_DONE;
-          end
         end
 
         PS_UP_WRITE: begin
           stack_ptr_q <= stack_top;
           update_q <= UPD_SET;
-          if ((update_q == UPD_REMOVE) && !climb_q.is_prefix) begin
+          if (climb_broken) begin
+            failed_q <= 1'b1;
+            state_q  <= PS_DONE;
+          end else if ((update_q == UPD_REMOVE) && !climb_q.is_prefix) begin
             // A branch left with one child is spliced out and freed
             replace_q <= 1'b1;
             replace_id_q <= climb_q.child[!stack_top_dir];
@@ -439,12 +459,13 @@ module atc_trie_path
   assign root_id = replace_id_q;
 
   // Move the free list
-  assign pop = (state_q == PS_POP_LOAD) && pop_last_q && !pop_broken;
+  assign pop = (state_q == PS_POP_CHECK) && pop_last_q && !pop_broken;
   assign pop_second = pop_second_q;
-  assign pop_next_valid = read_node.child_valid[0];
-  assign pop_next = read_node.child[0];
+  assign pop_next_valid = pop_next_valid_q;
+  assign pop_next = pop_next_q;
   assign push_free = (state_q == PS_FREE_TERM) ||
-      ((state_q == PS_UP_WRITE) && (update_q == UPD_REMOVE) && !climb_q.is_prefix);
+      ((state_q == PS_UP_WRITE) && !climb_broken && (update_q == UPD_REMOVE) &&
+       !climb_q.is_prefix);
   assign push_free_node = (state_q == PS_FREE_TERM) ? node_id : stack_top_id;
   assign drop_list = pop_broken;
 
