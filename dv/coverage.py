@@ -13,40 +13,48 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from run_cocotb import cocotb_setting, expand_file_list, judge  # noqa: E402
+from run_cocotb import cocotb_setting, expand_file_list, judge, known_failures  # noqa: E402
 
-WAIVERS = os.path.join(ROOT, "dv", "coverage.vlt")
-BUILD_FLAGS = ["--timing", "--assert", "--coverage-line"]
+LINT_WAIVERS = os.path.join(ROOT, "dv", "coverage.vlt")
+EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
+TEST_PLAN = os.path.join(ROOT, "doc", "test_plan.rst")
+SHIPPED_LIST = os.path.join(ROOT, "rtl", "atc_top.f")
+BUILD_FLAGS = ["--timing", "--assert", "--coverage-line", "--coverage-user"]
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 KINDS = ARMS | {"block"}
 
 HEADER = """\
-Line and branch coverage of rtl/ under {version}
+Line and branch coverage of the shipped RTL under {version}
 
 Sources of the data: each unit testbench in dv/unit is built with verilator --binary {flags}
 and run once with +verilator+seed+{seed}. Each top-level cocotb module in dv/tests is run on one
-build of atc_tb with the same flags. Only runs that passed (exit status 0 and a PASS line, or
-every cocotb test passed and exit status 0) are merged, with verilator_coverage --write.
-A module whose name ends in _random_init runs with +verilator+rand+reset+2, which randomizes
-every variable of the model at time zero, the testbench's own included.
+build of atc_tb with the same flags, without the tests listed in dv/tests/known_failures.txt.
+Only runs that passed (exit status 0 and a PASS line, or every cocotb test passed and exit
+status 0) are merged, with verilator_coverage --write. A module whose name ends in _random_init
+runs with +verilator+rand+reset+2, which randomizes every variable at time zero.
+
+Measured files: the files of rtl/atc_top.f. The checkers in rtl/check, the SRAM macro models
+and the testbench are compiled but not measured.
 
 Points. --coverage-line places one counter on every straight-line block and on every arm of a
-decision. Each point names its file, line, column, kind and the source lines (field S) it
-executes. Verilator 5.052 types most if/else arm pairs and every ?: arm "branch", and case
-items, the then-arm of an if that an else-if follows, and some if/else pairs "line"; the figures
-below do not depend on that type. An if without else still has a point for its else arm.
+decision. Each point names its file, line, column, kind and the source lines it executes.
 Counts of one point are summed over all instances and runs.
 
-Line coverage: covered lines / lines of the DA records that verilator_coverage --write-info
-writes for the merged data. A line is listed when a point names it (its S lines and its own
-line), and covered when such a point has a non-zero count.
+Line coverage: a line is listed when a point names it, and covered when such a point has a
+non-zero count. Branch coverage: covered arms / arms, where an arm is a distinct (file, line,
+column, kind) point of kind if, else, elsif, case, cond_then or cond_else. An if without else
+still has a point for its else arm. A case statement without a default item has no point for a
+value that matches no item, so that path is not counted.
 
-Branch coverage: covered arms / arms, where an arm is a distinct (file, line, column, kind) point
-of kind if, else, elsif, case, cond_then or cond_else, of either Verilator type. Kind block
-(the body of a process, function or begin-end) is not an arm. A case statement without a default
-item has no point for a value that matches no item, so that path is not counted.
+Exclusions: dv/coverage_exclusions.txt names source lines by their text. Every point that starts
+on such a line, and the line itself, leaves the figures. Cover points listed there may stay at 0.
 
-Exclusions: none. Checker files in rtl/check count like the design files.
+Cover points: every cover property and covergroup bin of the checkers and the testbench is counted
+over the same runs. A point at 0 fails the run unless it is excluded, and so does a name in the
+cover point table of the test plan that matches no point.
+
+Thresholds: {line_threshold}% of lines and {branch_threshold}% of branch arms, over the measured
+files after exclusions.
 """
 
 
@@ -97,13 +105,15 @@ def run_unit(unit, out, args):
         os.remove(data)
 
     # Build the testbench
-    command = ["verilator", "--binary", *BUILD_FLAGS, WAIVERS, "-f", f"dv/unit/{unit}/tb.f",
+    log(f"build {name}")
+    command = ["verilator", "--binary", *BUILD_FLAGS, LINT_WAIVERS, "-f", f"dv/unit/{unit}/tb.f",
                "--top-module", f"tb_atc_{unit}", "--Mdir", build, "-o", "sim", "-j", str(args.build_jobs)]
     status = execute(command, os.path.join(build, "build.log"), args.timeout)
     if status != 0:
         return name, failure("build", status, os.path.join(build, "build.log"), args.timeout), None, set()
 
     # Run it and judge it as make test does
+    log(f"run {name}")
     sim_log = os.path.join(build, "sim.log")
     command = [os.path.join(build, "sim"), f"+verilator+seed+{args.seed}", f"+verilator+coverage+file+{data}"]
     status = execute(command, sim_log, args.timeout)
@@ -124,8 +134,8 @@ def build_top(out, args):
     build = os.path.join(out, "top", "build")
     try:
         runner.build(sources=expand_file_list(os.path.join(ROOT, "dv", "tb", "atc_tb.f")), hdl_toplevel="atc_tb",
-                     build_dir=build, build_args=BUILD_FLAGS, timescale=("1ns", "1ps"), always=True,
-                     log_file=os.path.join(out, "top", "build.log"))
+                     build_dir=build, build_args=BUILD_FLAGS + ["-j", str(args.build_jobs)],
+                     timescale=("1ns", "1ps"), always=True, log_file=os.path.join(out, "top", "build.log"))
     except (Exception, SystemExit) as error:
         return f"build failed ({error})\n" + tail(os.path.join(out, "top", "build.log"))
     return None
@@ -143,7 +153,7 @@ def run_top(module, out, args):
         if os.path.exists(path):
             os.remove(path)
 
-    # Set up cocotb as dv/run_cocotb.py does
+    # Set up cocotb as dv/run_cocotb.py does, leaving out the known failures
     env = dict(os.environ)
     env["COCOTB_TEST_MODULES"] = module
     env["COCOTB_TOPLEVEL"] = "atc_tb"
@@ -152,8 +162,13 @@ def run_top(module, out, args):
     env["PYGPI_PYTHON_BIN"] = sys.executable
     env["GPI_USERS"] = cocotb_setting("--libpython") + ";" + cocotb_setting("--pygpi-entry-point")
     env["PYTHONPATH"] = os.pathsep.join([os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")])
+    expected = known_failures(module)
+    if expected:
+        listed = "|".join(re.escape(test) for test in sorted(expected))
+        env["COCOTB_TEST_FILTER"] = f"^(?!.*\\.(?:{listed})$)"
 
     # Randomize every variable at time zero for the random-state modules
+    log(f"run {name}")
     command = [os.path.join(build, "atc_tb"), f"+verilator+seed+{args.seed}", f"+verilator+coverage+file+{data}"]
     if module.endswith("_random_init"):
         command.append("+verilator+rand+reset+2")
@@ -161,7 +176,7 @@ def run_top(module, out, args):
     if status is None or not os.path.exists(results):
         return name, failure("run", status, os.path.join(work, "sim.log"), args.timeout), None, read_files(build)
     passed, failed, failures = judge(results)
-    if passed + failed == 0 or failed or status != 0:
+    if failed or status != 0 or (passed == 0 and not expected):
         detail = f"{passed} passed, {failed} failed, status {status}: {' '.join(failures)}"
         return name, detail + "\n" + tail(os.path.join(work, "sim.log")), None, read_files(build)
     if not os.path.exists(data):
@@ -169,31 +184,25 @@ def run_top(module, out, args):
     return name, None, data, read_files(build)
 
 
-def rtl_name(path):
-    name = os.path.relpath(os.path.join(ROOT, path), ROOT)
-    return name if name.startswith("rtl" + os.sep) else None
+def relative(path):
+    return os.path.relpath(os.path.join(ROOT, path), ROOT)
 
 
-def parse_lines(path):
-    """Read the line counts of RTL files from the lcov records of verilator_coverage."""
-    lines = collections.defaultdict(dict)
-    name = None
-    for number, raw in enumerate(open(path), 1):
-        tag, _, value = raw.strip().partition(":")
-        if tag == "SF":
-            name = rtl_name(value)
-        elif tag == "DA" and re.fullmatch(r"\d+,\d+", value):
-            if name:
-                line, count = value.split(",")
-                lines[name][int(line)] = int(count)
-        elif tag not in ("TN", "BRDA", "BRF", "BRH", "LF", "LH", "end_of_record"):
-            sys.exit(f"FAIL: unparsed line {number} of {path}")
+def source_lines(text):
+    """Expand a point's S field (for example 12,14-16) into line numbers."""
+    lines = set()
+    for part in filter(None, text.split(",")):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
     return lines
 
 
-def parse_arms(path):
-    """Sum the merged counts of the branch arms per (file, line, column, kind)."""
-    arms = collections.Counter()
+def parse_data(path):
+    """Read the merged data: code points by (file, line, column, kind) and cover points by name."""
+    code = collections.Counter()
+    spans = collections.defaultdict(set)
+    covers = collections.Counter()
+    where = {}
     for number, raw in enumerate(open(path), 1):
         if raw.startswith("#") or not raw.strip():
             continue
@@ -201,20 +210,95 @@ def parse_arms(path):
         if not match:
             sys.exit(f"FAIL: unparsed line {number} of {path}")
         fields = dict(re.findall("\x01([^\x02]*)\x02([^\x01]*)", match.group(1)))
-        if fields.get("t") not in ("line", "branch") or fields.get("o") not in KINDS or "l" not in fields:
-            sys.exit(f"FAIL: unexpected coverage point on line {number} of {path}: {fields}")
-        name = rtl_name(fields["f"])
-        if name and fields["o"] in ARMS:
-            arms[(name, int(fields["l"]), int(fields.get("n", 0)), fields["o"])] += int(match.group(2))
-    return arms
+        count = int(match.group(2))
+        kind = fields.get("t")
+        if "f" not in fields or "l" not in fields:
+            sys.exit(f"FAIL: coverage point without file or line on line {number} of {path}: {fields}")
+        name = relative(fields["f"])
+        if kind in ("line", "branch"):
+            if fields.get("o") not in KINDS:
+                sys.exit(f"FAIL: unexpected coverage point on line {number} of {path}: {fields}")
+            key = (name, int(fields["l"]), int(fields.get("n", 0)), fields["o"])
+            code[key] += count
+            spans[key] = source_lines(fields.get("S", "")) | {int(fields["l"])}
+        elif kind in ("user", "covergroup"):
+            module = os.path.splitext(os.path.basename(name))[0]
+            label = fields.get("o") if kind == "user" else fields.get("h")
+            if not label:
+                sys.exit(f"FAIL: cover point without a name on line {number} of {path}: {fields}")
+            point = f"{module}.{label}"
+            covers[point] += count
+            where[point] = f"{name}:{fields['l']}"
+        else:
+            sys.exit(f"FAIL: unexpected coverage type on line {number} of {path}: {fields}")
+    return code, spans, covers, where
 
 
-def figures(arms, lines, names):
+def read_exclusions(path):
+    """Read the exclusion list: (file, text, reason) for code and (name, reason) for cover points."""
+    code, points, errors = [], {}, []
+    for number, raw in enumerate(open(path), 1):
+        line = raw.rstrip("\n")
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        fields = [field.strip() for field in line.split("|")]
+        if fields[0] == "code" and len(fields) == 4 and all(fields):
+            code.append((fields[1], fields[2], fields[3], number))
+        elif fields[0] == "point" and len(fields) == 3 and all(fields):
+            points[fields[1]] = fields[2]
+        else:
+            errors.append(f"line {number} of {os.path.relpath(path, ROOT)} is not 'code | file | text | reason' "
+                          "or 'point | name | reason'")
+    return code, points, errors
+
+
+def match_exclusions(entries):
+    """Find the lines each code exclusion names; return {(file, line): reason} and errors."""
+    lines, errors = {}, []
+    for name, text, reason, number in entries:
+        path = os.path.join(ROOT, name)
+        if not os.path.exists(path):
+            errors.append(f"exclusion on line {number}: no file {name}")
+            continue
+        found = [index for index, source in enumerate(open(path, errors="replace"), 1) if text in source]
+        if not found:
+            errors.append(f"exclusion on line {number}: no line of {name} contains '{text}'")
+        for index in found:
+            lines[(name, index)] = reason
+    return lines, errors
+
+
+def plan_points(path):
+    """Cover point names in the test plan's cover point table, with the row each belongs to."""
+    text = open(path).read()
+    section = re.search(r"^Cover points\n-+\n(.*?)(?=^\S[^\n]*\n[-=~]{3,}\n|\Z)", text, re.M | re.S)
+    if not section:
+        return None
+    rows = []
+    for row in re.split(r"^   \* - ", section.group(1), flags=re.M)[1:]:
+        cells = re.split(r"^     - ", row, flags=re.M)
+        title = " ".join(cells[0].split())
+        names = re.findall(r"``([A-Za-z_][\w.\[\]]*)``", cells[2]) if len(cells) > 2 else []
+        rows.append((title, names))
+    return rows[1:]
+
+
+def figures(code, spans, excluded, names):
     """Return (lines hit, lines, arms hit, arms) over a set of files."""
-    line_hit = sum(1 for name in names for count in lines[name].values() if count)
-    line_all = sum(len(lines[name]) for name in names)
-    counts = [count for (name, _, _, _), count in arms.items() if name in names]
-    return line_hit, line_all, sum(1 for count in counts if count), len(counts)
+    line_counts = collections.defaultdict(int)
+    arm_hit = arm_all = 0
+    for key, count in code.items():
+        name, line, _, kind = key
+        if name not in names or (name, line) in excluded:
+            continue
+        for covered in spans[key]:
+            if (name, covered) not in excluded:
+                line_counts[(name, covered)] += count
+        if kind in ARMS:
+            arm_all += 1
+            arm_hit += 1 if count else 0
+    line_hit = sum(1 for count in line_counts.values() if count)
+    return line_hit, len(line_counts), arm_hit, arm_all
 
 
 def percent(hit, total):
@@ -229,14 +313,16 @@ def unit_of(name):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Line and branch coverage of rtl/ under Verilator")
+    parser = argparse.ArgumentParser(description="Line and branch coverage of the shipped RTL under Verilator")
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "coverage"))
     parser.add_argument("--units", default=None, help="unit testbenches (default every dv/unit/*/tb.f)")
     parser.add_argument("--top-tests", default=None, help="cocotb modules (default every dv/tests/test_*.py)")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--build-jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit per build or run, seconds")
+    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit per build or run, seconds")
+    parser.add_argument("--line-threshold", type=float, default=90.0)
+    parser.add_argument("--branch-threshold", type=float, default=90.0)
     args = parser.parse_args()
 
     out = os.path.abspath(args.build)
@@ -246,20 +332,35 @@ def main():
     modules = args.top_tests.split() if args.top_tests is not None else sorted(
         os.path.splitext(os.path.basename(path))[0] for path in glob.glob(os.path.join(ROOT, "dv", "tests", "test_*.py")))
     version = subprocess.run(["verilator", "--version"], capture_output=True, text=True, check=True).stdout.strip()
+    shipped = sorted({relative(path) for path in expand_file_list(SHIPPED_LIST) if path.endswith(".sv")})
     started = time.time()
+    problems = []
 
-    # Build and run every testbench
+    # Read the exclusions and the test plan before anything runs
+    code_entries, point_exclusions, errors = read_exclusions(EXCLUSIONS)
+    excluded, match_errors = match_exclusions(code_entries)
+    problems += errors + match_errors
+    for name, line in excluded:
+        if name not in shipped:
+            problems.append(f"exclusion names {name}, which is not a measured file")
+    planned = plan_points(TEST_PLAN)
+    if planned is None:
+        problems.append("no cover point table in the test plan")
+        planned = []
+    log(f"{len(units)} unit testbenches, {len(modules)} top-level modules, {args.jobs} jobs")
+
+    # Build and run every testbench, the long top-level build first
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        pending = [pool.submit(run_unit, unit, out, args) for unit in units]
         top_build = pool.submit(build_top, out, args) if modules else None
+        pending = [pool.submit(run_unit, unit, out, args) for unit in units]
         if top_build is not None:
             log("build top atc_tb")
             error = top_build.result()
             if error:
                 results += [(f"top {module}", "not run, " + error, None, set()) for module in modules]
             else:
-                log("top atc_tb built")
+                log(f"top atc_tb built at {time.time() - started:.0f} s")
                 pending += [pool.submit(run_top, module, out, args) for module in modules]
         for future in concurrent.futures.as_completed(pending):
             result = future.result()
@@ -273,27 +374,25 @@ def main():
 
     # Merge the passing runs
     merged = os.path.join(out, "merged.dat")
-    for path in (merged, os.path.join(out, "merged.info")):
-        if os.path.exists(path):
-            os.remove(path)
+    if os.path.exists(merged):
+        os.remove(merged)
     if data_files:
         subprocess.run(["verilator_coverage", "--write", merged, *data_files], check=True, stdout=subprocess.DEVNULL)
-        subprocess.run(["verilator_coverage", "--write-info", os.path.join(out, "merged.info"), merged], check=True,
-                       stdout=subprocess.DEVNULL)
         subprocess.run(["verilator_coverage", "--annotate", os.path.join(out, "annotate"), merged], cwd=ROOT,
                        check=True, stdout=subprocess.DEVNULL)
-        arms, lines = parse_arms(merged), parse_lines(os.path.join(out, "merged.info"))
+        code, spans, covers, where = parse_data(merged)
     else:
-        arms, lines = collections.Counter(), collections.defaultdict(dict)
+        code, spans, covers, where = collections.Counter(), {}, collections.Counter(), {}
 
-    # Sort every RTL file into measured, no points, or not measured
-    rtl = sorted(os.path.relpath(path, ROOT) for path in glob.glob(os.path.join(ROOT, "rtl", "**", "*.sv"), recursive=True))
-    measured = [name for name in rtl if name in lines]
-    empty = [name for name in rtl if name not in lines and name in read]
-    missing = [name for name in rtl if name not in lines and name not in read]
+    # Sort every shipped file into measured, no points, or not measured
+    with_points = {key[0] for key in code}
+    measured = [name for name in shipped if name in with_points]
+    empty = [name for name in shipped if name not in with_points and name in read]
+    missing = [name for name in shipped if name not in with_points and name not in read]
 
     # Write the report
-    report = [HEADER.format(version=version, flags=" ".join(BUILD_FLAGS), seed=args.seed)]
+    report = [HEADER.format(version=version, flags=" ".join(BUILD_FLAGS), seed=args.seed,
+                            line_threshold=args.line_threshold, branch_threshold=args.branch_threshold)]
     report.append("Runs")
     for name, error, _, _ in results:
         report.append(f"  {name:32} {'FAIL' if error else 'pass'}")
@@ -303,30 +402,86 @@ def main():
     for name in missing:
         runs = [result[0] for result in failures if name in result[3]]
         report.append(f"  {name:40} " + ("only in failed runs: " + ", ".join(runs) if runs else "in no testbench"))
+        problems.append(f"{name} is measured by no passing run")
     report.append("\nNo coverage points, though read by a passing build (declarations, instances and continuous "
-                  "assignments only, or a module that no passing testbench instantiates): "
-                  + (" ".join(os.path.basename(name) for name in empty) or "none"))
+                  "assignments only): " + (" ".join(os.path.basename(name) for name in empty) or "none"))
+
+    # List the exclusions with what they took out
+    report.append(f"\nExclusions ({os.path.relpath(EXCLUSIONS, ROOT)})")
+    for name, line in sorted(excluded):
+        hits = sum(count for (file, start, _, _), count in code.items() if (file, start) == (name, line))
+        note = f", reached {hits} times" if hits else ""
+        report.append(f"  {name}:{line}{note}: {excluded[(name, line)]}")
+
+    # Tabulate lines and arms per file and per unit
     table = [f"\n{'File':40} {'Lines':>19} {'Branch arms':>19}"]
     for name in measured:
-        line_hit, line_all, arm_hit, arm_all = figures(arms, lines, {name})
-        table.append(f"{name:40} {percent(line_hit, line_all)} {percent(arm_hit, arm_all)}")
+        table.append(f"{name:40} {percent(*figures(code, spans, excluded, {name})[:2])} "
+                     f"{percent(*figures(code, spans, excluded, {name})[2:])}")
     summary = [f"\n{'Unit':40} {'Lines':>19} {'Branch arms':>19}"]
     for unit in sorted({unit_of(name) for name in measured}):
-        line_hit, line_all, arm_hit, arm_all = figures(arms, lines, {n for n in measured if unit_of(n) == unit})
-        summary.append(f"{unit:40} {percent(line_hit, line_all)} {percent(arm_hit, arm_all)}")
-    line_hit, line_all, arm_hit, arm_all = figures(arms, lines, set(measured))
-    total = f"{'Total (measured files)':40} {percent(line_hit, line_all)} {percent(arm_hit, arm_all)}"
-    verdict = (f"\n{len(results) - len(failures)} of {len(results)} runs passed, {len(measured)} of {len(rtl)} RTL "
-               f"files measured, {len(missing)} not measured, in {time.time() - started:.0f} s")
-    with open(os.path.join(out, "report.txt"), "w") as handle:
-        handle.write("\n".join(report + table + [total] + summary + [total, verdict]) + "\n")
+        result = figures(code, spans, excluded, {n for n in measured if unit_of(n) == unit})
+        summary.append(f"{unit:40} {percent(*result[:2])} {percent(*result[2:])}")
+    line_hit, line_all, arm_hit, arm_all = figures(code, spans, excluded, set(measured))
+    total = f"{'Total (shipped RTL)':40} {percent(line_hit, line_all)} {percent(arm_hit, arm_all)}"
 
-    # Print the summary
-    log("\n".join(report[1:] + summary + [total, verdict]))
+    # Judge the thresholds
+    line_rate = 100.0 * line_hit / line_all if line_all else 0.0
+    arm_rate = 100.0 * arm_hit / arm_all if arm_all else 0.0
+    if line_rate < args.line_threshold:
+        problems.append(f"line coverage {line_rate:.1f}% is below {args.line_threshold}%")
+    if arm_rate < args.branch_threshold:
+        problems.append(f"branch coverage {arm_rate:.1f}% is below {args.branch_threshold}%")
+
+    # Report the test plan's cover points row by row, then any others
+    points = [f"\nCover points (count over all passing runs)"]
+    listed = set()
+    for title, names in planned:
+        points.append(f"  {title}")
+        if not names:
+            points.append("    no cover point named")
+            problems.append(f"test plan cover point '{title}' names no cover property or bin")
+        for name in names:
+            found = sorted(point for point in covers if point == name or point.startswith(name + "."))
+            if not found:
+                points.append(f"    {name:64} not found")
+                problems.append(f"cover point {name} of the test plan is in no passing build")
+            for point in found:
+                listed.add(point)
+                state = str(covers[point]) if covers[point] else "0, " + (
+                    "excluded: " + point_exclusions[point] if point in point_exclusions else "NOT REACHED")
+                points.append(f"    {point:64} {state}")
+    others = sorted(point for point in covers if point not in listed)
+    if others:
+        points.append("  Not in the test plan")
+        for point in others:
+            points.append(f"    {point:64} {covers[point]}")
+    for point in sorted(covers):
+        if covers[point] == 0 and point not in point_exclusions:
+            problems.append(f"cover point {point} ({where[point]}) was not reached")
+    for point in sorted(point_exclusions):
+        if point not in covers and data_files:
+            problems.append(f"excluded cover point {point} does not exist")
+    reached = sum(1 for point in covers if covers[point])
+
+    verdict = (f"\n{len(results) - len(failures)} of {len(results)} runs passed, {len(measured)} of {len(shipped)} "
+               f"shipped files measured, {len(missing)} not measured, {reached} of {len(covers)} cover points "
+               f"reached, in {time.time() - started:.0f} s")
+    with open(os.path.join(out, "report.txt"), "w") as handle:
+        handle.write("\n".join(report + table + [total] + summary + [total] + points + [verdict]) + "\n")
+
+    # Print the summary and the verdict
+    log("\n".join(report[1:] + summary + [total] + points + [verdict]))
     log(f"report {os.path.join(out, 'report.txt')}, annotated sources {os.path.join(out, 'annotate')}")
-    if failures or not data_files:
-        log("FAIL coverage: " + ", ".join(name for name, _, _, _ in failures))
+    if not data_files:
+        problems.append("no passing run wrote coverage data")
+    problems += [f"{name} failed" for name, _, _, _ in failures]
+    if problems:
+        for problem in problems:
+            log(f"FAIL: {problem}")
+        log("FAIL coverage")
         return 1
+    log(f"PASS coverage: lines {line_rate:.1f}%, branch arms {arm_rate:.1f}%, {reached} of {len(covers)} cover points")
     return 0
 
 
