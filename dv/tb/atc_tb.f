@@ -4,3 +4,5 @@
 dv/tb/atc_tcam_model.sv
 dv/tb/atc_tb_ram_access.sv
 dv/tb/atc_tb_top.sv
+dv/tb/atc_tb_cover.sv
+dv/tb/atc_tb_cover_bind.sv

@@ -1,0 +1,567 @@
+// Test plan cover points
+
+module atc_tb_cover
+  import atc_pkg::*;
+#(
+    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT,
+    parameter int KEY_WIDTH  = atc_pkg::KEY_WIDTH
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    // Command, plan and completion streams
+    input logic                                          cmd_valid,
+    input logic                                          cmd_ready,
+    input atc_opcode_e                                   cmd_opcode,
+    input atc_reason_e                                   cmd_reason,
+    input logic        [         REGION_W-1:0]           cmd_region,
+    input logic                                          cmd_acl,
+    input logic        [         HANDLE_W-1:0]           cmd_handle,
+    input logic        [       PRIORITY_W-1:0]           cmd_priority,
+    input logic        [        KEY_WIDTH-1:0]           cmd_key,
+    input logic        [        KEY_WIDTH-1:0]           cmd_mask,
+    input logic        [                  7:0]           cmd_prefix_len,
+    input logic                                          exec_busy,
+    input logic                                          exec_done,
+    input logic                                          plan_valid,
+    input logic                                          plan_ready,
+    input logic                                          plan_acl,
+    input logic        [$clog2(SLOT_COUNT)-1:0]          plan_target,
+    input logic        [$clog2(SLOT_COUNT)-1:0]          plan_first_dst,
+    input logic        [     MOVE_COUNT_W-1:0]           plan_move_count,
+    input logic                                          cpl_valid,
+    input logic                                          cpl_ready,
+    input atc_cpl_t                                      cpl,
+    // Searches and results
+    input logic                                          lookup_valid,
+    input logic                                          lookup_ready,
+    input logic        [        KEY_WIDTH-1:0]           lookup_key,
+    input logic        [          TABLE_W-1:0]           lookup_table,
+    input logic                                          result_valid,
+    input logic        [         STATUS_W-1:0]           result_status,
+    input logic                                          search_rsp_valid,
+    input logic                                          search_rsp_hit,
+    input logic        [$clog2(SLOT_COUNT)-1:0]          search_rsp_index,
+    // Update engine
+    input logic                                          move_active,
+    input logic        [$clog2(SLOT_COUNT)-1:0]          move_source,
+    input logic        [$clog2(SLOT_COUNT)-1:0]          move_target,
+    input logic                                          flush_active,
+    input logic                                          dev_req_valid,
+    input logic                                          dev_req_ready,
+    input atc_tcam_op_e                                  dev_req_op,
+    input logic                                          dev_rsp_valid,
+    input logic                                          dev_rsp_error,
+    input logic                                          quarantine_busy,
+    // Regions and rings
+    input logic        [     REGION_COUNT-1:0]           degraded,
+    input logic        [     REGION_COUNT-1:0][$clog2(SLOT_COUNT):0] used_count,
+    input logic        [                  3:0]           cmd_log2_size,
+    input logic        [     RING_INDEX_W-1:0]           cmd_cons,
+    input logic                                          cmd_cons_advance,
+    input logic        [                  3:0]           cpl_log2_size,
+    input logic        [     RING_INDEX_W-1:0]           cpl_prod,
+    input logic        [     RING_INDEX_W-1:0]           cpl_cons,
+    input logic                                          cpl_prod_advance,
+    input logic                                          cpl_halted,
+    // Host memory and register ports
+    input logic                                          m_axi_arvalid,
+    input logic                                          m_axi_arready,
+    input logic                                          m_axi_rvalid,
+    input logic                                          m_axi_rready,
+    input logic        [                  0:0]           m_axi_rid,
+    input logic        [                  1:0]           m_axi_rresp,
+    input logic                                          m_axi_rlast,
+    input logic                                          m_axi_awvalid,
+    input logic                                          m_axi_awready,
+    input logic                                          m_axi_wvalid,
+    input logic                                          m_axi_wready,
+    input logic                                          m_axi_wlast,
+    input logic                                          m_axi_bvalid,
+    input logic                                          m_axi_bready,
+    input logic        [                  1:0]           m_axi_bresp,
+    input logic                                          s_axil_bvalid,
+    input logic                                          s_axil_bready,
+    input logic                                          s_axil_rvalid,
+    input logic                                          s_axil_rready,
+    // Scrub repairs and ECC walks
+    input logic                                          repair_req_valid,
+    input logic                                          repair_req_ready,
+    input logic        [    SCRUB_CAUSE_W-1:0]           repair_req_cause,
+    input logic                                          repair_done_valid,
+    input atc_repair_e                                   repair_done_result,
+    input logic        [                  2:0]           walk_req_valid,
+    input logic        [                  2:0]           walk_req_ready,
+    input atc_walk_ram_e [                2:0]           walk_req_ram,
+    input logic        [                  2:0]           walk_rsp_valid,
+    input logic        [                  2:0]           walk_rsp_corrected,
+    // Fault records of every source
+    input logic        [                  7:0]           fault_valid,
+    input logic        [                  7:0]           fault_ready,
+    input atc_fault_t  [                  7:0]           fault_rec
+);
+
+  localparam int BEAT_W = $clog2(DESC_BEATS);
+
+  // Command in the execute stage
+  logic                 cmd_taken;
+  logic                 cpl_taken;
+  logic [KEY_WIDTH-1:0] exec_key;
+  logic [KEY_WIDTH-1:0] exec_mask;
+  logic [  TABLE_W-1:0] exec_region;
+  logic                 exec_keyed;
+  logic                 lookup_taken;
+  logic                 own_key;
+  logic [         31:0] own_searches;
+  logic [         31:0] other_searches;
+
+  assign cmd_taken = cmd_valid && cmd_ready;
+  assign cpl_taken = cpl_valid && cpl_ready;
+  assign lookup_taken = lookup_valid && lookup_ready;
+  assign own_key = exec_keyed && (lookup_table == exec_region) &&
+      ((lookup_key & exec_mask) == (exec_key & exec_mask));
+
+  // Latch the key of the command that enters the execute stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      exec_keyed <= 1'b0;
+      own_searches <= '0;
+      other_searches <= '0;
+    end else begin
+      if (cmd_taken) begin
+        exec_key <= cmd_key;
+        exec_mask <= cmd_mask;
+        exec_region <= cmd_region;
+        exec_keyed <= (cmd_reason == RSN_OK) &&
+            (cmd_opcode inside {OPC_INSERT, OPC_DELETE, OPC_MODIFY_ACTION});
+      end else if (exec_done) begin
+        exec_keyed <= 1'b0;
+      end
+      if (exec_done || !exec_busy) begin
+        own_searches <= '0;
+        other_searches <= '0;
+      end else if (lookup_taken) begin
+        own_searches <= own_searches + (own_key ? 32'd1 : 32'd0);
+        other_searches <= other_searches + (own_key ? 32'd0 : 32'd1);
+      end
+    end
+  end
+
+  // Count ACL rules per region and priority, by handle
+  logic                  handle_live     [HANDLE_COUNT];
+  logic [  TABLE_W-1:0]  handle_region   [HANDLE_COUNT];
+  logic [PRIORITY_W-1:0] handle_priority [HANDLE_COUNT];
+  int                    band_rules      [REGION_COUNT][PRIORITY_COUNT];
+  logic                  pending_acl;
+  logic [  TABLE_W-1:0]  pending_region;
+  logic [PRIORITY_W-1:0] pending_priority;
+  logic [ HANDLE_W-1:0]  pending_handle;
+  logic                  pending_degraded;
+  logic                  pending_empty;
+  logic                  acl_tie;
+
+  always_ff @(posedge clk) begin
+    if (cmd_taken) begin
+      pending_acl <= cmd_acl;
+      pending_region <= cmd_region;
+      pending_priority <= cmd_priority;
+      pending_handle <= cmd_handle;
+      pending_degraded <= degraded[cmd_region];
+      pending_empty <= (used_count[cmd_region] == '0);
+    end
+  end
+
+  assign acl_tie = cpl_taken && (cpl.opcode == OPC_INSERT) && (cpl.reason == RSN_OK) && pending_acl &&
+      (band_rules[pending_region][pending_priority] > 0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int handle = 0; handle < HANDLE_COUNT; handle++) begin
+        handle_live[handle] <= 1'b0;
+      end
+      for (int region = 0; region < REGION_COUNT; region++) begin
+        for (int rule_priority = 0; rule_priority < PRIORITY_COUNT; rule_priority++) begin
+          band_rules[region][rule_priority] <= 0;
+        end
+      end
+    end else if (cpl_taken && (cpl.reason == RSN_OK)) begin
+      if ((cpl.opcode == OPC_INSERT) && pending_acl) begin
+        handle_live[pending_handle] <= 1'b1;
+        handle_region[pending_handle] <= pending_region;
+        handle_priority[pending_handle] <= pending_priority;
+        band_rules[pending_region][pending_priority] <= band_rules[pending_region][pending_priority] + 1;
+      end else if ((cpl.opcode == OPC_DELETE) && handle_live[pending_handle]) begin
+        handle_live[pending_handle] <= 1'b0;
+        band_rules[handle_region[pending_handle]][handle_priority[pending_handle]] <=
+            band_rules[handle_region[pending_handle]][handle_priority[pending_handle]] - 1;
+      end else if (cpl.opcode == OPC_FLUSH_REGION) begin
+        for (int handle = 0; handle < HANDLE_COUNT; handle++) begin
+          if (handle_region[handle] == pending_region) begin
+            handle_live[handle] <= 1'b0;
+          end
+        end
+        for (int rule_priority = 0; rule_priority < PRIORITY_COUNT; rule_priority++) begin
+          band_rules[pending_region][rule_priority] <= 0;
+        end
+      end
+    end
+  end
+
+  // Track the device op that the next update response answers
+  atc_tcam_op_e dev_op_q;
+
+  always_ff @(posedge clk) begin
+    if (dev_req_valid && dev_req_ready) begin
+      dev_op_q <= dev_req_op;
+    end
+  end
+
+  // Track host memory bursts
+  logic [          3:0] bursts_open;
+  logic [   BEAT_W-1:0] r_beat;
+  logic                 r_taken;
+  logic                 r_bad;
+  logic                 burst_all_bad;
+  logic [          3:0] writes_open;
+  logic                 w_done;
+  logic                 cpl_write_error_seen;
+
+  assign r_taken = m_axi_rvalid && m_axi_rready;
+  assign r_bad = m_axi_rresp != AXI_RESP_OKAY;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bursts_open <= '0;
+      r_beat <= '0;
+      burst_all_bad <= 1'b1;
+      writes_open <= '0;
+      w_done <= 1'b0;
+      cpl_write_error_seen <= 1'b0;
+    end else begin
+      bursts_open <= bursts_open + 4'(m_axi_arvalid && m_axi_arready) -
+          4'(r_taken && (bursts_open != '0) && (m_axi_rlast || (r_beat == BEAT_W'(DESC_BEATS - 1))));
+      if (r_taken && (bursts_open != '0)) begin
+        r_beat <= (m_axi_rlast || (r_beat == BEAT_W'(DESC_BEATS - 1))) ? '0 : r_beat + 1'b1;
+        burst_all_bad <= (m_axi_rlast || (r_beat == BEAT_W'(DESC_BEATS - 1))) ? 1'b1 : burst_all_bad && r_bad;
+      end
+      writes_open <= writes_open + 4'(m_axi_awvalid && m_axi_awready) - 4'(m_axi_bvalid && m_axi_bready);
+      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) begin
+        w_done <= 1'b1;
+      end else if (m_axi_bvalid && m_axi_bready) begin
+        w_done <= 1'b0;
+      end
+      if (m_axi_bvalid && m_axi_bready && (m_axi_bresp != AXI_RESP_OKAY)) begin
+        cpl_write_error_seen <= 1'b1;
+      end
+    end
+  end
+
+  // Track the repair in flight and the RAM each walk port reads
+  logic                repair_open;
+  atc_walk_ram_e [2:0] walk_ram_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repair_open <= 1'b0;
+    end else if (repair_req_valid && repair_req_ready) begin
+      repair_open <= 1'b1;
+    end else if (repair_done_valid) begin
+      repair_open <= 1'b0;
+    end
+    for (int port = 0; port < 3; port++) begin
+      if (walk_req_valid[port] && walk_req_ready[port]) begin
+        walk_ram_q[port] <= walk_req_ram[port];
+      end
+    end
+  end
+
+  // Sample the completion, result and prefix fields
+  covergroup completion_cg @(posedge clk);
+    opcode: coverpoint cpl.opcode iff (rst_n && cpl_taken) {
+      bins insert = {OPC_INSERT};
+      bins delete = {OPC_DELETE};
+      bins modify_action = {OPC_MODIFY_ACTION};
+      bins read = {OPC_READ};
+      bins flush_region = {OPC_FLUSH_REGION};
+      bins fence = {OPC_FENCE};
+    }
+    reason: coverpoint cpl.reason iff (rst_n && cpl_taken) {
+      bins ok = {RSN_OK};
+      bins reserved_bits = {RSN_RESERVED_BITS};
+      bins unknown_opcode = {RSN_UNKNOWN_OPCODE};
+      bins handle_range = {RSN_HANDLE_RANGE};
+      bins unknown_handle = {RSN_UNKNOWN_HANDLE};
+      bins duplicate_handle = {RSN_DUPLICATE_HANDLE};
+      bins table_invalid = {RSN_TABLE_INVALID};
+      bins prefix_too_long = {RSN_PREFIX_TOO_LONG};
+      bins key_outside_mask = {RSN_KEY_OUTSIDE_MASK};
+      bins mask_noncontig = {RSN_MASK_NONCONTIG};
+      bins duplicate_prefix = {RSN_DUPLICATE_PREFIX};
+      bins region_full = {RSN_REGION_FULL};
+      bins trie_full = {RSN_TRIE_FULL};
+      bins region_degraded = {RSN_REGION_DEGRADED};
+      bins fetch_error = {RSN_FETCH_ERROR};
+      bins handle_region = {RSN_HANDLE_REGION};
+      bins device_error = {RSN_DEVICE_ERROR};
+      bins ecc_error = {RSN_ECC_ERROR};
+    }
+  endgroup
+
+  covergroup result_cg @(posedge clk);
+    status: coverpoint result_status iff (rst_n && result_valid) {
+      bins ok = {ST_OK};
+      bins key_parity = {ST_KEY_PARITY};
+      bins device_error = {ST_DEVICE_ERROR};
+      bins no_table = {ST_NO_TABLE};
+      bins ecc = {ST_ECC};
+      bins fail_closed = {ST_FAIL_CLOSED};
+    }
+  endgroup
+
+  covergroup prefix_cg @(posedge clk);
+    length: coverpoint cmd_prefix_len
+        iff (rst_n && cmd_taken && !cmd_acl && (cmd_opcode == OPC_INSERT) && (cmd_reason == RSN_OK)) {
+      bins zero = {0};
+      bins ipv4 = {[1:31]};
+      bins full_ipv4 = {32};
+      bins ipv6 = {[33:127]};
+      bins full_ipv6 = {128};
+    }
+  endgroup
+
+  // Sample the move direction in each kind of region
+  logic plan_moves;
+  logic plan_to_higher;
+
+  assign plan_moves = rst_n && plan_valid && plan_ready && (plan_move_count != '0);
+  assign plan_to_higher = plan_first_dst > plan_target;
+
+  covergroup move_cg @(posedge clk);
+    region_kind: coverpoint plan_acl iff (plan_moves) {bins route = {1'b0}; bins acl = {1'b1};}
+    direction: coverpoint plan_to_higher iff (plan_moves) {bins to_lower = {1'b0}; bins to_higher = {1'b1};}
+    kind_direction: cross region_kind, direction;
+  endgroup
+
+  // Sample device errors during a move by the op they answer
+  covergroup move_error_cg @(posedge clk);
+    op: coverpoint dev_op_q iff (rst_n && move_active && dev_rsp_valid && dev_rsp_error) {
+      bins write_data = {TCAM_WRITE_DATA};
+      bins write_mask_valid = {TCAM_WRITE_MASK_VALID};
+      bins invalidate = {TCAM_INVALIDATE};
+    }
+  endgroup
+
+  // Sample ring wraps by ring size
+  covergroup ring_wrap_cg @(posedge clk);
+    command: coverpoint cmd_log2_size
+        iff (rst_n && cmd_cons_advance &&
+             ((cmd_cons & ((RING_INDEX_W'(1) << cmd_log2_size) - 1'b1)) ==
+              ((RING_INDEX_W'(1) << cmd_log2_size) - 1'b1))) {
+      bins entries_16 = {4};
+      bins entries_32 = {5};
+      bins entries_64 = {6};
+    }
+    completion: coverpoint cpl_log2_size
+        iff (rst_n && cpl_prod_advance &&
+             ((cpl_prod & ((RING_INDEX_W'(1) << cpl_log2_size) - 1'b1)) ==
+              ((RING_INDEX_W'(1) << cpl_log2_size) - 1'b1))) {
+      bins entries_16 = {4};
+      bins entries_32 = {5};
+      bins entries_64 = {6};
+    }
+  endgroup
+
+  // Sample fetch errors by beat and response
+  covergroup fetch_error_cg @(posedge clk);
+    beat: coverpoint r_beat iff (rst_n && r_taken && r_bad && (bursts_open != '0)) {
+      bins first = {0};
+      bins last = {DESC_BEATS - 1};
+    }
+    response: coverpoint m_axi_rresp iff (rst_n && r_taken && r_bad) {
+      bins slverr = {AXI_RESP_SLVERR};
+      bins decerr = {AXI_RESP_DECERR};
+    }
+  endgroup
+
+  // Sample scrub repairs by cause and outcome
+  covergroup repair_cg @(posedge clk);
+    data: coverpoint repair_req_cause[CAUSE_DATA] iff (rst_n && repair_req_valid && repair_req_ready) {
+      bins set = {1'b1};
+    }
+    mask: coverpoint repair_req_cause[CAUSE_MASK] iff (rst_n && repair_req_valid && repair_req_ready) {
+      bins set = {1'b1};
+    }
+    valid: coverpoint repair_req_cause[CAUSE_VALID] iff (rst_n && repair_req_valid && repair_req_ready) {
+      bins set = {1'b1};
+    }
+    parity: coverpoint repair_req_cause[CAUSE_PARITY] iff (rst_n && repair_req_valid && repair_req_ready) {
+      bins set = {1'b1};
+    }
+    outcome: coverpoint repair_done_result iff (rst_n && repair_done_valid) {
+      bins agreed = {REPAIR_AGREED};
+      bins invalidated = {REPAIR_INVALIDATED};
+      bins rewritten = {REPAIR_REWRITTEN};
+      bins failed = {REPAIR_FAILED};
+      bins skipped = {REPAIR_SKIPPED};
+    }
+  endgroup
+
+  completion_cg completion_cov = new();
+  result_cg result_cov = new();
+  prefix_cg prefix_cov = new();
+  move_cg move_cov = new();
+  move_error_cg move_error_cov = new();
+  ring_wrap_cg ring_wrap_cov = new();
+  fetch_error_cg fetch_error_cov = new();
+  repair_cg repair_cov = new();
+
+  // Find single-bit corrections and uncorrectable records per RAM
+  logic [4:0] corrected;
+  logic [4:0] uncorrectable;
+
+  always_comb begin
+    corrected = '0;
+    for (int port = 0; port < 3; port++) begin
+      if (walk_rsp_valid[port] && walk_rsp_corrected[port]) begin
+        corrected[walk_ram_q[port]] = 1'b1;
+      end
+    end
+    uncorrectable = '0;
+    for (int source = 0; source < 8; source++) begin
+      if (fault_valid[source] && fault_ready[source]) begin
+        case (fault_rec[source].code)
+          FLT_ECC_SHADOW: uncorrectable[WALK_SHADOW] = 1'b1;
+          FLT_ECC_ACTION: uncorrectable[WALK_ACTION] = 1'b1;
+          FLT_ECC_HANDLE: uncorrectable[WALK_HANDLE] = 1'b1;
+          FLT_ECC_TRIE: uncorrectable[WALK_TRIE] = 1'b1;
+          FLT_ECC_BAND: uncorrectable[WALK_BAND] = 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // ACL tie and searches on the running command's key
+  cover_acl_tie :
+  cover property (@(posedge clk) disable iff (!rst_n) acl_tie);
+  cover_own_key_search :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_taken && own_key);
+  cover_own_key_every_search :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      exec_done && exec_keyed && (own_searches >= 8) && (other_searches == 0));
+
+  // Searches that meet a rule being moved
+  cover_move_search_source :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      move_active && search_rsp_valid && search_rsp_hit && (search_rsp_index == move_source));
+  cover_move_search_target :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      move_active && search_rsp_valid && search_rsp_hit && (search_rsp_index == move_target));
+
+  // Long moves
+  cover_route_chain_shift_33 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && plan_ready && !plan_acl && (plan_move_count >= MOVE_COUNT_W'(32)));
+  cover_route_chain_shift_129 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && plan_ready && !plan_acl && (plan_move_count >= MOVE_COUNT_W'(128)));
+  cover_acl_255_bands :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && plan_ready && plan_acl && (plan_move_count >= MOVE_COUNT_W'(255)));
+
+  // Move into a slot still in quarantine
+  cover_move_waits_quarantine :
+  cover property (@(posedge clk) disable iff (!rst_n) move_active && quarantine_busy);
+
+  // Completion ring full with the execute stage held
+  cover_completion_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && !cpl_ready && exec_busy &&
+      (((cpl_prod - cpl_cons) & ((RING_INDEX_W'(2) << cpl_log2_size) - 1'b1)) ==
+       (RING_INDEX_W'(1) << cpl_log2_size)));
+
+  // Fetch faults
+  cover_fetch_error_all_beats :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_taken && (bursts_open != '0) && r_bad && burst_all_bad && (r_beat == BEAT_W'(DESC_BEATS - 1)));
+  cover_fetch_wrong_rid :
+  cover property (@(posedge clk) disable iff (!rst_n) r_taken && (m_axi_rid != '0));
+  cover_fetch_early_rlast :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_taken && (bursts_open != '0) && m_axi_rlast && (r_beat != BEAT_W'(DESC_BEATS - 1)));
+  cover_fetch_missing_rlast :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      r_taken && (bursts_open != '0) && !m_axi_rlast && (r_beat == BEAT_W'(DESC_BEATS - 1)));
+  cover_fetch_stray_beat :
+  cover property (@(posedge clk) disable iff (!rst_n) r_taken && (bursts_open == '0));
+
+  // Completion write error, then the ring runs again
+  cover_completion_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axi_bvalid && m_axi_bready && (m_axi_bresp != AXI_RESP_OKAY));
+  cover_completion_ring_restarted :
+  cover property (@(posedge clk) disable iff (!rst_n) cpl_write_error_seen && $fell(cpl_halted));
+
+  // Backpressure on every AXI channel
+  cover_stall_ar :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid && !m_axi_arready);
+  cover_stall_r :
+  cover property (@(posedge clk) disable iff (!rst_n) (bursts_open != '0) && (r_beat != '0) && !m_axi_rvalid);
+  cover_stall_aw :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_awvalid && !m_axi_awready);
+  cover_stall_w :
+  cover property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && !m_axi_wready);
+  cover_stall_b :
+  cover property (@(posedge clk) disable iff (!rst_n) (writes_open != '0) && w_done && !m_axi_bvalid);
+  cover_stall_lite_b :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready);
+  cover_stall_lite_r :
+  cover property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready);
+
+  // Flushes of healthy, degraded and empty regions, and a failed one
+  cover_flush_healthy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_taken && (cpl.opcode == OPC_FLUSH_REGION) && (cpl.reason == RSN_OK) && !pending_degraded &&
+      !pending_empty);
+  cover_flush_degraded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_taken && (cpl.opcode == OPC_FLUSH_REGION) && (cpl.reason == RSN_OK) && pending_degraded);
+  cover_flush_empty :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_taken && (cpl.opcode == OPC_FLUSH_REGION) && (cpl.reason == RSN_OK) && pending_empty);
+  cover_flush_failed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cpl_taken && (cpl.opcode == OPC_FLUSH_REGION) && (cpl.reason == RSN_DEVICE_ERROR));
+
+  // Single-bit and uncorrectable errors in each protected RAM
+  cover_corrected_shadow :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected[WALK_SHADOW]);
+  cover_corrected_action :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected[WALK_ACTION]);
+  cover_corrected_handle :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected[WALK_HANDLE]);
+  cover_corrected_trie :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected[WALK_TRIE]);
+  cover_corrected_band :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected[WALK_BAND]);
+  cover_uncorrectable_shadow :
+  cover property (@(posedge clk) disable iff (!rst_n) uncorrectable[WALK_SHADOW]);
+  cover_uncorrectable_action :
+  cover property (@(posedge clk) disable iff (!rst_n) uncorrectable[WALK_ACTION]);
+  cover_uncorrectable_handle :
+  cover property (@(posedge clk) disable iff (!rst_n) uncorrectable[WALK_HANDLE]);
+  cover_uncorrectable_trie :
+  cover property (@(posedge clk) disable iff (!rst_n) uncorrectable[WALK_TRIE]);
+  cover_uncorrectable_band :
+  cover property (@(posedge clk) disable iff (!rst_n) uncorrectable[WALK_BAND]);
+
+  // Reset in the middle of a move, a flush, a repair and a ring
+  cover_reset_in_move :
+  cover property (@(posedge clk) !rst_n && move_active);
+  cover_reset_in_flush :
+  cover property (@(posedge clk) !rst_n && flush_active);
+  cover_reset_in_repair :
+  cover property (@(posedge clk) !rst_n && repair_open);
+  cover_reset_in_ring :
+  cover property (@(posedge clk) !rst_n && (exec_busy || (bursts_open != '0)));
+
+endmodule
