@@ -840,16 +840,24 @@ use the same model and checker.
 Cover points
 ------------
 
+Each cover point is written as a covergroup or a cover property in the
+testbench's cover module (``dv/tb/atc_tb_cover.sv``, bound to the top level),
+and ``make coverage`` counts it over the unit and top-level runs under
+Verilator. A point at 0 fails the run unless the coverage exclusion list gives
+its reason. A name in the third column stands for every bin below it.
+
 .. list-table::
    :header-rows: 1
 
    * - Cover point
      - Where
+     - Cover property or bins
    * - Every opcode
      - INSERT, DELETE and READ in every test, MODIFY_ACTION in
        test_modify_action_own_searches and the random tests, FENCE in
        test_read_and_fence and test_ring_index_rules, FLUSH_REGION in the
        flush tests, test_move_device_errors and test_random_long
+     - ``atc_tb_cover.completion_cg.opcode``
    * - Every reason code
      - test_reason_codes_change_nothing, test_handle_region,
        test_fetch_error_slverr_decerr, test_region_degraded_refuses_commands,
@@ -857,66 +865,120 @@ Cover points
        test_trie_full and test_flush_after_uncorrectable_words, ECC_ERROR in
        test_error_rows_ecc, test_trie_full and
        test_flush_after_uncorrectable_words
+     - ``atc_tb_cover.completion_cg.reason``
    * - Every result status
      - OK, KEY_PARITY and NO_TABLE in every command test's pool, FAIL_CLOSED
        in test_region_degraded_refuses_commands and the live repair tests,
        DEVICE_ERROR in the lookup-path tests and test_error_rows_lookup, ECC
        in test_error_rows_ecc and test_flush_after_uncorrectable_action_word
+     - ``atc_tb_cover.result_cg.status``
    * - Route prefix lengths /0, /1 to /32, and up to /128
      - test_route_ipv4_insert_delete, test_route_ipv6_insert_delete,
        test_chain_shift_down_ipv4, test_ipv6_chain_129
+     - ``atc_tb_cover.prefix_cg.length``
    * - ACL tie answered by either rule
      - test_acl_insert_delete, test_modify_action_own_searches
+     - ``atc_tb_cover.cover_acl_tie`` (an ACL INSERT accepted at the priority
+       of a rule already in its region)
    * - Search on the key of the running command, every cycle
      - the first twelve commands of each insert and delete phase,
        test_delete_ancestor_then_reinsert, test_modify_action_own_searches
+     - ``atc_tb_cover.cover_own_key_search``,
+       ``atc_tb_cover.cover_own_key_every_search`` (a command during which
+       every accepted search, eight or more, was for its key)
    * - Search on the key of a rule being moved, every cycle of the move
      - test_search_moved_key_every_cycle (each member of a route chain in
        turn, and an ACL rule)
+     - ``atc_tb_cover.cover_move_search_source``,
+       ``atc_tb_cover.cover_move_search_target``
    * - Whole chain shifted into the only free slot, down and up
      - test_chain_shift_down_ipv4, test_chain_shift_up_ipv4,
        test_ipv6_chain_129
+     - ``atc_tb_cover.cover_route_chain_shift_33``,
+       ``atc_tb_cover.cover_route_chain_shift_129``
    * - Moves up and down in route and ACL regions, and ties
      - test_chain_shift_up_ipv4, test_acl_moves_up_and_down,
        test_region_full_and_moves (model)
+     - ``atc_tb_cover.move_cg.kind_direction``
    * - One move in each of 255 ACL bands
      - test_acl_255_bands
+     - ``atc_tb_cover.cover_acl_255_bands``
    * - Device error on each write of a move, op performed or not, and on the
        source INVALIDATE
      - test_move_device_errors
+     - ``atc_tb_cover.move_error_cg.op`` (by op, not by whether it was
+       performed)
    * - Move into a slot still in quarantine
      - test_move_into_quarantined_slot
+     - ``atc_tb_cover.cover_move_waits_quarantine``
    * - Completion ring full, execute stage held
      - test_completion_ring_full_slow_host, test_region_disable_with_queued_commands,
        test_ring_index_rules
+     - ``atc_tb_cover.cover_completion_ring_full``
    * - Ring wrap at 16, 32 and 64 entries
      - test_ring_index_rules
+     - ``atc_tb_cover.ring_wrap_cg``
    * - Fetch error on first beat, last beat, all beats; SLVERR and DECERR
      - test_fetch_error_slverr_decerr
+     - ``atc_tb_cover.fetch_error_cg``,
+       ``atc_tb_cover.cover_fetch_error_all_beats``
    * - Wrong RID, early and missing RLAST, stray R beat
      - test_fetch_protocol_errors
+     - ``atc_tb_cover.cover_fetch_wrong_rid``,
+       ``atc_tb_cover.cover_fetch_early_rlast``,
+       ``atc_tb_cover.cover_fetch_missing_rlast``,
+       ``atc_tb_cover.cover_fetch_stray_beat``
    * - Completion write error, then the ring enabled again
      - test_axi_errors_during_moves
+     - ``atc_tb_cover.cover_completion_write_error``,
+       ``atc_tb_cover.cover_completion_ring_restarted``
    * - Backpressure on every AXI channel
      - test_axi_backpressure_all_channels, test_random_long
+     - ``atc_tb_cover.cover_stall_ar``, ``atc_tb_cover.cover_stall_r``,
+       ``atc_tb_cover.cover_stall_aw``, ``atc_tb_cover.cover_stall_w``,
+       ``atc_tb_cover.cover_stall_b``, ``atc_tb_cover.cover_stall_lite_b``,
+       ``atc_tb_cover.cover_stall_lite_r``
    * - Flush of a healthy, a degraded and an empty region, and a flush that
        fails
      - test_flush_under_full_search_traffic, test_flush_degraded_by_move_source,
        test_flush_after_uncorrectable_words, test_flush_failing_invalidate
+     - ``atc_tb_cover.cover_flush_healthy``,
+       ``atc_tb_cover.cover_flush_degraded``,
+       ``atc_tb_cover.cover_flush_empty``,
+       ``atc_tb_cover.cover_flush_failed``
    * - Scrub mismatch causes data, mask, valid and parity, in live and free
        slots
      - test_scrub_repairs_every_kind, test_scrub_parity_bit_alone
+     - ``atc_tb_cover.repair_cg.data``, ``atc_tb_cover.repair_cg.mask``,
+       ``atc_tb_cover.repair_cg.valid``, ``atc_tb_cover.repair_cg.parity``
+       (by cause, not by live or free slot)
    * - Repair outcomes agreed, invalidated and rewritten
      - test_scrub_repairs_every_kind, test_scrub_corrupted_slot_moved
+     - ``atc_tb_cover.repair_cg.outcome``
    * - Single-bit error in a used and an unused row of each protected RAM
      - test_ecc_walk_writes_back
+     - ``atc_tb_cover.cover_corrected_shadow``,
+       ``atc_tb_cover.cover_corrected_action``,
+       ``atc_tb_cover.cover_corrected_handle``,
+       ``atc_tb_cover.cover_corrected_trie``,
+       ``atc_tb_cover.cover_corrected_band`` (corrected by the ECC walk, by
+       RAM, not by used or unused row)
    * - Uncorrectable word in each protected RAM
      - test_error_rows_ecc (action, shadow, band),
        test_flush_after_uncorrectable_words (trie node, free list, handle map)
+     - ``atc_tb_cover.cover_uncorrectable_shadow``,
+       ``atc_tb_cover.cover_uncorrectable_action``,
+       ``atc_tb_cover.cover_uncorrectable_handle``,
+       ``atc_tb_cover.cover_uncorrectable_trie``,
+       ``atc_tb_cover.cover_uncorrectable_band``
    * - Reset in the middle of a move, a flush, a repair and a ring
      - test_reset_mid_move, test_flush_reset_in_flight,
        test_scrub_reset_in_repair,
        test_malformed_ring_reset_with_moves_and_flushes, test_random_long
+     - ``atc_tb_cover.cover_reset_in_move``,
+       ``atc_tb_cover.cover_reset_in_flush``,
+       ``atc_tb_cover.cover_reset_in_repair``,
+       ``atc_tb_cover.cover_reset_in_ring``
 
 Not covered yet
 ---------------
