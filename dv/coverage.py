@@ -134,7 +134,7 @@ def build_top(out, args):
     build = os.path.join(out, "top", "build")
     try:
         runner.build(sources=expand_file_list(os.path.join(ROOT, "dv", "tb", "atc_tb.f")), hdl_toplevel="atc_tb",
-                     build_dir=build, build_args=BUILD_FLAGS + ["-j", str(args.build_jobs)],
+                     build_dir=build, build_args=BUILD_FLAGS + [LINT_WAIVERS, "-j", str(args.build_jobs)],
                      timescale=("1ns", "1ps"), always=True, log_file=os.path.join(out, "top", "build.log"))
     except (Exception, SystemExit) as error:
         return f"build failed ({error})\n" + tail(os.path.join(out, "top", "build.log"))

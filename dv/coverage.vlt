@@ -2,3 +2,5 @@
 // Unit testbenches pack $urandom words and integer arguments into narrower fields on purpose
 lint_off -rule WIDTHTRUNC -file "*dv/unit/*"
 lint_off -rule WIDTHEXPAND -file "*dv/unit/*"
+// The free map checker clears its slot owner table, 12,288 bits at full size, in one assignment
+lint_off -rule WIDTHCONCAT -file "*rtl/check/atc_free_chk.sv"
