@@ -30,13 +30,16 @@ export ATC_SIM_RANDOM_INIT_ARGS := $(SIM_RANDOM_INIT_ARGS)
 
 all: lint test elab
 
-# Checks run on every landing, two jobs at a time on the two-core CI machine
-CI_JOBS ?= 2
+# Checks run on every landing. Coverage starts first, since it runs longest, and keeps half the
+# cores busy with its own jobs, so make gets the other half plus its slot.
+CORES := $(shell nproc 2>/dev/null || echo 2)
+COVERAGE_JOBS ?= $(shell echo $$(( $(CORES) / 2 > 1 ? $(CORES) / 2 : 1 )))
+CI_JOBS ?= $(shell echo $$(( $(CORES) - $(COVERAGE_JOBS) + 1 > 2 ? $(CORES) - $(COVERAGE_JOBS) + 1 : 2 )))
 
 ci:
 	$(MAKE) -j$(CI_JOBS) --output-sync=target ci-checks
 
-ci-checks: lint test elab mutants-ci formal
+ci-checks: coverage lint test elab mutants-ci formal
 
 # Lint the shipped build
 lint: lint-verilator lint-slang
@@ -92,13 +95,14 @@ mutants:
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py --ci --jobs $(MUTANT_JOBS)
 
-# Line and branch coverage of the RTL under Verilator
+# Line and branch coverage of the shipped RTL and the test plan's cover points under Verilator
 COVERAGE_BUILD := $(BUILD)/coverage
-COVERAGE_JOBS ?= 4
+COVERAGE_THRESHOLD := 90
 
 .PHONY: coverage
 coverage:
 	$(PYTHON) dv/coverage.py --build $(COVERAGE_BUILD) --seed $(SEED) --jobs $(COVERAGE_JOBS) \
+	  --line-threshold $(COVERAGE_THRESHOLD) --branch-threshold $(COVERAGE_THRESHOLD) \
 	  --units "$(UNIT_TESTS)" --top-tests "$(TOP_TESTS)"
 
 # Model-check the ordering protocol (outside CI)
