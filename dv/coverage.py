@@ -3,12 +3,14 @@
 
 import argparse
 import collections
-import concurrent.futures
 import glob
+import itertools
 import os
+import queue
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -184,6 +186,60 @@ def run_top(module, out, args):
     return name, None, data, read_files(build)
 
 
+def run_jobs(units, modules, out, args, timings, started):
+    """Run the builds and runs on args.jobs workers, in priority order; return their results."""
+    work = queue.PriorityQueue()
+    results = []
+    lock = threading.Lock()
+    order = itertools.count()
+
+    def add(priority, name, function, *arguments):
+        work.put((priority, -timings.get(name, 0.0), next(order), name, function, arguments))
+
+    def worker():
+        while True:
+            _, _, _, name, function, arguments = work.get()
+            if function is None:
+                work.task_done()
+                return
+            began = time.time()
+            try:
+                result = function(*arguments)
+            except Exception as error:  # a crash fails that build or run, never the whole pool
+                result = f"crashed: {error!r}" if name == "top build" else (name, f"crashed: {error!r}", None, set())
+            timings[name] = time.time() - began
+            if name == "top build":
+                if result:
+                    with lock:
+                        results.extend((f"top {module}", "not run, " + result, None, set()) for module in modules)
+                    log(f"top build: FAIL at {time.time() - started:.0f} s")
+                else:
+                    log(f"top atc_tb built at {time.time() - started:.0f} s")
+                    for module in modules:
+                        add(1, f"top {module}", run_top, module, out, args)
+            else:
+                with lock:
+                    results.append(result)
+                state = "FAIL, " + result[1].splitlines()[0] if result[1] else "pass"
+                log(f"{result[0]}: {state} at {time.time() - started:.0f} s")
+            work.task_done()
+
+    if modules:
+        log("build top atc_tb")
+        add(0, "top build", build_top, out, args)
+    for unit in units:
+        add(2, f"unit {unit}", run_unit, unit, out, args)
+    threads = [threading.Thread(target=worker, daemon=True) for _ in range(args.jobs)]
+    for thread in threads:
+        thread.start()
+    work.join()
+    for _ in threads:
+        add(9, "stop", None)
+    for thread in threads:
+        thread.join()
+    return results
+
+
 def relative(path):
     return os.path.relpath(os.path.join(ROOT, path), ROOT)
 
@@ -349,24 +405,17 @@ def main():
         planned = []
     log(f"{len(units)} unit testbenches, {len(modules)} top-level modules, {args.jobs} jobs")
 
-    # Build and run every testbench, the long top-level build first
-    results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        top_build = pool.submit(build_top, out, args) if modules else None
-        pending = [pool.submit(run_unit, unit, out, args) for unit in units]
-        if top_build is not None:
-            log("build top atc_tb")
-            error = top_build.result()
-            if error:
-                results += [(f"top {module}", "not run, " + error, None, set()) for module in modules]
-            else:
-                log(f"top atc_tb built at {time.time() - started:.0f} s")
-                pending += [pool.submit(run_top, module, out, args) for module in modules]
-        for future in concurrent.futures.as_completed(pending):
-            result = future.result()
-            results.append(result)
-            state = "FAIL, " + result[1].splitlines()[0] if result[1] else "pass"
-            log(f"{result[0]}: {state} at {time.time() - started:.0f} s")
+    # Build and run every testbench: the top-level build first, then its runs ahead of the
+    # remaining units, the longest of the last run first
+    timings_path = os.path.join(out, "timings.txt")
+    timings = {}
+    if os.path.exists(timings_path):
+        for raw in open(timings_path):
+            name, _, seconds = raw.rpartition(" ")
+            timings[name] = float(seconds)
+    results = run_jobs(units, modules, out, args, timings, started)
+    with open(timings_path, "w") as handle:
+        handle.writelines(f"{name} {seconds:.0f}\n" for name, seconds in sorted(timings.items()))
     results.sort(key=lambda result: result[0])
     failures = [result for result in results if result[1]]
     data_files = [result[2] for result in results if result[2]]
