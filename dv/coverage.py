@@ -30,7 +30,8 @@ Line and branch coverage of the shipped RTL under {version}
 
 Sources of the data: each unit testbench in dv/unit is built with verilator --binary {flags}
 and run once with +verilator+seed+{seed}. Each top-level cocotb module in dv/tests is run on one
-build of atc_tb with the same flags, without the tests listed in dv/tests/known_failures.txt.
+build of atc_tb with the same flags, one simulation per test, without the tests listed in
+dv/tests/known_failures.txt.
 Only runs that passed (exit status 0 and a PASS line, or every cocotb test passed and exit
 status 0) are merged, with verilator_coverage --write. A module whose name ends in _random_init
 runs with +verilator+rand+reset+2, which randomizes every variable at time zero.
@@ -143,11 +144,17 @@ def build_top(out, args):
     return None
 
 
-def run_top(module, out, args):
-    """Run one cocotb module on the Verilator build; return (name, error or None, data file, files read)."""
-    name = f"top {module}"
+def module_tests(module):
+    """Names of the cocotb tests of a module, in file order."""
+    text = open(os.path.join(ROOT, "dv", "tests", f"{module}.py")).read()
+    return re.findall(r"^@cocotb\.test\([^)]*\)\s*\n(?:@.*\n)*async def (\w+)", text, re.M)
+
+
+def run_top(module, test, out, args):
+    """Run one cocotb test on the Verilator build; return (name, error or None, data file, files read)."""
+    name = f"top {module}.{test}"
     build = os.path.join(out, "top", "build")
-    work = os.path.join(out, "top", module)
+    work = os.path.join(out, "top", module, test)
     os.makedirs(work, exist_ok=True)
     data = os.path.join(work, "coverage.dat")
     results = os.path.join(work, "results.xml")
@@ -155,19 +162,16 @@ def run_top(module, out, args):
         if os.path.exists(path):
             os.remove(path)
 
-    # Set up cocotb as dv/run_cocotb.py does, leaving out the known failures
+    # Set up cocotb as dv/run_cocotb.py does, for this test alone
     env = dict(os.environ)
     env["COCOTB_TEST_MODULES"] = module
+    env["COCOTB_TEST_FILTER"] = f"\\.{test}$"
     env["COCOTB_TOPLEVEL"] = "atc_tb"
     env["COCOTB_RESULTS_FILE"] = results
     env["COCOTB_RANDOM_SEED"] = str(args.seed)
     env["PYGPI_PYTHON_BIN"] = sys.executable
     env["GPI_USERS"] = cocotb_setting("--libpython") + ";" + cocotb_setting("--pygpi-entry-point")
     env["PYTHONPATH"] = os.pathsep.join([os.path.join(ROOT, "dv", "tests"), os.path.join(ROOT, "dv", "model")])
-    expected = known_failures(module)
-    if expected:
-        listed = "|".join(re.escape(test) for test in sorted(expected))
-        env["COCOTB_TEST_FILTER"] = f"^(?!.*\\.(?:{listed})$)"
 
     # Randomize every variable at time zero for the random-state modules
     log(f"run {name}")
@@ -178,7 +182,7 @@ def run_top(module, out, args):
     if status is None or not os.path.exists(results):
         return name, failure("run", status, os.path.join(work, "sim.log"), args.timeout), None, read_files(build)
     passed, failed, failures = judge(results)
-    if failed or status != 0 or (passed == 0 and not expected):
+    if failed or status != 0 or passed != 1:
         detail = f"{passed} passed, {failed} failed, status {status}: {' '.join(failures)}"
         return name, detail + "\n" + tail(os.path.join(work, "sim.log")), None, read_files(build)
     if not os.path.exists(data):
@@ -195,6 +199,21 @@ def run_jobs(units, modules, out, args, timings, started):
 
     def add(priority, name, function, *arguments):
         work.put((priority, -timings.get(name, 0.0), next(order), name, function, arguments))
+
+    def add_top_runs():
+        # Without timings from an earlier run, start the modules with fewest tests first, since
+        # their tests run longest
+        for module in sorted(modules, key=lambda module: len(module_tests(module))):
+            tests = module_tests(module)
+            expected = known_failures(module)
+            if not tests:
+                with lock:
+                    results.append((f"top {module}", "no cocotb test found in the module", None, set()))
+            for test in tests:
+                if test in expected:
+                    log(f"top {module}.{test}: listed as a known failure, not run")
+                else:
+                    add(1, f"top {module}.{test}", run_top, module, test, out, args)
 
     def worker():
         while True:
@@ -215,8 +234,7 @@ def run_jobs(units, modules, out, args, timings, started):
                     log(f"top build: FAIL at {time.time() - started:.0f} s")
                 else:
                     log(f"top atc_tb built at {time.time() - started:.0f} s")
-                    for module in modules:
-                        add(1, f"top {module}", run_top, module, out, args)
+                    add_top_runs()
             else:
                 with lock:
                     results.append(result)
@@ -376,7 +394,7 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--build-jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit per build or run, seconds")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit per build or run, seconds")
     parser.add_argument("--line-threshold", type=float, default=90.0)
     parser.add_argument("--branch-threshold", type=float, default=90.0)
     args = parser.parse_args()
