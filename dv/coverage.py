@@ -49,8 +49,9 @@ column, kind) point of kind if, else, elsif, case, cond_then or cond_else. An if
 still has a point for its else arm. A case statement without a default item has no point for a
 value that matches no item, so that path is not counted.
 
-Exclusions: dv/coverage_exclusions.txt names source lines by their text. Every point that starts
-on such a line, and the line itself, leaves the figures. Cover points listed there may stay at 0.
+Exclusions: dv/coverage_exclusions.txt names source lines by their text, alone or with the block
+that they open. Every point that starts on such a line, and the line itself, leaves the figures.
+Cover points listed there may stay at 0.
 
 Cover points: every cover property and covergroup bin of the checkers and the testbench is counted
 over the same runs. A point at 0 fails the run unless it is excluded, and so does a name in the
@@ -316,29 +317,42 @@ def read_exclusions(path):
         if not line.strip() or line.lstrip().startswith("#"):
             continue
         fields = [field.strip() for field in line.split("|")]
-        if fields[0] == "code" and len(fields) == 4 and all(fields):
-            code.append((fields[1], fields[2], fields[3], number))
+        if fields[0] in ("code", "block") and len(fields) == 4 and all(fields):
+            code.append((fields[0], fields[1], fields[2], fields[3], number))
         elif fields[0] == "point" and len(fields) == 3 and all(fields):
             points[fields[1]] = fields[2]
         else:
-            errors.append(f"line {number} of {os.path.relpath(path, ROOT)} is not 'code | file | text | reason' "
-                          "or 'point | name | reason'")
+            errors.append(f"line {number} of {os.path.relpath(path, ROOT)} is not 'code | file | text | reason', "
+                          "'block | file | text | reason' or 'point | name | reason'")
     return code, points, errors
 
 
 def match_exclusions(entries):
     """Find the lines each code exclusion names; return {(file, line): reason} and errors."""
     lines, errors = {}, []
-    for name, text, reason, number in entries:
+    for kind, name, text, reason, number in entries:
         path = os.path.join(ROOT, name)
         if not os.path.exists(path):
             errors.append(f"exclusion on line {number}: no file {name}")
             continue
-        found = [index for index, source in enumerate(open(path, errors="replace"), 1) if text in source]
+        source = open(path, errors="replace").read().split("\n")
+        found = [index for index, line in enumerate(source, 1) if text in line]
         if not found:
             errors.append(f"exclusion on line {number}: no line of {name} contains '{text}'")
         for index in found:
-            lines[(name, index)] = reason
+            last = index
+            if kind == "block":
+                # A block ends at the next line of the same indent that starts with end
+                indent = len(source[index - 1]) - len(source[index - 1].lstrip())
+                ends = [later for later in range(index + 1, len(source) + 1)
+                        if source[later - 1].strip().startswith("end")
+                        and len(source[later - 1]) - len(source[later - 1].lstrip()) == indent]
+                if not ends:
+                    errors.append(f"exclusion on line {number}: no end for the block at {name}:{index}")
+                    continue
+                last = ends[0]
+            for line in range(index, last + 1):
+                lines[(name, line)] = reason
     return lines, errors
 
 
