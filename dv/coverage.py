@@ -5,6 +5,7 @@ import argparse
 import collections
 import glob
 import itertools
+import json
 import os
 import queue
 import re
@@ -411,6 +412,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit per build or run, seconds")
     parser.add_argument("--line-threshold", type=float, default=90.0)
     parser.add_argument("--branch-threshold", type=float, default=90.0)
+    parser.add_argument("--report-only", action="store_true", help="judge the data of the last run again")
     args = parser.parse_args()
 
     out = os.path.abspath(args.build)
@@ -445,9 +447,20 @@ def main():
         for raw in open(timings_path):
             name, _, seconds = raw.rpartition(" ")
             timings[name] = float(seconds)
-    results = run_jobs(units, modules, out, args, timings, started)
-    with open(timings_path, "w") as handle:
-        handle.writelines(f"{name} {seconds:.0f}\n" for name, seconds in sorted(timings.items()))
+    runs_path = os.path.join(out, "runs.json")
+    if args.report_only:
+        # Judge the data of the last run again, for example after an exclusion changed
+        if not os.path.exists(runs_path):
+            log(f"FAIL coverage: --report-only needs the runs of an earlier call in {runs_path}")
+            return 1
+        results = [(name, error, data, set(read)) for name, error, data, read in json.load(open(runs_path))]
+        log(f"report only, on the {len(results)} runs recorded in {runs_path}")
+    else:
+        results = run_jobs(units, modules, out, args, timings, started)
+        with open(timings_path, "w") as handle:
+            handle.writelines(f"{name} {seconds:.0f}\n" for name, seconds in sorted(timings.items()))
+        with open(runs_path, "w") as handle:
+            json.dump([(name, error, data, sorted(read)) for name, error, data, read in results], handle)
     results.sort(key=lambda result: result[0])
     failures = [result for result in results if result[1]]
     data_files = [result[2] for result in results if result[2]]
