@@ -132,17 +132,21 @@ def run_unit(unit, out, args):
 
 
 def build_top(out, args):
-    """Build atc_tb for cocotb; return an error or None."""
-    from cocotb_tools.runner import get_runner
+    """Build atc_tb with cocotb's Verilator main; return an error or None."""
+    import cocotb_tools.config
 
-    runner = get_runner("verilator")
     build = os.path.join(out, "top", "build")
-    try:
-        runner.build(sources=expand_file_list(os.path.join(ROOT, "dv", "tb", "atc_tb.f")), hdl_toplevel="atc_tb",
-                     build_dir=build, build_args=BUILD_FLAGS + [LINT_WAIVERS, "-j", str(args.build_jobs)],
-                     timescale=("1ns", "1ps"), always=True, log_file=os.path.join(out, "top", "build.log"))
-    except (Exception, SystemExit) as error:
-        return f"build failed ({error})\n" + tail(os.path.join(out, "top", "build.log"))
+    libs = str(cocotb_tools.config.libs_dir)
+    main = str(cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp")
+    command = ["verilator", "--cc", "--exe", "--build", "-j", str(args.build_jobs), "--vpi", *BUILD_FLAGS,
+               "--Mdir", build, "--top-module", "atc_tb", "--prefix", "Vtop", "-o", "atc_tb",
+               "--timescale", "1ns/1ps", "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+               LINT_WAIVERS, main, *expand_file_list(os.path.join(ROOT, "dv", "tb", "atc_tb.f"))]
+    log_path = os.path.join(out, "top", "build.log")
+    os.makedirs(build, exist_ok=True)
+    status = execute(command, log_path, args.timeout)
+    if status != 0:
+        return failure("build", status, log_path, args.timeout)
     return None
 
 
