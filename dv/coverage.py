@@ -30,9 +30,9 @@ HEADER = """\
 Line and branch coverage of the shipped RTL under {version}
 
 Sources of the data: each unit testbench in dv/unit is built with verilator --binary {flags}
-and run once with +verilator+seed+{seed}. Each top-level cocotb module in dv/tests is run on one
-build of atc_tb with the same flags, one simulation per test, without the tests listed in
-dv/tests/known_failures.txt.
+and run once with +verilator+seed+{seed}. Each top-level cocotb test in dv/tests runs in its own
+simulation of one build of atc_tb with the same flags and cocotb's Verilator main, in which only
+the signals of atc_tb are public. The tests listed in dv/tests/known_failures.txt are not run.
 Only runs that passed (exit status 0 and a PASS line, or every cocotb test passed and exit
 status 0) are merged, with verilator_coverage --write. A module whose name ends in _random_init
 runs with +verilator+rand+reset+2, which randomizes every variable at time zero.
