@@ -506,10 +506,20 @@ def main():
 
     # List the exclusions with what they took out
     report.append(f"\nExclusions ({os.path.relpath(EXCLUSIONS, ROOT)})")
+    spans_excluded = []
     for name, line in sorted(excluded):
-        hits = sum(count for (file, start, _, _), count in code.items() if (file, start) == (name, line))
+        last = spans_excluded[-1] if spans_excluded else None
+        if last and last[0] == name and last[2] == line - 1 and last[3] == excluded[(name, line)]:
+            spans_excluded[-1] = (name, last[1], line, last[3])
+        else:
+            spans_excluded.append((name, line, line, excluded[(name, line)]))
+    for name, first, last, reason in spans_excluded:
+        hits = sum(count for (file, start, _, _), count in code.items() if file == name and first <= start <= last)
         note = f", reached {hits} times" if hits else ""
-        report.append(f"  {name}:{line}{note}: {excluded[(name, line)]}")
+        where_lines = f"{first}-{last}" if last > first else f"{first}"
+        report.append(f"  {name}:{where_lines}{note}: {reason}")
+    for point, reason in sorted(point_exclusions.items()):
+        report.append(f"  {point}: {reason}")
 
     # Tabulate lines and arms per file and per unit
     table = [f"\n{'File':40} {'Lines':>19} {'Branch arms':>19}"]
