@@ -992,7 +992,7 @@ These are not covered by a top-level test:
   wrong mask, which needs a device fault that corrupts the written mask.
 - The repair outcomes failed and skipped, and a repair whose INVALIDATE fails
   four times and degrades its region.
-- The repair outcome agreed. The test plan gives it to
+- The repair outcome agreed. The cover point table gives it to
   test_scrub_repairs_every_kind and test_scrub_corrupted_slot_moved, but in
   ``make coverage`` no repair of the top-level tests ends AGREED.
 - test_scrub_no_false_repair does not check that any of its inserts moved a
