@@ -62,6 +62,8 @@ module atc_arb
   logic                        reserved;
   logic       [  CREDIT_W-1:0] credit_q;
   logic       [    EARN_W-1:0] earn_q;
+  logic                        earn;
+  logic                        credit_taken_q;
 
   // Start-up sweep
   logic                        running;
@@ -147,22 +149,30 @@ module atc_arb
   assign reserved = (slot_q == PERIOD_LAST);
   assign search.slot_open = !reserved;
 
-  // Earn scrub credit every few reserved slots
+  // Earn one scrub read per SCRUB_CREDIT_PERIODS reserved slots
+  assign earn = running && reserved && (earn_q == EARN_LAST);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      earn_q         <= '0;
+      credit_taken_q <= 1'b0;
+    end else if (running && reserved) begin
+      earn_q         <= (earn_q == EARN_LAST) ? '0 : earn_q + 1'b1;
+      credit_taken_q <= scrub_credit_take;
+    end
+  end
+
+  // Spend credit on every scrub read, idle-cycle reads included, so that the scrub
+  // takes a reserved slot from an update only while it is behind its share
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       credit_q <= '0;
-      earn_q   <= '0;
-    end else if (running && reserved) begin
-      earn_q <= (earn_q == EARN_LAST) ? '0 : earn_q + 1'b1;
-      if (earn_q == EARN_LAST) begin
-        if (scrub_credit_take) begin
-          credit_q <= credit_q;
-        end else if (credit_q != CREDIT_MAX) begin
-          credit_q <= credit_q + 1'b1;
-        end
-      end else if (scrub_credit_take) begin
-        credit_q <= credit_q - 1'b1;
+    end else if (earn && !scrub_take) begin
+      if (credit_q != CREDIT_MAX) begin
+        credit_q <= credit_q + 1'b1;
       end
+    end else if (!earn && scrub_take && (credit_q != '0)) begin
+      credit_q <= credit_q - 1'b1;
     end
   end
 
@@ -192,8 +202,10 @@ module atc_arb
 
   // Choose the op for the next bus cycle, searches first
   assign search_take = rst_n && running && search.req_valid;
+
+  // Take a reserved slot from a waiting update never twice in a row, to bound its wait
   assign scrub_credit_take = rst_n && running && !search_take && reserved &&
-      (credit_q != '0) && scrub_port.req_valid;
+      shuf_port.req_valid && scrub_port.req_valid && (credit_q != '0) && !credit_taken_q;
   assign shuf_take = rst_n && running && !search_take && !scrub_credit_take && shuf_port.req_valid;
   assign scrub_take = scrub_credit_take || (rst_n && running && !search_take &&
       !shuf_port.req_valid && scrub_port.req_valid);

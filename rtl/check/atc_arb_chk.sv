@@ -277,9 +277,24 @@ module atc_arb_chk
   a_scrub_missing :
   assert property (scrub_rsp_valid |-> scrub_rsp_missing == !$past(rsp_matched));
 
-  // An update op waits at most six reserved slots taken by scrub credit, plus one period
+  // Track whether the scrub took the last reserved slot from a waiting update
+  logic credit_taken_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_taken_q <= 1'b0;
+    end else if (!search_slot_open && arb_done) begin
+      credit_taken_q <= shuf_req_valid && scrub_req_ready;
+    end
+  end
+
+  // The scrub never takes two reserved slots in a row from a waiting update
+  a_credit_alternate :
+  assert property (!search_slot_open && shuf_req_valid && scrub_req_ready |-> !credit_taken_q);
+
+  // An update op waits at most one reserved slot taken by the scrub, plus one period
   a_shuf_progress :
-  assert property (shuf_wait_q < 16'(7 * SLOT_PERIOD));
+  assert property (shuf_wait_q < 16'(2 * SLOT_PERIOD));
 
   // Requesters hold an op until it is granted (requester rule)
   a_shuf_hold :

@@ -178,6 +178,7 @@ module tb_atc_arb
   int                       slot_model;
   int                       credit_model;
   int                       earn_model;
+  bit                       credit_taken_model;
 
   // Sweep model
   int                       started_cycle;
@@ -192,6 +193,8 @@ module tb_atc_arb
   // Measurements
   int                       reserved_busy_slots;
   int                       reserved_scrub_grants;
+  int                       shuf_wait;
+  int                       shuf_wait_max;
   int                       search_count;
   int                       open_cycles;
   int                       fault_injected;
@@ -265,6 +268,8 @@ module tb_atc_arb
     slot_model = 0;
     credit_model = 0;
     earn_model = 0;
+    credit_taken_model = 1'b0;
+    shuf_wait = 0;
     started_cycle = -1;
     sweep_next_index = 0;
     sweep_passes_done = 0;
@@ -538,7 +543,7 @@ module tb_atc_arb
       // Schedule model
       search_take = running && (search.req_valid == 1'b1);
       expect_credit = running && !search_take && reserved && credit_model > 0 &&
-          scrub_dev.req_valid;
+          !credit_taken_model && shuf_dev.req_valid && scrub_dev.req_valid;
       expect_shuf = running && !search_take && !expect_credit && shuf_dev.req_valid;
       expect_scrub = expect_credit ||
           (running && !search_take && !shuf_dev.req_valid && scrub_dev.req_valid);
@@ -546,16 +551,17 @@ module tb_atc_arb
             "shuf grant %0b, expected %0b", shuf_dev.req_ready, expect_shuf));
       check(scrub_dev.req_ready == expect_scrub, $sformatf(
             "scrub grant %0b, expected %0b", scrub_dev.req_ready, expect_scrub));
+
+      // Every scrub read spends a credit, and each SCRUB_CREDIT_PERIODS reserved slots earn one
+      if (expect_scrub) begin
+        credit_model--;
+      end
       if (running && reserved) begin
-        if (expect_credit) begin
-          credit_model--;
-        end
+        credit_taken_model = expect_credit;
         earn_model++;
         if (earn_model == SCRUB_CREDIT_PERIODS) begin
           earn_model = 0;
-          if (credit_model < SCRUB_CREDIT_MAX) begin
-            credit_model++;
-          end
+          credit_model++;
         end
         if (shuf_dev.req_valid && scrub_dev.req_valid) begin
           reserved_busy_slots++;
@@ -563,6 +569,11 @@ module tb_atc_arb
             reserved_scrub_grants++;
           end
         end
+      end
+      if (credit_model < 0) begin
+        credit_model = 0;
+      end else if (credit_model > SCRUB_CREDIT_MAX) begin
+        credit_model = SCRUB_CREDIT_MAX;
       end
       if (running && !reserved) begin
         open_cycles++;
@@ -601,6 +612,15 @@ module tb_atc_arb
         next_bus.word_sel = scrub_dev.req_word_sel;
       end
       bus_expect = next_bus;
+
+      // Measure how long an update op waits after start-up
+      if (running && shuf_dev.req_valid && !shuf_dev.req_ready) begin
+        shuf_wait++;
+        if (shuf_wait > shuf_wait_max) shuf_wait_max = shuf_wait;
+        check(shuf_wait < 2 * SLOT_PERIOD, $sformatf("update op waited %0d cycles", shuf_wait));
+      end else begin
+        shuf_wait = 0;
+      end
 
       // Requests granted this cycle
       if (shuf_dev.req_valid && shuf_dev.req_ready) shuf_hold = 1'b0;
@@ -862,6 +882,7 @@ module tb_atc_arb
     scrub_hold = 1'b0;
     stale_extra_percent = 0;
     fault_injected = 0;
+    shuf_wait_max = 0;
     forget_in_flight();
     set_mix(0, 0, 0, 0, 100);
     bus_expect.valid = 1'b0;
@@ -921,6 +942,8 @@ module tb_atc_arb
 
     drain_and_check("last phase");
     $display("fault injections %0d", fault_injected);
+    $display("longest update wait %0d cycles, bound %0d", shuf_wait_max, 2 * SLOT_PERIOD - 1);
+    check(shuf_wait_max == 2 * SLOT_PERIOD - 1, "the longest update wait was not reached");
     if (checks < 1000) begin
       $fatal(1, "too few checks: %0d", checks);
     end
