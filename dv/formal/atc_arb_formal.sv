@@ -7,7 +7,7 @@ module atc_arb_formal
     parameter  int KEY_WIDTH          = 4,
     parameter  int SLOT_PERIOD        = 2,
     parameter  int DEVICE_LATENCY_MAX = 2,
-    parameter  int WAIT_BOUND         = 7 * SLOT_PERIOD,
+    parameter  int WAIT_BOUND         = 2 * SLOT_PERIOD,
     localparam int SLOT_W             = $clog2(SLOT_COUNT),
     localparam int WORD_W             = KEY_WIDTH + TABLE_W + 1
 ) (
@@ -234,6 +234,17 @@ module atc_arb_formal
     rsp_entry_valid_q <= tcam_rsp_entry_valid;
   end
 
+  // Remember whether the scrub took the last reserved slot from a waiting update
+  logic credit_taken_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_taken_q <= 1'b0;
+    end else if (!search.slot_open && init.arb_done) begin
+      credit_taken_q <= shuf_req_valid && scrub_take;
+    end
+  end
+
   // Count cycles that an update op has waited
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -333,6 +344,16 @@ module atc_arb_formal
 `ifdef PROVE_PROGRESS
         // An update op is taken within WAIT_BOUND cycles after start-up
         a_shuf_progress : assert (32'(shuf_wait_count_q) < WAIT_BOUND);
+
+        // The scrub never takes two reserved slots in a row from a waiting update
+        if (!search.slot_open && shuf_req_valid && scrub_take) begin
+          a_credit_alternate : assert (!credit_taken_q);
+        end
+`endif
+
+`ifdef COVER_PROGRESS
+        // The wait bound is tight
+        c_longest_wait : cover (32'(shuf_wait_count_q) == WAIT_BOUND - 1);
 `endif
       end
     end
