@@ -295,6 +295,49 @@ module atc_free_formal
     end
   end
 
+  // Work out each FIND from the model map as the search sees it, one cycle after it was taken
+  localparam int FIND_DELAY = RSP_DELAY - 1;
+
+  logic                                   find_stage_q;
+  logic         [    SLOT_W-1:0]          find_lo_q;
+  logic         [    SLOT_W-1:0]          find_hi_q;
+  logic                                   find_first_q;
+  logic                                   find_used_q;
+  logic                                   find_expect_found;
+  logic         [    SLOT_W-1:0]          find_expect_slot;
+  logic         [FIND_DELAY-1:0]          find_due_q;
+  logic         [FIND_DELAY-1:0]          found_due_q;
+  logic         [FIND_DELAY-1:0][SLOT_W-1:0] slot_found_due_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      find_stage_q <= 1'b0;
+      find_due_q   <= '0;
+    end else begin
+      find_stage_q <= accept && (accept_op == FREE_FIND);
+      find_due_q   <= {find_due_q[FIND_DELAY-2:0], find_stage_q};
+    end
+    find_lo_q <= plan_accept ? plan_req_lo : shuf_req_lo;
+    find_hi_q <= plan_accept ? plan_req_hi : shuf_req_hi;
+    find_first_q <= plan_accept ? plan_req_first : shuf_req_first;
+    find_used_q <= plan_accept ? plan_req_used : shuf_req_used;
+    found_due_q <= {found_due_q[FIND_DELAY-2:0], find_expect_found};
+    slot_found_due_q <= {slot_found_due_q[FIND_DELAY-2:0], find_expect_slot};
+  end
+
+  // Scan the bounds for the nearest matching slot, from the low end or the high end
+  always_comb begin
+    find_expect_found = 1'b0;
+    find_expect_slot  = '0;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if ((slot >= 32'(find_lo_q)) && (slot <= 32'(find_hi_q)) &&
+          (model_used_q[slot] == find_used_q) && (!find_expect_found || !find_first_q)) begin
+        find_expect_found = 1'b1;
+        find_expect_slot  = SLOT_W'(slot);
+      end
+    end
+  end
+
   // Properties
   always_comb begin
     if (!first_cycle) begin
@@ -354,6 +397,25 @@ module atc_free_formal
 
         // The used count of a region matches its used slots
         a_used_count : assert (usage.used_count[watch_region] == model_count);
+`endif
+
+`ifdef PROVE_FIND
+        // A FIND answers the nearest slot inside the bounds that is used or free as asked, or none
+        if (find_due_q[FIND_DELAY-1] && plan_due_q[RSP_DELAY-1]) begin
+          a_plan_find_found : assert (plan_port.rsp_found == found_due_q[FIND_DELAY-1]);
+          if (found_due_q[FIND_DELAY-1]) begin
+            a_plan_find_slot : assert (plan_port.rsp_slot == slot_found_due_q[FIND_DELAY-1]);
+          end
+        end
+        if (find_due_q[FIND_DELAY-1] && shuf_due_q[RSP_DELAY-1]) begin
+          a_shuf_find_found : assert (shuf_port.rsp_found == found_due_q[FIND_DELAY-1]);
+          if (found_due_q[FIND_DELAY-1]) begin
+            a_shuf_find_slot : assert (shuf_port.rsp_slot == slot_found_due_q[FIND_DELAY-1]);
+          end
+        end
+
+        // Helper for induction: the map is the model map
+        assert (u_dut.used_map == model_used_q);
 `endif
 
 `ifdef PROVE_RESPONSE

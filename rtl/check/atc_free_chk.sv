@@ -23,6 +23,8 @@ module atc_free_chk
     input logic         [  REGION_W-1:0] plan_req_region,
     input logic         [PRIORITY_W-1:0] plan_req_priority,
     input logic                          plan_rsp_valid,
+    input logic                          plan_rsp_found,
+    input logic         [    SLOT_W-1:0] plan_rsp_slot,
 
     input logic                          shuf_req_valid,
     input logic                          shuf_req_ready,
@@ -35,6 +37,8 @@ module atc_free_chk
     input logic         [  REGION_W-1:0] shuf_req_region,
     input logic         [PRIORITY_W-1:0] shuf_req_priority,
     input logic                          shuf_rsp_valid,
+    input logic                          shuf_rsp_found,
+    input logic         [    SLOT_W-1:0] shuf_rsp_slot,
 
     input logic [SLOT_W-1:0] plan_q_slot,
     input logic              plan_q_busy,
@@ -292,6 +296,69 @@ module atc_free_chk
       shuf_accept && ((shuf_req_op == FREE_FIND) || (shuf_req_op == FREE_ALLOC) ||
       (shuf_req_op == FREE_RELEASE) || (shuf_req_op == FREE_FLUSH_SLOT)) |-> ##5 shuf_rsp_valid)
   else $error("free: shuf map operation not answered in time");
+
+  // Work out each FIND from the model map as the search stage sees it
+  localparam int FIND_DELAY = 4;
+
+  logic                                    find_stage_q;
+  logic                                    find_plan_q;
+  logic [    SLOT_W-1:0]                   find_lo_q;
+  logic [    SLOT_W-1:0]                   find_hi_q;
+  logic                                    find_first_q;
+  logic                                    find_used_q;
+  logic                                    find_expect_found;
+  logic [    SLOT_W-1:0]                   find_expect_slot;
+  logic [FIND_DELAY-1:0]                   find_due_q;
+  logic [FIND_DELAY-1:0]                   find_due_plan_q;
+  logic [FIND_DELAY-1:0]                   find_due_found_q;
+  logic [FIND_DELAY-1:0][      SLOT_W-1:0] find_due_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      find_stage_q <= 1'b0;
+      find_due_q   <= '0;
+    end else begin
+      find_stage_q <= (plan_accept && (plan_req_op == FREE_FIND)) ||
+          (shuf_accept && (shuf_req_op == FREE_FIND));
+      find_due_q   <= {find_due_q[FIND_DELAY-2:0], find_stage_q};
+    end
+    find_plan_q <= plan_accept;
+    find_lo_q <= plan_accept ? plan_req_lo : shuf_req_lo;
+    find_hi_q <= plan_accept ? plan_req_hi : shuf_req_hi;
+    find_first_q <= plan_accept ? plan_req_first : shuf_req_first;
+    find_used_q <= plan_accept ? plan_req_used : shuf_req_used;
+    find_due_plan_q <= {find_due_plan_q[FIND_DELAY-2:0], find_plan_q};
+    find_due_found_q <= {find_due_found_q[FIND_DELAY-2:0], find_expect_found};
+    find_due_slot_q <= {find_due_slot_q[FIND_DELAY-2:0], find_expect_slot};
+  end
+
+  // Scan the bounds for the nearest matching slot, from the low end or the high end
+  always_comb begin
+    find_expect_found = 1'b0;
+    find_expect_slot  = '0;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if ((slot >= 32'(find_lo_q)) && (slot <= 32'(find_hi_q)) &&
+          (model_used[slot] == find_used_q) && (!find_expect_found || !find_first_q)) begin
+        find_expect_found = 1'b1;
+        find_expect_slot  = SLOT_W'(slot);
+      end
+    end
+  end
+
+  // A FIND answers the nearest slot inside the bounds that is used or free as asked, or none
+  a_plan_find_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      find_due_q[FIND_DELAY-1] && find_due_plan_q[FIND_DELAY-1] |->
+      plan_rsp_valid && (plan_rsp_found == find_due_found_q[FIND_DELAY-1]) &&
+      (!plan_rsp_found || (plan_rsp_slot == find_due_slot_q[FIND_DELAY-1])))
+  else $error("free: plan FIND result is not the nearest matching slot");
+
+  a_shuf_find_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      find_due_q[FIND_DELAY-1] && !find_due_plan_q[FIND_DELAY-1] |->
+      shuf_rsp_valid && (shuf_rsp_found == find_due_found_q[FIND_DELAY-1]) &&
+      (!shuf_rsp_found || (shuf_rsp_slot == find_due_slot_q[FIND_DELAY-1])))
+  else $error("free: shuf FIND result is not the nearest matching slot");
 
   // A released slot is busy from the cycle after its release until it is due
   a_plan_busy_window :
