@@ -13,6 +13,7 @@ module tb_atc_arb
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int START_WAIT = DEVICE_LATENCY_MAX + 2;
+  localparam int PASS_CYCLES_MAX = 640000;
 
   // Response kinds of the device model
   localparam int KIND_NORMAL = 0;
@@ -195,6 +196,7 @@ module tb_atc_arb
   int                       reserved_scrub_grants;
   int                       shuf_wait;
   int                       shuf_wait_max;
+  int                       pass_cycles;
   int                       search_count;
   int                       open_cycles;
   int                       fault_injected;
@@ -915,6 +917,13 @@ module tb_atc_arb
           reserved_scrub_grants * SCRUB_CREDIT_PERIODS >= reserved_busy_slots - SCRUB_CREDIT_PERIODS &&
             reserved_scrub_grants * SCRUB_CREDIT_PERIODS <= reserved_busy_slots + SCRUB_CREDIT_PERIODS,
           "scrub share of busy reserved slots is not one in four");
+
+      // Scale the share to a pass of two reads per slot at 64 MHz
+      pass_cycles = (reserved_scrub_grants > 0) ? (2 * 4096 * 3200) / reserved_scrub_grants :
+          PASS_CYCLES_MAX + 1;
+      $display("cycle %0d: scrub pass at this share %0d cycles (%0.2f ms), limit %0d cycles", cycle,
+               pass_cycles, pass_cycles / 64000.0, PASS_CYCLES_MAX);
+      check(pass_cycles <= PASS_CYCLES_MAX, "scrub pass over 10 ms with update ops back to back");
 
       // Scrub idle while credit saturates, then busy
       set_mix(100, 100, 0, 0, 100);
