@@ -7,7 +7,10 @@ module atc_free_chk
     parameter  int RELEASE_DELAY = atc_pkg::QUARANTINE_CYCLES,
     parameter  int QUEUE_DEPTH   = atc_pkg::QUARANTINE_DEPTH,
     localparam int SLOT_W        = $clog2(SLOT_COUNT),
-    localparam int COUNT_W       = $clog2(QUEUE_DEPTH + 1)
+    localparam int COUNT_W       = $clog2(QUEUE_DEPTH + 1),
+    localparam int BAND_ADDR_W   = REGION_W + PRIORITY_W,
+    localparam int BAND_DATA_W   = 3 * SLOT_W + 1,
+    localparam int BAND_CODE_W   = BAND_DATA_W + atc_secded_check_w(BAND_DATA_W) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,7 +66,29 @@ module atc_free_chk
     input logic                           walk_rsp_valid,
     input logic                           walk_rsp_corrected,
     input logic                           walk_rsp_uncorrectable,
-    input logic                           walk_rsp_dropped
+    input logic                           walk_rsp_dropped,
+
+    // Internal: band engine requests, results, searches and RAM writes
+    input logic         [  SLOT_COUNT-1:0] used_map,
+    input logic                            band_start,
+    input atc_free_op_e                    band_op,
+    input logic         [    REGION_W-1:0] band_region,
+    input logic         [  PRIORITY_W-1:0] band_priority,
+    input logic         [      SLOT_W-1:0] band_slot,
+    input logic                            band_first,
+    input logic                            band_done,
+    input logic                            band_lo_valid,
+    input logic         [      SLOT_W-1:0] band_lo,
+    input logic                            band_hi_valid,
+    input logic         [      SLOT_W-1:0] band_hi,
+    input logic                            band_uncorrectable,
+    input logic                            band_found,
+    input logic         [  PRIORITY_W-1:0] band_found_priority,
+    input logic                            band_search,
+    input logic         [ BAND_ADDR_W-1:0] band_search_row,
+    input logic                            band_ram_write,
+    input logic         [ BAND_ADDR_W-1:0] band_ram_addr,
+    input logic         [ BAND_CODE_W-1:0] band_ram_wdata
 );
 
   localparam int PTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
@@ -374,6 +399,217 @@ module atc_free_chk
       stage_valid && (stage_op == FREE_ALLOC) && !stage_slot_used |->
       used_count[stage_region] != (SLOT_W + 1)'(SLOT_COUNT))
   else $error("free: used count overflow");
+
+  // Band table: members of each band as added and removed, and the newest word of each row
+  typedef struct packed {
+    logic [SLOT_W:0]   count;
+    logic [SLOT_W-1:0] first;
+    logic [SLOT_W-1:0] last;
+  } band_row_t;
+
+  logic      [ SLOT_COUNT-1:0] band_members    [int unsigned];
+  logic      [BAND_CODE_W-1:0] band_newest     [int unsigned];
+  logic      [ SLOT_COUNT-1:0] members_before_q;
+  logic      [ SLOT_COUNT-1:0] members_after_q;
+  logic      [     SLOT_W-1:0] band_slot_q;
+  logic      [BAND_ADDR_W-1:0] op_row_q;
+  logic                        op_update_q;
+  logic                        op_window_q;
+  logic                        op_next_q;
+  logic                        row_check_q;
+  logic                        row_written_q;
+  logic      [BAND_CODE_W-1:0] row_newest_q;
+  band_row_t                   row_expect_q;
+  logic      [BAND_CODE_W-1:0] row_expect_code;
+  logic                        lower_found_q;
+  band_row_t                   lower_row_q;
+  logic                        upper_found_q;
+  band_row_t                   upper_row_q;
+  logic                        next_found_q;
+  logic      [ PRIORITY_W-1:0] next_priority_q;
+  band_row_t                   next_row_q;
+  logic                        walk_check_q;
+  logic                        walk_newest_q;
+
+  function automatic logic [SLOT_COUNT-1:0] members_of(int unsigned row);
+    return band_members.exists(row) ? band_members[row] : '0;
+  endfunction
+
+  // Count the members and take the lowest and highest
+  function automatic band_row_t row_of(logic [SLOT_COUNT-1:0] members);
+    band_row_t row;
+    row = '0;
+    for (int slot = SLOT_COUNT - 1; slot >= 0; slot--) begin
+      if (members[slot]) begin
+        row.count = row.count + 1'b1;
+        row.first = SLOT_W'(slot);
+      end
+    end
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if (members[slot]) begin
+        row.last = SLOT_W'(slot);
+      end
+    end
+    return row;
+  endfunction
+
+  // Slots from the lowest to the highest member, less the one being removed
+  function automatic logic [SLOT_COUNT-1:0] span_mask(logic [SLOT_COUNT-1:0] members,
+                                                      logic [SLOT_W-1:0] removed);
+    band_row_t             row;
+    logic      [SLOT_COUNT-1:0] mask;
+    row  = row_of(members);
+    mask = '0;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if ((row.count != '0) && (slot >= int'(row.first)) && (slot <= int'(row.last)) &&
+          (slot != int'(removed))) begin
+        mask[slot] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  // Track band operations from their start to the engine's result. The arrays take blocking
+  // writes after every read of the cycle, because the simulator does not schedule nonblocking
+  // writes to their elements.
+  always_ff @(posedge clk) begin
+    int unsigned           row;
+    logic                  lower_found;
+    logic                  upper_found;
+    logic [PRIORITY_W-1:0] lower;
+    logic [PRIORITY_W-1:0] upper;
+    logic [SLOT_COUNT-1:0] members;
+
+    // Compare a walk write-back with the newest word of its row
+    walk_check_q  <= rst_n && band_ram_write && walk_pending;
+    walk_newest_q <= !band_newest.exists(int'(band_ram_addr)) ||
+        (band_newest[int'(band_ram_addr)] == band_ram_wdata);
+
+    row = int'({band_region, band_priority});
+    members = members_of(row);
+    if (!rst_n) begin
+      op_update_q <= 1'b0;
+      op_window_q <= 1'b0;
+      op_next_q   <= 1'b0;
+      row_check_q <= 1'b0;
+    end else begin
+      row_check_q <= 1'b0;
+      if (band_start) begin
+        if (band_op == FREE_BAND_ADD) begin
+          members = members | (SLOT_COUNT'(1) << band_slot);
+        end else if (band_op == FREE_BAND_REMOVE) begin
+          members = members & ~(SLOT_COUNT'(1) << band_slot);
+        end
+        members_before_q <= members_of(row);
+        members_after_q <= members;
+        band_slot_q <= band_slot;
+        op_row_q <= BAND_ADDR_W'(row);
+        op_update_q <= (band_op == FREE_BAND_ADD) || (band_op == FREE_BAND_REMOVE);
+        op_window_q <= (band_op == FREE_BAND_WINDOW);
+        op_next_q <= (band_op == FREE_BAND_NEXT);
+
+        // Find the nearest non-empty bands on each side
+        lower_found = 1'b0;
+        upper_found = 1'b0;
+        lower = '0;
+        upper = '0;
+        for (int prio = 0; prio < int'(band_priority); prio++) begin
+          if (members_of(int'({band_region, PRIORITY_W'(prio)})) != '0) begin
+            lower_found = 1'b1;
+            lower = PRIORITY_W'(prio);
+          end
+        end
+        for (int prio = PRIORITY_COUNT - 1; prio > int'(band_priority); prio--) begin
+          if (members_of(int'({band_region, PRIORITY_W'(prio)})) != '0) begin
+            upper_found = 1'b1;
+            upper = PRIORITY_W'(prio);
+          end
+        end
+        lower_found_q <= lower_found;
+        lower_row_q <= row_of(members_of(int'({band_region, lower})));
+        upper_found_q <= upper_found;
+        upper_row_q <= row_of(members_of(int'({band_region, upper})));
+        next_found_q <= band_first ? upper_found : lower_found;
+        next_priority_q <= band_first ? upper : lower;
+        next_row_q <= band_first ? row_of(members_of(int'({band_region, upper}))) :
+            row_of(members_of(int'({band_region, lower})));
+      end
+
+      // Take the row as written when the operation ends
+      if (band_done && op_update_q && !band_uncorrectable) begin
+        row_check_q <= 1'b1;
+        row_expect_q <= row_of(members_after_q);
+        row_written_q <= band_newest.exists(int'(op_row_q));
+        row_newest_q <= band_newest.exists(int'(op_row_q)) ? band_newest[int'(op_row_q)] : '0;
+      end
+    end
+
+    // Update the arrays last
+    if (band_ram_write) begin
+      band_newest[int'(band_ram_addr)] = band_ram_wdata;
+    end
+    if (!rst_n) begin
+      band_members.delete();
+    end else begin
+      if (band_start && ((band_op == FREE_BAND_ADD) || (band_op == FREE_BAND_REMOVE))) begin
+        band_members[row] = members;
+      end
+      if (band_start && (band_op == FREE_FLUSH_BANDS)) begin
+        for (int prio = 0; prio < PRIORITY_COUNT; prio++) begin
+          band_members.delete(int'({band_region, PRIORITY_W'(prio)}));
+        end
+      end
+
+      // An uncorrectable row leaves the band as it was
+      if (band_done && op_update_q && band_uncorrectable) begin
+        band_members[int'(op_row_q)] = members_before_q;
+      end
+    end
+  end
+
+  atc_secded_enc #(
+      .DATA_W(BAND_DATA_W)
+  ) u_row_enc (
+      .data(row_expect_q),
+      .code(row_expect_code)
+  );
+
+  // After an ADD or REMOVE the band row holds the count, the lowest and the highest member
+  a_band_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_check_q |-> row_written_q && (row_newest_q == row_expect_code))
+  else $error("free: band row differs from the band's members");
+
+  // When the engine searches a band, the used slots inside its span are its other members
+  a_band_span_members :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_search && (band_search_row == op_row_q) |->
+      ((used_map ^ members_after_q) & span_mask(members_before_q, band_slot_q)) == '0)
+  else $error("free: used slots inside a band's span are not its members");
+
+  // WINDOW bounds are the last slot of the nearest non-empty band below and the first slot of
+  // the nearest one above, or the region's end where there is none
+  a_band_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_done && op_window_q && !band_uncorrectable |->
+      (band_lo_valid == lower_found_q) && (!lower_found_q || (band_lo == lower_row_q.last)) &&
+      (band_hi_valid == upper_found_q) && (!upper_found_q || (band_hi == upper_row_q.first)))
+  else $error("free: band window differs from the nearest bands");
+
+  // NEXT returns the nearest non-empty band in the asked direction with its bounds
+  a_band_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_done && op_next_q && !band_uncorrectable |->
+      (band_found == next_found_q) && (!next_found_q ||
+      ((band_found_priority == next_priority_q) && (band_lo == next_row_q.first) &&
+      (band_hi == next_row_q.last))))
+  else $error("free: next band differs from the nearest band");
+
+  // A write-back of the ECC walk writes the newest word of its row, so it never undoes a
+  // newer write
+  a_walk_newest :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_check_q |-> walk_newest_q)
+  else $error("free: walk write-back differs from the newest word of its row");
 
   // ECC walk, one band row at a time
   a_walk_hold :
