@@ -407,8 +407,13 @@ A wrong-tag response is not also counted as extra.
 
 Bus cycles go to searches first. A search is never delayed. Update commands
 take the reserved cycle and every cycle with no search. Scrub reads take what
-is left, and they earn one credit per four reserved cycles, which lets them
-take a reserved cycle ahead of updates.
+is left, and the scrub is owed one read per four reserved cycles. Every scrub
+read counts against that share, including reads in cycles that no update
+wanted, and at most four reads of unused share are kept. While the scrub is
+behind its share it can take a reserved cycle from a waiting update command,
+but never two reserved cycles in a row. An update command offered after
+start-up is therefore taken within 2 x ``SLOT_PERIOD`` - 1 cycles (31 cycles at
+a period of 16), whatever the search and scrub load.
 
 Host interface
 --------------
@@ -890,11 +895,10 @@ must read invalid. A READ whose response has the parity flag is a mismatch
 even when the words agree. Each READ counts SCRUB_READS, and each finished
 pass counts SCRUB_PASSES.
 
-The scrub's reads use the bus cycles that updates leave: it earns one credit
-per four reserved cycles, which lets it take a reserved cycle ahead of
-updates, and it takes any reserved cycle that no update wants and any cycle
-with no search. A pass takes at most 10 ms at 64 MHz with searches on every
-cycle.
+The scrub's reads use the bus cycles that updates leave, and its share of the
+reserved cycles is given under TCAM bus. A pass takes at most 10 ms at 64 MHz
+with searches on every cycle, also when update commands are offered back to
+back.
 
 A slot whose region has its flush override set is passed over, because the
 flush is clearing it. A slot whose shadow entry cannot be read is not
