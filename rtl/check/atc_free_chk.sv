@@ -430,6 +430,12 @@ module atc_free_chk
   band_row_t                   next_row_q;
   logic                        walk_check_q;
   logic                        walk_newest_q;
+  logic      [ SLOT_COUNT-1:0] span_slots;
+  logic      [ SLOT_COUNT-1:0] span_extra;
+  logic                        pending_q;
+  logic      [BAND_ADDR_W-1:0] pending_row_q;
+  logic      [     SLOT_W-1:0] pending_slot_q;
+  logic      [     SLOT_W-1:0] extra_slot;
 
   function automatic logic [SLOT_COUNT-1:0] members_of(int unsigned row);
     return band_members.exists(row) ? band_members[row] : '0;
@@ -492,6 +498,7 @@ module atc_free_chk
       op_window_q <= 1'b0;
       op_next_q   <= 1'b0;
       row_check_q <= 1'b0;
+      pending_q   <= 1'b0;
     end else begin
       row_check_q <= 1'b0;
       if (band_start) begin
@@ -535,8 +542,17 @@ module atc_free_chk
             row_of(members_of(int'({band_region, lower})));
       end
 
-      // Take the row as written when the operation ends
-      if (band_done && op_update_q && !band_uncorrectable) begin
+      // Remember a move target that waits to join the band
+      if (band_start) begin
+        pending_q <= 1'b0;
+      end else if (band_search && (span_extra != '0)) begin
+        pending_q <= 1'b1;
+        pending_row_q <= op_row_q;
+        pending_slot_q <= extra_slot;
+      end
+
+      // Take the row as written when the operation ends, unless a move target waits
+      if (band_done && op_update_q && !band_uncorrectable && !pending_q) begin
         row_check_q <= 1'b1;
         row_expect_q <= row_of(members_after_q);
         row_written_q <= band_newest.exists(int'(op_row_q));
@@ -580,12 +596,31 @@ module atc_free_chk
       row_check_q |-> row_written_q && (row_newest_q == row_expect_code))
   else $error("free: band row differs from the band's members");
 
-  // When the engine searches a band, the used slots inside its span are its other members
+  // Used slots of a band's span that are not its members
+  always_comb begin
+    span_slots = span_mask(members_before_q, band_slot_q);
+    span_extra = used_map & span_slots & ~members_after_q;
+    extra_slot = '0;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if (span_extra[slot]) begin
+        extra_slot = SLOT_W'(slot);
+      end
+    end
+  end
+
+  // When the engine searches a band, the used slots inside its span are its other members and at
+  // most one move target, which the next band operation adds to the band
   a_band_span_members :
   assert property (@(posedge clk) disable iff (!rst_n)
       band_search && (band_search_row == op_row_q) |->
-      ((used_map ^ members_after_q) & span_mask(members_before_q, band_slot_q)) == '0)
+      ((members_after_q & span_slots & ~used_map) == '0) && $onehot0(span_extra))
   else $error("free: used slots inside a band's span are not its members");
+
+  a_band_move_target :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_start && pending_q |-> (band_op == FREE_BAND_ADD) &&
+      ({band_region, band_priority} == pending_row_q) && (band_slot == pending_slot_q))
+  else $error("free: a move target in a band's span was not added to the band next");
 
   // WINDOW bounds are the last slot of the nearest non-empty band below and the first slot of
   // the nearest one above, or the region's end where there is none
