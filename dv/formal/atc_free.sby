@@ -1,11 +1,13 @@
 # Free map proofs
 
 [tasks]
-quarantine
-quarantine_depth2
-count
-response
-find
+quarantine band_cut
+quarantine_depth2 band_cut
+count band_cut
+response band_cut
+find band_cut
+band ram_cut
+walk ram_cut
 
 [options]
 quarantine: mode prove
@@ -18,6 +20,10 @@ response: mode prove
 response: depth 8
 find: mode prove
 find: depth 8
+band: mode prove
+band: depth 16
+walk: mode prove
+walk: depth 6
 
 [engines]
 quarantine: smtbmc yices
@@ -25,6 +31,8 @@ quarantine_depth2: smtbmc yices
 count: smtbmc bitwuzla
 response: smtbmc yices
 find: smtbmc yices
+band: smtbmc yices
+walk: smtbmc yices
 
 [script]
 quarantine: read_slang -D PROVE_QUARANTINE --top atc_free_formal -f dv/formal/atc_free_formal.f
@@ -32,11 +40,14 @@ quarantine_depth2: read_slang -D PROVE_QUARANTINE --top atc_free_formal -G QUEUE
 count: read_slang -D PROVE_COUNT --top atc_free_formal -f dv/formal/atc_free_formal.f
 response: read_slang -D PROVE_RESPONSE --top atc_free_formal -f dv/formal/atc_free_formal.f
 find: read_slang -D PROVE_FIND --top atc_free_formal -f dv/formal/atc_free_formal.f
-# Cut the band table engine, so its outputs are free in every cycle
+band: read_slang -D BAND_RAM -D PROVE_BAND --top atc_free_formal -f dv/formal/atc_free_formal.f
+walk: read_slang -D BAND_RAM -D PROVE_WALK --top atc_free_formal -G FLIP_MAX=2 -f dv/formal/atc_free_formal.f
 cutpoint -blackbox
-cutpoint w:u_dut.band_busy w:u_dut.sweep_done w:u_dut.band_find_* w:u_dut.band_done w:u_dut.band_lo* w:u_dut.band_hi* w:u_dut.band_uncorrectable w:u_dut.band_found w:u_dut.band_priority
+# Cut the band table engine, so its outputs are free in every cycle
+band_cut: cutpoint w:u_dut.band_busy w:u_dut.sweep_done w:u_dut.band_find_* w:u_dut.band_done w:u_dut.band_lo* w:u_dut.band_hi* w:u_dut.band_uncorrectable w:u_dut.band_found w:u_dut.band_priority
+# Keep the band table engine and cut its RAM read data, which the harness constrains
+ram_cut: cutpoint w:u_dut.u_band.ram_rdata
 prep -top atc_free_formal
-
 [files]
 rtl ../../rtl
 dv/formal ../formal

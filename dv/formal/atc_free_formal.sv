@@ -6,7 +6,10 @@ module atc_free_formal
     parameter  int SLOT_COUNT    = 16,
     parameter  int RELEASE_DELAY = atc_pkg::QUARANTINE_CYCLES,
     parameter  int QUEUE_DEPTH   = atc_pkg::QUARANTINE_DEPTH,
-    localparam int SLOT_W        = $clog2(SLOT_COUNT)
+    parameter  int FLIP_MAX      = 1,
+    localparam int SLOT_W        = $clog2(SLOT_COUNT),
+    localparam int BAND_DATA_W   = 3 * SLOT_W + 1,
+    localparam int BAND_CODE_W   = BAND_DATA_W + atc_pkg::atc_secded_check_w(BAND_DATA_W) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -37,7 +40,8 @@ module atc_free_formal
     input logic                               walk_req_valid,
     input atc_walk_ram_e                      walk_req_ram,
     input logic            [  WALK_ROW_W-1:0] walk_req_row,
-    input logic                               fault_rec_ready
+    input logic                               fault_rec_ready,
+    input logic            [   BAND_CODE_W-1:0] band_flip
 );
 
   localparam int AGE_W = $clog2(RELEASE_DELAY + 2);
@@ -133,6 +137,8 @@ module atc_free_formal
   logic         [REGION_W-1:0] accept_region;
   logic                        release_accept;
   logic                        map_op;
+  logic         [PRIORITY_W-1:0] accept_priority;
+  logic                          accept_first;
 
   assign plan_accept = plan_req_valid && plan_port.req_ready;
   assign shuf_accept = shuf_req_valid && shuf_port.req_ready;
@@ -141,6 +147,8 @@ module atc_free_formal
   assign accept_slot = plan_accept ? plan_req_slot : shuf_req_slot;
   assign accept_region = plan_accept ? plan_req_region : shuf_req_region;
   assign release_accept = accept && ((accept_op == FREE_RELEASE) || (accept_op == FREE_FLUSH_SLOT));
+  assign accept_priority = plan_accept ? plan_req_priority : shuf_req_priority;
+  assign accept_first = plan_accept ? plan_req_first : shuf_req_first;
   assign map_op = (accept_op == FREE_FIND) || (accept_op == FREE_ALLOC) || release_accept;
 
   // Count cycles since the last release of the watched slot, saturating once it is due
@@ -338,6 +346,340 @@ module atc_free_formal
     end
   end
 
+
+`ifdef BAND_RAM
+  localparam int BAND_ADDR_W = REGION_W + PRIORITY_W;
+
+  // Codes of the band engine's states B_SWEEP, B_FLUSH and B_WALK_READ to B_WALK_DONE, which
+  // the proof tool cannot name across the hierarchy
+  localparam logic [4:0] STATE_SWEEP = 5'd0;
+  localparam logic [4:0] STATE_FLUSH = 5'd14;
+  localparam logic [4:0] STATE_WALK_READ = 5'd15;
+  localparam logic [4:0] STATE_WALK_DONE = 5'd18;
+
+  typedef struct packed {
+    logic [SLOT_W:0]   count;
+    logic [SLOT_W-1:0] first;
+    logic [SLOT_W-1:0] last;
+  } band_row_t;
+
+  // Pick one band row to watch, constant over the run
+  logic [  REGION_W-1:0] watch_band_region;
+  logic [PRIORITY_W-1:0] watch_band_priority;
+  logic [BAND_ADDR_W-1:0] watch_band;
+
+  always_ff @(posedge clk) begin
+    watch_band_region   <= watch_band_region;
+    watch_band_priority <= watch_band_priority;
+  end
+
+  assign watch_band = {watch_band_region, watch_band_priority};
+
+  // Keep the newest codeword written to the watched row, whatever wrote it
+  logic                   row_write;
+  logic [BAND_CODE_W-1:0] row_code_q;
+  logic                   row_written_q;
+  logic                   row_read_q;
+  logic                   row_code_corrected;
+  logic                   row_code_uncorrectable;
+  band_row_t              unused_row_decoded;
+
+  assign row_write = u_dut.u_band.ram_req && u_dut.u_band.ram_write &&
+      (u_dut.u_band.ram_addr == watch_band);
+
+  always_ff @(posedge clk) begin
+    if (row_write) begin
+      row_code_q    <= u_dut.u_band.ram_wdata;
+      row_written_q <= 1'b1;
+    end
+    row_read_q <= u_dut.u_band.ram_req && !u_dut.u_band.ram_write &&
+        (u_dut.u_band.ram_addr == watch_band);
+  end
+
+  atc_secded_dec #(
+      .DATA_W(BAND_DATA_W)
+  ) u_row_dec (
+      .code         (row_code_q),
+      .data         (unused_row_decoded),
+      .corrected    (row_code_corrected),
+      .uncorrectable(row_code_uncorrectable)
+  );
+
+  // The RAM powers up with any contents
+  initial begin
+    row_written_q = 1'b0;
+  end
+
+  // Reads of the watched row return the stored word with soft errors of at most FLIP_MAX bits
+  logic [BAND_CODE_W-1:0] flip_rest;
+
+  assign flip_rest = band_flip & (band_flip - 1'b1);
+
+  always_comb begin
+    if (FLIP_MAX < 2) begin
+      assume (flip_rest == '0);
+    end else begin
+      assume ((flip_rest & (flip_rest - 1'b1)) == '0);
+    end
+    if (row_read_q) begin
+      assume (u_dut.u_band.ram_rdata == (row_code_q ^ band_flip));
+    end
+  end
+
+  // Band operations, the engine and its walk
+  logic band_accept;
+  logic watch_accept;
+  logic walk_pending_q;
+  logic band_rsp_q;
+
+  assign band_accept = accept && ((accept_op == FREE_BAND_WINDOW) || (accept_op == FREE_BAND_ADD) ||
+      (accept_op == FREE_BAND_REMOVE) || (accept_op == FREE_BAND_NEXT) ||
+      (accept_op == FREE_FLUSH_BANDS));
+  assign watch_accept = band_accept && (accept_region == watch_band_region) &&
+      (accept_priority == watch_band_priority);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_pending_q <= 1'b0;
+      band_rsp_q <= 1'b0;
+    end else begin
+      if (walk.req_valid && walk.req_ready) begin
+        walk_pending_q <= 1'b1;
+      end else if (walk.rsp_valid) begin
+        walk_pending_q <= 1'b0;
+      end
+      band_rsp_q <= u_dut.band_done;
+    end
+  end
+`endif
+
+`ifdef PROVE_BAND
+  // Keep the slots of the watched band, as added and removed
+  logic      [SLOT_COUNT-1:0] members_q;
+  logic      [SLOT_COUNT-1:0] members_before_q;
+  logic      [    SLOT_W-1:0] removed_q;
+  band_row_t                  model_row;
+  band_row_t                  span_row;
+  logic      [BAND_CODE_W-1:0] model_code;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      members_q <= '0;
+      members_before_q <= '0;
+      removed_q <= '0;
+    end else if (band_accept) begin
+      members_before_q <= members_q;
+      removed_q <= accept_slot;
+      if ((accept_op == FREE_FLUSH_BANDS) && (accept_region == watch_band_region)) begin
+        members_q <= '0;
+      end
+      if (watch_accept && (accept_op == FREE_BAND_ADD)) begin
+        members_q[accept_slot] <= 1'b1;
+      end
+      if (watch_accept && (accept_op == FREE_BAND_REMOVE)) begin
+        members_q[accept_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // Count the members and take the lowest and highest
+  function automatic band_row_t row_of(logic [SLOT_COUNT-1:0] members);
+    band_row_t row;
+    row = '0;
+    for (int slot = SLOT_COUNT - 1; slot >= 0; slot--) begin
+      if (members[slot]) begin
+        row.count = row.count + 1'b1;
+        row.first = SLOT_W'(slot);
+      end
+    end
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if (members[slot]) begin
+        row.last = SLOT_W'(slot);
+      end
+    end
+    return row;
+  endfunction
+
+  assign model_row = row_of(members_q);
+  assign span_row  = row_of(members_before_q);
+
+  atc_secded_enc #(
+      .DATA_W(BAND_DATA_W)
+  ) u_model_enc (
+      .data(model_row),
+      .code(model_code)
+  );
+
+  // The planner adds a slot that is not in the band and removes one that is
+  always_comb begin
+    if (rst_n && watch_accept && (accept_op == FREE_BAND_ADD)) begin
+      assume (!members_q[accept_slot]);
+    end
+    if (rst_n && watch_accept && (accept_op == FREE_BAND_REMOVE)) begin
+      assume (members_q[accept_slot]);
+    end
+  end
+
+  // When the engine searches the band, the used slots inside its span are its other members,
+  // because ACL bands hold their slots in priority order. The one exception is the target of a
+  // move out of the band's end, which is allocated before the source leaves the band and is
+  // added to it by the next band operation.
+  logic [SLOT_COUNT-1:0] span_slots;
+  logic [SLOT_COUNT-1:0] span_extra;
+  logic                  band_search;
+  logic                  pending_q;
+  logic [    SLOT_W-1:0] pending_slot_q;
+  logic [    SLOT_W-1:0] extra_slot;
+
+  always_comb begin
+    span_slots = '0;
+    extra_slot = '0;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if ((span_row.count != '0) && (slot >= 32'(span_row.first)) &&
+          (slot <= 32'(span_row.last)) && (SLOT_W'(slot) != removed_q)) begin
+        span_slots[slot] = 1'b1;
+      end
+    end
+    span_extra = u_dut.used_map & span_slots & ~members_q;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if (span_extra[slot]) begin
+        extra_slot = SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign band_search = u_dut.u_band.find_valid &&
+      (u_dut.u_band.region_q == watch_band_region) &&
+      (u_dut.u_band.priority_q == watch_band_priority);
+
+  always_comb begin
+    if (rst_n && band_search) begin
+      assume ((members_q & span_slots & ~u_dut.used_map) == '0);
+      assume ((span_extra & (span_extra - 1'b1)) == '0);
+    end
+    if (rst_n && pending_q && band_accept) begin
+      assume (watch_accept && (accept_op == FREE_BAND_ADD) && (accept_slot == pending_slot_q));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || band_accept) begin
+      pending_q <= 1'b0;
+    end else if (band_search && (span_extra != '0)) begin
+      pending_q <= 1'b1;
+      pending_slot_q <= extra_slot;
+    end
+  end
+
+  // Row of the band with the move target counted among its bounds but not in its count
+  band_row_t                   pending_row;
+  logic      [BAND_CODE_W-1:0] pending_code;
+
+  always_comb begin
+    pending_row = row_of(members_q | (SLOT_COUNT'(1) << pending_slot_q));
+    pending_row.count = model_row.count;
+  end
+
+  atc_secded_enc #(
+      .DATA_W(BAND_DATA_W)
+  ) u_pending_enc (
+      .data(pending_row),
+      .code(pending_code)
+  );
+
+  // Work out what a WINDOW or NEXT of the watched region returns about the watched band, from
+  // the engine's index of non-empty bands
+  logic                  query_plan_q;
+  logic                  query_window_q;
+  logic                  query_next_q;
+  logic                  lower_none_q;
+  logic                  lower_watch_q;
+  logic                  upper_none_q;
+  logic                  upper_watch_q;
+  logic                  next_none_q;
+  logic                  next_watch_q;
+  band_row_t             query_row_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || band_rsp_q) begin
+      query_window_q <= 1'b0;
+      query_next_q <= 1'b0;
+    end else if (band_accept) begin
+      logic                  lower_found;
+      logic [PRIORITY_W-1:0] lower;
+      logic                  upper_found;
+      logic [PRIORITY_W-1:0] upper;
+      lower_found = 1'b0;
+      lower = '0;
+      upper_found = 1'b0;
+      upper = '0;
+      for (int band = 0; band < PRIORITY_COUNT; band++) begin
+        if (u_dut.u_band.nonempty[accept_region][band] && (band < 32'(accept_priority))) begin
+          lower_found = 1'b1;
+          lower = PRIORITY_W'(band);
+        end
+      end
+      for (int band = PRIORITY_COUNT - 1; band >= 0; band--) begin
+        if (u_dut.u_band.nonempty[accept_region][band] && (band > 32'(accept_priority))) begin
+          upper_found = 1'b1;
+          upper = PRIORITY_W'(band);
+        end
+      end
+      query_plan_q <= plan_accept;
+      query_window_q <= (accept_op == FREE_BAND_WINDOW);
+      query_next_q <= (accept_op == FREE_BAND_NEXT);
+      query_row_q <= model_row;
+      lower_none_q <= !lower_found;
+      lower_watch_q <= lower_found && (accept_region == watch_band_region) &&
+          (lower == watch_band_priority);
+      upper_none_q <= !upper_found;
+      upper_watch_q <= upper_found && (accept_region == watch_band_region) &&
+          (upper == watch_band_priority);
+      next_none_q <= accept_first ? !upper_found : !lower_found;
+      next_watch_q <= (accept_region == watch_band_region) && (accept_first ?
+          (upper_found && (upper == watch_band_priority)) :
+          (lower_found && (lower == watch_band_priority)));
+    end
+  end
+
+  // The band response as the asking port sees it
+  logic                  band_rsp;
+  logic                  band_rsp_found;
+  logic                  band_rsp_lo_valid;
+  logic [    SLOT_W-1:0] band_rsp_lo;
+  logic                  band_rsp_hi_valid;
+  logic [    SLOT_W-1:0] band_rsp_hi;
+  logic                  band_rsp_uncorrectable;
+  logic [PRIORITY_W-1:0] band_rsp_priority;
+
+  // The engine is updating the watched band or flushing its region
+  logic watch_busy;
+
+  assign watch_busy = u_dut.u_band.busy && (u_dut.u_band.region_q == watch_band_region) &&
+      ((u_dut.u_band.op_q == FREE_FLUSH_BANDS) ||
+      (((u_dut.u_band.op_q == FREE_BAND_ADD) || (u_dut.u_band.op_q == FREE_BAND_REMOVE)) &&
+      (u_dut.u_band.priority_q == watch_band_priority)));
+
+  assign band_rsp = band_rsp_q && (query_plan_q ? plan_port.rsp_valid : shuf_port.rsp_valid);
+  assign band_rsp_found = query_plan_q ? plan_port.rsp_found : shuf_port.rsp_found;
+  assign band_rsp_lo_valid = query_plan_q ? plan_port.rsp_lo_valid : shuf_port.rsp_lo_valid;
+  assign band_rsp_lo = query_plan_q ? plan_port.rsp_lo : shuf_port.rsp_lo;
+  assign band_rsp_hi_valid = query_plan_q ? plan_port.rsp_hi_valid : shuf_port.rsp_hi_valid;
+  assign band_rsp_hi = query_plan_q ? plan_port.rsp_hi : shuf_port.rsp_hi;
+  assign band_rsp_uncorrectable = query_plan_q ? plan_port.rsp_uncorrectable :
+      shuf_port.rsp_uncorrectable;
+  assign band_rsp_priority = query_plan_q ? plan_port.rsp_priority : shuf_port.rsp_priority;
+`endif
+
+`ifdef PROVE_WALK
+  // Helper for induction, in reset too: every write stores a whole codeword
+  always_comb begin
+    if (row_written_q) begin
+      assert (!row_code_corrected && !row_code_uncorrectable);
+    end
+  end
+`endif
+
   // Properties
   always_comb begin
     if (!first_cycle) begin
@@ -397,6 +739,116 @@ module atc_free_formal
 
         // The used count of a region matches its used slots
         a_used_count : assert (usage.used_count[watch_region] == model_count);
+`endif
+
+`ifdef BAND_RAM
+        // Helpers for induction: the engine sweeps exactly until the sweep is done, and flushes
+        // only for FLUSH_BANDS
+        assert ((u_dut.u_band.state == STATE_SWEEP) == !u_dut.sweep_done);
+        if (u_dut.u_band.state == STATE_FLUSH) begin
+          assert (u_dut.u_band.op_q == FREE_FLUSH_BANDS);
+        end
+`endif
+
+`ifdef PROVE_BAND
+        // Helpers for induction: while a move target waits to join the band, the row bounds
+        // count it, and a WINDOW or NEXT is expected only while the engine serves one
+        if (pending_q && !watch_busy) begin
+          assert (row_code_q == pending_code);
+        end
+        if (pending_q && u_dut.u_band.busy) begin
+          assert ((u_dut.u_band.op_q == FREE_BAND_REMOVE) || (u_dut.u_band.op_q == FREE_FIND));
+        end
+        if (query_window_q) begin
+          assert (u_dut.sweep_done && (u_dut.u_band.op_q == FREE_BAND_WINDOW) &&
+                  (u_dut.u_band.busy || band_rsp_q));
+        end
+        if (query_next_q) begin
+          assert (u_dut.sweep_done && (u_dut.u_band.op_q == FREE_BAND_NEXT) &&
+                  (u_dut.u_band.busy || band_rsp_q));
+        end
+`endif
+
+`ifdef PROVE_BAND
+        // Outside an update of the watched band and a move into it, its row holds the count, the
+        // lowest and the highest slot of its members, and the engine's index marks it non-empty
+        // exactly when it has one
+        if (u_dut.sweep_done && !watch_busy && !pending_q) begin
+          a_band_row : assert (row_code_q == model_code);
+        end
+        if (u_dut.sweep_done && !watch_busy) begin
+          a_band_nonempty :
+          assert (u_dut.u_band.nonempty[watch_band_region][watch_band_priority] ==
+                  (members_q != '0));
+        end
+
+        // WINDOW bounds are the last slot of the nearest non-empty band below and the first slot
+        // of the nearest one above, or the region's end where there is none
+        if (band_rsp && query_window_q) begin
+          if (lower_none_q) begin
+            a_window_lo_end : assert (!band_rsp_lo_valid);
+          end
+          if (lower_watch_q && !band_rsp_uncorrectable) begin
+            a_window_lo : assert (band_rsp_lo_valid && (band_rsp_lo == query_row_q.last));
+          end
+          if (upper_none_q) begin
+            a_window_hi_end : assert (!band_rsp_hi_valid);
+          end
+          if (upper_watch_q && !band_rsp_uncorrectable) begin
+            a_window_hi : assert (band_rsp_hi_valid && (band_rsp_hi == query_row_q.first));
+          end
+        end
+
+        // NEXT returns the nearest non-empty band in the asked direction with its bounds
+        if (band_rsp && query_next_q) begin
+          if (next_none_q) begin
+            a_next_none : assert (!band_rsp_found);
+          end
+          if (next_watch_q && !band_rsp_uncorrectable) begin
+            a_next_band :
+            assert (band_rsp_found && (band_rsp_priority == watch_band_priority) &&
+                    (band_rsp_lo == query_row_q.first) && (band_rsp_hi == query_row_q.last));
+          end
+        end
+
+        // Helpers for induction: the start-up sweep and a flush clear the band row by row
+        if (!u_dut.sweep_done) begin
+          assert (members_q == '0);
+          assert (!pending_q);
+          assert (!u_dut.u_band.nonempty[watch_band_region][watch_band_priority]);
+          if (u_dut.u_band.sweep_addr > watch_band) begin
+            assert (row_code_q == '0);
+          end
+        end
+        if (u_dut.u_band.busy && (u_dut.u_band.op_q == FREE_FLUSH_BANDS) &&
+            (u_dut.u_band.region_q == watch_band_region)) begin
+          assert (members_q == '0);
+          if ((u_dut.u_band.state != STATE_FLUSH) || (u_dut.u_band.flush_priority_q != '0)) begin
+            assert (!u_dut.u_band.nonempty[watch_band_region][watch_band_priority]);
+          end
+          if (u_dut.u_band.flush_priority_q > watch_band_priority) begin
+            assert (row_code_q == '0);
+          end
+        end
+`endif
+
+`ifdef PROVE_WALK
+        // A write-back of the ECC walk writes the newest codeword of its row, so it never undoes
+        // a newer write
+        if (walk_pending_q && row_write) begin
+          a_walk_newest : assert (u_dut.u_band.ram_wdata == row_code_q);
+        end
+
+        // Helpers for induction: the engine serves a walk request alone, and the sweep has
+        // written the row
+        assert (walk_pending_q == (u_dut.u_band.busy && (u_dut.u_band.op_q == FREE_FIND)));
+        if (walk_pending_q) begin
+          assert ((u_dut.u_band.state >= STATE_WALK_READ) &&
+                  (u_dut.u_band.state <= STATE_WALK_DONE));
+        end
+        if (u_dut.sweep_done || (u_dut.u_band.sweep_addr > watch_band)) begin
+          assert (row_written_q);
+        end
 `endif
 
 `ifdef PROVE_FIND
