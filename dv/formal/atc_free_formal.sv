@@ -41,7 +41,7 @@ module atc_free_formal
     input atc_walk_ram_e                      walk_req_ram,
     input logic            [  WALK_ROW_W-1:0] walk_req_row,
     input logic                               fault_rec_ready,
-    input logic            [   BAND_CODE_W-1:0] band_flip
+    input logic            [ BAND_CODE_W-1:0] band_flip
 );
 
   localparam int AGE_W = $clog2(RELEASE_DELAY + 2);
@@ -129,14 +129,14 @@ module atc_free_formal
   end
 
   // Decode the accepted operation
-  logic                        plan_accept;
-  logic                        shuf_accept;
-  logic                        accept;
-  atc_free_op_e                accept_op;
-  logic         [  SLOT_W-1:0] accept_slot;
-  logic         [REGION_W-1:0] accept_region;
-  logic                        release_accept;
-  logic                        map_op;
+  logic                          plan_accept;
+  logic                          shuf_accept;
+  logic                          accept;
+  atc_free_op_e                  accept_op;
+  logic         [    SLOT_W-1:0] accept_slot;
+  logic         [  REGION_W-1:0] accept_region;
+  logic                          release_accept;
+  logic                          map_op;
   logic         [PRIORITY_W-1:0] accept_priority;
   logic                          accept_first;
 
@@ -306,16 +306,16 @@ module atc_free_formal
   // Work out each FIND from the model map as the search sees it, one cycle after it was taken
   localparam int FIND_DELAY = RSP_DELAY - 1;
 
-  logic                                   find_stage_q;
-  logic         [    SLOT_W-1:0]          find_lo_q;
-  logic         [    SLOT_W-1:0]          find_hi_q;
-  logic                                   find_first_q;
-  logic                                   find_used_q;
-  logic                                   find_expect_found;
-  logic         [    SLOT_W-1:0]          find_expect_slot;
-  logic         [FIND_DELAY-1:0]          find_due_q;
-  logic         [FIND_DELAY-1:0]          found_due_q;
-  logic         [FIND_DELAY-1:0][SLOT_W-1:0] slot_found_due_q;
+  logic                              find_stage_q;
+  logic [    SLOT_W-1:0]             find_lo_q;
+  logic [    SLOT_W-1:0]             find_hi_q;
+  logic                              find_first_q;
+  logic                              find_used_q;
+  logic                              find_expect_found;
+  logic [    SLOT_W-1:0]             find_expect_slot;
+  logic [FIND_DELAY-1:0]             find_due_q;
+  logic [FIND_DELAY-1:0]             found_due_q;
+  logic [FIND_DELAY-1:0][SLOT_W-1:0] slot_found_due_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -364,7 +364,7 @@ module atc_free_formal
   } band_row_t;
 
   // Pick one band row to watch, constant over the run
-  logic [  REGION_W-1:0] watch_band_region;
+  logic [REGION_W-1:0] watch_band_region;
   logic [PRIORITY_W-1:0] watch_band_priority;
   logic [BAND_ADDR_W-1:0] watch_band;
 
@@ -376,13 +376,13 @@ module atc_free_formal
   assign watch_band = {watch_band_region, watch_band_priority};
 
   // Keep the newest codeword written to the watched row, whatever wrote it
-  logic                   row_write;
-  logic [BAND_CODE_W-1:0] row_code_q;
-  logic                   row_written_q;
-  logic                   row_read_q;
-  logic                   row_code_corrected;
-  logic                   row_code_uncorrectable;
-  band_row_t              unused_row_decoded;
+  logic                        row_write;
+  logic      [BAND_CODE_W-1:0] row_code_q;
+  logic                        row_written_q;
+  logic                        row_read_q;
+  logic                        row_code_corrected;
+  logic                        row_code_uncorrectable;
+  band_row_t                   unused_row_decoded;
 
   assign row_write = u_dut.u_band.ram_req && u_dut.u_band.ram_write &&
       (u_dut.u_band.ram_addr == watch_band);
@@ -455,11 +455,11 @@ module atc_free_formal
 
 `ifdef PROVE_BAND
   // Keep the slots of the watched band, as added and removed
-  logic      [SLOT_COUNT-1:0] members_q;
-  logic      [SLOT_COUNT-1:0] members_before_q;
-  logic      [    SLOT_W-1:0] removed_q;
-  band_row_t                  model_row;
-  band_row_t                  span_row;
+  logic      [ SLOT_COUNT-1:0] members_q;
+  logic      [ SLOT_COUNT-1:0] members_before_q;
+  logic      [     SLOT_W-1:0] removed_q;
+  band_row_t                   model_row;
+  band_row_t                   span_row;
   logic      [BAND_CODE_W-1:0] model_code;
 
   always_ff @(posedge clk) begin
@@ -589,21 +589,21 @@ module atc_free_formal
 
   // Work out what a WINDOW or NEXT of the watched region returns about the watched band, from
   // the engine's index of non-empty bands
-  logic                  query_plan_q;
-  logic                  query_window_q;
-  logic                  query_next_q;
-  logic                  lower_none_q;
-  logic                  lower_watch_q;
-  logic                  upper_none_q;
-  logic                  upper_watch_q;
-  logic                  next_none_q;
-  logic                  next_watch_q;
-  band_row_t             query_row_q;
+  logic      query_plan_q;
+  logic      query_window_q;
+  logic      query_next_q;
+  logic      lower_none_q;
+  logic      lower_watch_q;
+  logic      upper_none_q;
+  logic      upper_watch_q;
+  logic      next_none_q;
+  logic      next_watch_q;
+  band_row_t query_row_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || band_rsp_q) begin
       query_window_q <= 1'b0;
-      query_next_q <= 1'b0;
+      query_next_q   <= 1'b0;
     end else if (band_accept) begin
       logic                  lower_found;
       logic [PRIORITY_W-1:0] lower;
@@ -653,7 +653,7 @@ module atc_free_formal
   logic [PRIORITY_W-1:0] band_rsp_priority;
 
   // The engine is updating the watched band or flushing its region
-  logic watch_busy;
+  logic                  watch_busy;
 
   assign watch_busy = u_dut.u_band.busy && (u_dut.u_band.region_q == watch_band_region) &&
       ((u_dut.u_band.op_q == FREE_FLUSH_BANDS) ||

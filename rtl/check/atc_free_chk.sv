@@ -69,26 +69,26 @@ module atc_free_chk
     input logic                           walk_rsp_dropped,
 
     // Internal: band engine requests, results, searches and RAM writes
-    input logic         [  SLOT_COUNT-1:0] used_map,
-    input logic                            band_start,
-    input atc_free_op_e                    band_op,
-    input logic         [    REGION_W-1:0] band_region,
-    input logic         [  PRIORITY_W-1:0] band_priority,
-    input logic         [      SLOT_W-1:0] band_slot,
-    input logic                            band_first,
-    input logic                            band_done,
-    input logic                            band_lo_valid,
-    input logic         [      SLOT_W-1:0] band_lo,
-    input logic                            band_hi_valid,
-    input logic         [      SLOT_W-1:0] band_hi,
-    input logic                            band_uncorrectable,
-    input logic                            band_found,
-    input logic         [  PRIORITY_W-1:0] band_found_priority,
-    input logic                            band_search,
-    input logic         [ BAND_ADDR_W-1:0] band_search_row,
-    input logic                            band_ram_write,
-    input logic         [ BAND_ADDR_W-1:0] band_ram_addr,
-    input logic         [ BAND_CODE_W-1:0] band_ram_wdata
+    input logic         [ SLOT_COUNT-1:0] used_map,
+    input logic                           band_start,
+    input atc_free_op_e                   band_op,
+    input logic         [   REGION_W-1:0] band_region,
+    input logic         [ PRIORITY_W-1:0] band_priority,
+    input logic         [     SLOT_W-1:0] band_slot,
+    input logic                           band_first,
+    input logic                           band_done,
+    input logic                           band_lo_valid,
+    input logic         [     SLOT_W-1:0] band_lo,
+    input logic                           band_hi_valid,
+    input logic         [     SLOT_W-1:0] band_hi,
+    input logic                           band_uncorrectable,
+    input logic                           band_found,
+    input logic         [ PRIORITY_W-1:0] band_found_priority,
+    input logic                           band_search,
+    input logic         [BAND_ADDR_W-1:0] band_search_row,
+    input logic                           band_ram_write,
+    input logic         [BAND_ADDR_W-1:0] band_ram_addr,
+    input logic         [BAND_CODE_W-1:0] band_ram_wdata
 );
 
   localparam int PTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
@@ -325,18 +325,18 @@ module atc_free_chk
   // Work out each FIND from the model map as the search stage sees it
   localparam int FIND_DELAY = 4;
 
-  logic                                    find_stage_q;
-  logic                                    find_plan_q;
-  logic [    SLOT_W-1:0]                   find_lo_q;
-  logic [    SLOT_W-1:0]                   find_hi_q;
-  logic                                    find_first_q;
-  logic                                    find_used_q;
-  logic                                    find_expect_found;
-  logic [    SLOT_W-1:0]                   find_expect_slot;
-  logic [FIND_DELAY-1:0]                   find_due_q;
-  logic [FIND_DELAY-1:0]                   find_due_plan_q;
-  logic [FIND_DELAY-1:0]                   find_due_found_q;
-  logic [FIND_DELAY-1:0][      SLOT_W-1:0] find_due_slot_q;
+  logic                              find_stage_q;
+  logic                              find_plan_q;
+  logic [    SLOT_W-1:0]             find_lo_q;
+  logic [    SLOT_W-1:0]             find_hi_q;
+  logic                              find_first_q;
+  logic                              find_used_q;
+  logic                              find_expect_found;
+  logic [    SLOT_W-1:0]             find_expect_slot;
+  logic [FIND_DELAY-1:0]             find_due_q;
+  logic [FIND_DELAY-1:0]             find_due_plan_q;
+  logic [FIND_DELAY-1:0]             find_due_found_q;
+  logic [FIND_DELAY-1:0][SLOT_W-1:0] find_due_slot_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -345,7 +345,7 @@ module atc_free_chk
     end else begin
       find_stage_q <= (plan_accept && (plan_req_op == FREE_FIND)) ||
           (shuf_accept && (shuf_req_op == FREE_FIND));
-      find_due_q   <= {find_due_q[FIND_DELAY-2:0], find_stage_q};
+      find_due_q <= {find_due_q[FIND_DELAY-2:0], find_stage_q};
     end
     find_plan_q <= plan_accept;
     find_lo_q <= plan_accept ? plan_req_lo : shuf_req_lo;
@@ -407,8 +407,8 @@ module atc_free_chk
     logic [SLOT_W-1:0] last;
   } band_row_t;
 
-  logic      [ SLOT_COUNT-1:0] band_members    [int unsigned];
-  logic      [BAND_CODE_W-1:0] band_newest     [int unsigned];
+  logic      [ SLOT_COUNT-1:0] band_members     [int unsigned];
+  logic      [BAND_CODE_W-1:0] band_newest      [int unsigned];
   logic      [ SLOT_COUNT-1:0] members_before_q;
   logic      [ SLOT_COUNT-1:0] members_after_q;
   logic      [     SLOT_W-1:0] band_slot_q;
@@ -462,7 +462,7 @@ module atc_free_chk
   // Slots from the lowest to the highest member, less the one being removed
   function automatic logic [SLOT_COUNT-1:0] span_mask(logic [SLOT_COUNT-1:0] members,
                                                       logic [SLOT_W-1:0] removed);
-    band_row_t             row;
+    band_row_t                  row;
     logic      [SLOT_COUNT-1:0] mask;
     row  = row_of(members);
     mask = '0;
@@ -479,17 +479,18 @@ module atc_free_chk
   // writes after every read of the cycle, because the simulator does not schedule nonblocking
   // writes to their elements.
   always_ff @(posedge clk) begin
-    int unsigned           row;
-    logic                  lower_found;
-    logic                  upper_found;
-    logic [PRIORITY_W-1:0] lower;
-    logic [PRIORITY_W-1:0] upper;
-    logic [SLOT_COUNT-1:0] members;
+    int unsigned                  row;
+    logic                         lower_found;
+    logic                         upper_found;
+    logic        [PRIORITY_W-1:0] lower;
+    logic        [PRIORITY_W-1:0] upper;
+    logic        [SLOT_COUNT-1:0] members;
 
     // Compare a walk write-back with the newest word of its row
-    walk_check_q  <= rst_n && band_ram_write && walk_pending;
-    walk_newest_q <= !band_newest.exists(int'(band_ram_addr)) ||
-        (band_newest[int'(band_ram_addr)] == band_ram_wdata);
+    walk_check_q <= rst_n && band_ram_write && walk_pending;
+    walk_newest_q <= !band_newest.exists(
+        int'(band_ram_addr)
+    ) || (band_newest[int'(band_ram_addr)] == band_ram_wdata);
 
     row = int'({band_region, band_priority});
     members = members_of(row);
@@ -538,8 +539,11 @@ module atc_free_chk
         upper_row_q <= row_of(members_of(int'({band_region, upper})));
         next_found_q <= band_first ? upper_found : lower_found;
         next_priority_q <= band_first ? upper : lower;
-        next_row_q <= band_first ? row_of(members_of(int'({band_region, upper}))) :
-            row_of(members_of(int'({band_region, lower})));
+        next_row_q <= band_first ? row_of(
+            members_of(int'({band_region, upper}))
+        ) : row_of(
+            members_of(int'({band_region, lower}))
+        );
       end
 
       // Remember a move target that waits to join the band
@@ -553,10 +557,10 @@ module atc_free_chk
 
       // Take the row as written when the operation ends, unless a move target waits
       if (band_done && op_update_q && !band_uncorrectable && !pending_q) begin
-        row_check_q <= 1'b1;
-        row_expect_q <= row_of(members_after_q);
+        row_check_q   <= 1'b1;
+        row_expect_q  <= row_of(members_after_q);
         row_written_q <= band_newest.exists(int'(op_row_q));
-        row_newest_q <= band_newest.exists(int'(op_row_q)) ? band_newest[int'(op_row_q)] : '0;
+        row_newest_q  <= band_newest.exists(int'(op_row_q)) ? band_newest[int'(op_row_q)] : '0;
       end
     end
 
@@ -613,7 +617,9 @@ module atc_free_chk
   a_band_span_members :
   assert property (@(posedge clk) disable iff (!rst_n)
       band_search && (band_search_row == op_row_q) |->
-      ((members_after_q & span_slots & ~used_map) == '0) && $onehot0(span_extra))
+      ((members_after_q & span_slots & ~used_map) == '0) && $onehot0(
+      span_extra
+  ))
   else $error("free: used slots inside a band's span are not its members");
 
   a_band_move_target :

@@ -921,8 +921,8 @@ module tb_atc_arb
       // Scale the share to a pass of two reads per slot at 64 MHz
       pass_cycles = (reserved_scrub_grants > 0) ? (2 * 4096 * 3200) / reserved_scrub_grants :
           PASS_CYCLES_MAX + 1;
-      $display("cycle %0d: scrub pass at this share %0d cycles (%0.2f ms), limit %0d cycles", cycle,
-               pass_cycles, pass_cycles / 64000.0, PASS_CYCLES_MAX);
+      $display("cycle %0d: scrub pass at this share %0d cycles (%0.2f ms), limit %0d cycles",
+               cycle, pass_cycles, pass_cycles / 64000.0, PASS_CYCLES_MAX);
       check(pass_cycles <= PASS_CYCLES_MAX, "scrub pass over 10 ms with update ops back to back");
 
       // Scrub idle while credit saturates, then busy
