@@ -412,8 +412,8 @@ read counts against that share, including reads in cycles that no update
 wanted, and at most four reads of unused share are kept. While the scrub is
 behind its share it can take a reserved cycle from a waiting update command,
 but never two reserved cycles in a row. An update command offered after
-start-up is therefore taken within 2 x ``SLOT_PERIOD`` - 1 cycles (31 cycles at
-a period of 16), whatever the search and scrub load.
+start-up therefore waits at most 2 x ``SLOT_PERIOD`` - 1 cycles (31 cycles at a
+period of 16) before it is taken, whatever the search and scrub load.
 
 Host interface
 --------------
