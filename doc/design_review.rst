@@ -100,15 +100,18 @@ First review
      - high
      - WRITE_MASK_VALID waits for WRITE_DATA's clean response, scrub uses a
        credit, and the device latency is at most 12.
-     - ``test_update_rate_full_table`` in ``test_update_rate``.
+     - ``test_update_rate_full_table`` in ``test_update_rate``, which runs the
+       mix and the insert burst with the scrub off and on, on identical fills,
+       and an overload run with the scrub on.
    * - R11
      - A 129-entry chain buffer overflows on ACL inserts that move one rule per
        band.
      - medium
      - The move list holds 256 entries, and a route key width is at most 128.
      - ``test_ipv6_chain_129`` and ``test_acl_255_bands`` in
-       ``test_moves``, and the /0 to /32 shift of
-       ``test_chain_shift_down_ipv4`` in the same module.
+       ``test_moves``, the /0 to /32 shift of
+       ``test_chain_shift_down_ipv4`` in the same module, and
+       ``test_root_chain_shift_searched`` in ``test_move_cycles``.
    * - R12
      - Full-size target tests do not fit CI, and formal proofs at a 16-cycle
        period are too deep.
@@ -117,8 +120,9 @@ First review
        lookup traffic, and parameters for a small formal build.
      - The TCAM device model's unit testbench and the full-rate lookup tests.
        ``make formal`` runs the proofs of the free map, the arbiter and the
-       update engine at 16 slots, a slot period of 2 and a device latency of
-       2, and Formal proofs gives each run's method and depth.
+       update engine at 16 slots and a device latency of 2. The arbiter's
+       proofs also run at the shipped slot period of 16, and Formal proofs
+       gives each run's method and depth.
    * - R13
      - The ECC walk covered only two of five RAMs, so a second upset in the
        others became uncorrectable.
@@ -193,4 +197,5 @@ Second review
        and never rewritten.
      - ``test_flush_after_uncorrectable_words`` and
        ``test_flush_after_uncorrectable_action_word`` in ``test_flush``. The
-       kept nodes only in the trie unit testbench.
+       kept nodes in the trie unit testbench and
+       ``test_flush_spares_other_region_nodes`` in ``test_recovery``.

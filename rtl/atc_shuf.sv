@@ -556,9 +556,10 @@ module atc_shuf
   assign exec.done = exec_done_q;
 
   // Keep the next command out of the execute stage while a repair waits or runs. The planner
-  // and the repair share the free map, so a repair starts only once the stage is empty.
+  // and the repair share the free map, so a repair starts only once the stage is empty and no
+  // plan is offered.
   assign exec.hold = repair.req_valid || repair_active;
-  assign repair_allow = (state_q == SHUF_IDLE) && !exec.busy;
+  assign repair_allow = (state_q == SHUF_IDLE) && !exec.busy && !plan.valid;
 
   // Fault records, events and region closing
   atc_shuf_report #(
