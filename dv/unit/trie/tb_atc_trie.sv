@@ -97,7 +97,7 @@ module tb_atc_trie;
   atc_init_if big_init (), small_init ();
   atc_fault_if big_fault (), small_fault ();
 
-  // ECC walk driver on the small trie, idle on the full-size one
+  // ECC walk drivers, node rows only on the full-size trie
   logic walk_valid;
   atc_walk_ram_e walk_ram;
   logic [WALK_ROW_W-1:0] walk_row;
@@ -105,10 +105,12 @@ module tb_atc_trie;
   assign walk_small.req_valid = walk_valid;
   assign walk_small.req_ram   = walk_ram;
   assign walk_small.req_row   = walk_row;
+  logic big_walk_valid = 1'b0;
+  logic [WALK_ROW_W-1:0] big_walk_row = '0;
   atc_walk_if walk_big ();
-  assign walk_big.req_valid = 1'b0;
-  assign walk_big.req_ram   = atc_pkg::WALK_SHADOW;
-  assign walk_big.req_row   = '0;
+  assign walk_big.req_valid = big_walk_valid;
+  assign walk_big.req_ram   = atc_pkg::WALK_TRIE;
+  assign walk_big.req_row   = big_walk_row;
 
   atc_trie #(
       .SLOT_COUNT(TB_SLOT_COUNT),
@@ -1396,6 +1398,48 @@ module tb_atc_trie;
   response_t rsp;
   bit [MODEL_KEY_W-1:0] any_key;
 
+  // One ECC walk request on the full-size trie, where the node rows fill the whole row field
+  task automatic big_walk_row_check(int row, output bit corrected, output bit uncorrectable);
+    @(negedge clk);
+    big_walk_valid = 1'b1;
+    big_walk_row   = WALK_ROW_W'(row);
+    do @(posedge clk); while (!walk_big.req_ready);
+    walk_grant_cycle = cycle;
+    @(negedge clk);
+    big_walk_valid = 1'b0;
+    do @(posedge clk); while (!walk_big.rsp_valid);
+    corrected = walk_big.rsp_corrected;
+    uncorrectable = walk_big.rsp_uncorrectable;
+    check(!walk_big.rsp_dropped, "full-size walk: no write-back dropped under the lock");
+    check(cycle - walk_grant_cycle == 3, "full-size walk answers three cycles after the grant");
+  endtask
+
+  // Correct a single-bit error in the first and the last node row of the full-size trie
+  task automatic big_walk_tests();
+    int rows[2] = '{0, BIG_NODE_COUNT - 1};
+    bit corrected;
+    bit uncorrectable;
+    $display("[%0t] ECC walk of the full-size trie's first and last node rows", $time);
+    big_corrected_events = 0;
+    big_uncorrectable_events = 0;
+    big_records = 0;
+    big_drops = 0;
+    big_events_allowed = 1'b1;
+    foreach (rows[i]) begin
+      flip_big(rows[i], 3);
+      big_walk_row_check(rows[i], corrected, uncorrectable);
+      check(corrected && !uncorrectable, $sformatf(
+            "full-size walk of node %0d reports its single-bit error corrected", rows[i]));
+      big_walk_row_check(rows[i], corrected, uncorrectable);
+      check(!corrected && !uncorrectable, $sformatf(
+            "full-size walk of node %0d finds it clean after the write-back", rows[i]));
+    end
+    repeat (4) @(negedge clk);
+    check(big_corrected_events > 0 && big_uncorrectable_events == 0 && big_records == 0,
+          "full-size walk strobes corrected events only");
+    big_events_allowed = 1'b0;
+  endtask
+
   initial begin
     // Take the fixed seed unless the run names another
     seed = TB_SEED;
@@ -1697,6 +1741,8 @@ module tb_atc_trie;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     wait_init();
+
+    big_walk_tests();
 
     $display("[%0t] done after %0d cycles", $time, cycle);
     $display("inserts refused full %0d, duplicate %0d", full_count, duplicate_count);
