@@ -17,13 +17,22 @@ COPIED = ["rtl", "dv", "tools", "Makefile"]
 
 # Survivors that no test can catch, with their reasons in README.rst
 WAIVED = {"M21"}
+# Only the faulted module's own file differs, so its submodules stay black boxes on both sides
 EQUIVALENCE = """[gold]
-read_slang --allow-toplevel-iface-ports {gold} --top {module}
+read_slang --allow-toplevel-iface-ports --keep-hierarchy {gold} --top {module}
+hierarchy -top {module}
+blackbox A:top %n
 prep -top {module}
 
 [gate]
-read_slang --allow-toplevel-iface-ports {gate} --top {module}
+read_slang --allow-toplevel-iface-ports --keep-hierarchy {gate} --top {module}
+hierarchy -top {module}
+blackbox A:top %n
 prep -top {module}
+
+[strategy sat]
+use sat
+depth 10
 
 [strategy sby]
 use sby
@@ -53,7 +62,8 @@ def proved_equivalent(copy, path):
     module = re.search(r"^module\s+(\w+)", (ROOT / path).read_text(), re.M).group(1)
     config = copy / "equivalence.eqy"
     config.write_text(EQUIVALENCE.format(gold=design_files(ROOT), gate=design_files(copy), module=module))
-    result = subprocess.run(["eqy", "-f", config.name, "-d", "equivalence"], cwd=copy,
+    # Run one partition at a time, because each fault already holds one of the jobs
+    result = subprocess.run(["eqy", "-j", "1", "-f", config.name, "-d", "equivalence"], cwd=copy,
                             capture_output=True, text=True)
     (copy / "equivalence.log").write_text(result.stdout + result.stderr)
     return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
