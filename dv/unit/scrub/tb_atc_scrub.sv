@@ -1110,6 +1110,61 @@ module tb_atc_scrub;
     wait_repaired("after reset", 2);
   endtask
 
+  // An unreadable entry right behind a degraded region's mismatch waits while the mismatch record
+  // is not taken, so neither record is lost. The degraded region keeps a repair out of the wait.
+  task automatic test_unreadable_behind_record();
+    int live_slot;
+    int bad_slot;
+    int records_before;
+    $display("cycle %0d: unreadable entry behind a held mismatch record", cycle);
+    live_slot = live_in(0);
+    bad_slot = live_slot + 1;
+    records_before = records.size();
+    @(negedge clk);
+    record_ready_percent = 0;
+    region.degraded[0] = 1'b1;
+    inject(live_slot, 0);
+    sh_bad[bad_slot] = 1'b1;
+    mismatches_by_slot[live_slot] = 0;
+    unreadable_by_slot[bad_slot] = 0;
+    requests_by_slot[live_slot] = 0;
+    requests_by_slot[bad_slot] = 0;
+    region.scrub_enable = 1'b1;
+
+    // Hold the fault queue for more than a pass, then let it drain
+    run_cycles(1500);
+    check(records.size() == records_before && fault.rec_valid,
+          "no record waiting while the fault queue is held");
+    @(negedge clk);
+    record_ready_percent = 50;
+    wait_passes(2);
+    check(
+        mismatches_by_slot[live_slot] == 1 && unreadable_by_slot[bad_slot] == 1 &&
+          requests_by_slot[live_slot] == 0 && requests_by_slot[bad_slot] == 1,
+        $sformatf(
+        "slots %0d and %0d: %0d mismatch and %0d unreadable records, %0d and %0d repairs",
+        live_slot,
+        bad_slot,
+        mismatches_by_slot[live_slot],
+        unreadable_by_slot[bad_slot],
+        requests_by_slot[live_slot],
+        requests_by_slot[bad_slot]
+        ));
+
+    // Recover the region and the entry, then repair the mismatch
+    @(negedge clk);
+    region.degraded[0] = 1'b0;
+    sh_bad[bad_slot] = 1'b0;
+    wait_repaired("unreadable entry behind a held record", 2);
+
+    // Stop with nothing left, leaving out the counts, which a degraded spell makes differ
+    @(negedge clk);
+    region.scrub_enable = 1'b0;
+    run_cycles(600);
+    check(!dev.req_valid && !fault.rec_valid && repair_state == 0 && !repair.req_valid,
+          "reads, records or repairs left after the held fault queue");
+  endtask
+
   initial begin
     cycle = 0;
     checks = 0;
@@ -1197,6 +1252,7 @@ module tb_atc_scrub;
     test_disable();
     test_reset_mid_repair();
     drain("reset");
+    test_unreadable_behind_record();
 
     // The three walks ran in parallel and went round
     check(walk_parallel_cycles > 100, "walks never ran in parallel");
