@@ -17,20 +17,14 @@ COPIED = ["rtl", "dv", "tools", "Makefile"]
 
 # Survivors that no test can catch, with their reasons in README.rst
 WAIVED = {"M21"}
-# Only the faulted module's own file differs, so its submodules stay black boxes on both sides
-EQUIVALENCE = """[gold]
-read_slang --allow-toplevel-iface-ports --keep-hierarchy {gold} --top {module}
-hierarchy -top {module}
-blackbox A:top %n
-prep -top {module}
-
-[gate]
-read_slang --allow-toplevel-iface-ports --keep-hierarchy {gate} --top {module}
-hierarchy -top {module}
-blackbox A:top %n
-prep -top {module}
-
-[strategy sat]
+# Only the faulted module's own file differs, so every other module and the SRAM macros stay
+# black boxes on both sides
+EQUIVALENCE_SIDE = """read_slang --allow-toplevel-iface-ports --keep-hierarchy {macros} {files} --top {top}
+hierarchy -top {top}
+blackbox A:top %n {module}$* %d
+prep -top {top}
+"""
+EQUIVALENCE_STRATEGIES = """[strategy sat]
 use sat
 depth 10
 
@@ -54,19 +48,49 @@ def design_files(base):
                 lists.append(base / word)
             else:
                 files.append(str(base / word))
-    return " ".join(files)
+    return files
+
+
+def macro_options(files):
+    # Name the SRAM macro models, which the equivalence front end cannot read, as black boxes
+    names = []
+    for name in files:
+        if "/ram/models/RM_" in name:
+            names += re.findall(r"^module\s+(\w+)", Path(name).read_text(), re.M)
+    return " ".join(f"--blackboxed-module {name}" for name in names)
+
+
+def parent_modules(module, files):
+    # Find the modules that instantiate the faulted one, for a module that cannot be a top alone
+    pattern = re.compile(rf"^\s*{module}\s*(#|\w+\s*\()", re.M)
+    parents = []
+    for name in files:
+        text = Path(name).read_text()
+        if pattern.search(text):
+            parents += re.findall(r"^module\s+(\w+)", text, re.M)[:1]
+    return parents
 
 
 def proved_equivalent(copy, path):
     # A survivor may still be a fault that changes nothing: ask eqy
     module = re.search(r"^module\s+(\w+)", (ROOT / path).read_text(), re.M).group(1)
-    config = copy / "equivalence.eqy"
-    config.write_text(EQUIVALENCE.format(gold=design_files(ROOT), gate=design_files(copy), module=module))
-    # Run one partition at a time, because each fault already holds one of the jobs
-    result = subprocess.run(["eqy", "-j", "1", "-f", config.name, "-d", "equivalence"], cwd=copy,
-                            capture_output=True, text=True)
-    (copy / "equivalence.log").write_text(result.stdout + result.stderr)
-    return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    gold, gate = design_files(ROOT), design_files(copy)
+    macros = macro_options(gold)
+    logs = []
+    for top in [module] + parent_modules(module, gold):
+        config = copy / "equivalence.eqy"
+        config.write_text(
+            "[gold]\n" + EQUIVALENCE_SIDE.format(macros=macros, files=" ".join(gold), top=top, module=module)
+            + "\n[gate]\n" + EQUIVALENCE_SIDE.format(macros=macros, files=" ".join(gate), top=top, module=module)
+            + "\n" + EQUIVALENCE_STRATEGIES)
+        # Run one partition at a time, because each fault already holds one of the jobs
+        result = subprocess.run(["eqy", "-j", "1", "-f", config.name, "-d", "equivalence"], cwd=copy,
+                                capture_output=True, text=True)
+        logs.append(f"top {top}\n" + result.stdout + result.stderr)
+        (copy / "equivalence.log").write_text("\n".join(logs))
+        if "Design elaboration failed" not in result.stdout:
+            return result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    return False
 
 
 def unit_passes(unit):
