@@ -809,7 +809,10 @@ Where requests meet on one resource, the outcome is:
      - The command's write wins. The write-back is a locked read, correct and
        write, or is dropped when the word was written after the scrub read it.
    * - Scrub repair and a command
-     - A repair runs between commands, never inside one.
+     - A repair runs between commands, never inside one. It starts only when
+       no command is in the execute stage, and while a repair is requested or
+       running the next command waits to enter the stage. A command already in
+       the stage, including its planning, finishes first.
    * - A FLUSH_REGION and later commands or a region disable
      - Commands behind the flush execute after its completion. A disable of
        the region is refused while the flush is in the execute stage.
@@ -836,6 +839,10 @@ effect, so the block commits nothing on such an outcome.
   stops and completes DEVICE_ERROR. Moves finished before it stay, because
   each left every search result unchanged. The completion's ``moves`` gives
   the moves finished.
+- The target of a failed move is not invalidated in four attempts: the region
+  is degraded and fail-closed, and the target stays accounted as used, since
+  the device may hold a partial or whole copy there. Its shadow entry stays
+  clear, the source keeps the rule, and FLUSH_REGION invalidates the target.
 - The INVALIDATE of a move's source fails four times: the region is degraded
   and fail-closed, and the block keeps both copies accounted as used, since
   both may be valid in the device. That move is not counted in the
