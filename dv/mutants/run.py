@@ -24,11 +24,7 @@ hierarchy -top {top}
 blackbox A:top %n {module}$* %d
 prep -top {top}
 """
-EQUIVALENCE_STRATEGIES = """[strategy sat]
-use sat
-depth 10
-
-[strategy sby]
+EQUIVALENCE_STRATEGIES = """[strategy sby]
 use sby
 depth 10
 engine smtbmc bitwuzla
