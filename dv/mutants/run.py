@@ -24,7 +24,12 @@ hierarchy -top {top}
 blackbox A:top %n {module}$* %d
 prep -top {top}
 """
-EQUIVALENCE_STRATEGIES = """[strategy sby]
+# Prove the module's own logic as one partition, because one solver run per register takes
+# minutes on the larger modules
+EQUIVALENCE_STRATEGIES = """[collect *]
+group *
+
+[strategy sby]
 use sby
 depth 10
 engine smtbmc bitwuzla
