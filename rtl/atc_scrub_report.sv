@@ -44,6 +44,8 @@ module atc_scrub_report
   atc_fault_t                     mismatch_record_q;
   logic                           repair_held_q;
   atc_fault_t                     repair_record_q;
+  logic                           mismatch_shown_q;
+  logic                           show_repair;
 
   // Event strobes, registered
   logic       [  EVENT_COUNT-1:0] event_q;
@@ -89,16 +91,22 @@ module atc_scrub_report
   assign repair.req_slot  = request_slot_q;
   assign repair.req_cause = request_cause_q;
 
-  // Queue one mismatch record and one repair record, the repair record first
+  // Show the repair record first, unless a mismatch record is already waiting on the queue. A
+  // shown record stays until it is taken.
+  assign show_repair = repair_held_q && !mismatch_shown_q;
+
+  // Queue one mismatch record and one repair record
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mismatch_held_q   <= 1'b0;
       mismatch_record_q <= '0;
       repair_held_q     <= 1'b0;
       repair_record_q   <= '0;
+      mismatch_shown_q  <= 1'b0;
     end else begin
+      mismatch_shown_q <= fault.rec_valid && !fault.rec_ready && !show_repair;
       if (fault.rec_valid && fault.rec_ready) begin
-        if (repair_held_q) begin
+        if (show_repair) begin
           repair_held_q <= 1'b0;
         end else begin
           mismatch_held_q <= 1'b0;
@@ -128,7 +136,7 @@ module atc_scrub_report
   end
 
   assign fault.rec_valid = rst_n && (mismatch_held_q || repair_held_q);
-  assign fault.rec = repair_held_q ? repair_record_q : mismatch_record_q;
+  assign fault.rec = show_repair ? repair_record_q : mismatch_record_q;
   assign fault.rec_drop = 1'b0;
 
   // Strobe each event once
