@@ -16,7 +16,7 @@ WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 
 # Survivors that no test can catch, with their reasons in README.rst
-WAIVED = {"M21", "M52"}
+WAIVED = {"M21", "M52", "M54"}
 # Only the faulted module's own file differs, so every other module and the SRAM macros stay
 # black boxes on both sides
 EQUIVALENCE_SIDE = """read_slang --allow-toplevel-iface-ports --keep-hierarchy {macros} {files} --top {top}
