@@ -1223,7 +1223,9 @@ Fault queue
 The fault queue holds 32 records. Every record queued sets
 ``IRQ_STATUS.FAULT``. When the queue is full, or a unit produces records
 faster than the queue takes them (one per cycle over all units), new records
-are dropped and ``FAULT_OVERFLOW`` counts them. Read the head with
+are dropped and ``FAULT_OVERFLOW`` counts them. A record dropped in the cycle
+of a write that clears FAULT_OVERFLOW, or in the cycle before it, is counted
+after the clear. Read the head with
 FAULT_HEAD0 and FAULT_HEAD1, then write FAULT_POP.
 
 .. list-table:: Fault codes
