@@ -212,12 +212,15 @@ def run_jobs(units, modules, out, args, timings, started):
         for module in sorted(modules, key=lambda module: len(module_tests(module))):
             tests = module_tests(module)
             expected = known_failures(module)
+            skipped = excluded_runs(EXCLUSIONS)
             if not tests:
                 with lock:
                     results.append((f"top {module}", "no cocotb test found in the module", None, set()))
             for test in tests:
                 if test in expected:
                     log(f"top {module}.{test}: listed as a known failure, not run")
+                elif f"{module}.{test}" in skipped:
+                    log(f"top {module}.{test}: not run here: {skipped[f'{module}.{test}']}")
                 else:
                     add(1, f"top {module}.{test}", run_top, module, test, out, args)
 
@@ -314,6 +317,16 @@ def parse_data(path):
     return code, spans, covers, where
 
 
+def excluded_runs(path):
+    """Top-level tests that the exclusion list keeps out of the coverage runs, with reasons."""
+    runs = {}
+    for raw in open(path):
+        fields = [field.strip() for field in raw.split("|")]
+        if fields[0] == "run" and len(fields) == 3 and all(fields):
+            runs[fields[1]] = fields[2]
+    return runs
+
+
 def read_exclusions(path):
     """Read the exclusion list: (file, text, reason) for code and (name, reason) for cover points."""
     code, points, errors = [], {}, []
@@ -326,9 +339,11 @@ def read_exclusions(path):
             code.append((fields[0], fields[1], fields[2], fields[3], number))
         elif fields[0] == "point" and len(fields) == 3 and all(fields):
             points[fields[1]] = fields[2]
+        elif fields[0] == "run" and len(fields) == 3 and all(fields):
+            continue
         else:
             errors.append(f"line {number} of {os.path.relpath(path, ROOT)} is not 'code | file | text | reason', "
-                          "'block | file | text | reason' or 'point | name | reason'")
+                          "'block | file | text | reason', 'point | name | reason' or 'run | module.test | reason'")
     return code, points, errors
 
 
