@@ -153,7 +153,7 @@ def main():
             # A design assertion fails the run without naming its test, so every
             # listed test of a run that the simulator failed counts as failing
             known = sorted(expected) if "simulator exit status" in failures else failures
-            fixed = sorted(expected - set(failures))
+            fixed = sorted(expected - set(known))
             for test in fixed:
                 print(f"  listed as a known failure but passed: {test} (take it off the list)")
             failed += len(fixed)
