@@ -221,9 +221,9 @@ After reset:
 #. Software writes ``DEVICE_LATENCY`` with the device's latency L, then writes
    ``CTRL.START``. The latency cannot be changed after START (the write answers
    SLVERR), because results already in flight would collide.
-#. After START the block waits ``DEVICE_LATENCY_MAX + 2`` cycles and discards
-   every device response, so stale responses from before the reset are
-   dropped. It then invalidates every device slot, one INVALIDATE per cycle.
+#. From reset until ``DEVICE_LATENCY_MAX + 2`` cycles after START the block
+   discards every device response, so stale responses from before the reset
+   are dropped. It then invalidates every device slot, one INVALIDATE per cycle.
    A pass that meets any response error or missing response is repeated, up
    to four passes in all. After four passes with errors, fault
    ``INIT_SWEEP_ERROR`` is queued and ``STATUS.INIT_ERROR`` is set. The block
@@ -445,7 +445,9 @@ more is refused, and so is a write that breaks its rule:
 
 A refused write answers SLVERR, keeps the old value, sets the error bit in
 ``ERR_STATUS``, queues a fault, counts ``INDEX_ILLEGAL`` and raises
-``IRQ_STATUS.FAULT``. Fetching goes on from the old value.
+``IRQ_STATUS.FAULT``. Fetching goes on from the old value. The fault record's
+detail holds bits 15:0 of the refused write in bits 15:0 and the index kept in
+bits 28:16.
 
 Fetch and completion
 ~~~~~~~~~~~~~~~~~~~~
@@ -477,7 +479,9 @@ the completion ring: ``STATUS.CPL_HALTED`` and ``ERR_STATUS.CPL_WRITE_ERROR``
 are set, fault ``CPL_WRITE_ERROR`` is queued, and no completion is written and
 no descriptor fetched until you disable and re-enable the completion ring. The
 refused completion is kept, and it is the first one written after the ring is
-enabled again, at ``CPL_PROD`` as it is then, so no completion is lost.
+enabled again, at ``CPL_PROD`` as it is then, so no completion is lost. The
+detail of a ``CPL_WRITE_ERROR`` record holds the completion ring index that
+was written in bits 15:0 and the response in bits 17:16.
 
 Descriptor
 ~~~~~~~~~~
@@ -503,7 +507,7 @@ is reserved for that opcode and must be zero too.
      - handle
    * - 0
      - 39:32
-     - priority (ACL)
+     - priority (orders ACL rules, and a route region only keeps it for READ)
    * - 1
      - 31:0
      - action
@@ -570,7 +574,8 @@ Completion
      - handle as given
    * - 0
      - 63:48
-     - slot of the rule after the command, 0 where there is none
+     - slot of the rule: where INSERT placed it, DELETE removed it from, or
+       MODIFY_ACTION and READ found it, and 0 for other commands
    * - 1
      - 15:0
      - moves
@@ -622,7 +627,7 @@ changes nothing.
        never refused here.
    * - 0x0D
      - REGION_DEGRADED
-     - The region is degraded (not for READ)
+     - The region is degraded (not for READ or FLUSH_REGION)
    * - 0x07
      - PREFIX_TOO_LONG
      - A key or mask bit at or above the region's key width is set
@@ -668,6 +673,9 @@ Two more codes report a failure during execution rather than a rejection.
      - ECC_ERROR
      - An uncorrectable shadow entry, handle map, trie node or band table word
        was met before the command changed anything. The command did nothing.
+
+An uncorrectable handle map word met by the state checks gives ECC_ERROR in
+check order, after KEY_OUTSIDE_MASK and ahead of UNKNOWN_HANDLE.
 
 Keys and masks
 ~~~~~~~~~~~~~~
@@ -752,8 +760,8 @@ effect at one point in search order:
 - FLUSH_REGION takes effect when its flush override is set, before its first
   INVALIDATE: searches of the region taken from then on miss with the default
   action, which is the table after the flush.
-- FENCE completes ``DEVICE_LATENCY_MAX + 6`` cycles after it entered the
-  execute stage.
+- FENCE completes no earlier than ``DEVICE_LATENCY_MAX + 6`` cycles after it
+  entered the execute stage.
 
 So every search returns the table before or after the command that was
 running when it was taken, and never an older table than one some earlier
@@ -805,7 +813,7 @@ Where requests meet on one resource, the outcome is:
      - Refused with SLVERR.
    * - A register write and a command of the same region
      - Only the actions can change while the region is enabled, and a search
-       samples the actions in the cycle it is taken.
+       uses them as they are when its result is selected (see Results).
    * - Scrub against an insert, move, delete or repair of the same slot
      - The scrub drops a comparison whose reads overlap the update's work on
        the slot and reads the slot again later. It never repairs a slot on a
@@ -876,13 +884,14 @@ like any command:
    trie nodes, its band table rows and the action words of its slot range are
    cleared. Words that cannot be read
    are not trusted: an unreadable handle map word is rebuilt from the shadow
-   entries, the region's trie nodes are found by sweeping the whole node RAM,
-   every unreadable word met is rewritten with a valid codeword unless another
-   region may own its node (see below), and the trie node free list is
-   rebuilt.
-4. If every INVALIDATE response was clean, DEGRADED and FAIL_CLOSED are
-   cleared, the override is dropped and the command completes OK. Otherwise
-   the region stays degraded and fail-closed, the override is dropped, and
+   entries, a route region's trie nodes are found by sweeping the whole node
+   RAM, every unreadable word met is rewritten with a valid codeword unless
+   another region may own its node (see below), and the trie node free list
+   is rebuilt.
+4. If every slot was invalidated cleanly within its four attempts, DEGRADED
+   and FAIL_CLOSED are cleared, the override is dropped and the command
+   completes OK. Otherwise the region stays degraded and fail-closed, the
+   override is dropped, and
    the command completes DEVICE_ERROR. A slot whose INVALIDATE failed every
    retry stays counted as used, because the device may still hold it, until
    a later FLUSH_REGION invalidates it cleanly.
@@ -906,8 +915,8 @@ node that another region may own:
 The completion is written after the last response. FLUSH_REGION is allowed on
 a degraded region. It takes about one reserved bus cycle per slot of the
 region at full search load, plus the sweeps: about 4,100 cycles for the
-shadow and handle map (4,100 more when a handle word has to be rebuilt) and
-8,200 for the trie node RAM.
+shadow and handle map (4,100 more when a handle word has to be rebuilt) and,
+for a route region, 8,200 for the trie node RAM.
 
 Scrub
 -----
@@ -915,9 +924,9 @@ Scrub
 While ``CTRL.SCRUB_ENABLE`` is set and start-up is done, the scrub reads every
 device slot in turn, 0 to 4,095, with two READs (data word and mask word),
 and compares data, mask and valid with the block's shadow copy. A free slot
-must read invalid. A READ whose response has the parity flag is a mismatch
-even when the words agree. Each READ counts SCRUB_READS, and each finished
-pass counts SCRUB_PASSES.
+must read invalid. A READ whose response has the parity flag, or that gets no
+response, is a mismatch even when the words agree. Each READ counts
+SCRUB_READS, and each finished pass counts SCRUB_PASSES.
 
 The scrub's reads use the bus cycles that updates leave, and its share of the
 reserved cycles is given under TCAM bus. A pass takes at most 10 ms at 64 MHz
@@ -931,11 +940,11 @@ finish, and the scrub resumes at the next slot when it is enabled again.
 
 A mismatch counts SCRUB_MISMATCHES and queues fault ``SCRUB_MISMATCH`` with
 the slot and the cause bits in the detail field (bit 0 data, bit 1 mask, bit
-2 valid, bit 3 parity). A slot of a degraded region is reported and never
-rewritten. While its region stays degraded, a slot that keeps mismatching is
-reported at its first mismatch only, and its later mismatches count
-SCRUB_MISMATCHES without a record. When the region leaves degraded, its slots
-are reported afresh.
+2 valid, bit 3 parity flag or missing response). A slot of a degraded region
+is reported and never rewritten. While its region stays degraded, a slot that
+keeps mismatching is reported at its first mismatch only, and its later
+mismatches count SCRUB_MISMATCHES without a record. When the region leaves
+degraded, its slots are reported afresh.
 
 A slot whose shadow entry cannot be read is not compared. It queues fault
 ``SCRUB_UNREADABLE`` with the slot, the region whose range holds it (if any)
@@ -966,8 +975,11 @@ with nothing written, when the slot's shadow entry cannot be read or its
 region is degraded by the time the repair runs. A repair fails when an
 INVALIDATE fails four times or the fourth rewrite attempt fails. The region is
 then degraded and fail-closed, and an INVALIDATE that failed four times also
-queues ``INVALIDATE_FAILED``. Every failed op counts and queues
-``UPDATE_DEVICE_ERROR`` as the device error rules say.
+queues ``INVALIDATE_FAILED``. A slot that no enabled region holds has no region
+to degrade, and its failed repair queues ``SCRUB_REPAIR`` alone. Every failed
+op counts and queues ``UPDATE_DEVICE_ERROR`` as the device error rules say,
+except a parity flag on the re-read of step 1, which is the corruption under
+repair. A missing response to that re-read does count.
 
 The scrub also walks every word of the five protected RAMs (shadow entries,
 action bank, handle map, trie nodes and band table). A corrected word is
@@ -1127,12 +1139,14 @@ Each region ``r`` has six registers at ``0x100 + 0x20 * r``.
      - [0] DEGRADED, [1] FAIL_CLOSED, [2] FLUSH_ACTIVE, [28:16] USED
 
 The two actions can be written at any time. Everything else can only be
-written while the region is disabled, and a write that would change ACL,
-KEY_WIDTH, BASE or SIZE of an enabled region answers SLVERR. Enabling a region
-answers SLVERR and changes nothing when its size is 0, ``base + size`` is over
-4,096, KEY_WIDTH is 0 or over 140, a route region's KEY_WIDTH is over 128, or
-its slot range overlaps another enabled region. Disabling a region answers
-SLVERR while it holds rules or while the execute stage holds a command for it.
+written while the region is disabled. While it is enabled, a write of BASE
+or SIZE, even of the value held, and a REGION_CFG write that would change ACL
+or KEY_WIDTH answer SLVERR. Enabling a region answers SLVERR and changes
+nothing when its size is 0, ``base + size`` is over 4,096, KEY_WIDTH is 0 or
+over 140, a route region's KEY_WIDTH is over 128, or its slot range overlaps
+another enabled region. Disabling a region answers
+SLVERR while its USED count is not 0 (rules, or slots kept as used after a
+failed INVALIDATE) or while the execute stage holds a command for it.
 
 A degraded region refuses every command but READ and FLUSH_REGION. A
 fail-closed region answers every search with its fail action. DEGRADED and
@@ -1142,7 +1156,9 @@ Counters
 ~~~~~~~~
 
 ``COUNTER[i]`` at ``0x200 + 4 * i`` is a 32-bit wrapping event counter. Any
-write clears it. Counters are exact.
+write clears it. Counters are exact. An event counted in the cycle of the
+clearing write, or in the cycle before it, is kept in the counter after the
+clear.
 
 .. list-table:: Counters
    :header-rows: 1
@@ -1317,8 +1333,9 @@ writes.
 Trie node words are the exception to the last rule. A node reached from a
 region's root that cannot be read degrades that region. A node word whose
 region cannot be told (a node met by the ECC walk, a free-list word, or a free
-node met by a flush sweep) queues fault ``ECC_TRIE`` without a region and
-degrades nothing, because no rule depends on a free node. A flush sweep that
+node or a node of the flushed region met by a flush sweep) queues fault
+``ECC_TRIE`` without a region and degrades nothing, because no rule depends on
+a free or flushed node. A flush sweep that
 meets another region's node or a node whose owner cannot be read follows the
 rules of FLUSH_REGION. A route INSERT that meets such a word while it
 takes nodes off the free list completes ECC_ERROR and changes nothing. The
