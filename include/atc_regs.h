@@ -45,7 +45,7 @@
 #define ATC_REGION_FAIL_ACTION(r)     (ATC_REGION_BLOCK(r) + 0x10u)
 #define ATC_REGION_STATUS(r)          (ATC_REGION_BLOCK(r) + 0x14u)
 
-/* Event counters, i = 0..19 */
+/* Event counters, i = 0..21 */
 #define ATC_COUNTER_COUNT  22u
 #define ATC_COUNTER(i)     (0x200u + 4u * (uint32_t)(i))
 
