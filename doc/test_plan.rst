@@ -991,7 +991,8 @@ Design review cases
        testbenches of the shadow, the trie and the free map, which force the
        race in both orders
    * - R4 power-up RAM contents
-     - not in this plan (a random initial state run)
+     - test_start_from_random_state (``dv/tests/test_lookup_random_init.py``,
+       run from random initial design state)
    * - R5 ring index rules
      - test_ring_index_rules
    * - R6 device error with uncertain outcome
@@ -1219,8 +1220,8 @@ These are not covered by a top-level test:
 - The repair outcome agreed. The cover point table gives it to
   test_scrub_repairs_every_kind and test_scrub_corrupted_slot_moved, but in
   ``make coverage`` no repair of the top-level tests ends AGREED.
-- Review case R4 (random initial state) and R12 (CI run time and formal
-  depth) are runs, not tests of this plan.
+- Review case R12 (CI run time and formal depth) is a run, not a test of
+  this plan.
 
 Known weakness
 --------------
