@@ -166,8 +166,8 @@ Second review
        repair degraded the region, and a flipped parity bit alone was never
        repaired.
      - high
-     - The device reports array parity only on SEARCH and READ. The scrub is
-       to treat a READ parity error as a mismatch.
+     - The device reports array parity only on SEARCH and READ. The scrub
+       treats a READ parity error as a mismatch.
      - The TCAM device model's unit testbench, and
        ``test_array_parity_on_hit`` in ``test_lookup``, and
        ``test_scrub_parity_bit_alone`` in ``test_scrub`` for the scrub part.
@@ -183,18 +183,19 @@ Second review
      - FLUSH_REGION trusted the free map and left a valid slot behind from a
        move whose source INVALIDATE failed.
      - high
-     - FLUSH_REGION is to invalidate every slot of the region's range and
-       clear the degraded state only when all responses are clean.
+     - FLUSH_REGION invalidates every slot of the region's range and clears
+       the degraded state only when every slot was invalidated cleanly within
+       its four attempts.
      - ``test_flush_degraded_by_move_source`` in ``test_flush``. The same
        case ends ``test_move_device_errors`` in ``test_moves``.
    * - S6
      - An uncorrectable handle map or trie word survived a flush and degraded
        the regions again.
      - medium
-     - FLUSH_REGION is to rewrite unreadable words with valid codewords,
-       rebuild handle words from the shadow entries and the trie free list by
-       scanning the node RAM. A trie node that another region may own is kept
-       and never rewritten.
+     - FLUSH_REGION rewrites unreadable words with valid codewords, rebuilds
+       handle words from the shadow entries and, for a route region, the trie
+       free list by scanning the node RAM. A trie node that another region
+       may own is kept and never rewritten.
      - ``test_flush_after_uncorrectable_words`` and
        ``test_flush_after_uncorrectable_action_word`` in ``test_flush``. The
        kept nodes in the trie unit testbench and
