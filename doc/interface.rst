@@ -672,7 +672,9 @@ Two more codes report a failure during execution rather than a rejection.
    * - 0x21
      - ECC_ERROR
      - An uncorrectable shadow entry, handle map, trie node or band table word
-       was met before the command changed anything. The command did nothing.
+       was met before the command's own rule was written or removed, and the
+       rule table is unchanged. Moves of an INSERT finished before that point
+       stay, and ``moves`` counts them.
 
 An uncorrectable handle map word met by the state checks gives ECC_ERROR in
 check order, after KEY_OUTSIDE_MASK and ahead of UNKNOWN_HANDLE.
