@@ -1325,7 +1325,8 @@ the word does not tell its region (a handle map word, for example).
 A shadow entry word tells its region by its slot, through the base and size
 of the enabled region that holds the slot. For a slot that no enabled region
 holds, the region named in the entry is used if that part of the entry can be
-read, and every region is degraded otherwise.
+read, and every region is degraded otherwise. An unreadable handle map word
+met by FLUSH_REGION degrades nothing, because the flush rebuilds it.
 
 An uncorrectable word met while a command commits, after its device writes
 took effect (a band table word of an ACL INSERT or DELETE, for example),
