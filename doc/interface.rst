@@ -1269,7 +1269,7 @@ FAULT_HEAD0 and FAULT_HEAD1, then write FAULT_POP.
      - A device response had the wrong tag
    * - 0x06
      - ECC_ACTION
-     - An action word read by a search was uncorrectable
+     - An action word read by a search or by the ECC walk was uncorrectable
    * - 0x07
      - ECC_SHADOW
      - A shadow entry word was uncorrectable
