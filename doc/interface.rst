@@ -1244,7 +1244,8 @@ faster than the queue takes them (one per cycle over all units), new records
 are dropped and ``FAULT_OVERFLOW`` counts them. A record dropped in the cycle
 of a write that clears FAULT_OVERFLOW, or in the cycle before it, is counted
 after the clear. Read the head with
-FAULT_HEAD0 and FAULT_HEAD1, then write FAULT_POP.
+FAULT_HEAD0 and FAULT_HEAD1, then write FAULT_POP. While the queue is empty
+both head registers read 0 and FAULT_POP does nothing.
 
 .. list-table:: Fault codes
    :header-rows: 1
