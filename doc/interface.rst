@@ -676,8 +676,10 @@ Two more codes report a failure during execution rather than a rejection.
        rule table is unchanged. Moves of an INSERT finished before that point
        stay, and ``moves`` counts them.
 
-An uncorrectable handle map word met by the state checks gives ECC_ERROR in
-check order, after KEY_OUTSIDE_MASK and ahead of UNKNOWN_HANDLE.
+An uncorrectable word met while a command is checked or planned gives
+ECC_ERROR in check order: a handle map word after KEY_OUTSIDE_MASK and ahead of
+UNKNOWN_HANDLE, and a trie node word of a route INSERT's walk ahead of
+DUPLICATE_PREFIX.
 
 Keys and masks
 ~~~~~~~~~~~~~~
