@@ -1317,6 +1317,58 @@ both head registers read 0 and FAULT_POP does nothing.
      - The scrub could not compare a slot, because its shadow entry is
        uncorrectable
 
+Records whose fields are not given elsewhere in this document carry the
+following. Where no region is named, FAULT_HEAD0 bit 11 is clear and the
+region field carries no meaning. A slot that is not named is 0.
+
+.. list-table:: Fault record fields
+   :header-rows: 1
+
+   * - Code
+     - Region
+     - Slot
+     - Detail
+   * - KEY_PARITY
+     - table id
+     -
+     - [15:0] lookup tag
+   * - SEARCH_DEVICE_ERROR
+     - table id
+     -
+     - [15:0] lookup tag, [16] missing response or wrong tag, [17] parity flag
+   * - MISSING_RSP, WRONG_TAG
+     - table id of a SEARCH
+     - slot of the op (0 for a SEARCH)
+     - [4:0] tag received (WRONG_TAG), [12:8] tag expected, [18:16] op code
+   * - EXTRA_RSP
+     -
+     - ``tcam_rsp_index`` of the response
+     - [4:0] tag received. Bits 12:8 carry no meaning.
+   * - ECC_ACTION
+     - table id, or the region that holds the slot
+     - slot of the action word
+     - [15:0] lookup tag (0 when found by the ECC walk)
+   * - ECC_HANDLE
+     -
+     - handle
+     - [0] met by FLUSH_REGION
+   * - ECC_TRIE
+     - owner of the node where it can be told
+     -
+     - node number
+   * - INVALIDATE_FAILED
+     - region degraded
+     - slot left valid (for a flush, the last one)
+     - 4, the attempts made
+   * - UPDATE_DEVICE_ERROR
+     - region of the command or repair
+     - slot of the op
+     - [2:0] op code, [8] missing response
+   * - INIT_SWEEP_ERROR
+     -
+     -
+     - INVALIDATEs of the last pass that failed
+
 ECC
 ~~~
 
