@@ -86,7 +86,8 @@ First review
        check, and the rule lands in another region.
      - high
      - The execute stage re-reads the region registers, and a disable is
-       refused while the region holds rules or a command for it executes.
+       refused while the region counts used slots or a command for it
+       executes.
      - ``test_region_disable_with_queued_commands`` in ``test_commands``.
    * - R9
      - During a scrub repair a search for a deny rule falls through to a
