@@ -10,13 +10,15 @@ import sys
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
+import proofs
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 
-# Survivors that no test can catch, with their reasons in README.rst
-WAIVED = {"M21", "M52", "M54"}
+# Survivors that no test can catch and no proof decides, with their reasons in README.rst
+WAIVED = set()
 # Only the faulted module's own file differs, so every other module and the SRAM macros stay
 # black boxes on both sides
 EQUIVALENCE_SIDE = """read_slang --allow-toplevel-iface-ports --keep-hierarchy {macros} {files} --top {top}
@@ -140,6 +142,15 @@ def run_row(row):
         return "unbuilt", f"{ident} {unit} {kind}: did not build, see {copy / 'build.log'}"
     result = subprocess.run(["make", "-s", test], cwd=copy, capture_output=True, text=True)
     (copy / "run.log").write_text(result.stdout + result.stderr)
+    # A fault in a reset value has a proof of its own, since eqy matches the faulted register
+    if result.returncode == 0 and ident in proofs.PROOFS:
+        gold, gate = design_files(ROOT), design_files(copy)
+        log = []
+        proved = proofs.prove(ident, copy / "proof", gold, gate, macro_options(gold), log)
+        (copy / "proof.log").write_text("\n".join(log))
+        if proved:
+            return "proved", f"{ident} {unit} {kind}: survived {test}, {proofs.PROOFS[ident].kind}"
+        return "survived", f"{ident} {unit} {kind}: SURVIVED ({test}), not proved, see {copy / 'proof.log'}"
     if result.returncode == 0 and ident in WAIVED:
         return "waived", f"{ident} {unit} {kind}: survived {test}, waived"
     if result.returncode == 0 and proved_equivalent(copy, path):
@@ -182,7 +193,8 @@ def main():
     survivors = outcomes.get("survived", [])
     unbuilt = outcomes.get("unbuilt", [])
     print(f"{len(rows)} faults, {len(outcomes.get('killed', []))} killed, {len(survivors)} survived, "
-          f"{len(outcomes.get('equivalent', []))} proved equivalent, {len(outcomes.get('waived', []))} waived, "
+          f"{len(outcomes.get('equivalent', []))} proved equivalent by eqy, "
+          f"{len(outcomes.get('proved', []))} proved by a reset proof, {len(outcomes.get('waived', []))} waived, "
           f"{len(unbuilt)} did not build or lost their line")
     sys.exit(1 if survivors or unbuilt else 0)
 

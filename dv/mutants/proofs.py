@@ -1,0 +1,268 @@
+"""Sequential equivalence proofs for faults that only change a reset value."""
+
+import json
+import re
+import subprocess
+import time
+from dataclasses import dataclass, field
+
+# Longest that one proof may take, preparation included
+PROOF_SECONDS = 120
+
+
+@dataclass
+class Proof:
+    module: str
+    # Modules proved inside the faulted one; every other module is cut at its ports
+    kept: list = field(default_factory=list)
+    # Registers that may differ, each with the condition under which it must match
+    registers: dict = field(default_factory=dict)
+    # Outputs compared only while their qualifier is set
+    qualified: dict = field(default_factory=dict)
+    # Parameters of the faulted module, where the shipped size takes too long
+    parameters: dict = field(default_factory=dict)
+    # Harness lines of the row's own, for an environment and its invariants
+    extra: str = ""
+    # What the proof shows, as the report prints it
+    kind: str = ""
+
+
+# Signals are named {original:NAME}, {mutant:NAME} or {input:NAME}, with NAME a port or a
+# register of the faulted module as the flattened design names it
+PROOFS = {
+    # The idle state clears the completion's rule flag, and the record is read only while
+    # cpl.valid is set, which idle never sets
+    "M21": Proof(
+        module="atc_shuf",
+        kept=["atc_shuf_cmd"],
+        registers={"cpl_rule_q": "{original:state_q} != 4'd0"},
+        qualified={"cpl.cpl": "{original:cpl.valid}"},
+        kind="proved equal at every transfer",
+    ),
+    # The compare reads no slot until start-up is done, and no region can recover before
+    # then. The shipped 4,096 slots (64 rows) took six minutes at depth 1, so the proof runs
+    # at 256 slots, whose four rows still take the walk through its count and its wrap.
+    "M52": Proof(
+        module="atc_scrub_compare",
+        kept=["atc_scrub_note"],
+        parameters={"SLOT_COUNT": 256},
+        registers={
+            "u_note.walking_q": "since_reset_q == ROWS",
+            "u_note.walk_row_q": "since_reset_q == ROWS",
+        },
+        extra="""
+  // Count the cycles since the last reset, up to one clear walk over the 4 rows of 64 slots
+  localparam integer ROWS = 4;
+  reg [6:0] since_reset_q = ROWS;
+  reg [7:0] degraded_q = 8'd0;
+  always @(posedge clk) begin
+    if (!{input:rst_n}) begin
+      since_reset_q <= 7'd0;
+      degraded_q <= 8'd0;
+    end else begin
+      degraded_q <= {input:region.degraded};
+      if (since_reset_q != ROWS) begin
+        since_reset_q <= since_reset_q + 7'd1;
+      end
+    end
+  end
+
+  // Start-up keeps the scrub stopped, and no region can recover, for at least this long
+  always @* begin
+    if (since_reset_q != ROWS) begin
+      assume (!{input:run});
+      assume ((degraded_q & ~{input:region.degraded}) == 8'd0);
+    end
+  end
+
+  // Only the faulted copy walks in that window, over slots that nothing has reported
+  always @* begin
+    assert (since_reset_q <= ROWS);
+    if (since_reset_q != ROWS) begin
+      assert ({original:u_note.degraded_q} == degraded_q);
+      assert ({original:used_q} == 0);
+      assert ({original:u_note.noted_q} == 0);
+      assert ({original:u_note.pending_q} == 0);
+      assert (!{original:u_note.walking_q});
+      assert ({original:u_note.walk_row_q} == 0);
+      assert ({mutant:u_note.walking_q});
+      assert ({mutant:u_note.walk_row_q} == since_reset_q[1:0]);
+    end
+  end
+""",
+        kind="proved equal at every output while start-up holds the scrub",
+    ),
+    # The clean flag is read only while the finished flag is set, and every write of the
+    # finished flag writes the clean flag too
+    "M54": Proof(
+        module="atc_shuf_move",
+        registers={"ops_clean_q": "{original:ops_finished_q}"},
+        kind="proved equal at every output",
+    ),
+}
+
+# Each copy is flattened, the modules not kept become ports (their inputs are outputs to
+# compare, their outputs inputs shared by both copies) and every register becomes an output
+PREPARE = """read_slang --allow-toplevel-iface-ports --keep-hierarchy {macros} {files} --top {module} {parameters}
+hierarchy -top {module}
+blackbox A:top %n {keep}
+prep -top {module}
+flatten
+select -write {side}.registers t:$*dff* %co:+[Q] w:* %i
+expose -evert c:*
+expose -dff
+rename -top {side}
+hierarchy -top {side}
+write_rtlil {side}.il
+write_json {side}.json
+"""
+
+PROOF_CONFIG = """[options]
+mode prove
+depth 2
+timeout {timeout}
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_rtlil original.il
+read_rtlil mutant.il
+read_verilog -formal -sv harness.v
+prep -top atc_proof_harness
+
+[files]
+original.il
+mutant.il
+harness.v
+"""
+
+
+def local_name(port):
+    # Turn a flattened port name into a plain identifier
+    return re.sub(r"[^A-Za-z0-9_]", "_", port)
+
+
+def port_list(folder, side):
+    # Read the ports of one prepared copy, in order, with their direction and width
+    module = json.loads((folder / f"{side}.json").read_text())["modules"][side]
+    ports = [(name, info["direction"], len(info["bits"])) for name, info in module["ports"].items()]
+    # The register list was written before the module took the side's name
+    registers = [line.strip().split("/", 1)[1] for line in (folder / f"{side}.registers").read_text().splitlines()
+                 if "/" in line]
+    return ports, registers
+
+
+def signal(text, ports, inputs):
+    # Replace the row's signal names with the harness wires
+    def replace(match):
+        copy, name = match.group(1), match.group(2)
+        if copy == "input":
+            if name not in inputs:
+                raise ValueError(f"no input {name}")
+            return f"in_{local_name(name)}"
+        if name not in ports:
+            raise ValueError(f"no output or register {name}")
+        return f"{copy}_{local_name(name)}"
+    return re.sub(r"\{(original|mutant|input):([^}]+)\}", replace, text)
+
+
+def harness(ident, proof, ports, registers):
+    # Write the harness: shared inputs, both copies, and the comparisons
+    inputs = [(name, width) for name, direction, width in ports if direction == "input"]
+    outputs = [(name, width) for name, direction, width in ports if direction == "output"]
+    input_names = {name for name, _ in inputs}
+    output_names = {name for name, _ in outputs}
+    names = [local_name(name) for name, _ in inputs + outputs]
+    if len(set(names)) != len(names):
+        raise ValueError("two ports map to one harness name")
+    for name in list(proof.registers) + list(proof.qualified):
+        if name not in output_names:
+            raise ValueError(f"{name} is neither an output nor a register")
+    clock = [name for name, _ in inputs if name == "clk"]
+    if not clock:
+        raise ValueError("no clk input")
+
+    lines = [f"// Proof of row {ident}, written by dv/mutants/proofs.py", "",
+             "module atc_proof_harness ("]
+    lines.append(",\n".join(f"    input wire [{width - 1}:0] in_{local_name(name)}" for name, width in inputs))
+    lines.append(");")
+    lines.append("  wire clk = in_clk;")
+    for copy in ["original", "mutant"]:
+        for name, width in outputs:
+            lines.append(f"  wire [{width - 1}:0] {copy}_{local_name(name)};")
+    for copy in ["original", "mutant"]:
+        connections = [f"      .\\{name} (in_{local_name(name)})" for name, _ in inputs]
+        connections += [f"      .\\{name} ({copy}_{local_name(name)})" for name, _ in outputs]
+        lines.append(f"  {copy} u_{copy} (")
+        lines.append(",\n".join(connections))
+        lines.append("  );")
+
+    # Both copies start from the same state, and only a reset can tell them apart
+    lines.append("  reg initial_q = 1'b1;")
+    lines.append("  always @(posedge clk) initial_q <= 1'b0;")
+    lines.append("  always @* begin")
+    lines.append("    if (initial_q) begin")
+    for name in registers:
+        if name in output_names:
+            lines.append(f"      assume (original_{local_name(name)} == mutant_{local_name(name)});")
+    lines.append("    end")
+    lines.append("  end")
+
+    # Compare every output and register, those of the row under their conditions
+    lines.append("  always @* begin")
+    for name, _ in outputs:
+        compare = f"original_{local_name(name)} == mutant_{local_name(name)}"
+        condition = proof.registers.get(name) or proof.qualified.get(name)
+        if condition:
+            lines.append(f"    if ({signal(condition, output_names, input_names)}) assert ({compare});")
+        else:
+            lines.append(f"    assert ({compare});")
+    lines.append("  end")
+    if proof.extra:
+        lines.append(signal(proof.extra, output_names, input_names))
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def prove(ident, folder, gold, gate, macros, log):
+    # Return True only for a full proof. A tool that is missing or fails, a time-out or an
+    # undecided induction is no proof.
+    try:
+        return run_proof(ident, folder, gold, gate, macros, log)
+    except (OSError, ValueError, KeyError, subprocess.SubprocessError) as error:
+        log.append(f"proof did not run: {error!r}")
+        return False
+
+
+def run_proof(ident, folder, gold, gate, macros, log):
+    # Prepare both copies, write the harness and run the proof
+    proof = PROOFS[ident]
+    folder.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
+    keep = " ".join(f"{name} %d {name}$* %d" for name in [proof.module] + proof.kept)
+    for side, files in [("original", gold), ("mutant", gate)]:
+        script = folder / f"{side}.ys"
+        parameters = " ".join(f"-G {name}={value}" for name, value in proof.parameters.items())
+        script.write_text(PREPARE.format(macros=macros, files=" ".join(files), module=proof.module,
+                                         parameters=parameters, keep=keep, side=side))
+        result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", f"{side}.ys"], cwd=folder,
+                                capture_output=True, text=True, timeout=PROOF_SECONDS)
+        if result.returncode != 0:
+            log.append(f"{side}: preparation failed\n{result.stdout}{result.stderr}")
+            return False
+    original_ports, registers = port_list(folder, "original")
+    mutant_ports, _ = port_list(folder, "mutant")
+    if original_ports != mutant_ports:
+        log.append("the two copies have different ports after preparation")
+        return False
+    (folder / "harness.v").write_text(harness(ident, proof, original_ports, registers))
+
+    remaining = max(1, int(PROOF_SECONDS - (time.monotonic() - start)))
+    (folder / "proof.sby").write_text(PROOF_CONFIG.format(timeout=remaining))
+    result = subprocess.run(["sby", "-f", "proof.sby"], cwd=folder, capture_output=True, text=True,
+                            timeout=remaining + 10)
+    log.append(result.stdout + result.stderr)
+    log.append(f"proof took {time.monotonic() - start:.0f} s")
+    return (result.returncode == 0 and "DONE (PASS" in result.stdout
+            and "successful proof by k-induction" in result.stdout)
