@@ -18,7 +18,7 @@ WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 
 # Survivors that no test can catch and no proof decides, with their reasons in README.rst
-WAIVED = set()
+WAIVED = {"M21", "M52"}
 # Only the faulted module's own file differs, so every other module and the SRAM macros stay
 # black boxes on both sides
 EQUIVALENCE_SIDE = """read_slang --allow-toplevel-iface-ports --keep-hierarchy {macros} {files} --top {top}
@@ -148,6 +148,9 @@ def run_row(row):
         log = []
         proved = proofs.prove(ident, copy / "proof", gold, gate, macro_options(gold), log)
         (copy / "proof.log").write_text("\n".join(log))
+        # A waived row's proof is weaker than equivalence, so it backs the waiver and closes nothing
+        if proved and ident in WAIVED:
+            return "waived", f"{ident} {unit} {kind}: survived {test}, waived, {proofs.PROOFS[ident].kind}"
         if proved:
             return "proved", f"{ident} {unit} {kind}: survived {test}, {proofs.PROOFS[ident].kind}"
         return "survived", f"{ident} {unit} {kind}: SURVIVED ({test}), not proved, see {copy / 'proof.log'}"
