@@ -1213,6 +1213,103 @@ module tb_atc_free_env
     check_row(prio, "walk after add");
   endtask
 
+  // Ask one port for a band window and expect the given bounds
+  task automatic window_query(int port, int prio, bit lo_valid, int lo, bit hi_valid, int hi);
+    tb_op_t  op;
+    tb_exp_t expected;
+    bit      model_lo_valid;
+    int      model_lo;
+    bit      model_hi_valid;
+    int      model_hi;
+
+    // Compare the random traffic's model with the expectation first
+    model_window(prio, model_lo_valid, model_lo, model_hi_valid, model_hi);
+    check(model_lo_valid == lo_valid && model_hi_valid == hi_valid &&
+          (!lo_valid || model_lo == lo) && (!hi_valid || model_hi == hi), $sformatf(
+          "model window of priority %0d agrees with the directed bands", prio));
+
+    op = make_op(FREE_BAND_WINDOW, 0, ACL_REGION, prio);
+    drive_port = port;
+    drive_op   = op;
+    while (drive_port != NO_PORT) begin
+      @(negedge clk);
+      retire_quarantine();
+      observe();
+      drive_request(port, 1'b1, op);
+      drive_request(port == PLAN ? SHUF : PLAN, 1'b0, op);
+      fault.rec_ready = 1'b1;
+      check_cycle_outputs();
+      if ((port == PLAN) ? plan_free.req_ready : shuf_free.req_ready) begin
+        expected.op = FREE_BAND_WINDOW;
+        expected.found = 1'b0;
+        expected.slot = 0;
+        expected.lo_valid = lo_valid;
+        expected.lo = lo;
+        expected.hi_valid = hi_valid;
+        expected.hi = hi;
+        expected.unc = 1'b0;
+        expected.prio = 0;
+        expected.due = -1;
+        expect_queue[port][expect_tail[port]] = expected;
+        expect_tail[port] = (expect_tail[port] + 1) % QUEUE_MAX;
+        drive_port = NO_PORT;
+      end
+    end
+    @(negedge clk);
+    drive_request(port, 1'b0, op);
+    drain();
+  endtask
+
+  // Band windows next to bands of several slots, whose first and last differ
+  task automatic window_neighbour_test();
+    int lower_slots[3];
+    int upper_slots[2];
+    int lower_first;
+    int lower_last;
+    int upper_first;
+    int upper_last;
+    walk_enable = 1'b0;
+    drain();
+    plan_acl_flush();
+    drain();
+
+    // Place band 103 at offsets 2, 0 and 3 and band 106 at offsets 7 and 5
+    lower_slots = '{ACL_BASE + 2, ACL_BASE + 0, ACL_BASE + 3};
+    upper_slots = '{ACL_BASE + 7, ACL_BASE + 5};
+    foreach (lower_slots[member]) begin
+      push_program(make_op(FREE_ALLOC, lower_slots[member], ACL_REGION, 0));
+      push_program(make_op(FREE_BAND_ADD, lower_slots[member], ACL_REGION, 103));
+    end
+    foreach (upper_slots[member]) begin
+      push_program(make_op(FREE_ALLOC, upper_slots[member], ACL_REGION, 0));
+      push_program(make_op(FREE_BAND_ADD, upper_slots[member], ACL_REGION, 106));
+    end
+    drain();
+
+    // Work out each band's ends from the slots placed above
+    lower_first = ACL_BASE + 0;
+    lower_last  = ACL_BASE + 3;
+    upper_first = ACL_BASE + 5;
+    upper_last  = ACL_BASE + 7;
+    check(lower_first != lower_last && upper_first != upper_last,
+          "both neighbour bands have distinct first and last slots");
+
+    $display("%s: band windows beside bands of several slots", NAME);
+    window_query(PLAN, 104, 1'b1, lower_last, 1'b1, upper_first);
+    window_query(SHUF, 105, 1'b1, lower_last, 1'b1, upper_first);
+    window_query(SHUF, 106, 1'b1, lower_last, 1'b0, 0);
+    window_query(PLAN, 110, 1'b1, upper_last, 1'b0, 0);
+    window_query(SHUF, 103, 1'b0, 0, 1'b1, upper_first);
+    window_query(PLAN, 100, 1'b0, 0, 1'b1, lower_first);
+
+    // Move the lower band's last slot down and ask again
+    push_program(make_op(FREE_BAND_REMOVE, ACL_BASE + 3, ACL_REGION, 103));
+    push_program(make_op(FREE_RELEASE, ACL_BASE + 3, ACL_REGION, 0));
+    drain();
+    window_query(SHUF, 104, 1'b1, ACL_BASE + 2, 1'b1, upper_first);
+    window_query(PLAN, 106, 1'b1, ACL_BASE + 2, 1'b0, 0);
+  endtask
+
   // Main sequence
   initial begin
     finished = 1'b0;
@@ -1294,6 +1391,8 @@ module tb_atc_free_env
     ecc_test();
     drain();
     walk_ecc_test();
+    drain();
+    window_neighbour_test();
     drain();
     $display(
         "%s: %0d searches found, %0d missed, %0d band edge removes, %0d two-sided windows, %0d release stalls",
