@@ -833,6 +833,90 @@ module tb_atc_scrub;
     check(repairs_counted == counted, "agreed repair counted");
   endtask
 
+  // A mismatch record shown while the fault queue waits stays as shown through its slot's repair,
+  // and the repair record comes after it
+  task automatic test_record_held_over_repair();
+    int slot;
+    int waited;
+    int changed;
+    int records_before;
+    int requests_before;
+    atc_fault_t expected;
+    atc_fault_t shown;
+    atc_fault_t taken;
+    $display("cycle %0d: mismatch record held by the fault queue through its repair", cycle);
+    slot = live_in(2);
+    check(open_faults() == 0, "held record: table clean before the fault");
+
+    // Flip a key bit and build the record it must give
+    @(negedge clk);
+    record_ready_percent = 0;
+    repair_delay_max = 10;
+    records_before = records.size();
+    requests_before = requests_by_slot[slot];
+    inject(slot, 0);
+    expected = '0;
+    expected.code = FLT_SCRUB_MISMATCH;
+    expected.region = REGION_W'(region_of(slot));
+    expected.region_valid = 1'b1;
+    expected.slot = 12'(slot);
+    expected.detail = FAULT_DETAIL_W'(expected_cause(slot));
+
+    // Wait for the record to be shown
+    waited = 0;
+    while (!fault.rec_valid && waited < 4000) begin
+      @(negedge clk);
+      waited++;
+    end
+    shown = fault.rec;
+    check(fault.rec_valid && shown == expected, $sformatf(
+          "held record: shown %p, expected %p", shown, expected));
+
+    // Let the slot's repair end with the queue still held
+    changed = 0;
+    waited  = 0;
+    while (!(repair.done_valid && repair_slot == slot) && waited < 4000) begin
+      @(negedge clk);
+      if (!fault.rec_valid || fault.rec != shown) changed++;
+      waited++;
+    end
+    check(repair.done_valid && repair_slot == slot, "held record: repair of the slot not ended");
+    repeat (20) begin
+      @(negedge clk);
+      if (!fault.rec_valid || fault.rec != shown) changed++;
+    end
+    $display("cycle %0d: repair of slot %0d ended with the record held", cycle, slot);
+    check(changed == 0, $sformatf(
+          "held record: shown record changed in %0d cycles while the queue waited", changed));
+    check(expected_cause(slot) == '0 && requests_by_slot[slot] == requests_before + 1,
+          "held record: slot not repaired once");
+    check(records.size() == records_before, "held record: record taken while ready was low");
+
+    // Release the queue and take both records
+    record_ready_percent = 100;
+    waited = 0;
+    while (records.size() < records_before + 2 && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(records.size() == records_before + 2, $sformatf(
+          "held record: %0d records taken after release, expected 2", records.size() - records_before
+          ));
+    if (records.size() >= records_before + 2) begin
+      taken = records[records_before];
+      check(taken == expected, $sformatf(
+            "held record: first record taken %p, expected %p", taken, expected));
+      expected.code = FLT_SCRUB_REPAIR;
+      expected.detail = FAULT_DETAIL_W'(REPAIR_REWRITTEN);
+      taken = records[records_before+1];
+      check(taken == expected, $sformatf(
+            "held record: second record taken %p, expected %p", taken, expected));
+    end
+    @(negedge clk);
+    record_ready_percent = 50;
+    repair_delay_max = 40;
+  endtask
+
   // Updates that overlap a slot's reads are dropped and read again
   task automatic test_busy_window();
     int slots[$];
@@ -1232,6 +1316,7 @@ module tb_atc_scrub;
     test_fault_kinds();
     test_parity_only();
     test_repair_outcomes();
+    test_record_held_over_repair();
     drain("faults");
 
     // Full bus share, longest latency
