@@ -17,7 +17,8 @@ from command_bench import (
     slot_of,
     with_misses,
 )
-from env.records import Counter, TcamOp
+from env.read_log import ReadLog
+from env.records import Counter
 from test_moves import ADDRESS, ADDRESS6, log_moves, route_region
 
 LATENCY = 12
@@ -25,24 +26,6 @@ LATENCY = 12
 # Searches for the searched key must be taken in 15 of every 16 cycles of a
 # command's moves, less a little for the cycles at either end
 COVERAGE_TARGET = 15 / 16 - 0.02
-
-
-class ReadKeeper:
-    """Keeps the scrub READs that the op checks drop from the device's op log."""
-
-    def __init__(self, device):
-        self.reads = []
-        inner = device.read_ops
-
-        def read_ops():
-            ops = inner()
-            self.reads += [op for op in ops if op.op == TcamOp.READ]
-            return ops
-
-        device.read_ops = read_ops
-
-    def between(self, first, last):
-        return [op for op in self.reads if first <= op.cycle <= last]
 
 
 def spread(values):
@@ -108,7 +91,7 @@ def log_timing(bench, label, timing):
 async def scrub_on(bench):
     ctrl = await bench.env.csr_read(Csr.CTRL)
     await bench.csr_write(Csr.CTRL, ctrl | CTRL_SCRUB_ENABLE)
-    return ReadKeeper(bench.env.device)
+    return ReadLog(bench.env.device)
 
 
 async def expect_clean_scrub(bench):

@@ -12,7 +12,8 @@ from atc_model import AtcModel
 from atc_ordering import OrderingChecker
 from cases.gen_rule_sets import nested_route_set
 from command_bench import CommandBench, RegionSpec, chain_rule
-from env.records import Counter, PoolEntry, TcamOp
+from env.read_log import ReadLog
+from env.records import Counter, PoolEntry
 
 CLOCK_HZ = 64_000_000
 LATENCY = 12
@@ -109,24 +110,6 @@ async def scrub_counters(env, reads_first):
         values["cycle"] = env.cycle
         values[Counter.SCRUB_READS] = await env.read_counter(Counter.SCRUB_READS)
     return values
-
-
-class ReadLog:
-    """Keeps the device READs that the op checks drop from the op log."""
-
-    def __init__(self, device):
-        self.reads = []
-        inner = device.read_ops
-
-        def read_ops():
-            ops = inner()
-            self.reads += [op for op in ops if op.op == TcamOp.READ]
-            return ops
-
-        device.read_ops = read_ops
-
-    def between(self, first, last):
-        return [op for op in self.reads if first <= op.cycle <= last]
 
 
 async def measure(bench, descriptors, pool, label, scrub=None):
