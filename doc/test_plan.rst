@@ -418,6 +418,14 @@ command unless noted.
        up, and priority 8 with one move up rather than five down.
      - 1, 2
      -
+   * - window_neighbour_test (free map unit testbench, ``make unit-free``)
+     - Bands of three and two slots, whose first and last slots differ. The
+       band window of each priority between, beside and beyond them must end
+       at the lower neighbour's last slot and the upper neighbour's first
+       slot, as worked out from the slots placed, on either port, and again
+       after the lower band's last slot is removed.
+     - 2
+     -
    * - test_move_into_quarantined_slot
      - At L = 12, DELETE of the lowest rule followed at once by an INSERT
        whose first move targets the slot just freed: the WRITE_DATA comes at
@@ -695,6 +703,14 @@ which the tests take from the device op log for the ordering checker.
        one rule moved, and the device, its parity and the searches are
        clean.
      - 1, 2
+     -
+   * - test_record_held_over_repair (scrub unit testbench, ``make unit-scrub``)
+     - With the fault queue's ready held low, a flipped key bit gives a
+       SCRUB_MISMATCH record that stays shown, unchanged, while the slot's
+       repair ends. Once ready rises the queue takes exactly that record, with
+       the slot, region and cause expected from the fault, and then the
+       slot's SCRUB_REPAIR with outcome REWRITTEN.
+     -
      -
    * - test_ecc_walk_writes_back
      - A single-bit error in a used and an unused row of each protected RAM
