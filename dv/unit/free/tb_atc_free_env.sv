@@ -1224,13 +1224,14 @@ module tb_atc_free_env
 
     // Compare the random traffic's model with the expectation first
     model_window(prio, model_lo_valid, model_lo, model_hi_valid, model_hi);
-    check(model_lo_valid == lo_valid && model_hi_valid == hi_valid &&
-          (!lo_valid || model_lo == lo) && (!hi_valid || model_hi == hi), $sformatf(
-          "model window of priority %0d agrees with the directed bands", prio));
+    check(
+        model_lo_valid == lo_valid && model_hi_valid == hi_valid &&
+          (!lo_valid || model_lo == lo) && (!hi_valid || model_hi == hi),
+        $sformatf("model window of priority %0d agrees with the directed bands", prio));
 
     op = make_op(FREE_BAND_WINDOW, 0, ACL_REGION, prio);
     drive_port = port;
-    drive_op   = op;
+    drive_op = op;
     while (drive_port != NO_PORT) begin
       @(negedge clk);
       retire_quarantine();
@@ -1260,14 +1261,25 @@ module tb_atc_free_env
     drain();
   endtask
 
+  // Lowest or highest of a list of slots
+  function automatic int slot_end(int slots[$], bit highest);
+    int chosen;
+    chosen = slots[0];
+    foreach (slots[member]) begin
+      if (highest ? (slots[member] > chosen) : (slots[member] < chosen)) chosen = slots[member];
+    end
+    return chosen;
+  endfunction
+
   // Band windows next to bands of several slots, whose first and last differ
   task automatic window_neighbour_test();
-    int lower_slots[3];
-    int upper_slots[2];
+    int lower_slots [$];
+    int upper_slots [$];
     int lower_first;
     int lower_last;
     int upper_first;
     int upper_last;
+    int removed;
     walk_enable = 1'b0;
     drain();
     plan_acl_flush();
@@ -1286,11 +1298,11 @@ module tb_atc_free_env
     end
     drain();
 
-    // Work out each band's ends from the slots placed above
-    lower_first = ACL_BASE + 0;
-    lower_last  = ACL_BASE + 3;
-    upper_first = ACL_BASE + 5;
-    upper_last  = ACL_BASE + 7;
+    // Work out each band's ends from the slots placed
+    lower_first = slot_end(lower_slots, 1'b0);
+    lower_last  = slot_end(lower_slots, 1'b1);
+    upper_first = slot_end(upper_slots, 1'b0);
+    upper_last  = slot_end(upper_slots, 1'b1);
     check(lower_first != lower_last && upper_first != upper_last,
           "both neighbour bands have distinct first and last slots");
 
@@ -1302,12 +1314,18 @@ module tb_atc_free_env
     window_query(SHUF, 103, 1'b0, 0, 1'b1, upper_first);
     window_query(PLAN, 100, 1'b0, 0, 1'b1, lower_first);
 
-    // Move the lower band's last slot down and ask again
-    push_program(make_op(FREE_BAND_REMOVE, ACL_BASE + 3, ACL_REGION, 103));
-    push_program(make_op(FREE_RELEASE, ACL_BASE + 3, ACL_REGION, 0));
+    // Take out the lower band's last slot and ask again
+    push_program(make_op(FREE_BAND_REMOVE, lower_last, ACL_REGION, 103));
+    push_program(make_op(FREE_RELEASE, lower_last, ACL_REGION, 0));
     drain();
-    window_query(SHUF, 104, 1'b1, ACL_BASE + 2, 1'b1, upper_first);
-    window_query(PLAN, 106, 1'b1, ACL_BASE + 2, 1'b0, 0);
+    foreach (lower_slots[member]) begin
+      if (lower_slots[member] == lower_last) removed = member;
+    end
+    lower_slots.delete(removed);
+    lower_last = slot_end(lower_slots, 1'b1);
+    check(lower_first != lower_last, "lower band still has distinct first and last slots");
+    window_query(SHUF, 104, 1'b1, lower_last, 1'b1, upper_first);
+    window_query(PLAN, 106, 1'b1, lower_last, 1'b0, 0);
   endtask
 
   // Main sequence

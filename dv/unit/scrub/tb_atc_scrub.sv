@@ -899,9 +899,10 @@ module tb_atc_scrub;
       @(negedge clk);
       waited++;
     end
-    check(records.size() == records_before + 2, $sformatf(
-          "held record: %0d records taken after release, expected 2", records.size() - records_before
-          ));
+    check(
+        records.size() == records_before + 2, $sformatf(
+        "held record: %0d records taken after release, expected 2", records.size() - records_before
+        ));
     if (records.size() >= records_before + 2) begin
       taken = records[records_before];
       check(taken == expected, $sformatf(
