@@ -357,6 +357,10 @@ module atc_tcam_model #(
           FIELD_VALID: valid_mem[slot] = ~valid_mem[slot];
           default: parity_mem[slot] = ~parity_mem[slot];
         endcase
+
+        // A flip with fault_perform low takes the parity bit along in the
+        // same cycle, so no search ever meets the slot half changed.
+        if (!fault_perform && fault_field != FIELD_PARITY) parity_mem[slot] = ~parity_mem[slot];
         relist(slot);
       end
       KIND_FORCE_PARITY: begin

@@ -120,6 +120,13 @@ async def wait_records(bench, predicate, count, limit, poll=512):
     return found
 
 
+async def flip_together(device, slot, field, bit=0):
+    """Invert one stored bit of a slot and its parity bit in the same cycle,
+    so searches never meet the slot with a parity error. A second call puts
+    the slot back."""
+    await device._command(device.KIND_FLIP, slot=slot, field=field, bit=bit, perform=False)
+
+
 def record_is(code, slot=None):
     return lambda record: record.code == code and (slot is None or record.slot == slot)
 
@@ -130,6 +137,7 @@ __all__ = [
     "REGION_FAIL_CLOSED",
     "degrade_in_model",
     "faulted_command",
+    "flip_together",
     "check_batch_loose",
     "loose_answer_ok",
     "record_is",
