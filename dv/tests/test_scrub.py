@@ -1,5 +1,7 @@
 # Scrub tests: device readback, repair and the ECC walk
 
+from dataclasses import dataclass
+
 import cocotb
 from cocotb.triggers import ClockCycles
 
@@ -181,14 +183,84 @@ def repair_windows(ops):
     return windows
 
 
-def push_repair_versions(bench, region, invalidate_cycle, rewrite_cycle):
-    """A live repair sets the region's fail-closed override before its
-    INVALIDATE and clears it once its WRITE_MASK_VALID returned clean."""
+@dataclass
+class LiveRepair:
+    """Bus cycles of one live repair, from the device op log, and the cycle
+    its SCRUB_REPAIR record was popped."""
+
+    slot: int
+    reread: int
+    invalidate: int
+    rewrite: int
+    finished: int
+    record: object
+    ops: list
+
+
+async def follow_live_repair(bench, slot, limit):
+    """Wait for the WRITE_MASK_VALID of a live repair of `slot`, then pop the
+    fault queue back to back until its SCRUB_REPAIR record shows. Records
+    popped on the way stay in bench.records. Returns a LiveRepair, whose ops
+    are every device op read on the way."""
+    env = bench.env
+    await bench.wait_op(lambda op: op.index == slot and op.op == TcamOp.WRITE_MASK_VALID and op.performed,
+                        limit, what=f"the repair's WRITE_MASK_VALID of slot {slot}")
+
+    # Pop until the record shows, so its cycle bounds the end of the repair
+    start = env.cycle
+    record = None
+    while record is None:
+        for new in await bench.pull_records():
+            if new.code == FaultCode.SCRUB_REPAIR and new.slot == slot:
+                record = new
+        if record is None and env.cycle - start > REPAIR_SLACK:
+            raise AssertionError(f"no SCRUB_REPAIR record for slot {slot} within {REPAIR_SLACK} cycles "
+                                 "of its WRITE_MASK_VALID")
+    finished = env.cycle
+    ops = bench.take_ops()
+    at_slot = [op for op in ops if op.index == slot and op.cycle < finished]
+    invalidates = [op for op in at_slot if op.op == TcamOp.INVALIDATE]
+    reads = [op for op in at_slot if op.op == TcamOp.READ and invalidates and op.cycle < invalidates[0].cycle]
+    rewrites = [op for op in at_slot if op.op == TcamOp.WRITE_MASK_VALID and op.performed]
+    if not invalidates or not reads or not rewrites:
+        raise AssertionError(f"repair of slot {slot}: ops {[(op.cycle, op.op.name) for op in at_slot]}")
+    repair = LiveRepair(slot, reads[-1].cycle, invalidates[0].cycle, rewrites[-1].cycle, finished, record,
+                        ops)
+    bench.log.info("live repair of slot %d: reread READ at %d, INVALIDATE at %d, last WRITE_MASK_VALID "
+                   "at %d, record popped at %d", slot, repair.reread, repair.invalidate, repair.rewrite,
+                   finished)
+    return repair
+
+
+def push_repair_versions(bench, region, repair):
+    """The fail-closed override of a live repair, as far as the ports bound
+    it. It is set after the repair's reread is answered (reread + L) and
+    before its first INVALIDATE, so a search taken from that INVALIDATE on
+    must fail closed. It is cleared once the last WRITE_MASK_VALID response
+    is back (rewrite + L) and before the repair's SCRUB_REPAIR record was
+    popped. The ordering checker takes each change at one cycle inside its
+    window and never lets a later search go back."""
     latency = bench.env.latency
-    bench.model.set_region_flags(region, start=invalidate_cycle - 200, end=invalidate_cycle,
+    bench.model.set_region_flags(region, start=repair.reread + latency, end=repair.invalidate - 1,
                                  fail_closed=True)
-    bench.model.set_region_flags(region, start=rewrite_cycle - 1, end=rewrite_cycle + latency + 16,
+    bench.model.set_region_flags(region, start=repair.rewrite + latency, end=repair.finished,
                                  fail_closed=False)
+
+
+def log_fail_closed_span(bench, label, repair, batch, region):
+    """Log where the searches of the region first and last failed closed,
+    against the bounds the repair's bus cycles give."""
+    latency = bench.env.latency
+    closed = [request.cycle for request, result in batch.pairs()
+              if request.entry.table == region and result.status == Status.FAIL_CLOSED]
+    if not closed:
+        bench.log.info("%s: no search of region %d failed closed", label, region)
+        return
+    bench.log.info("%s: searches of region %d failed closed from cycle %d to %d; the override may be "
+                   "set from %d (reread + L) and must be by %d (INVALIDATE), may clear from %d "
+                   "(WRITE_MASK_VALID + L) and must by %d (record popped)", label, region, closed[0],
+                   closed[-1], repair.reread + latency, repair.invalidate, repair.rewrite + latency,
+                   repair.finished)
 
 
 # ----------------------------------------------------------------------------
@@ -283,15 +355,18 @@ async def test_scrub_parity_bit_alone(dut):
              dict(slot=free_slot, live=False, field=TcamField.PARITY, bit=0, silent=False)]
     for pick in picks:
         await inject(bench, pick)
-    await wait_repairs(bench, picks, 300_000)
+    repair = await follow_live_repair(bench, slot, 300_000)
+    if not any(r.code == FaultCode.SCRUB_REPAIR and r.slot == free_slot for r in bench.records):
+        await wait_repairs(bench, picks[1:], 300_000)
     await ClockCycles(dut.clk, 400)
-    ops = bench.take_ops()
+    ops = repair.ops + bench.take_ops()
     windows = repair_windows(ops)
     bench.expect([w[0] for w in windows] == [slot],
                  f"live repairs at slots {[w[0] for w in windows]}, expected [{slot}]")
-    for _, invalidate, rewrite in windows:
-        push_repair_versions(bench, ROUTE.region, invalidate, rewrite)
+    push_repair_versions(bench, ROUTE.region, repair)
     batch = await bench.stop_searches()
+    log_fail_closed_span(bench, "parity bit alone", repair, batch, ROUTE.region)
+    bench.fail(bench.checker.check())
     fail_closed = sum(1 for _, result in batch.pairs() if result.status == Status.FAIL_CLOSED)
     await bench.pull_records()
     check_scrub_records(bench, "parity bit alone", picks, bench.take_records())
@@ -352,18 +427,19 @@ async def test_scrub_live_repair_fails_closed(dut):
         pick = dict(slot=slot, live=True, field=TcamField.DATA, bit=free_bit, silent=True)
         await inject(bench, pick)
         await bench.start_searches(pool)
-        await wait_repairs(bench, [pick], 300_000)
+        repair = await follow_live_repair(bench, slot, 300_000)
         await ClockCycles(dut.clk, 300)
-        ops = bench.take_ops()
+        ops = repair.ops + bench.take_ops()
         windows = repair_windows(ops)
         bench.expect([w[0] for w in windows] == [slot],
                      f"{label}: live repairs {windows}, expected one at slot {slot}")
         at_slot = [(op.op.name, op.performed) for op in ops if op.index == slot and op.op != TcamOp.READ]
         bench.expect(at_slot == [("INVALIDATE", True), ("WRITE_DATA", True), ("WRITE_MASK_VALID", True)],
                      f"{label}: repair ops at slot {slot} {at_slot}")
-        for _, invalidate, rewrite in windows:
-            push_repair_versions(bench, spec.region, invalidate, rewrite)
+        push_repair_versions(bench, spec.region, repair)
         batch = await bench.stop_searches()
+        log_fail_closed_span(bench, label, repair, batch, spec.region)
+        bench.fail(bench.checker.check())
         results = [(request, result) for request, result in batch.pairs()
                    if request.entry.table == spec.region]
         fallthrough = [(request.cycle, result) for request, result in results
