@@ -624,9 +624,13 @@ corrupt device slots through the device model and single words of the
 protected RAMs through the testbench's RAM backdoor, and they read the fault
 queue as a log. A corrupted slot must give exactly one SCRUB_MISMATCH with the
 right cause bits and one SCRUB_REPAIR with the right outcome, nothing else,
-exact counters, and a clean slot afterwards. During a live repair the region
-is fail-closed from the repair's INVALIDATE until its last clean response,
-which the tests take from the device op log for the ordering checker.
+exact counters, and a clean slot afterwards. During a live repair, searches
+of the region must answer the rule when taken before the repair's reread is
+answered, the fail action when taken from its first INVALIDATE until its last
+WRITE_MASK_VALID is answered, and the rule again once its SCRUB_REPAIR record
+has been popped. The tests take these cycles from the device op log and the
+fault queue, and the ordering checker lets the override change once in each
+of the two gaps between them.
 
 .. list-table::
    :header-rows: 1
@@ -649,14 +653,16 @@ which the tests take from the device op log for the ordering checker.
      - At L = 9, the stored parity bit alone flipped in a live and a free
        slot: a mismatch with the parity cause only, the live slot rewritten
        and the free one invalidated, searches of the other rules at full rate
-       checked, and FAIL_CLOSED_RESULTS equal to the FAIL_CLOSED results seen.
+       checked against the live repair's fail-closed window, and
+       FAIL_CLOSED_RESULTS equal to the FAIL_CLOSED results seen.
      - 1, 6
      - S3
    * - test_scrub_live_repair_fails_closed
      - At L = 12, an ACL deny rule above a permit rule, and a /24 route over
        its /8, each corrupted where no search can see it (a data bit under a
        zero mask bit, with the parity bit flipped too). Searches of their keys
-       run on every cycle through the repair: none returns the lower rule's
+       run on every cycle through the repair: each is checked against the
+       repair's fail-closed window, none returns the lower rule's
        action, some return FAIL_CLOSED, the repair's ops are exactly
        INVALIDATE, WRITE_DATA and WRITE_MASK_VALID, and IRQ_STATUS.FAULT and
        the irq_fault pin are set.
@@ -842,10 +848,20 @@ action, never another rule.
      - R6, S5
    * - test_repair_rewrite_retried
      - A live repair whose WRITE_DATA fails once is retried and ends
-       REWRITTEN, with the region healthy and the slot clean. Searches of the
-       region during the repair answer the right rule or the fail action.
+       REWRITTEN, with the region healthy and the slot clean. Every search of
+       the region is checked against the repair's fail-closed window, which
+       holds through the retry.
      - 1
      - R9
+   * - test_repair_outcome_agreed
+     - At L = 8, a live route slot is corrupted where no search can see it
+       and put back as soon as the scrub's second READ of it is on the bus,
+       before the repair's own READ. One SCRUB_MISMATCH with the data cause,
+       outcome AGREED, nothing written to the slot, SCRUB_MISMATCHES up by
+       one and SCRUB_REPAIRS unchanged. Searches of both regions, weighted
+       toward the slot's own keys, all answer the model's rule.
+     - 1
+     -
    * - test_repair_rewrite_fails_every_retry
      - A live repair whose WRITE_DATA fails on all four attempts ends FAILED,
        with the region degraded and fail-closed until FLUSH_REGION.
@@ -875,6 +891,16 @@ action, never another rule.
      - Uncorrectable shadow entries of a live and a free route slot give
        SCRUB_UNREADABLE for each, no mismatch or repair of them, ECC_SHADOW,
        and a degraded region that a flush recovers.
+     -
+     -
+   * - test_repair_with_fault_queue_full
+     - With nobody popping, free slots with a flipped parity bit fill the
+       32-record fault queue with their mismatch and INVALIDATED records,
+       and then a live slot is found and rewritten, once with the queue full
+       and once with one place left (a KEY_PARITY record and 15 slots). The
+       popped records match the expected list in order, FAULT_OVERFLOW is 2
+       and then 1, no record shows up once the queue is empty, and every
+       slot is clean.
      -
      -
    * - test_repairs_between_commands (``test_recovery_free_map.py``)
@@ -1159,7 +1185,8 @@ its reason. A name in the third column stands for every bin below it.
        ``atc_tb_cover.repair_cg.valid``, ``atc_tb_cover.repair_cg.parity``
        (by cause, not by live or free slot)
    * - Repair outcomes agreed, invalidated and rewritten
-     - test_scrub_repairs_every_kind, test_scrub_corrupted_slot_moved
+     - test_repair_outcome_agreed, test_scrub_repairs_every_kind,
+       test_scrub_corrupted_slot_moved
      - ``atc_tb_cover.repair_cg.outcome``
    * - Repair outcomes failed and skipped, a rewrite retried
      - test_repair_outcome_failed, test_repair_rewrite_fails_every_retry,
@@ -1216,9 +1243,6 @@ These are not covered by a top-level test:
 - An uncorrectable RAM word in the random long tests, which inject
   single-bit errors only, because the model cannot tell which regions such a
   word degrades.
-- The repair outcome agreed. The cover point table gives it to
-  test_scrub_repairs_every_kind and test_scrub_corrupted_slot_moved, but in
-  ``make coverage`` no repair of the top-level tests ends AGREED.
 - Review case R4 (random initial state) and R12 (CI run time and formal
   depth) are runs, not tests of this plan.
 

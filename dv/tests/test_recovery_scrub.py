@@ -7,15 +7,26 @@ from atc_defs import Csr, Descriptor, Reason, Status
 from command_bench import RegionSpec, assign_probes, load_route_rules, rule_pool
 from env import RamAccess
 from env.fault_bench import FaultBench, clean_pool
-from env.records import Counter, FaultCode, PoolEntry, RepairOutcome, TcamField, TcamOp
+from env.records import Counter, FaultCode, PoolEntry, RepairOutcome, ScrubCause, TcamField, TcamOp
 from env.recovery import (
     REGION_DEGRADED,
     REGION_FAIL_CLOSED,
-    check_batch_loose,
+    flip_together,
     record_is,
     wait_records,
 )
-from test_scrub import ACL, ROUTE, bring_up_rules, inject, wait_passes, wait_scrub_before
+from test_scrub import (
+    ACL,
+    COMMAND_COUNTERS,
+    ROUTE,
+    bring_up_rules,
+    follow_live_repair,
+    inject,
+    log_fail_closed_span,
+    push_repair_versions,
+    wait_passes,
+    wait_scrub_before,
+)
 
 # Attempts of the retry rule of device errors
 ATTEMPTS = 4
@@ -65,8 +76,11 @@ def live_rule(bench, rules, index=5, short=False):
 async def test_repair_rewrite_retried(dut):
     """A live repair whose WRITE_DATA fails once (parity flag, op discarded)
     is retried under the retry rule and ends REWRITTEN, with the region
-    neither degraded nor fail-closed afterwards and the slot clean. Searches
-    of the region during the repair answer the right rule or the fail action."""
+    neither degraded nor fail-closed afterwards and the slot clean. Every
+    search of the region is checked against the repair's bus cycles: the
+    rule until the reread is answered, the fail action from the first
+    INVALIDATE until the last WRITE_MASK_VALID is answered, and the rule
+    again once the repair's record is out."""
     bench = FaultBench(dut, "test_repair_rewrite_retried", latency=6, seed=311, budget=3_000_000)
     env = bench.env
     routes, acls, pool = await bring_up_rules(bench, searches=False)
@@ -76,15 +90,17 @@ async def test_repair_rewrite_retried(dut):
 
     # A data bit that no search compares, with the parity bit, so no result changes
     await env.device.force_parity(op=TcamOp.WRITE_DATA, perform=False, count=1, index=slot)
+    await flip_together(env.device, slot, TcamField.DATA, 0)
     await bench.start_searches(pool)
-    await inject(bench, dict(slot=slot, live=True, field=TcamField.DATA, bit=0, silent=True))
-    record = await repair_of(bench, slot, 400_000)
+    repair = await follow_live_repair(bench, slot, 400_000)
+    record = repair.record
+    bench.log.info("repair of slot %d: %s", slot, outcome_name(record.detail))
     await ClockCycles(dut.clk, 200)
-    await env.lookups.stop()
-    await env.lookups.drain()
-    batch = await env.lookups.read()
-    check_batch_loose(bench, batch, {ROUTE.region}, "searches during the repair", fail_anyway=True)
-    every = bench.take_ops()
+    push_repair_versions(bench, ROUTE.region, repair)
+    batch = await bench.stop_searches()
+    log_fail_closed_span(bench, "searches during the repair", repair, batch, ROUTE.region)
+    bench.fail(bench.checker.check())
+    every = repair.ops + bench.take_ops()
     bench.log.info("device ops in the repair: %s", [(op.op.name, op.index, op.performed) for op in every
                                                     if op.op != TcamOp.READ or op.index == slot][:40])
     ops = [op for op in every if op.index == slot and op.op != TcamOp.READ]
@@ -268,6 +284,87 @@ async def test_repair_outcome_skipped(dut):
 
 
 # ----------------------------------------------------------------------------
+# Outcome AGREED
+
+
+@cocotb.test()
+async def test_repair_outcome_agreed(dut):
+    """A live route slot gets a flipped data bit under a zero mask bit, with
+    its parity bit in the same cycle, and is put back the same way as soon as
+    the scrub's second READ of it is on the TCAM bus, before the repair reads
+    it again. The scrub reports the data cause, the repair finds the slot
+    agreeing and ends AGREED with nothing written, SCRUB_REPAIRS stays, and
+    every search of both regions, the slot's own keys included, answers the
+    model's rule, so the region never fails closed."""
+    bench = FaultBench(dut, "test_repair_outcome_agreed", latency=8, seed=317, budget=3_000_000)
+    env = bench.env
+    routes, acls, pool = await bring_up_rules(bench, searches=False)
+    victim, slot = live_rule(bench, routes, 7, short=True)
+    own_keys = [entry for entry in pool
+                if any(option.slot == slot for option in bench.model.expect_lookup(entry.table, entry.key))]
+    bench.expect(bool(own_keys), f"no search of the pool hits slot {slot}")
+    await bench.set_scrub(True)
+    await wait_scrub_before(bench, slot, distance=100)
+    before = await bench.counters()
+
+    # Corrupt the slot, then wait for both scrub READs of it
+    await flip_together(env.device, slot, TcamField.DATA, 0)
+    corrupted = env.cycle
+    # Weight the slot's own keys, so that many searches meet it during the repair
+    await bench.start_searches(pool + own_keys * 64)
+    scrub_reads = []
+    while len(scrub_reads) < 2:
+        op = await bench.wait_op(lambda op: op.index == slot and op.op == TcamOp.READ, 200_000,
+                                 what=f"a scrub READ of slot {slot}")
+        scrub_reads.append(op.cycle)
+
+    # Put it back before the repair's own READ
+    await flip_together(env.device, slot, TcamField.DATA, 0)
+    restored = env.cycle
+    bench.log.info("slot %d corrupted at %d, scrub READs at %s, put back by %d", slot, corrupted,
+                   scrub_reads, restored)
+    record = await repair_of(bench, slot, 100_000)
+    await ClockCycles(dut.clk, 200)
+    batch = await bench.stop_searches()
+    bench.fail(bench.checker.check())
+
+    # The repair read the slot only after it was put back, and wrote nothing
+    ops = [op for op in bench.take_ops() if op.index == slot]
+    reads = [op.cycle for op in ops if op.op == TcamOp.READ]
+    writes = [(op.cycle, op.op.name) for op in ops if op.op != TcamOp.READ]
+    bench.log.info("READs of slot %d at %s", slot, reads)
+    if len(reads) < 3 or reads[2] <= restored:
+        bench.fail([f"the case was not reached: READs of slot {slot} at {reads}, put back by {restored}"])
+    bench.expect(not writes, f"ops written to an agreeing slot {slot}: {writes}")
+    bench.expect(record is not None and record.detail == RepairOutcome.AGREED,
+                 f"repair record {record}, expected outcome AGREED")
+
+    # One mismatch with the data cause, one AGREED repair, nothing else
+    await bench.pull_records()
+    records = [(r.code, r.slot, r.detail) for r in bench.take_records()]
+    expected = [(FaultCode.SCRUB_MISMATCH, slot, ScrubCause.DATA),
+                (FaultCode.SCRUB_REPAIR, slot, RepairOutcome.AGREED)]
+    bench.expect(records == expected, f"fault records {records}, expected {expected}")
+    deltas = bench.deltas(before, await bench.counters())
+    bench.check_counter_deltas("agreed repair", deltas,
+                               {Counter.SCRUB_MISMATCHES: 1, Counter.SCRUB_REPAIRS: 0,
+                                Counter.FAIL_CLOSED_RESULTS: 0},
+                               quiet=COMMAND_COUNTERS)
+    own = [request.cycle for request, _ in batch.pairs()
+           if request.entry in own_keys and scrub_reads[0] <= request.cycle]
+    closed = [request.cycle for request, result in batch.pairs() if result.status == Status.FAIL_CLOSED]
+    bench.expect(bool(own), f"no search of slot {slot} after its first scrub READ")
+    bench.expect(not closed, f"searches failed closed at {closed[:8]} with no repair writing")
+    status = await env.region_status(ROUTE.region)
+    bench.expect(status & (REGION_DEGRADED | REGION_FAIL_CLOSED) == 0,
+                 f"region {ROUTE.region} status 0x{status:x} after an agreeing repair")
+    await bench.check_slot_clean("after the agreeing repair", slot)
+    bench.log.info("%d searches checked, %d of slot %d after its first scrub READ", len(batch.pairs()),
+                   len(own), slot)
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
 # Degraded regions and unreadable entries
 
 
@@ -370,4 +467,147 @@ async def test_scrub_unreadable_shadow(dut):
     bench.expect(status & REGION_DEGRADED, f"route region status 0x{status:x}, expected degraded")
     bench.model.set_region_flags(ROUTE.region, degraded=bool(status & 1), fail_closed=bool(status & 2))
     await recover(bench, ROUTE, routes, pool, "unreadable shadow")
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Full fault queue
+
+QUEUE_DEPTH = 32
+
+# Slots between two corrupted slots, so that each repair ends before the
+# scrub reaches the next one and the records come in slot order
+SPACING = 64
+
+
+def plan_slots(bench, first, count, taken):
+    """count free slots from `first` on in scrub order, SPACING apart, then
+    the next live slot; none of them in `taken`."""
+    live = set(bench.live_slots())
+    free = []
+    position = first
+    while len(free) < count:
+        slot = position % 4096
+        if slot not in live and slot not in taken:
+            free.append(slot)
+            position += SPACING
+        else:
+            position += 1
+    position += SPACING
+    while position % 4096 not in live or position % 4096 in taken:
+        position += 1
+    return free, position % 4096
+
+
+async def fill_and_repair(bench, label, lookups, taken):
+    """With nobody popping, `lookups` KEY_PARITY results and free slots with
+    a flipped parity bit (a mismatch and an INVALIDATED repair each) fill the
+    fault queue to QUEUE_DEPTH - lookups % 2 records, and a live slot
+    corrupted the same way is found after them. Pop the queue and check
+    every record in order, FAULT_OVERFLOW, the counters and the slots."""
+    env = bench.env
+    pairs = (QUEUE_DEPTH - lookups) // 2
+    await env.csr_write(Csr.FAULT_OVERFLOW, 0)
+    count = await env.csr_read(Csr.FAULT_COUNT)
+    bench.expect(count == 0, f"{label}: FAULT_COUNT {count} before the case")
+    bench.take_ops()
+    op = await bench.wait_op(lambda op: op.op == TcamOp.READ, 20_000, what="a scrub READ")
+    free, victim = plan_slots(bench, op.index + 400, pairs, taken)
+    taken.update(free + [victim])
+    before = await bench.counters()
+
+    # Fill the queue ahead of the scrub
+    for _ in range(lookups):
+        await env.lookups.load_pool([PoolEntry(0x0A000001, ROUTE.region, True)])
+        batch = await env.lookups.run(count=1)
+        bench.expect([result.status for _, result in batch.pairs()] == [Status.KEY_PARITY],
+                     f"{label}: bad-parity lookup {batch.pairs()}")
+    for slot in free + [victim]:
+        await env.device.flip(slot, TcamField.PARITY)
+    injected = env.cycle
+    bench.log.info("%s: %d KEY_PARITY results, parity flipped in free slots %s and live slot %d by "
+                   "cycle %d", label, lookups, free, victim, injected)
+
+    # Wait for the live slot's repair without popping
+    await bench.wait_op(lambda op: op.index == victim and op.op == TcamOp.WRITE_MASK_VALID, 100_000,
+                        what=f"the rewrite of slot {victim}")
+    start = env.cycle
+    while (await env.read_counter(Counter.SCRUB_REPAIRS) - before[Counter.SCRUB_REPAIRS]) & 0xFFFFFFFF \
+            < pairs + 1:
+        if env.cycle - start > 4_000:
+            raise AssertionError(f"{label}: SCRUB_REPAIRS did not reach +{pairs + 1}")
+    await ClockCycles(bench.dut.clk, 300)
+    ops = bench.take_ops()
+
+    # The case is reached only if every slot was read after its corruption, and
+    # the queue was full or one short when the scrub read the live slot
+    reads = {slot: [op.cycle for op in ops if op.index == slot and op.op == TcamOp.READ]
+             for slot in free + [victim]}
+    late = [slot for slot, cycles in reads.items() if not cycles or cycles[0] <= injected]
+    invalidates = [next((op.cycle for op in ops if op.index == slot and op.op == TcamOp.INVALIDATE), None)
+                   for slot in free]
+    order_ok = all(done is not None and done + env.latency < reads[after][0]
+                   for done, after in zip(invalidates, free[1:] + [victim]))
+    if late or not order_ok:
+        bench.fail([f"{label}: the case was not reached: slots {late} read before their corruption, "
+                    f"INVALIDATEs at {invalidates}, first READs at "
+                    f"{[reads[slot][:1] for slot in free + [victim]]}"])
+
+    # Pop every record and compare in order
+    count = await env.csr_read(Csr.FAULT_COUNT)
+    overflow = await env.csr_read(Csr.FAULT_OVERFLOW)
+    records = await env.drain_faults(limit=QUEUE_DEPTH + 8)
+    seen = [(r.code, r.slot, r.detail) for r in records]
+    expected = []
+    for slot in free:
+        expected += [(FaultCode.SCRUB_MISMATCH, slot, ScrubCause.PARITY),
+                     (FaultCode.SCRUB_REPAIR, slot, RepairOutcome.INVALIDATED)]
+    expected += [(FaultCode.SCRUB_MISMATCH, victim, ScrubCause.PARITY),
+                 (FaultCode.SCRUB_REPAIR, victim, RepairOutcome.REWRITTEN)]
+    dropped = len(expected) + lookups - QUEUE_DEPTH
+    expected = expected[:QUEUE_DEPTH - lookups]
+    parity = records[:lookups]
+    bench.expect(all(r.code == FaultCode.KEY_PARITY for r in parity) and len(parity) == lookups,
+                 f"{label}: first records {[str(r) for r in parity]}, expected {lookups} KEY_PARITY")
+    bench.expect(seen[lookups:] == expected,
+                 f"{label}: records after the KEY_PARITY ones {seen[lookups:]}, expected {expected}")
+    bench.expect(count == QUEUE_DEPTH, f"{label}: FAULT_COUNT {count}, expected {QUEUE_DEPTH}")
+    bench.expect(overflow == dropped, f"{label}: FAULT_OVERFLOW {overflow}, expected {dropped}")
+
+    # Nothing held back shows up once there is room
+    await ClockCycles(bench.dut.clk, 500)
+    late_count = await env.csr_read(Csr.FAULT_COUNT)
+    late_records = [str(r) for r in await env.drain_faults(limit=QUEUE_DEPTH + 8)]
+    bench.expect(late_count == 0, f"{label}: {late_count} records after the queue was emptied: {late_records}")
+    overflow_after = await env.csr_read(Csr.FAULT_OVERFLOW)
+    bench.expect(overflow_after == dropped, f"{label}: FAULT_OVERFLOW {overflow_after} after the pops")
+    deltas = bench.deltas(before, await bench.counters())
+    bench.check_counter_deltas(label, deltas, {Counter.SCRUB_MISMATCHES: pairs + 1,
+                                               Counter.SCRUB_REPAIRS: pairs + 1,
+                                               Counter.KEY_PARITY: lookups},
+                               quiet=COMMAND_COUNTERS)
+    for slot in free + [victim]:
+        await bench.check_slot_clean(label, slot)
+    bench.log.info("%s: %d records popped in order, %d dropped, FAULT_OVERFLOW %d", label, len(records),
+                   dropped, overflow)
+
+
+@cocotb.test()
+async def test_repair_with_fault_queue_full(dut):
+    """The host does not pop while free slots with a flipped parity bit fill
+    the 32-record fault queue with their mismatch and INVALIDATED repair
+    records, and then a live slot is found and rewritten. Once with
+    the queue full when the live slot is read (its mismatch and repair
+    records dropped), once with one place left, taken by its mismatch. The
+    records are then popped and each is compared in order, with
+    FAULT_OVERFLOW counting exactly the dropped ones and no record showing up
+    after the queue is empty."""
+    bench = FaultBench(dut, "test_repair_with_fault_queue_full", latency=5, seed=318, budget=3_000_000)
+    await bring_up_rules(bench, searches=False)
+    await bench.set_scrub(True)
+    taken = set()
+    await fill_and_repair(bench, "queue full", 0, taken)
+    await fill_and_repair(bench, "one place left", 1, taken)
+    await bench.check_device()
+    await bench.check_device_parity()
     bench.finish()
