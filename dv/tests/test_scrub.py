@@ -203,8 +203,20 @@ async def follow_live_repair(bench, slot, limit):
     popped on the way stay in bench.records. Returns a LiveRepair, whose ops
     are every device op read on the way."""
     env = bench.env
-    await bench.wait_op(lambda op: op.index == slot and op.op == TcamOp.WRITE_MASK_VALID and op.performed,
-                        limit, what=f"the repair's WRITE_MASK_VALID of slot {slot}")
+    start = env.cycle
+
+    # Poll coarsely until the slot shows on the bus, then on every cycle
+    def rewrite(op):
+        return op.index == slot and op.op == TcamOp.WRITE_MASK_VALID and op.performed
+
+    first = len(bench.op_log)
+    while not any(op.index == slot for op in bench.op_log[first:]):
+        bench.op_log.extend(env.device.read_ops())
+        if env.cycle - start > limit:
+            raise AssertionError(f"no device op at slot {slot} within {limit} cycles")
+        await ClockCycles(bench.dut.clk, 32)
+    if not any(rewrite(op) for op in bench.op_log[first:]):
+        await bench.wait_op(rewrite, limit, what=f"the repair's WRITE_MASK_VALID of slot {slot}")
 
     # Pop until the record shows, so its cycle bounds the end of the repair
     start = env.cycle
@@ -218,7 +230,7 @@ async def follow_live_repair(bench, slot, limit):
                                  "of its WRITE_MASK_VALID")
     finished = env.cycle
     ops = bench.take_ops()
-    at_slot = [op for op in ops if op.index == slot and op.cycle < finished]
+    at_slot = [op for op in ops[first:] if op.index == slot and op.cycle < finished]
     invalidates = [op for op in at_slot if op.op == TcamOp.INVALIDATE]
     reads = [op for op in at_slot if op.op == TcamOp.READ and invalidates and op.cycle < invalidates[0].cycle]
     rewrites = [op for op in at_slot if op.op == TcamOp.WRITE_MASK_VALID and op.performed]
