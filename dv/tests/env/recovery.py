@@ -69,11 +69,10 @@ async def search_loose(bench, pool, loose_tables, count, label):
     return check_batch_loose(bench, batch, loose_tables, label)
 
 
-def check_batch_loose(bench, batch, loose_tables, label, fail_anyway=False):
+def check_batch_loose(bench, batch, loose_tables, label):
     """The check of search_loose on a batch already read. No command may have
     changed a loose table while it ran. The fail action is taken only from a
-    region the model holds degraded or fail-closed, unless fail_anyway (a
-    scrub repair fails its region closed for a while)."""
+    region the model holds degraded or fail-closed."""
     if batch.lost or batch.orphans or batch.pending:
         bench.fail([f"{label}: {len(batch.lost)} lookups lost, {len(batch.orphans)} orphans, "
                     f"{len(batch.pending)} pending"])
@@ -92,7 +91,7 @@ def check_batch_loose(bench, batch, loose_tables, label, fail_anyway=False):
             elif not result.hit and result.action == bench.model.regions[entry.table].fail_action:
                 fails += 1
                 cfg = bench.model.regions[entry.table]
-                if not (fail_anyway or cfg.degraded or cfg.fail_closed):
+                if not (cfg.degraded or cfg.fail_closed):
                     wrong.append(f"{label}: table {entry.table} key 0x{entry.key:x} at cycle "
                                  f"{request.cycle}: fail action, but the region is not degraded")
         else:
