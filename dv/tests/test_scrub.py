@@ -119,7 +119,11 @@ async def wait_scrub_before(bench, slot, distance=300, limit=400_000):
     moves fast; once searches run on every cycle it takes about 128 cycles a
     slot, so the slot is compared a while after the caller starts them."""
     target = (slot - distance) % 4096
-    op = await bench.wait_op(lambda op: op.op == TcamOp.READ and (op.index - target) % 4096 < 64, limit,
+    now = bench.env.cycle
+
+    # Skip READs logged before the call, which may come from an earlier test
+    op = await bench.wait_op(lambda op: op.op == TcamOp.READ and op.cycle >= now
+                             and (op.index - target) % 4096 < 64, limit,
                              what=f"a scrub READ near slot {target}")
     bench.take_ops()
     bench.log.info("scrub reading slot %d at cycle %d, %d before slot %d", op.index, op.cycle,
