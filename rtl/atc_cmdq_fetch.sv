@@ -66,6 +66,13 @@ module atc_cmdq_fetch
   logic [     ALLOC_W-1:0]                   alloc_count;
   logic [     ALLOC_W-1:0]                   wait_count;
 
+  // Read beat register
+  logic                                      beat_valid_q;
+  logic [  AXI_DATA_W-1:0]                   beat_data_q;
+  logic [             1:0]                   beat_resp_q;
+  logic [    AXI_ID_W-1:0]                   beat_id_q;
+  logic                                      beat_last_q;
+
   // Burst being filled
   logic [      BEAT_W-1:0]                   beat;
   logic                                      beat_taken;
@@ -130,26 +137,52 @@ module atc_cmdq_fetch
     end
   end
 
-  assign ar_valid = rst_n & ar_valid_q;
+  assign ar_valid  = rst_n & ar_valid_q;
 
   // Take every beat, since each request owns its buffer
-  assign r_ready = rst_n;
-  assign beat_taken = r_valid && r_ready;
+  assign r_ready   = rst_n;
   assign hand_over = desc_valid && desc_ready;
+
+  // Register each beat before it is checked. The manager may drive an unknown
+  // payload while r_valid is low, so the response, ID and last flag are reset and
+  // loaded only with a beat, to keep such a value out of the burst state.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+      beat_resp_q <= AXI_RESP_OKAY;
+      beat_id_q <= FETCH_ID;
+      beat_last_q <= 1'b0;
+    end else begin
+      beat_valid_q <= r_valid;
+      if (r_valid) begin
+        beat_resp_q <= r_resp;
+        beat_id_q   <= r_id;
+        beat_last_q <= r_last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_valid) begin
+      beat_data_q <= r_data;
+    end
+  end
+
+  assign beat_taken = beat_valid_q;
 
   // Drop a beat that no read asked for, and check the ID and last flag of the others
   assign beat_stray = beat_taken && (wait_count == '0);
   assign beat_accept = beat_taken && !beat_stray;
-  assign beat_error = r_resp != AXI_RESP_OKAY;
-  assign beat_wrong_id = r_id != FETCH_ID;
-  assign beat_wrong_last = r_last != (beat == LAST_BEAT);
+  assign beat_error = beat_resp_q != AXI_RESP_OKAY;
+  assign beat_wrong_id = beat_id_q != FETCH_ID;
+  assign beat_wrong_last = beat_last_q != (beat == LAST_BEAT);
 
   // End the burst at RLAST or at its eighth beat, whichever comes first
-  assign burst_end = beat_accept && (r_last || (beat == LAST_BEAT));
+  assign burst_end = beat_accept && (beat_last_q || (beat == LAST_BEAT));
 
   always_ff @(posedge clk) begin
     if (beat_accept) begin
-      buffer[fill_slot][beat*AXI_DATA_W+:AXI_DATA_W] <= r_data;
+      buffer[fill_slot][beat*AXI_DATA_W+:AXI_DATA_W] <= beat_data_q;
     end
   end
 
@@ -170,7 +203,7 @@ module atc_cmdq_fetch
       if (beat_accept) begin
         beat <= beat + BEAT_W'(1);
         if (beat_error && !burst_error) begin
-          burst_resp <= r_resp;
+          burst_resp <= beat_resp_q;
         end
         burst_error <= burst_error | beat_error;
         burst_wrong_id <= burst_wrong_id | beat_wrong_id;
@@ -200,7 +233,7 @@ module atc_cmdq_fetch
   assign error_event = (burst_end && (burst_error || beat_error || burst_wrong_id ||
       beat_wrong_id || burst_wrong_last || beat_wrong_last)) || beat_stray;
   assign error_index = beat_stray ? '0 : buffer_index[fill_slot];
-  assign error_resp = burst_error ? burst_resp : r_resp;
+  assign error_resp = burst_error ? burst_resp : beat_resp_q;
   assign error_cause[FETCH_CAUSE_ID] = beat_accept && (burst_wrong_id || beat_wrong_id);
   assign error_cause[FETCH_CAUSE_LAST] = beat_accept && (burst_wrong_last || beat_wrong_last);
   assign error_cause[FETCH_CAUSE_STRAY] = beat_stray;
