@@ -193,14 +193,15 @@ module atc_trie_path
   assign stack_top   = stack_ptr_q - 1'b1;
   assign stack_below = stack_ptr_q - STACK_PTR_W'(2);
 
+  // Index the stack rather than compare every entry, so that synthesis builds a
+  // select tree and not a chain of compares
   always_comb begin
-    stack_below_id  = stack_id_q[0];
-    stack_below_dir = stack_dir_q[0];
-    for (int entry = 1; entry < STACK_DEPTH; entry++) begin
-      if (stack_below == STACK_PTR_W'(entry)) begin
-        stack_below_id  = stack_id_q[entry];
-        stack_below_dir = stack_dir_q[entry];
-      end
+    if (stack_below < STACK_PTR_W'(STACK_DEPTH)) begin
+      stack_below_id  = stack_id_q[stack_below];
+      stack_below_dir = stack_dir_q[stack_below];
+    end else begin
+      stack_below_id  = stack_id_q[0];
+      stack_below_dir = stack_dir_q[0];
     end
   end
 
