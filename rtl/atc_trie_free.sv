@@ -54,6 +54,7 @@ module atc_trie_free
   } free_state_e;
 
   free_state_e                                              state_q;
+  logic                                                     init_done_q;
   logic        [           NODE_ID_W-1:0]                   index_q;
 
   // Sweep pipeline: read, data, decode, write back
@@ -176,6 +177,7 @@ module atc_trie_free
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= FS_INIT;
+      init_done_q <= 1'b0;
       index_q <= '0;
       head_valid <= 1'b0;
       head <= '0;
@@ -206,6 +208,7 @@ module atc_trie_free
             head_valid <= 1'b1;
             head <= '0;
             count <= COUNT_W'(NODE_COUNT);
+            init_done_q <= 1'b1;
             state_q <= FS_IDLE;
           end
         end
@@ -291,7 +294,9 @@ module atc_trie_free
     end
   end
 
-  assign init_done = state_q != FS_INIT;
+  // Keep start-up done in a register of its own, so that lookup_ready never
+  // depends on the state that flushes follow
+  assign init_done = init_done_q;
   assign flush_busy = (state_q == FS_SWEEP) || (state_q == FS_DRAIN);
   assign flush_uncorrectable = bad_seen_q;
   assign fault_valid = decode_valid_q && decode_uncorrectable_q;
