@@ -100,6 +100,19 @@ gate-test: gate-files
 	  --testcase '$(GATE_CASE)$$' --files $(GATE_BUILD)/gate_tb.f --build $(GATE_BUILD)/$(GATE_TEST) || exit 1; \
 	  echo "gate-test took $$(( $$(date +%s) - start )) s"
 
+# RTL from unknown state, without random initial values, with a lookup offered on every cycle
+# and the scrub on (outside CI)
+XSTART_BUILD := $(BUILD)/xstart
+
+.PHONY: xstart
+xstart:
+	@mkdir -p $(XSTART_BUILD)
+	@echo "RTL from unknown state under full lookup load"
+	@$(SIM) $(SIM_TIMESCALE_ARGS) -f dv/gate/atc_xstart.f --top atc_xstart_tb > $(XSTART_BUILD)/sim.log 2>&1 || \
+	  { tail -40 $(XSTART_BUILD)/sim.log; echo "FAIL xstart"; exit 1; }
+	@grep -q '^PASS: ' $(XSTART_BUILD)/sim.log || { tail -40 $(XSTART_BUILD)/sim.log; echo "FAIL xstart: no PASS line"; exit 1; }
+	@grep '^PASS: ' $(XSTART_BUILD)/sim.log
+
 # Self-checking tests
 test: test-model test-units test-top
 
