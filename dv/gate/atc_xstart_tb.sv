@@ -318,6 +318,9 @@ module atc_xstart_tb;
       dut.u_shuf.u_route.u_repair.state_q,
       dut.u_scrub.run,
       dut.u_cmdq.u_fetch.wait_count,
+      dut.u_cmdq.u_fetch.burst_error,
+      dut.u_cmdq.u_fetch.burst_wrong_id,
+      dut.u_cmdq.u_fetch.burst_wrong_last,
       dut.u_cmdq.fetch_error_q
     });
   endfunction
