@@ -15,104 +15,104 @@ module atc_xstart_tb;
   localparam int ERROR_LIMIT = 20;
 
   // Clock, reset and checks, with every register of the design left unknown
-  logic                  clk;
-  logic                  rst_n;
-  longint                cycle;
-  int                    checks;
-  int                    errors;
+  logic                    clk;
+  logic                    rst_n;
+  longint                  cycle;
+  int                      checks;
+  int                      errors;
 
   // AXI4-Lite subordinate
-  logic                  s_axil_awvalid;
-  logic                  s_axil_awready;
-  logic [          11:0] s_axil_awaddr;
-  logic [           2:0] s_axil_awprot;
-  logic                  s_axil_wvalid;
-  logic                  s_axil_wready;
-  logic [          31:0] s_axil_wdata;
-  logic [           3:0] s_axil_wstrb;
-  logic                  s_axil_bvalid;
-  logic                  s_axil_bready;
-  logic [           1:0] s_axil_bresp;
-  logic                  s_axil_arvalid;
-  logic                  s_axil_arready;
-  logic [          11:0] s_axil_araddr;
-  logic [           2:0] s_axil_arprot;
-  logic                  s_axil_rvalid;
-  logic                  s_axil_rready;
-  logic [          31:0] s_axil_rdata;
-  logic [           1:0] s_axil_rresp;
+  logic                    s_axil_awvalid;
+  logic                    s_axil_awready;
+  logic   [          11:0] s_axil_awaddr;
+  logic   [           2:0] s_axil_awprot;
+  logic                    s_axil_wvalid;
+  logic                    s_axil_wready;
+  logic   [          31:0] s_axil_wdata;
+  logic   [           3:0] s_axil_wstrb;
+  logic                    s_axil_bvalid;
+  logic                    s_axil_bready;
+  logic   [           1:0] s_axil_bresp;
+  logic                    s_axil_arvalid;
+  logic                    s_axil_arready;
+  logic   [          11:0] s_axil_araddr;
+  logic   [           2:0] s_axil_arprot;
+  logic                    s_axil_rvalid;
+  logic                    s_axil_rready;
+  logic   [          31:0] s_axil_rdata;
+  logic   [           1:0] s_axil_rresp;
 
   // AXI4 manager
-  logic                  m_axi_awvalid;
-  logic                  m_axi_awready;
-  logic [           0:0] m_axi_awid;
-  logic [          63:0] m_axi_awaddr;
-  logic [           7:0] m_axi_awlen;
-  logic [           2:0] m_axi_awsize;
-  logic [           1:0] m_axi_awburst;
-  logic                  m_axi_awlock;
-  logic [           3:0] m_axi_awcache;
-  logic [           2:0] m_axi_awprot;
-  logic [           3:0] m_axi_awqos;
-  logic                  m_axi_wvalid;
-  logic                  m_axi_wready;
-  logic [          63:0] m_axi_wdata;
-  logic [           7:0] m_axi_wstrb;
-  logic                  m_axi_wlast;
-  logic                  m_axi_bvalid;
-  logic                  m_axi_bready;
-  logic [           0:0] m_axi_bid;
-  logic [           1:0] m_axi_bresp;
-  logic                  m_axi_arvalid;
-  logic                  m_axi_arready;
-  logic [           0:0] m_axi_arid;
-  logic [          63:0] m_axi_araddr;
-  logic [           7:0] m_axi_arlen;
-  logic [           2:0] m_axi_arsize;
-  logic [           1:0] m_axi_arburst;
-  logic                  m_axi_arlock;
-  logic [           3:0] m_axi_arcache;
-  logic [           2:0] m_axi_arprot;
-  logic [           3:0] m_axi_arqos;
-  logic                  m_axi_rvalid;
-  logic                  m_axi_rready;
-  logic [           0:0] m_axi_rid;
-  logic [          63:0] m_axi_rdata;
-  logic [           1:0] m_axi_rresp;
-  logic                  m_axi_rlast;
+  logic                    m_axi_awvalid;
+  logic                    m_axi_awready;
+  logic   [           0:0] m_axi_awid;
+  logic   [          63:0] m_axi_awaddr;
+  logic   [           7:0] m_axi_awlen;
+  logic   [           2:0] m_axi_awsize;
+  logic   [           1:0] m_axi_awburst;
+  logic                    m_axi_awlock;
+  logic   [           3:0] m_axi_awcache;
+  logic   [           2:0] m_axi_awprot;
+  logic   [           3:0] m_axi_awqos;
+  logic                    m_axi_wvalid;
+  logic                    m_axi_wready;
+  logic   [          63:0] m_axi_wdata;
+  logic   [           7:0] m_axi_wstrb;
+  logic                    m_axi_wlast;
+  logic                    m_axi_bvalid;
+  logic                    m_axi_bready;
+  logic   [           0:0] m_axi_bid;
+  logic   [           1:0] m_axi_bresp;
+  logic                    m_axi_arvalid;
+  logic                    m_axi_arready;
+  logic   [           0:0] m_axi_arid;
+  logic   [          63:0] m_axi_araddr;
+  logic   [           7:0] m_axi_arlen;
+  logic   [           2:0] m_axi_arsize;
+  logic   [           1:0] m_axi_arburst;
+  logic                    m_axi_arlock;
+  logic   [           3:0] m_axi_arcache;
+  logic   [           2:0] m_axi_arprot;
+  logic   [           3:0] m_axi_arqos;
+  logic                    m_axi_rvalid;
+  logic                    m_axi_rready;
+  logic   [           0:0] m_axi_rid;
+  logic   [          63:0] m_axi_rdata;
+  logic   [           1:0] m_axi_rresp;
+  logic                    m_axi_rlast;
 
   // Lookup request and result
-  logic                  lookup_valid;
-  logic                  lookup_ready;
-  logic [ KEY_WIDTH-1:0] lookup_key;
-  logic [   TABLE_W-1:0] lookup_table;
-  logic                  lookup_parity;
-  logic [     TAG_W-1:0] lookup_tag;
-  logic                  result_valid;
-  logic                  result_hit;
-  logic [    SLOT_W-1:0] result_slot;
-  logic [  ACTION_W-1:0] result_action;
-  logic [     TAG_W-1:0] result_tag;
-  logic [  STATUS_W-1:0] result_status;
+  logic                    lookup_valid;
+  logic                    lookup_ready;
+  logic   [ KEY_WIDTH-1:0] lookup_key;
+  logic   [   TABLE_W-1:0] lookup_table;
+  logic                    lookup_parity;
+  logic   [     TAG_W-1:0] lookup_tag;
+  logic                    result_valid;
+  logic                    result_hit;
+  logic   [    SLOT_W-1:0] result_slot;
+  logic   [  ACTION_W-1:0] result_action;
+  logic   [     TAG_W-1:0] result_tag;
+  logic   [  STATUS_W-1:0] result_status;
 
   // TCAM bus
-  logic                  tcam_cmd_valid;
-  logic [ TCAM_OP_W-1:0] tcam_cmd_op;
-  logic [    SLOT_W-1:0] tcam_cmd_index;
-  logic [TCAM_TAG_W-1:0] tcam_cmd_tag;
-  logic [    WORD_W-1:0] tcam_cmd_data;
-  logic                  tcam_cmd_word_sel;
-  logic                  tcam_cmd_parity;
-  logic                  tcam_rsp_valid;
-  logic [TCAM_TAG_W-1:0] tcam_rsp_tag;
-  logic                  tcam_rsp_hit;
-  logic [    SLOT_W-1:0] tcam_rsp_index;
-  logic [    WORD_W-1:0] tcam_rsp_data;
-  logic                  tcam_rsp_entry_valid;
-  logic                  tcam_rsp_parity_error;
+  logic                    tcam_cmd_valid;
+  logic   [ TCAM_OP_W-1:0] tcam_cmd_op;
+  logic   [    SLOT_W-1:0] tcam_cmd_index;
+  logic   [TCAM_TAG_W-1:0] tcam_cmd_tag;
+  logic   [    WORD_W-1:0] tcam_cmd_data;
+  logic                    tcam_cmd_word_sel;
+  logic                    tcam_cmd_parity;
+  logic                    tcam_rsp_valid;
+  logic   [TCAM_TAG_W-1:0] tcam_rsp_tag;
+  logic                    tcam_rsp_hit;
+  logic   [    SLOT_W-1:0] tcam_rsp_index;
+  logic   [    WORD_W-1:0] tcam_rsp_data;
+  logic                    tcam_rsp_entry_valid;
+  logic                    tcam_rsp_parity_error;
 
-  logic                  irq_completion;
-  logic                  irq_fault;
+  logic                    irq_completion;
+  logic                    irq_fault;
 
   atc_top dut (
       .clk                  (clk),
@@ -204,14 +204,14 @@ module atc_xstart_tb;
   );
 
   // Device, without faults
-  logic [          31:0] device_count      [6];
-  logic [           3:0] fault_pending;
-  logic [          63:0] fault_fired_cycle;
-  logic [    WORD_W-1:0] peek_data;
-  logic [    WORD_W-1:0] peek_mask;
-  logic                  peek_valid;
-  logic                  peek_parity_ok;
-  logic [          31:0] fault_fired_count;
+  logic [      31:0] device_count      [6];
+  logic [       3:0] fault_pending;
+  logic [      63:0] fault_fired_cycle;
+  logic [WORD_W-1:0] peek_data;
+  logic [WORD_W-1:0] peek_mask;
+  logic              peek_valid;
+  logic              peek_parity_ok;
+  logic [      31:0] fault_fired_count;
 
   atc_tcam_model device (
       .clk                   (clk),
@@ -345,13 +345,13 @@ module atc_xstart_tb;
   always @(posedge clk) begin
     if (!rst_n || !offering) begin
       lookup_valid <= 1'b0;
-      lookup_tag <= '0;
+      lookup_tag   <= '0;
     end else begin
       if (!lookup_valid || lookup_ready === 1'b1) begin
         lookup_valid <= 1'b1;
-        lookup_key <= {$urandom, $urandom, $urandom, $urandom, $urandom};
+        lookup_key   <= {$urandom, $urandom, $urandom, $urandom, $urandom};
         lookup_table <= TABLE_W'($urandom);
-        lookup_tag <= lookup_tag + 1'b1;
+        lookup_tag   <= lookup_tag + 1'b1;
       end
       lookup_parity <= 1'b0;
     end
@@ -365,7 +365,7 @@ module atc_xstart_tb;
   longint accepted;
   longint results;
   int     first_latency;
-  longint issue_cycle    [$];
+  longint issue_cycle   [$];
 
   initial begin
     tracking = 1'b0;
@@ -395,7 +395,7 @@ module atc_xstart_tb;
           fail($sformatf("lookup_ready high on %0d of %0d cycles", ready_cycles, WINDOW));
         end
         window_cycles = 0;
-        ready_cycles = 0;
+        ready_cycles  = 0;
       end
     end
     if (result_valid === 1'b1 && issue_cycle.size() != 0) begin
@@ -443,8 +443,8 @@ module atc_xstart_tb;
     end
     @(negedge clk);
     s_axil_awvalid = 1'b0;
-    s_axil_wvalid = 1'b0;
-    s_axil_bready = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_bready  = 1'b0;
   endtask
 
   // Hold every input idle in reset, start the block, then keep lookups coming
@@ -476,7 +476,8 @@ module atc_xstart_tb;
     if (lookup_ready !== 1'b1) begin
       fail($sformatf("lookup_ready not high %0d cycles after START", INIT_LIMIT));
     end
-    $display("xstart: start-up done at cycle %0d, checking %0d cycles of lookups", cycle, RUN_CYCLES);
+    $display("xstart: start-up done at cycle %0d, checking %0d cycles of lookups", cycle,
+             RUN_CYCLES);
     tracking = 1'b1;
 
     // Align the window with the slot the counter reserves
@@ -487,10 +488,10 @@ module atc_xstart_tb;
     running = 1'b1;
     for (int step = 0; step < RUN_CYCLES; step += 1000) begin
       repeat (1000) @(negedge clk);
-      $display("xstart: cycle %0d, %0d lookups taken, %0d results, %0d errors", cycle, accepted, results,
-               errors);
+      $display("xstart: cycle %0d, %0d lookups taken, %0d results, %0d errors", cycle, accepted,
+               results, errors);
     end
-    running = 1'b0;
+    running  = 1'b0;
     offering = 1'b0;
     repeat (LATENCY + LOOKUP_EXTRA + 4) @(negedge clk);
     if (results != accepted) begin
