@@ -101,7 +101,7 @@ gate-test: gate-files
 	  echo "gate-test took $$(( $$(date +%s) - start )) s"
 
 # RTL from unknown state, without random initial values, with a lookup offered on every cycle
-# and the scrub on (outside CI)
+# and the scrub on
 XSTART_BUILD := $(BUILD)/xstart
 
 .PHONY: xstart
@@ -114,7 +114,7 @@ xstart:
 	@grep '^PASS: ' $(XSTART_BUILD)/sim.log
 
 # Self-checking tests
-test: test-model test-units test-top
+test: test-model test-units test-top xstart
 
 test-model:
 	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider
