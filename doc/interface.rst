@@ -1348,6 +1348,14 @@ region field carries no meaning. A slot that is not named is 0.
      - table id, or the region that holds the slot
      - slot of the action word
      - [15:0] lookup tag (0 when found by the ECC walk)
+   * - ECC_SHADOW
+     - the enabled region that holds the slot, or else the region of a valid
+       entry whose word 0 can be read
+     - slot of the entry
+     - [5:0] the entry's uncorrectable 64-bit words, bit w for entry bits
+       64w+63 to 64w. From bit 0 up, the entry holds valid (1 bit), region
+       (3), handle (12), priority (8), trie node (13), action (32), key (140)
+       and mask (140).
    * - ECC_HANDLE
      -
      - handle
@@ -1355,7 +1363,16 @@ region field carries no meaning. A slot that is not named is 0.
    * - ECC_TRIE
      - owner of the node where it can be told
      -
-     - node number
+     - [12:0] node number
+   * - ECC_BAND
+     - region of the band
+     - slot added to or removed from the band, 0 for steps 0, 3 and 8
+     - [7:0] priority, [11:8] step. Step 0 is the scrub's walk, with the
+       priority of the word's own band. Step 3 reads the nearest used bands
+       around an ACL INSERT's priority, and step 8 the next used band while
+       moves are planned, both with the priority searched from. Step 4 adds a
+       slot to the rule's band (INSERT, move target) and step 5 removes it
+       (DELETE, move source), with the rule's priority.
    * - INVALIDATE_FAILED
      - region degraded
      - slot left valid (for a flush, the last one)
