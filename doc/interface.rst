@@ -972,6 +972,25 @@ Any other mismatch becomes a repair, which runs between commands:
    insert is (see Device errors during execution) and started again from its
    INVALIDATE, with the region still fail-closed, up to four attempts in all.
 
+The override of a rewrite is sampled like the region's own fail-closed bit,
+when a search is taken (see Results). Count cycles from the one in which the
+response to the second READ of step 1 (the mask word) arrives. The override is
+set in cycle 9, and later by each cycle that the repair's shadow entry read
+waits behind the scrub's walk of the shadow entries and handle map or behind
+an ECC backlog hold. A search of the region taken in that cycle or later is
+fail-closed. The first INVALIDATE is on the bus 2 to 33 cycles after the
+override is set, as the bus arbitration under TCAM bus allows, so every search
+taken from the second cycle before that INVALIDATE on is fail-closed. The
+override is cleared after the clean response that ends the rewrite, which is
+the last WRITE_MASK_VALID's response, or the READ-back that shows the mask
+when that WRITE_MASK_VALID failed. Searches taken up to the second cycle after
+that response are fail-closed, and searches taken from the third cycle on see
+the rewritten rule. None of these bounds depends on L. A failed rewrite keeps
+the override until the region's own FAIL_CLOSED bit is set, so its searches
+stay fail-closed without a gap. ``REGION_STATUS.FAIL_CLOSED`` does not show
+the override. You can see it only in the search status and in counter
+FAIL_CLOSED_RESULTS.
+
 Every finished repair queues fault ``SCRUB_REPAIR`` with the outcome in the
 detail field (0 agreed, 1 invalidated, 2 rewritten, 3 failed, 4 skipped), and
 an invalidated or rewritten slot counts SCRUB_REPAIRS. A repair is skipped,
