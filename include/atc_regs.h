@@ -236,6 +236,25 @@
 #define ATC_REPAIR_FAILED       3u
 #define ATC_REPAIR_SKIPPED      4u
 
+/* ECC_SHADOW fault detail, one bit per 64-bit shadow entry word */
+#define ATC_ECC_SHADOW_WORD_COUNT  6u
+#define ATC_ECC_SHADOW_WORD_MASK   0x0000003Fu
+
+/* ECC_TRIE fault detail */
+#define ATC_ECC_TRIE_NODE_SHIFT    0
+#define ATC_ECC_TRIE_NODE_MASK     0x00001FFFu
+
+/* ECC_BAND fault detail fields and step values */
+#define ATC_ECC_BAND_PRIORITY_SHIFT  0
+#define ATC_ECC_BAND_PRIORITY_MASK   0x000000FFu
+#define ATC_ECC_BAND_STEP_SHIFT      8
+#define ATC_ECC_BAND_STEP_MASK       0x00000F00u
+#define ATC_BAND_STEP_WALK           0u
+#define ATC_BAND_STEP_WINDOW         3u
+#define ATC_BAND_STEP_ADD            4u
+#define ATC_BAND_STEP_REMOVE         5u
+#define ATC_BAND_STEP_NEXT           8u
+
 /* Lookup result status codes (result_status port) */
 #define ATC_ST_OK            0u
 #define ATC_ST_KEY_PARITY    1u
