@@ -972,6 +972,25 @@ Any other mismatch becomes a repair, which runs between commands:
    insert is (see Device errors during execution) and started again from its
    INVALIDATE, with the region still fail-closed, up to four attempts in all.
 
+The override of a rewrite is sampled like the region's own fail-closed bit,
+when a search is taken (see Results). Count cycles from the one in which the
+response to the second READ of step 1 (the mask word) arrives. The override is
+set in cycle 9, and later by each cycle that the repair's shadow entry read
+waits behind the scrub's walk of the shadow entries and handle map or behind
+an ECC backlog hold. A search of the region taken in that cycle or later is
+fail-closed. The first INVALIDATE is on the bus 2 to 33 cycles after the
+override is set, as the bus arbitration under TCAM bus allows, so every search
+taken from the second cycle before that INVALIDATE on is fail-closed. The
+override is cleared after the clean response that ends the rewrite, which is
+the last WRITE_MASK_VALID's response, or the READ-back that shows the mask
+when that WRITE_MASK_VALID failed. Searches taken up to the second cycle after
+that response are fail-closed, and searches taken from the third cycle on see
+the rewritten rule. None of these bounds depends on L. A failed rewrite keeps
+the override until the region's own FAIL_CLOSED bit is set, so its searches
+stay fail-closed without a gap. ``REGION_STATUS.FAIL_CLOSED`` does not show
+the override. You can see it only in the search status and in counter
+FAIL_CLOSED_RESULTS.
+
 Every finished repair queues fault ``SCRUB_REPAIR`` with the outcome in the
 detail field (0 agreed, 1 invalidated, 2 rewritten, 3 failed, 4 skipped), and
 an invalidated or rewritten slot counts SCRUB_REPAIRS. A repair is skipped,
@@ -1348,6 +1367,14 @@ region field carries no meaning. A slot that is not named is 0.
      - table id, or the region that holds the slot
      - slot of the action word
      - [15:0] lookup tag (0 when found by the ECC walk)
+   * - ECC_SHADOW
+     - the enabled region that holds the slot, or else the region of a valid
+       entry whose word 0 can be read
+     - slot of the entry
+     - [5:0] the entry's uncorrectable 64-bit words, bit w for entry bits
+       64w+63 to 64w. From bit 0 up, the entry holds valid (1 bit), region
+       (3), handle (12), priority (8), trie node (13), action (32), key (140)
+       and mask (140).
    * - ECC_HANDLE
      -
      - handle
@@ -1355,7 +1382,16 @@ region field carries no meaning. A slot that is not named is 0.
    * - ECC_TRIE
      - owner of the node where it can be told
      -
-     - node number
+     - [12:0] node number
+   * - ECC_BAND
+     - region of the band
+     - slot added to or removed from the band, 0 for steps 0, 3 and 8
+     - [7:0] priority, [11:8] step. Step 0 is the scrub's walk, with the
+       priority of the word's own band. Step 3 reads the nearest used bands
+       around an ACL INSERT's priority, and step 8 the next used band while
+       moves are planned, both with the priority searched from. Step 4 adds a
+       slot to the rule's band (INSERT, move target) and step 5 removes it
+       (DELETE, move source), with the rule's priority.
    * - INVALIDATE_FAILED
      - region degraded
      - slot left valid (for a flush, the last one)
