@@ -46,6 +46,7 @@ module atc_shadow
   logic                  handle_ecc_uncorrectable;
   logic [  HANDLE_W-1:0] handle_ecc_index;
   logic                  action_ecc_corrected;
+  logic                  action_lookup_uncorrectable;
   logic                  backlog_high;
   logic                  port_hold;
 
@@ -261,21 +262,22 @@ module atc_shadow
   atc_shadow_action #(
       .SLOT_COUNT(SLOT_COUNT)
   ) u_action (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .sweep_write       (sweep_entry),
-      .sweep_slot        (SLOT_W'(sweep_index_q)),
-      .action            (action),
-      .flush_write       (flush_action_write),
-      .flush_slot        (flush_action_slot),
-      .walk_read         (walk_action_read),
-      .walk_read_slot    (walk_action_slot),
-      .walk_write        (walk_action_write),
-      .walk_write_slot   (walk_action_slot),
-      .walk_write_action (walk_action_data),
-      .read_corrected    (action_read_corrected),
-      .read_uncorrectable(action_read_uncorrectable),
-      .ecc_corrected     (action_ecc_corrected)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .sweep_write             (sweep_entry),
+      .sweep_slot              (SLOT_W'(sweep_index_q)),
+      .action                  (action),
+      .flush_write             (flush_action_write),
+      .flush_slot              (flush_action_slot),
+      .walk_read               (walk_action_read),
+      .walk_read_slot          (walk_action_slot),
+      .walk_write              (walk_action_write),
+      .walk_write_slot         (walk_action_slot),
+      .walk_write_action       (walk_action_data),
+      .read_corrected          (action_read_corrected),
+      .read_uncorrectable      (action_read_uncorrectable),
+      .ecc_corrected           (action_ecc_corrected),
+      .ecc_lookup_uncorrectable(action_lookup_uncorrectable)
   );
 
   // Events, records and degrade requests
@@ -299,6 +301,7 @@ module atc_shadow
       .handle_index        (handle_ecc_index),
       .action_corrected    (action_ecc_corrected),
       .action_uncorrectable(walk_action_fault),
+      .lookup_uncorrectable(action_lookup_uncorrectable),
       .action_slot         (walk_action_fault_slot),
       .action_region_known (walk_action_fault_known),
       .action_region       (walk_action_fault_region),

@@ -21,7 +21,8 @@ module atc_shadow_action
     input  logic              [ACTION_W-1:0] walk_write_action,
     output logic                             read_corrected,
     output logic                             read_uncorrectable,
-    output logic                             ecc_corrected
+    output logic                             ecc_corrected,
+    output logic                             ecc_lookup_uncorrectable
 );
 
   logic [     ACTION_W-1:0] write_action;
@@ -33,6 +34,7 @@ module atc_shadow_action
   logic [       SLOT_W-1:0] ram_raddr;
   logic [ACTION_CODE_W-1:0] ram_rdata;
   logic                     read_valid_q;
+  logic                     lookup_read_q;
 
   // The walk writes back only in a cycle with no action write
   assign write_action = action.wr_valid ? action.wr_action : walk_write_action;
@@ -89,15 +91,18 @@ module atc_shadow_action
 
   assign action.rd_uncorrectable = read_uncorrectable;
 
-  // Count corrected reads
+  // Count corrected reads, and the uncorrectable words that lookups read
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_valid_q <= 1'b0;
+      read_valid_q  <= 1'b0;
+      lookup_read_q <= 1'b0;
     end else begin
-      read_valid_q <= ram_read;
+      read_valid_q  <= ram_read;
+      lookup_read_q <= action.rd_valid;
     end
   end
 
   assign ecc_corrected = read_valid_q && read_corrected;
+  assign ecc_lookup_uncorrectable = lookup_read_q && read_uncorrectable;
 
 endmodule

@@ -23,6 +23,7 @@ module atc_shadow_report
     input  logic               [    HANDLE_W-1:0] handle_index,
     input  logic                                  action_corrected,
     input  logic                                  action_uncorrectable,
+    input  logic                                  lookup_uncorrectable,
     input  logic               [      SLOT_W-1:0] action_slot,
     input  logic                                  action_region_known,
     input  logic               [    REGION_W-1:0] action_region,
@@ -32,7 +33,7 @@ module atc_shadow_report
 
   // A tally at or above half its range holds new reads until it drains
   localparam int PENDING_W = 8;
-  localparam int INCREMENT_W = $clog2(WORD_COUNT + 3);
+  localparam int INCREMENT_W = $clog2(WORD_COUNT + 4);
   localparam int SOURCE_COUNT = 3;
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
@@ -77,7 +78,7 @@ module atc_shadow_report
   always_comb begin
     corrected_increment = INCREMENT_W'(handle_corrected) + INCREMENT_W'(action_corrected);
     uncorrectable_increment = INCREMENT_W'(handle_uncorrectable) +
-        INCREMENT_W'(action_uncorrectable);
+        INCREMENT_W'(action_uncorrectable) + INCREMENT_W'(lookup_uncorrectable);
     for (int word = 0; word < WORD_COUNT; word++) begin
       corrected_increment += INCREMENT_W'(entry_corrected[word]);
       uncorrectable_increment += INCREMENT_W'(entry_uncorrectable[word]);

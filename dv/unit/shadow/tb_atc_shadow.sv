@@ -1291,14 +1291,14 @@ module tb_atc_shadow;
                    records_seen[0].slot == 12'(400) && !records_seen[0].region_valid,
         "handle fault record");
 
-    $display("shadow: double-bit error in the action bank is flagged, not recorded");
+    $display("shadow: double-bit error in the action bank is flagged and counted, not recorded");
     clear_tallies();
     action_op(1'b1, 1'b0, 500);
     flip_action(500, 3, 30);
     action_op(1'b0, 1'b1, 500);
     wait_cycles(12);
-    check_true(uncorrectable_seen == 0 && records_seen.size() == 0 && degrade_seen == '0,
-               "action bank loss is reported by the lookup unit");
+    check_true(uncorrectable_seen == 1 && records_seen.size() == 0 && degrade_seen == '0,
+               "action bank loss is counted here and recorded by the lookup unit");
 
     $display("shadow: rewriting a poisoned word clears it");
     clear_tallies();
