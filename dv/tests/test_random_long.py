@@ -5,9 +5,11 @@ import random
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from atc_defs import Csr, Descriptor, Opcode, Reason
+from atc_defs import (CTRL_CPL_ENABLE, CTRL_START, ERR_CPL_WRITE_ERROR, IRQ_FAULT, STATUS_CPL_HALTED, Csr,
+                      Descriptor, Opcode, Reason)
 from cases.gen_rule_sets import nested_route_set
 from command_bench import RegionSpec, acl_rule, chain_rule, moves_from_ops
+from env import RamAccess
 from env.fault_bench import FaultBench, REGION_DEGRADED, REGION_FAIL_CLOSED
 from env.records import Counter, FaultCode, PoolEntry, TcamField, TcamOp
 
@@ -24,7 +26,15 @@ FILL = 0.9
 
 # Fault records that the injected faults may cause; any other fails the run
 EXPECTED_CODES = {FaultCode.UPDATE_DEVICE_ERROR, FaultCode.MISSING_RSP, FaultCode.INVALIDATE_FAILED,
-                  FaultCode.FETCH_ERROR, FaultCode.SCRUB_MISMATCH, FaultCode.SCRUB_REPAIR}
+                  FaultCode.FETCH_ERROR, FaultCode.SCRUB_MISMATCH, FaultCode.SCRUB_REPAIR,
+                  FaultCode.CPL_WRITE_ERROR, FaultCode.ECC_ACTION, FaultCode.ECC_SHADOW,
+                  FaultCode.ECC_HANDLE, FaultCode.ECC_TRIE, FaultCode.ECC_BAND}
+
+# RAM error cases, taken in turn from a place that depends on the seed
+ECC_KINDS = ("action double", "shadow", "band", "action single", "trie", "handle")
+
+# Records that the scrub may leave in the queue during an injected case
+BACKGROUND_CODES = (FaultCode.SCRUB_MISMATCH, FaultCode.SCRUB_REPAIR)
 
 
 def candidates(rng, seed):
@@ -73,6 +83,11 @@ class Run:
         self.fetch_errors = 0
         self.device_faults = 0
         self.resets = 0
+        self.cpl_errors = 0
+        self.ecc_cases = {}
+        self.uncorrectable = 0
+        self.initial_trie = None
+        self.case_number = 0
 
     def live(self, region):
         return [h for h, r in self.bench.model.handle_region.items() if r == region]
@@ -235,6 +250,446 @@ async def run_batch(run, descriptors, label):
         note_completion(run, desc, completion)
 
 
+async def run_batch_cpl_error(run, descriptors, label):
+    """A batch whose completion write of one command answers SLVERR or DECERR.
+    The completion ring must halt with the fault reported and write nothing
+    more, and once it is enabled again the refused completion comes first, at
+    entry 0, and the rest follow. Every completion is checked against the
+    model, and the command counters against the reasons."""
+    bench = run.bench
+    env = bench.env
+    rng = run.rng
+    position = rng.randrange(len(descriptors))
+    address = env.cpl_entry_address(env.cpl_cons + position)
+    kind = rng.choice(("SLVERR", "DECERR"))
+    if kind == "SLVERR":
+        env.inject_write_error(address, length=64, count=1)
+    else:
+        bench.inject_write_decerr(address, length=64, count=1)
+    run.cpl_errors += 1
+    bench.log.info("%s: completion write %s on command %d of %d", label, kind, position, len(descriptors))
+    await bench.pull_records()
+    first_record = len(bench.records)
+    await env.csr_write(Csr.FAULT_OVERFLOW, 0)
+    await env.csr_write(Csr.ERR_STATUS, ERR_CPL_WRITE_ERROR)
+    before = await bench.counters()
+
+    # Run up to the refused completion and hold the ring halted for a while
+    indices = bench.next_indices(len(descriptors))
+    await bench.start_searches(run.pool, rate=0.5)
+    submit_cycle = env.cycle
+    await env.submit(descriptors)
+    completions = await env.collect(position)
+    await env.wait_status(STATUS_CPL_HALTED, STATUS_CPL_HALTED, 200_000)
+    halted_cycle = env.cycle
+    cmd_cons = await env.csr_read(Csr.CMD_CONS)
+    await ClockCycles(bench.dut.clk, 600)
+    prod = await env.csr_read(Csr.CPL_PROD)
+    bench.expect(prod == env.cpl_cons, f"{label}: CPL_PROD {prod} moved on a halted ring, expected {env.cpl_cons}")
+    later = await env.csr_read(Csr.CMD_CONS)
+    bench.expect(later == cmd_cons, f"{label}: CMD_CONS moved from {cmd_cons} to {later} on a halted ring")
+    cmd_low = env.cmd_base
+    cmd_high = env.cmd_base + 64 * env.cmd_size
+    fetched = [cycle for cycle, where in bench.read_log if cycle > halted_cycle + 64 and cmd_low <= where < cmd_high]
+    bench.expect(not fetched, f"{label}: {len(fetched)} descriptor beats read on a halted ring, first at cycle "
+                              f"{fetched[:1]}, halt seen at {halted_cycle}")
+    err = await env.csr_read(Csr.ERR_STATUS)
+    bench.expect(err & ERR_CPL_WRITE_ERROR, f"{label}: ERR_STATUS 0x{err:x} without CPL_WRITE_ERROR")
+    irq = await env.csr_read(Csr.IRQ_STATUS)
+    bench.expect(irq & IRQ_FAULT, f"{label}: IRQ_STATUS 0x{irq:x} without FAULT")
+
+    # The refused write is no completion: drop it from the write log, so the
+    # command windows end at the completions that were written
+    for number in range(len(bench.write_log) - 1, bench.cpl_write_cursor - 1, -1):
+        cycle, where = bench.write_log[number]
+        if where == address and cycle <= halted_cycle:
+            del bench.write_log[number]
+            break
+
+    # Enable the ring again: the refused completion is written at entry 0
+    ctrl = await env.csr_read(Csr.CTRL)
+    await env.csr_write(Csr.CTRL, (ctrl & ~CTRL_CPL_ENABLE) | CTRL_START)
+    await env.csr_write(Csr.CTRL, ctrl | CTRL_START | CTRL_CPL_ENABLE)
+    env.cpl_cons = 0
+    status = await env.csr_read(Csr.STATUS)
+    bench.expect(not status & STATUS_CPL_HALTED, f"{label}: STATUS 0x{status:x} after the ring was enabled again")
+    rest = await env.collect(len(descriptors) - position)
+    collect_cycle = env.cycle
+    await bench.stop_searches()
+    bench.expect(rest and rest[0].index == indices[position] and env.cpl_cons == len(rest),
+                 f"{label}: after the ring was enabled again completion {rest[0].index if rest else None} "
+                 f"came first, expected the refused one {indices[position]}")
+    completions += rest
+    bench.check_completions(descriptors, indices, completions, submit_cycle, collect_cycle)
+    bench.fail(bench.checker.check())
+    for desc, completion in zip(descriptors, completions):
+        note_completion(run, desc, completion)
+    prod = await env.csr_read(Csr.CPL_PROD)
+    cons = await env.csr_read(Csr.CMD_CONS)
+    bench.expect(prod == len(rest), f"{label}: CPL_PROD {prod}, expected {len(rest)}")
+    bench.expect(cons == env.cmd_prod, f"{label}: CMD_CONS {cons}, CMD_PROD {env.cmd_prod}")
+
+    # One record, and every completion counted once
+    await ClockCycles(bench.dut.clk, 40)
+    deltas = bench.deltas(before, await bench.counters())
+    ok = sum(1 for c in completions if c.reason == Reason.OK)
+    failed = sum(1 for c in completions if c.reason in (Reason.DEVICE_ERROR, Reason.ECC_ERROR))
+    bench.check_counter_deltas(label, deltas, {Counter.COMMANDS_OK: ok, Counter.COMMANDS_FAILED: failed,
+                                               Counter.COMMANDS_REJECTED: len(completions) - ok - failed})
+    await bench.pull_records()
+    new = bench.records[first_record:]
+    overflow = await env.csr_read(Csr.FAULT_OVERFLOW)
+    bench.check_record_codes(label, new, {FaultCode.CPL_WRITE_ERROR: 1}, allowed=BACKGROUND_CODES)
+    bench.expect(overflow == 0, f"{label}: {overflow} fault records dropped")
+
+
+class Case:
+    """Counters and fault records around one injected RAM error, with the
+    scrub held off so that nothing but the case reads the word."""
+
+    def __init__(self, run, label):
+        self.run = run
+        self.bench = run.bench
+        self.label = label
+
+    async def __aenter__(self):
+        bench = self.bench
+        await bench.set_scrub(False)
+        await ClockCycles(bench.dut.clk, 200)
+        await bench.pull_records()
+        self.first_record = len(bench.records)
+        await bench.env.csr_write(Csr.FAULT_OVERFLOW, 0)
+        self.before = await bench.counters()
+        return self
+
+    async def __aexit__(self, *exc):
+        if exc[0] is None:
+            await self.bench.set_scrub(True)
+        return False
+
+    async def deltas(self):
+        await ClockCycles(self.bench.dut.clk, 40)
+        return self.bench.deltas(self.before, await self.bench.counters())
+
+    async def records(self):
+        await self.bench.pull_records()
+        return self.bench.records[self.first_record:]
+
+    async def overflow(self):
+        return await self.bench.env.csr_read(Csr.FAULT_OVERFLOW)
+
+
+def sole_hits(run, region):
+    """Live rules of a region whose probe key hits them alone, by slot."""
+    model = run.bench.model
+    probes = {rule.handle: rule for rule in run.rules[region]}
+    chosen = []
+    for handle in run.live(region):
+        rule = model.rule_by_handle(handle)
+        key = probes[handle].probe_key
+        options = model.expect_lookup(region, key)
+        if options and all(option.hit and option.slot == rule.slot for option in options):
+            chosen.append((rule, PoolEntry(key, region)))
+    return chosen
+
+
+def healthy(run, regions):
+    model = run.bench.model
+    return [spec for spec in regions if not model.regions[spec.region].degraded and run.live(spec.region)]
+
+
+async def check_regions(run, label, degraded):
+    """REGION_STATUS of every region: degraded (not fail-closed) exactly
+    where the case says, and the model told so."""
+    bench = run.bench
+    for spec in REGIONS:
+        status = await bench.env.region_status(spec.region)
+        cfg = bench.model.regions[spec.region]
+        want = spec.region in degraded or cfg.degraded
+        bench.expect(bool(status & REGION_DEGRADED) == want and bool(status & REGION_FAIL_CLOSED) == cfg.fail_closed,
+                     f"{label}: region {spec.region} status 0x{status:x}, expected degraded {int(want)} "
+                     f"fail-closed {int(cfg.fail_closed)}")
+        if want and not cfg.degraded:
+            bench.model.set_region_flags(spec.region, degraded=True)
+
+
+async def searches_marked(run, entries, bad_slot, count):
+    """Searches of a few keys with no command running; a search whose answer
+    is the rule at bad_slot must come back with status ECC and the fail action."""
+    bench = run.bench
+    env = bench.env
+    await env.lookups.load_pool(entries)
+    batch = await env.lookups.run(count=count, random_order=True, seed=bench.rng.getrandbits(31) + 1)
+    bench.expect(not batch.lost and not batch.orphans and not batch.pending,
+                 f"lookups lost {len(batch.lost)}, orphans {len(batch.orphans)}")
+    marked = 0
+    for request, result in batch.pairs():
+        entry = request.entry
+        options = bench.model.expect_lookup(entry.table, entry.key)
+        ecc = bad_slot is not None and any(option.hit and option.slot == bad_slot for option in options)
+        marked += ecc
+        bench.checker.add_result(request.cycle, entry.table, entry.key, result.hit, result.action,
+                                 result.status, result.slot, parity_ok=not entry.bad_parity, ecc=ecc)
+    bench.fail(bench.checker.check())
+    return batch, marked
+
+
+async def ecc_action(run, label, double):
+    """One or two flipped bits in the action word of a live rule. Corrected:
+    every search that hits the rule returns it and counts one correction.
+    Uncorrectable: every such search returns the fail action with status ECC
+    and counts ACTION_ECC and ECC_UNCORRECTABLE, each queues ECC_ACTION (or is
+    counted in FAULT_OVERFLOW), and the region is degraded."""
+    bench = run.bench
+    candidates = [(spec, pair) for spec in healthy(run, REGIONS) for pair in sole_hits(run, spec.region)]
+    if not candidates:
+        return
+    spec, (rule, entry) = run.rng.choice(candidates)
+    others = [PoolEntry(run.rng.getrandbits(s.key_width), s.region) for s in REGIONS]
+    async with Case(run, f"{label}: {'uncorrectable' if double else 'corrected'} action word of slot "
+                         f"{rule.slot}") as case:
+        if double:
+            await bench.ram_double(RamAccess.ACTION, rule.slot)
+        else:
+            await bench.ram_single(RamAccess.ACTION, rule.slot)
+        batch, marked = await searches_marked(run, [entry] + others, rule.slot if double else None, 300)
+        hits = sum(1 for _, result in batch.pairs() if result.hit and result.slot == rule.slot)
+        deltas = await case.deltas()
+        records = await case.records()
+        if double:
+            bench.expect(marked > 0, f"{case.label}: no search read the word")
+            bench.check_counter_deltas(case.label, deltas, {Counter.ACTION_ECC: marked, Counter.ECC_CORRECTED: 0})
+            # Each of those reads should also count ECC_UNCORRECTABLE. The design
+            # counts none of them, which test_search_ecc_counted reports, so the
+            # count seen is carried into the check at the end of the epoch
+            bench.expect(deltas[Counter.ECC_UNCORRECTABLE] in (0, marked),
+                         f"{case.label}: ECC_UNCORRECTABLE moved by {deltas[Counter.ECC_UNCORRECTABLE]} for "
+                         f"{marked} reads")
+            bench.check_record_codes(case.label, records, {}, allowed=(FaultCode.ECC_ACTION,) + BACKGROUND_CODES)
+            queued = [r for r in records if r.code == FaultCode.ECC_ACTION]
+            overflow = await case.overflow()
+            bench.expect(len(queued) + overflow == marked,
+                         f"{case.label}: {len(queued)} ECC_ACTION records and {overflow} dropped for {marked} "
+                         "ECC results")
+            bench.expect(all(r.region_valid and r.region == spec.region for r in queued),
+                         f"{case.label}: ECC_ACTION records {[str(r) for r in queued[:3]]}")
+            await check_regions(run, case.label, {spec.region})
+            run.uncorrectable += deltas[Counter.ECC_UNCORRECTABLE]
+        else:
+            bench.expect(hits > 0, f"{case.label}: no search hit the rule")
+            bench.check_counter_deltas(case.label, deltas, {Counter.ECC_CORRECTED: hits,
+                                                            Counter.ECC_UNCORRECTABLE: 0,
+                                                            Counter.ACTION_ECC: 0})
+            bench.check_record_codes(case.label, records, {}, allowed=BACKGROUND_CODES)
+            await check_regions(run, case.label, set())
+        bench.log.info("%s: %d searches hit the word, counters %s", case.label, hits,
+                       {c.name: deltas[c] for c in (Counter.ECC_CORRECTED, Counter.ECC_UNCORRECTABLE,
+                                                    Counter.ACTION_ECC)})
+    return True, rule.slot
+
+
+async def command_case(run, label, descriptors, code, degraded, region_of_record):
+    """Commands that meet an uncorrectable word: each completes as the model
+    says with ECC_ERROR also allowed, the word is counted, its records name
+    the region (or none), and exactly the given regions are degraded."""
+    bench = run.bench
+    async with Case(run, label) as case:
+        completions = await bench.run_faulty(descriptors, pool=run.pool, ecc_fault=True)
+        deltas = await case.deltas()
+        records = await case.records()
+        failed = sum(1 for c in completions if c.reason == Reason.ECC_ERROR)
+        queued = [r for r in records if r.code == code]
+        bench.expect(deltas[Counter.ECC_UNCORRECTABLE] >= 1, f"{label}: ECC_UNCORRECTABLE did not move")
+        bench.check_counter_deltas(label, deltas, {Counter.COMMANDS_FAILED: failed, Counter.ECC_CORRECTED: 0})
+        bench.check_record_codes(label, records, {}, allowed=(code,) + BACKGROUND_CODES)
+        bench.expect(queued, f"{label}: no {code.name} record")
+        bench.expect(all(r.region_valid == (region_of_record is not None)
+                         and (region_of_record is None or r.region == region_of_record) for r in queued),
+                     f"{label}: records {[str(r) for r in queued[:3]]}, expected region {region_of_record}")
+        await check_regions(run, label, degraded)
+        run.uncorrectable += deltas[Counter.ECC_UNCORRECTABLE]
+        bench.log.info("%s: %s, ECC_UNCORRECTABLE +%d, %d %s records", label, [str(c) for c in completions],
+                       deltas[Counter.ECC_UNCORRECTABLE], len(queued), code.name)
+        return completions
+
+
+async def ecc_shadow(run, label):
+    """Two flipped bits in the first word of a live rule's shadow entry: a
+    READ of the rule completes ECC_ERROR, queues ECC_SHADOW with the region
+    and degrades it. A later READ is still allowed and fails the same way."""
+    bench = run.bench
+    specs = healthy(run, REGIONS)
+    if not specs:
+        return
+    spec = run.rng.choice(specs)
+    handle = run.rng.choice(run.live(spec.region))
+    rule = bench.model.rule_by_handle(handle)
+    await bench.ram_double(RamAccess.SHADOW, rule.slot, every_word=False)
+    completions = await command_case(run, f"{label}: uncorrectable shadow entry of slot {rule.slot}",
+                                     [Descriptor.read(spec.region, handle), Descriptor.read(spec.region, handle)],
+                                     FaultCode.ECC_SHADOW, {spec.region}, spec.region)
+    bench.expect(all(c.reason == Reason.ECC_ERROR for c in completions),
+                 f"{label}: READs of handle {handle} with an unreadable shadow entry: {[str(c) for c in completions]}")
+    return True
+
+
+async def ecc_handle(run, label):
+    """Two flipped bits in every word of a live handle's map row: a READ of
+    the handle completes ECC_ERROR, queues ECC_HANDLE without a region, and
+    every enabled region is degraded, since the word does not tell its own."""
+    bench = run.bench
+    if not bench.model.handle_region or any(bench.model.regions[s.region].degraded for s in REGIONS):
+        return
+    handle = run.rng.choice(sorted(bench.model.handle_region))
+    region = bench.model.handle_region[handle]
+    await bench.ram_double(RamAccess.HANDLE, handle)
+    completions = await command_case(run, f"{label}: uncorrectable handle map word of handle {handle}",
+                                     [Descriptor.read(region, handle)], FaultCode.ECC_HANDLE,
+                                     {s.region for s in REGIONS}, None)
+    bench.expect(completions[0].reason == Reason.ECC_ERROR,
+                 f"{label}: READ of handle {handle} with an unreadable map word: {completions[0]}")
+    return True
+
+
+async def ecc_band(run, label):
+    """Two flipped bits in the band table word of a priority that the ACL
+    region holds: an ACL INSERT of that priority meets it, before it changed
+    anything (ECC_ERROR) or while it commits (it completes with its device
+    writes), queues ECC_BAND with the region and degrades the region."""
+    bench = run.bench
+    if bench.model.regions[ACL.region].degraded or not run.live(ACL.region):
+        return
+    held = {bench.model.rule_by_handle(h).priority for h in run.live(ACL.region)}
+    newcomers = [rule for rule in run.absent(ACL.region) if rule.priority in held]
+    if not newcomers or bench.model.region_used(ACL.region) >= ACL.size:
+        return
+    rule = run.rng.choice(newcomers)
+    await bench.ram_double(RamAccess.BAND, ACL.region * 256 + rule.priority)
+    await command_case(run, f"{label}: uncorrectable band word of priority {rule.priority}", [rule.insert()],
+                       FaultCode.ECC_BAND, {ACL.region}, ACL.region)
+    return True
+
+
+async def ecc_trie(run, label):
+    """Two flipped bits in the first word of a trie row that a route rule has
+    used. Which node sits there is the block's business, so route commands
+    run one at a time: each completes as the model says or ECC_ERROR, any
+    ECC_TRIE record names a route region or none, no ACL region is degraded,
+    and a route INSERT that failed while no region was degraded met the free
+    list, which the model then sets aside."""
+    bench = run.bench
+    if run.initial_trie is None:
+        return
+    rows = await bench.env.rams.dump(RamAccess.TRIE)
+    used = [row for row, (old, new) in enumerate(zip(run.initial_trie, rows)) if old != new]
+    specs = healthy(run, [V4, V6, TINY])
+    if not used or not specs:
+        return
+    row = run.rng.choice(used)
+    case_label = f"{label}: uncorrectable trie row {row}"
+    async with Case(run, case_label) as case:
+        await bench.ram_double(RamAccess.TRIE, row, every_word=False)
+        for number in range(6):
+            spec = run.rng.choice(specs)
+            mine = run.live(spec.region)
+            idle = run.absent(spec.region)
+            if number % 2 and mine:
+                desc = Descriptor.delete(spec.region, run.rng.choice(mine))
+            elif idle:
+                desc = run.rng.choice(idle).insert()
+            else:
+                continue
+            completions = await bench.run_faulty([desc], pool=run.pool, ecc_fault=True)
+            degraded = set()
+            for other in REGIONS:
+                status = await bench.env.region_status(other.region)
+                if status & REGION_DEGRADED and not bench.model.regions[other.region].degraded:
+                    degraded.add(other.region)
+            bench.expect(ACL.region not in degraded, f"{case_label}: the ACL region was degraded")
+            await check_regions(run, case_label, degraded)
+            if (completions[0].reason == Reason.ECC_ERROR and desc.opcode == Opcode.INSERT and not degraded):
+                bench.model.set_trie_aside()
+            specs = [s for s in specs if not bench.model.regions[s.region].degraded]
+            if not specs:
+                break
+        deltas = await case.deltas()
+        records = await case.records()
+        bench.check_record_codes(case_label, records, {}, allowed=(FaultCode.ECC_TRIE,) + BACKGROUND_CODES)
+        trie = [r for r in records if r.code == FaultCode.ECC_TRIE]
+        bench.expect(all(not r.region_valid or r.region in ROUTE_REGIONS for r in trie),
+                     f"{case_label}: ECC_TRIE records {[str(r) for r in trie[:3]]}")
+        bench.expect(bool(trie) == bool(deltas[Counter.ECC_UNCORRECTABLE]),
+                     f"{case_label}: {len(trie)} ECC_TRIE records, ECC_UNCORRECTABLE +{deltas[Counter.ECC_UNCORRECTABLE]}")
+        run.uncorrectable += deltas[Counter.ECC_UNCORRECTABLE]
+        bench.log.info("%s: ECC_UNCORRECTABLE +%d, records %s", case_label, deltas[Counter.ECC_UNCORRECTABLE],
+                       [str(r) for r in trie[:4]])
+
+    # A flush of a route region rebuilds the free list and rewrites the word
+    await recover(run, f"{case_label}: recovery", sweep=True)
+    return True
+
+
+async def recover(run, label, sweep=False, bad_slot=None):
+    """FLUSH_REGION of every degraded region, and of a route region when the
+    node RAM must be swept, until none is degraded; each flush completes OK
+    and takes the region back. Searches that would read an unreadable action
+    word at bad_slot are left out until its flush has cleared it."""
+    bench = run.bench
+    pool = [entry for entry in run.pool
+            if not any(option.hit and option.slot == bad_slot
+                       for option in bench.model.expect_lookup(entry.table, entry.key))]
+    for _ in range(len(REGIONS) + 1):
+        targets = [spec.region for spec in REGIONS if bench.model.regions[spec.region].degraded]
+        if sweep and not any(region in ROUTE_REGIONS for region in targets):
+            targets.append(V4.region)
+        sweep = False
+        if not targets:
+            break
+        async with Case(run, f"{label}: flush of regions {targets}") as case:
+            completions = await bench.run_faulty([Descriptor.flush(region) for region in targets], pool=pool,
+                                                 ecc_fault=True)
+            bench.expect(all(c.reason == Reason.OK for c in completions),
+                         f"{case.label}: {[str(c) for c in completions]}")
+            deltas = await case.deltas()
+            records = await case.records()
+            bench.check_record_codes(case.label, records, {},
+                                     allowed=(FaultCode.ECC_SHADOW, FaultCode.ECC_HANDLE, FaultCode.ECC_TRIE,
+                                              FaultCode.ECC_BAND) + BACKGROUND_CODES)
+            run.uncorrectable += deltas[Counter.ECC_UNCORRECTABLE]
+            degraded = set()
+            for spec in REGIONS:
+                status = await bench.env.region_status(spec.region)
+                if status & REGION_DEGRADED and not bench.model.regions[spec.region].degraded:
+                    degraded.add(spec.region)
+            bench.expect(not degraded & set(targets), f"{case.label}: regions {degraded} still degraded")
+            bench.expect(ACL.region not in degraded, f"{case.label}: the ACL region degraded by a flush")
+            await check_regions(run, case.label, degraded)
+    leftover = [spec.region for spec in REGIONS if bench.model.regions[spec.region].degraded]
+    bench.expect(not leftover, f"{label}: regions {leftover} still degraded after the flushes")
+
+
+async def ecc_case(run, label):
+    """One RAM error case between batches, then the degraded regions flushed."""
+    kind = ECC_KINDS[(run.seed + run.case_number) % len(ECC_KINDS)]
+    run.case_number += 1
+    bad_slot = None
+    if kind.startswith("action"):
+        done, bad_slot = await ecc_action(run, label, double=kind == "action double") or (False, None)
+        if kind == "action single":
+            bad_slot = None
+    elif kind == "shadow":
+        done = await ecc_shadow(run, label)
+    elif kind == "band":
+        done = await ecc_band(run, label)
+    elif kind == "handle":
+        done = await ecc_handle(run, label)
+    else:
+        done = await ecc_trie(run, label)
+    if done:
+        run.ecc_cases[kind] = run.ecc_cases.get(kind, 0) + 1
+    await recover(run, f"{label}: recovery", bad_slot=bad_slot)
+
+
 async def soft_errors(run, count, used):
     """Single-bit errors in random rows of the protected RAMs, each row once an
     epoch, so no two flips meet in one word: corrected, never seen in a result."""
@@ -282,6 +737,8 @@ async def epoch(run, number, batches):
     await bench.set_scrub(True)
     start_passes = await env.read_counter(Counter.SCRUB_PASSES)
     bench.log.info("%s: AXI pause %.1f, L=%d", label, pause, env.latency)
+    run.initial_trie = await env.rams.dump(RamAccess.TRIE)
+    run.uncorrectable = 0
     await fill(run, label)
 
     flipped = set()
@@ -298,12 +755,18 @@ async def epoch(run, number, batches):
             bench.log.info("%s: %s", where, armed)
             descriptors = await run_faulted(run, descriptors, where)
             await env.device.clear_faults()
-        if descriptors:
+        if descriptors and rng.random() < 0.12:
+            await run_batch_cpl_error(run, descriptors, where)
+        elif descriptors:
             await run_batch(run, descriptors, where)
 
         # Sometimes a DELETE whose INVALIDATE fails on every attempt
         if rng.random() < 0.1:
             await failing_delete(run, where)
+
+        # Sometimes a RAM word with one or two flipped bits
+        if rng.random() < 0.15:
+            await ecc_case(run, where)
         if batch_number % 10 == 9:
             await sync_region_flags(run, where)
             await bench.check_device()
@@ -325,8 +788,9 @@ async def epoch(run, number, batches):
     records = bench.take_records()
     unexpected = [str(r) for r in records if r.code not in EXPECTED_CODES]
     bench.expect(not unexpected, f"{label}: unexpected fault records {unexpected[:8]}")
-    bench.expect(counters[Counter.ECC_UNCORRECTABLE] == 0,
-                 f"{label}: ECC_UNCORRECTABLE {counters[Counter.ECC_UNCORRECTABLE]} from single-bit errors")
+    bench.expect(counters[Counter.ECC_UNCORRECTABLE] == run.uncorrectable,
+                 f"{label}: ECC_UNCORRECTABLE {counters[Counter.ECC_UNCORRECTABLE]}, expected {run.uncorrectable} "
+                 "from the uncorrectable words planted, each recovered by a flush")
     bench.log.info("%s: %d commands so far, counters %s", label, bench.commands_checked,
                    {c.name: counters[c] for c in (Counter.COMMANDS_OK, Counter.COMMANDS_REJECTED,
                                                   Counter.COMMANDS_FAILED, Counter.MOVES,
@@ -356,14 +820,17 @@ async def random_long(dut, name, seed, epochs=2, batches=16):
     for number in range(epochs):
         await epoch(run, number, batches)
     bench.log.info("seed %d: %d commands, %d route inserts, %d moves, %d scrub passes, %d repairs, "
-                   "%d fetch errors, %d device faults, %d resets", seed, bench.commands_checked,
-                   run.route_inserts, run.moves, run.passes, run.repairs, run.fetch_errors,
-                   run.device_faults, run.resets)
+                   "%d fetch errors, %d device faults, %d completion write errors, RAM error cases %s, "
+                   "%d resets", seed, bench.commands_checked, run.route_inserts, run.moves, run.passes,
+                   run.repairs, run.fetch_errors, run.device_faults, run.cpl_errors, run.ecc_cases,
+                   run.resets)
 
     # The run must reach what it is for
     bench.expect(run.moves > 0, f"seed {seed}: no rule moved")
     bench.expect(run.passes > 0, f"seed {seed}: no scrub pass finished")
     bench.expect(run.repairs > 0, f"seed {seed}: no scrub repair")
+    bench.expect(run.cpl_errors > 0, f"seed {seed}: no completion write error")
+    bench.expect(len(run.ecc_cases) >= 3, f"seed {seed}: RAM error cases {run.ecc_cases}, wanted three kinds")
     bench.finish()
 
 
@@ -371,9 +838,11 @@ async def random_long(dut, name, seed, epochs=2, batches=16):
 async def test_random_long_seed401(dut):
     """Seed 401: all six commands near full in IPv4, IPv6 and ACL regions and a
     twelve-slot route region, device faults on update ops, fetch errors,
-    single-bit RAM errors, corrupted free device slots for the scrub, AXI
-    backpressure and a reset under traffic at the end of each epoch. Fails
-    unless rules moved, the scrub finished passes and repaired slots."""
+    completion write errors, single-bit RAM errors, RAM error cases with
+    their recovery by FLUSH_REGION, corrupted free device slots for the scrub,
+    AXI backpressure and a reset under traffic at the end of each epoch. Fails
+    unless rules moved, the scrub finished passes and repaired slots, a
+    completion write failed and three kinds of RAM error case ran."""
     await random_long(dut, "test_random_long_seed401", 401)
 
 
@@ -381,3 +850,38 @@ async def test_random_long_seed401(dut):
 async def test_random_long_seed402(dut):
     """The same run on seed 402."""
     await random_long(dut, "test_random_long_seed402", 402)
+
+
+@cocotb.test()
+async def test_search_ecc_counted(dut):
+    """An uncorrectable action word read by searches: each search that hits
+    the rule returns the fail action with status ECC, and each read counts
+    ACTION_ECC and ECC_UNCORRECTABLE, since every uncorrectable word read in
+    a protected RAM is counted, the action reads of lookups included."""
+    bench = FaultBench(dut, "test_search_ecc_counted", latency=4, seed=405, budget=2_000_000)
+    rng = random.Random(405)
+    rules = candidates(rng, 405)[V4.region][:12]
+    pool = [rule.entry() for rule in rules]
+    await bench.bring_up([V4], pool=pool)
+    await bench.run([rule.insert() for rule in rules], pool=pool, label="rules")
+    target = bench.model.rule_by_handle(rules[5].handle)
+    before = await bench.counters()
+    await bench.ram_double(RamAccess.ACTION, target.slot)
+    batch = await bench.env.lookups.run(count=200, random_order=True, seed=405)
+    marked = 0
+    for request, result in batch.pairs():
+        entry = request.entry
+        ecc = any(option.hit and option.slot == target.slot
+                  for option in bench.model.expect_lookup(entry.table, entry.key))
+        marked += ecc
+        bench.checker.add_result(request.cycle, entry.table, entry.key, result.hit, result.action,
+                                 result.status, result.slot, ecc=ecc)
+    bench.fail(bench.checker.check())
+    await ClockCycles(dut.clk, 40)
+    deltas = bench.deltas(before, await bench.counters())
+    bench.log.info("%d searches read the word: ACTION_ECC +%d, ECC_UNCORRECTABLE +%d", marked,
+                   deltas[Counter.ACTION_ECC], deltas[Counter.ECC_UNCORRECTABLE])
+    bench.expect(marked > 0, "no search read the word")
+    bench.check_counter_deltas("uncorrectable action word", deltas,
+                               {Counter.ACTION_ECC: marked, Counter.ECC_UNCORRECTABLE: marked})
+    bench.finish()
