@@ -949,6 +949,32 @@ ECC_UNCORRECTABLE stays 0. Each epoch ends with a reset under traffic and an
 ID read in the first access after it. A seed fails unless rules moved, a
 scrub pass finished and a repair happened.
 
+In about one batch in eight the completion write of one command answers
+SLVERR or DECERR. The completion ring must halt with STATUS.CPL_HALTED,
+ERR_STATUS.CPL_WRITE_ERROR, IRQ_STATUS.FAULT and one CPL_WRITE_ERROR record,
+and CPL_PROD, CMD_CONS and the descriptor fetches must stand still while it is
+halted. After the ring is disabled and enabled again, the refused completion
+must come first at entry 0, every completion must match the model, and
+COMMANDS_OK, COMMANDS_REJECTED and COMMANDS_FAILED must each move by the
+number of completions with their reasons.
+
+After about one batch in seven a RAM error case runs with the scrub held off,
+the kinds taken in turn: an uncorrectable action word of a live rule
+(status ECC with the fail action for exactly the searches that hit it,
+ACTION_ECC exact, one ECC_ACTION record per result or FAULT_OVERFLOW, region
+degraded), a corrected action word (results unchanged, ECC_CORRECTED exact
+per hit), an uncorrectable shadow entry word met by two READs (ECC_ERROR,
+ECC_SHADOW records naming the region, region degraded and not fail-closed),
+an uncorrectable band word met by an ACL INSERT (OK or ECC_ERROR, ECC_BAND
+naming the region, region degraded), an uncorrectable handle map word met by
+a READ (ECC_ERROR, ECC_HANDLE without a region, every region degraded) and an
+uncorrectable word in a trie row that a rule has used, met or not by route
+commands run one at a time. Each degraded region is then recovered by
+FLUSH_REGION, which must complete OK and clear DEGRADED. At the end of an
+epoch ECC_UNCORRECTABLE must equal the sum counted in the cases, so no bad
+word survives its recovery. A seed fails unless a completion write failed
+and three kinds of RAM error case ran.
+
 .. list-table::
    :header-rows: 1
 
@@ -972,6 +998,42 @@ scrub pass finished and a repair happened.
      - 404, L = 7
      - 1, 2, 3, 4, 5, 6
      - R6
+   * - test_search_ecc_counted
+     - 405, L = 4: an uncorrectable action word read by 200 searches must
+       count ACTION_ECC and ECC_UNCORRECTABLE once per read
+     - 1
+     -
+
+Trie node free list
+-------------------
+
+``dv/tests/test_trie_wrap.py`` (``make top-test_trie_wrap``) brings the trie
+node free list round. A trial run of inserts and deletes with about 40 live
+route rules wrote the same 107 trie RAM rows over some 2,000 node allocations,
+so freed nodes are handed out again before unused ones, and such a run never
+reaches the rest of the list. The test therefore fills the whole node RAM at
+once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Invariants
+     - Review cases
+   * - test_trie_free_list_wrap
+     - At L = 2, an IPv4 route region of 3,072 slots and an IPv6 one of 1,024
+       are filled with 4,096 prefixes none of which holds another, so about
+       8,188 nodes are in use at once. Then 64 IPv4 rules are replaced, each
+       DELETE followed by an INSERT, so more than 8,192 nodes have been taken.
+       Both regions are flushed and rules come and go again. Searches run on a
+       tenth of the cycles (half at the end), every completion and search is
+       checked against the model, the device and USED at each stage, and every
+       live rule is read back at the end. Nodes are counted under a
+       path-compressed trie, and the test logs how many trie RAM rows were
+       written.
+     - 1, 2, 5
+     -
 
 Design review cases
 -------------------
