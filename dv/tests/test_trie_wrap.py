@@ -25,8 +25,7 @@ TURNOVER = 64
 LIVE_AFTER = 24
 CHURN_BATCHES = 2
 
-# Searches take few cycles while the table fills, since each costs the
-# device model a pass over every slot
+# Search rate while the table fills and turns over
 FILL_RATE = 0.1
 
 
