@@ -958,8 +958,8 @@ must come first at entry 0, every completion must match the model, and
 COMMANDS_OK, COMMANDS_REJECTED and COMMANDS_FAILED must each move by the
 number of completions with their reasons.
 
-After about one batch in seven a RAM error case runs with the scrub held off,
-the kinds taken in turn: an uncorrectable action word of a live rule
+After batches 2, 7 and 12 of each epoch a RAM error case runs with the scrub
+held off, the kinds taken in turn: an uncorrectable action word of a live rule
 (status ECC with the fail action for exactly the searches that hit it,
 ACTION_ECC exact, one ECC_ACTION record per result or FAULT_OVERFLOW, region
 degraded), a corrected action word (results unchanged, ECC_CORRECTED exact

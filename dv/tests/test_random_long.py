@@ -764,8 +764,8 @@ async def epoch(run, number, batches):
         if rng.random() < 0.1:
             await failing_delete(run, where)
 
-        # Sometimes a RAM word with one or two flipped bits
-        if rng.random() < 0.15:
+        # A RAM word with one or two flipped bits, three times an epoch
+        if batch_number % 5 == 2:
             await ecc_case(run, where)
         if batch_number % 10 == 9:
             await sync_region_flags(run, where)
