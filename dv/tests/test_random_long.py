@@ -164,7 +164,11 @@ async def run_faulted(run, descriptors, label):
         completions = await env.run_commands([desc])
         collect_cycle = env.cycle
         await bench.stop_searches()
-        ops = [op for op in env.device.read_ops() if op.op != TcamOp.READ]
+        # The scrub's repairs of corrupted free slots outside the regions run
+        # between these commands, and their INVALIDATEs are no moves
+        spec = next((spec for spec in REGIONS if spec.region == desc.table), None)
+        ops = [op for op in env.device.read_ops() if op.op != TcamOp.READ
+               and (spec is None or spec.base <= op.index < spec.base + spec.size)]
         bench.check_completions([desc], indices, completions, submit_cycle, collect_cycle,
                                 device_fault=True, moves_seen=moves_from_ops(ops))
         bench.fail(bench.checker.check())
