@@ -534,7 +534,7 @@ async def ecc_shadow(run, label):
                                      FaultCode.ECC_SHADOW, {spec.region}, spec.region)
     bench.expect(all(c.reason == Reason.ECC_ERROR for c in completions),
                  f"{label}: READs of handle {handle} with an unreadable shadow entry: {[str(c) for c in completions]}")
-    return True
+    return handle
 
 
 async def ecc_handle(run, label):
@@ -552,7 +552,7 @@ async def ecc_handle(run, label):
                                      {s.region for s in REGIONS}, None)
     bench.expect(completions[0].reason == Reason.ECC_ERROR,
                  f"{label}: READ of handle {handle} with an unreadable map word: {completions[0]}")
-    return True
+    return handle
 
 
 async def ecc_band(run, label):
@@ -677,21 +677,52 @@ async def ecc_case(run, label):
     kind = ECC_KINDS[(run.seed + run.case_number) % len(ECC_KINDS)]
     run.case_number += 1
     bad_slot = None
+    bad_handle = None
     if kind.startswith("action"):
-        done, bad_slot = await ecc_action(run, label, double=kind == "action double") or (False, None)
-        if kind == "action single":
-            bad_slot = None
-    elif kind == "shadow":
-        done = await ecc_shadow(run, label)
+        found = await ecc_action(run, label, double=kind == "action double")
+        done = found is not None
+        if kind == "action double" and done:
+            bad_slot = found[1]
+    elif kind in ("shadow", "handle"):
+        bad_handle = await (ecc_shadow(run, label) if kind == "shadow" else ecc_handle(run, label))
+        done = bad_handle is not None
     elif kind == "band":
         done = await ecc_band(run, label)
-    elif kind == "handle":
-        done = await ecc_handle(run, label)
     else:
         done = await ecc_trie(run, label)
     if done:
         run.ecc_cases[kind] = run.ecc_cases.get(kind, 0) + 1
+    await degraded_refusals(run, f"{label}: degraded regions", bad_slot, bad_handle)
     await recover(run, f"{label}: recovery", bad_slot=bad_slot)
+
+
+async def degraded_refusals(run, label, bad_slot, bad_handle):
+    """A degraded region refuses every command but READ and FLUSH_REGION:
+    a DELETE, a MODIFY_ACTION and an INSERT complete REGION_DEGRADED and a
+    READ of a rule whose words are good completes OK."""
+    bench = run.bench
+    model = bench.model
+    descriptors = []
+    for spec in REGIONS:
+        if not model.regions[spec.region].degraded:
+            continue
+        handles = [h for h in run.live(spec.region)
+                   if h != bad_handle and model.rule_by_handle(h).slot != bad_slot]
+        idle = run.absent(spec.region)
+        if not handles or not idle:
+            continue
+        handle = run.rng.choice(handles)
+        descriptors += [Descriptor.delete(spec.region, handle), Descriptor.modify(spec.region, handle, 0x12345678),
+                        run.rng.choice(idle).insert(), Descriptor.read(spec.region, handle)]
+    if not descriptors:
+        return
+    pool = [entry for entry in run.pool
+            if not any(option.hit and option.slot == bad_slot
+                       for option in model.expect_lookup(entry.table, entry.key))]
+    completions = await bench.run(descriptors, pool=pool, rate=0.5, label=label)
+    reasons = [Reason(c.reason).name for c in completions]
+    bench.expect(reasons == ["REGION_DEGRADED", "REGION_DEGRADED", "REGION_DEGRADED", "OK"] * (len(reasons) // 4),
+                 f"{label}: {reasons}")
 
 
 async def soft_errors(run, count, used):
