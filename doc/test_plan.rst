@@ -969,8 +969,10 @@ an uncorrectable band word met by an ACL INSERT (OK or ECC_ERROR, ECC_BAND
 naming the region, region degraded), an uncorrectable handle map word met by
 a READ (ECC_ERROR, ECC_HANDLE without a region, every region degraded) and an
 uncorrectable word in a trie row that a rule has used, met or not by route
-commands run one at a time. Each degraded region is then recovered by
-FLUSH_REGION, which must complete OK and clear DEGRADED. At the end of an
+commands run one at a time. Each degraded region must then refuse a DELETE,
+a MODIFY_ACTION and an INSERT with REGION_DEGRADED and answer a READ of a rule
+whose words are sound, and is recovered by FLUSH_REGION, which must complete
+OK and clear DEGRADED. At the end of an
 epoch ECC_UNCORRECTABLE must equal the sum counted in the cases, so no bad
 word survives its recovery. A seed fails unless a completion write failed
 and three kinds of RAM error case ran.
