@@ -986,8 +986,8 @@ SLVERR or DECERR on one descriptor beat.
 Single-bit errors go into random RAM rows, free device slots outside the
 regions are corrupted for the scrub to repair, AXI backpressure is 0, 0.3 or
 0.6, the scrub runs, and searches take half the cycles. The region flags must
-match the model, only the fault codes the faults can cause may appear, and
-ECC_UNCORRECTABLE stays 0. Each epoch ends with a reset under traffic and an
+match the model, and only the fault codes the faults can cause may appear.
+ECC_UNCORRECTABLE moves only in the RAM error cases below. Each epoch ends with a reset under traffic and an
 ID read in the first access after it. A seed fails unless rules moved, a
 scrub pass finished and a repair happened.
 
@@ -1003,7 +1003,7 @@ number of completions with their reasons.
 After batches 2, 7 and 12 of each epoch a RAM error case runs with the scrub
 held off, the kinds taken in turn: an uncorrectable action word of a live rule
 (status ECC with the fail action for exactly the searches that hit it,
-ACTION_ECC exact, one ECC_ACTION record per result or FAULT_OVERFLOW, region
+ACTION_ECC and ECC_UNCORRECTABLE exact, one ECC_ACTION record per result or FAULT_OVERFLOW, region
 degraded), a corrected action word (results unchanged, ECC_CORRECTED exact
 per hit), an uncorrectable shadow entry word met by two READs (ECC_ERROR,
 ECC_SHADOW records naming the region, region degraded and not fail-closed),
@@ -1316,14 +1316,8 @@ These are not covered by a top-level test:
   wrong mask, which needs a device fault that corrupts the written mask.
 - The trie's hold at 128 waiting ECC events, which only the trie unit
   testbench reaches.
-- The trie node free list coming round. That takes more than 4,096 route
-  inserts, several times what the random long tests can run in their share
-  of the CI time, and they make about 500 per seed (seed 401 made 571).
-- A completion write error in the random long tests, which run with the
-  completion ring enabled throughout.
-- An uncorrectable RAM word in the random long tests, which inject
-  single-bit errors only, because the model cannot tell which regions such a
-  word degrades.
+- An uncorrectable word met by the scrub's ECC walk in the random long
+  tests, whose RAM error cases run with the scrub held off.
 - Review case R12 (CI run time and formal depth) is a run, not a test of
   this plan.
 

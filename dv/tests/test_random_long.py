@@ -462,13 +462,8 @@ async def ecc_action(run, label, double):
         records = await case.records()
         if double:
             bench.expect(marked > 0, f"{case.label}: no search read the word")
-            bench.check_counter_deltas(case.label, deltas, {Counter.ACTION_ECC: marked, Counter.ECC_CORRECTED: 0})
-            # Each of those reads should also count ECC_UNCORRECTABLE. The design
-            # counts none of them, which test_search_ecc_counted reports, so the
-            # count seen is carried into the check at the end of the epoch
-            bench.expect(deltas[Counter.ECC_UNCORRECTABLE] in (0, marked),
-                         f"{case.label}: ECC_UNCORRECTABLE moved by {deltas[Counter.ECC_UNCORRECTABLE]} for "
-                         f"{marked} reads")
+            bench.check_counter_deltas(case.label, deltas, {Counter.ACTION_ECC: marked, Counter.ECC_CORRECTED: 0,
+                                                            Counter.ECC_UNCORRECTABLE: marked})
             bench.check_record_codes(case.label, records, {}, allowed=(FaultCode.ECC_ACTION,) + BACKGROUND_CODES)
             queued = [r for r in records if r.code == FaultCode.ECC_ACTION]
             overflow = await case.overflow()
