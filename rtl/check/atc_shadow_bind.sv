@@ -1,7 +1,9 @@
 // Shadow checker binding
 
 bind atc_shadow atc_shadow_chk #(
-    .SLOT_COUNT(SLOT_COUNT)
+    .SLOT_COUNT  (SLOT_COUNT),
+    .ENTRY_CODE_W($bits(u_entry.ram_wdata)),
+    .MAP_CODE_W  ($bits(u_handle.ram_wdata))
 ) u_shadow_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -17,5 +19,17 @@ bind atc_shadow atc_shadow_chk #(
     .drop_pending         (u_report.drop_pending_q),
     .flush_busy           (flush_busy),
     .walk_busy            (walk_busy),
-    .flush_action_write   (flush_action_write)
+    .flush_action_write   (flush_action_write),
+    .entry_ram_write      (u_entry.ram_req && u_entry.ram_write),
+    .entry_ram_addr       (u_entry.ram_addr),
+    .entry_ram_wdata      (u_entry.ram_wdata),
+    .entry_walk_write     (walk_entry_req && walk_entry_write && !flush_busy && !sweep_entry),
+    .handle_ram_write     (u_handle.ram_req && u_handle.ram_write),
+    .handle_ram_addr      (u_handle.ram_addr),
+    .handle_ram_wdata     (u_handle.ram_wdata),
+    .handle_walk_write    (walk_handle_req && walk_handle_write && !flush_busy && !sweep_handle),
+    .action_ram_write     (u_action.ram_write),
+    .action_ram_addr      (u_action.ram_waddr),
+    .action_ram_wdata     (u_action.ram_wdata),
+    .action_walk_write    (walk_action_write && !sweep_entry && !flush_action_write)
 );

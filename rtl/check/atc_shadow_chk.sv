@@ -3,7 +3,11 @@
 module atc_shadow_chk
   import atc_pkg::*;
 #(
-    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT
+    parameter  int SLOT_COUNT    = atc_pkg::SLOT_COUNT,
+    parameter  int ENTRY_CODE_W  = 144,
+    parameter  int MAP_CODE_W    = 20,
+    localparam int SLOT_W        = $clog2(SLOT_COUNT),
+    localparam int ACTION_CODE_W = ACTION_W + atc_secded_check_w(ACTION_W) + 1
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -19,7 +23,21 @@ module atc_shadow_chk
     input logic                [7:0] drop_pending,
     input logic                      flush_busy,
     input logic                      walk_busy,
-    input logic                      flush_action_write
+    input logic                      flush_action_write,
+
+    // RAM writes, and the ECC walk write-backs among them
+    input logic                     entry_ram_write,
+    input logic [       SLOT_W-1:0] entry_ram_addr,
+    input logic [ ENTRY_CODE_W-1:0] entry_ram_wdata,
+    input logic                     entry_walk_write,
+    input logic                     handle_ram_write,
+    input logic [     HANDLE_W-1:0] handle_ram_addr,
+    input logic [   MAP_CODE_W-1:0] handle_ram_wdata,
+    input logic                     handle_walk_write,
+    input logic                     action_ram_write,
+    input logic [       SLOT_W-1:0] action_ram_addr,
+    input logic [ACTION_CODE_W-1:0] action_ram_wdata,
+    input logic                     action_walk_write
 );
 
   localparam int RSP_LATENCY = 2;
@@ -341,5 +359,59 @@ module atc_shadow_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       !(scrub_port.entry_req_valid && scrub_port.entry_req_write) && !scrub_port.handle_req_valid)
   else $error("shadow: scrub port write or handle map request");
+
+  // Newest word written to each row of the entries, the handle map and the action bank. The
+  // arrays take blocking writes after every read of the cycle, because the simulator does not
+  // schedule nonblocking writes to their elements.
+  logic [ ENTRY_CODE_W-1:0] entry_newest   [int unsigned];
+  logic [   MAP_CODE_W-1:0] handle_newest  [int unsigned];
+  logic [ACTION_CODE_W-1:0] action_newest  [int unsigned];
+  logic                     entry_check_q;
+  logic                     entry_same_q;
+  logic                     handle_check_q;
+  logic                     handle_same_q;
+  logic                     action_check_q;
+  logic                     action_same_q;
+
+  always_ff @(posedge clk) begin
+    // Compare each walk write-back with the newest word of its row
+    entry_check_q <= rst_n && entry_walk_write;
+    entry_same_q <= !entry_newest.exists(
+        int'(entry_ram_addr)
+    ) || (entry_newest[int'(entry_ram_addr)] == entry_ram_wdata);
+    handle_check_q <= rst_n && handle_walk_write;
+    handle_same_q <= !handle_newest.exists(
+        int'(handle_ram_addr)
+    ) || (handle_newest[int'(handle_ram_addr)] == handle_ram_wdata);
+    action_check_q <= rst_n && action_walk_write;
+    action_same_q <= !action_newest.exists(
+        int'(action_ram_addr)
+    ) || (action_newest[int'(action_ram_addr)] == action_ram_wdata);
+
+    // Record every write
+    if (entry_ram_write) begin
+      entry_newest[int'(entry_ram_addr)] = entry_ram_wdata;
+    end
+    if (handle_ram_write) begin
+      handle_newest[int'(handle_ram_addr)] = handle_ram_wdata;
+    end
+    if (action_ram_write) begin
+      action_newest[int'(action_ram_addr)] = action_ram_wdata;
+    end
+  end
+
+  // A write-back of the ECC walk writes the newest word of its row, so it never undoes a
+  // newer write
+  a_entry_walk_newest :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_check_q |-> entry_same_q)
+  else $error("shadow: walk write-back differs from the newest word of its entry row");
+
+  a_handle_walk_newest :
+  assert property (@(posedge clk) disable iff (!rst_n) handle_check_q |-> handle_same_q)
+  else $error("shadow: walk write-back differs from the newest word of its handle row");
+
+  a_action_walk_newest :
+  assert property (@(posedge clk) disable iff (!rst_n) action_check_q |-> action_same_q)
+  else $error("shadow: walk write-back differs from the newest word of its action row");
 
 endmodule

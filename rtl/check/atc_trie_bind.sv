@@ -1,9 +1,10 @@
 // Trie checker binding
 
 bind atc_trie atc_trie_chk #(
-    .NODE_COUNT(NODE_COUNT),
-    .PREFIX_W  (PREFIX_W),
-    .SLOT_W    (SLOT_W)
+    .NODE_COUNT (NODE_COUNT),
+    .PREFIX_W   (PREFIX_W),
+    .SLOT_W     (SLOT_W),
+    .NODE_DATA_W(NODE_DATA_W)
 ) u_atc_trie_chk (
     .clk                   (clk),
     .rst_n                 (rst_n),
@@ -48,5 +49,8 @@ bind atc_trie atc_trie_chk #(
     .sweep_write           (u_free.write_req && u_free.flush_busy),
     .sweep_uncorrectable   (u_free.decode_uncorrectable_q),
     .sweep_owner_bad       (u_free.decode_owner_bad_q),
-    .sweep_write_same      (u_free.write_node == u_free.decode_word_q)
+    .sweep_write_same      (u_free.write_node == u_free.decode_word_q),
+    .store_write_addr      (store_write_addr),
+    .store_write_data      (store_write_node),
+    .walk_write            (ecc_write_req && (walk_grant || walk_busy) && init_done && !flush_busy)
 );

@@ -6,6 +6,8 @@ module atc_trie_chk
     parameter  int NODE_COUNT   = atc_pkg::NODE_COUNT,
     parameter  int PREFIX_W     = ROUTE_KEY_MAX,
     parameter  int SLOT_W       = $clog2(atc_pkg::SLOT_COUNT),
+    parameter  int NODE_DATA_W  = 64,
+    localparam int NODE_ID_W    = $clog2(NODE_COUNT),
     localparam int PREFIX_LEN_W = $clog2(PREFIX_W + 1),
     localparam int PORT_COUNT   = 2
 ) (
@@ -52,7 +54,12 @@ module atc_trie_chk
     input logic                                             sweep_write,
     input logic                                             sweep_uncorrectable,
     input logic                                             sweep_owner_bad,
-    input logic                                             sweep_write_same
+    input logic                                             sweep_write_same,
+
+    // Node store writes, and the ECC walk write-backs among them
+    input logic [  NODE_ID_W-1:0] store_write_addr,
+    input logic [NODE_DATA_W-1:0] store_write_data,
+    input logic                   walk_write
 );
 
   // Longest legal request: a walk and a path update over the deepest path, or a flush sweep
@@ -309,5 +316,31 @@ module atc_trie_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         rsp_valid[port] && rsp_capped[port] |-> desc_q[port] && (beats_q[port] == count_q[port]));
   end
+
+  // Newest node written to each row of the store, which passes writes and reads to the RAM in
+  // order. The array takes blocking writes after every read of the cycle, because the simulator
+  // does not schedule nonblocking writes to its elements.
+  logic [NODE_DATA_W-1:0] node_newest  [int unsigned];
+  logic                   walk_check_q;
+  logic                   walk_same_q;
+
+  always_ff @(posedge clk) begin
+    // Compare each walk write-back with the newest node of its row
+    walk_check_q <= rst_n && walk_write;
+    walk_same_q <= !node_newest.exists(
+        int'(store_write_addr)
+    ) || (node_newest[int'(store_write_addr)] == store_write_data);
+
+    // Record every write
+    if (store_write_req) begin
+      node_newest[int'(store_write_addr)] = store_write_data;
+    end
+  end
+
+  // A write-back of the ECC walk writes the newest node of its row, so it never undoes a newer
+  // write
+  a_walk_newest :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_check_q |-> walk_same_q)
+  else $error("trie: walk write-back differs from the newest node of its row");
 
 endmodule
