@@ -74,5 +74,12 @@ bind atc_free atc_free_chk #(
     .band_search_row       ({u_band.region_q, u_band.priority_q}),
     .band_ram_write        (u_band.ram_req && u_band.ram_write),
     .band_ram_addr         (u_band.ram_addr),
-    .band_ram_wdata        (u_band.ram_wdata)
+    .band_ram_wdata        (u_band.ram_wdata),
+    .pipe_empty            (pipe_empty),
+    .band_search_lo        (band_find_lo),
+    .band_search_hi        (band_find_hi),
+    .band_search_first     (band_find_first),
+    .band_search_rsp_valid (u_band.find_rsp_valid),
+    .band_search_rsp_found (u_band.find_rsp_found),
+    .band_search_rsp_slot  (u_band.find_rsp_slot)
 );

@@ -88,7 +88,16 @@ module atc_free_chk
     input logic         [BAND_ADDR_W-1:0] band_search_row,
     input logic                           band_ram_write,
     input logic         [BAND_ADDR_W-1:0] band_ram_addr,
-    input logic         [BAND_CODE_W-1:0] band_ram_wdata
+    input logic         [BAND_CODE_W-1:0] band_ram_wdata,
+
+    // Internal: the band engine's own search of the map
+    input logic              pipe_empty,
+    input logic [SLOT_W-1:0] band_search_lo,
+    input logic [SLOT_W-1:0] band_search_hi,
+    input logic              band_search_first,
+    input logic              band_search_rsp_valid,
+    input logic              band_search_rsp_found,
+    input logic [SLOT_W-1:0] band_search_rsp_slot
 );
 
   localparam int PTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
@@ -682,5 +691,49 @@ module atc_free_chk
   a_walk_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !walk_req_ready)
   else $error("free: walk ready during reset");
+
+  // Work out the band engine's search from the map as it stands when the search is issued
+  logic              band_search_pending_q;
+  logic              band_search_found_q;
+  logic [SLOT_W-1:0] band_search_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      band_search_pending_q <= 1'b0;
+      band_search_found_q <= 1'b0;
+      band_search_slot_q <= '0;
+    end else if (band_search) begin
+      logic              found;
+      logic [SLOT_W-1:0] slot_found;
+      found = 1'b0;
+      slot_found = '0;
+      for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+        if ((slot >= int'(band_search_lo)) && (slot <= int'(band_search_hi)) && used_map[slot] &&
+            (!found || !band_search_first)) begin
+          found = 1'b1;
+          slot_found = SLOT_W'(slot);
+        end
+      end
+      band_search_pending_q <= 1'b1;
+      band_search_found_q <= found;
+      band_search_slot_q <= slot_found;
+    end else if (band_search_rsp_valid) begin
+      band_search_pending_q <= 1'b0;
+    end
+  end
+
+  // The band engine searches the map only when no other operation is in the pipeline, so the
+  // map holds still until its answer
+  a_band_search_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) band_search |-> pipe_empty)
+  else $error("free: band search issued behind other map operations");
+
+  // The band engine's search answers the nearest used slot inside its bounds
+  a_band_search_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_search_rsp_valid |-> band_search_pending_q &&
+      (band_search_rsp_found == band_search_found_q) &&
+      (!band_search_found_q || (band_search_rsp_slot == band_search_slot_q)))
+  else $error("free: band search answer differs from the nearest used slot");
 
 endmodule
