@@ -6,7 +6,8 @@ quarantine_depth2 band_cut
 count band_cut
 response band_cut
 find band_cut
-band ram_cut
+band_row ram_cut band_find_cut
+band_query ram_cut band_find_cut
 walk ram_cut
 
 [options]
@@ -20,8 +21,10 @@ response: mode prove
 response: depth 8
 find: mode prove
 find: depth 8
-band: mode prove
-band: depth 16
+band_row: mode prove
+band_row: depth 2
+band_query: mode prove
+band_query: depth 2
 walk: mode prove
 walk: depth 6
 
@@ -31,7 +34,8 @@ quarantine_depth2: smtbmc yices
 count: smtbmc bitwuzla
 response: smtbmc yices
 find: smtbmc yices
-band: smtbmc yices
+band_row: smtbmc yices
+band_query: smtbmc yices
 walk: smtbmc yices
 
 [script]
@@ -40,13 +44,17 @@ quarantine_depth2: read_slang -D PROVE_QUARANTINE --top atc_free_formal -G QUEUE
 count: read_slang -D PROVE_COUNT --top atc_free_formal -f dv/formal/atc_free_formal.f
 response: read_slang -D PROVE_RESPONSE --top atc_free_formal -f dv/formal/atc_free_formal.f
 find: read_slang -D PROVE_FIND --top atc_free_formal -f dv/formal/atc_free_formal.f
-band: read_slang -D BAND_RAM -D PROVE_BAND --top atc_free_formal -f dv/formal/atc_free_formal.f
+band_row: read_slang -D BAND_RAM -D PROVE_BAND --top atc_free_formal -f dv/formal/atc_free_formal.f
+band_query: read_slang -D BAND_RAM -D PROVE_BAND -D PROVE_BAND_QUERY --top atc_free_formal -f dv/formal/atc_free_formal.f
 walk: read_slang -D BAND_RAM -D PROVE_WALK --top atc_free_formal -G FLIP_MAX=2 -f dv/formal/atc_free_formal.f
 cutpoint -blackbox
 # Cut the band table engine, so its outputs are free in every cycle
 band_cut: cutpoint w:u_dut.band_busy w:u_dut.sweep_done w:u_dut.band_find_* w:u_dut.band_done w:u_dut.band_lo* w:u_dut.band_hi* w:u_dut.band_uncorrectable w:u_dut.band_found w:u_dut.band_priority
 # Keep the band table engine and cut its RAM read data, which the harness constrains
 ram_cut: cutpoint w:u_dut.u_band.ram_rdata
+# Cut the search result that the band engine receives, which the harness constrains to what the
+# find run proves
+band_find_cut: cutpoint w:u_dut.u_band.find_rsp_found w:u_dut.u_band.find_rsp_slot
 prep -top atc_free_formal
 [files]
 rtl ../../rtl

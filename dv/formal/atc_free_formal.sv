@@ -317,18 +317,33 @@ module atc_free_formal
   logic [FIND_DELAY-1:0]             found_due_q;
   logic [FIND_DELAY-1:0][SLOT_W-1:0] slot_found_due_q;
 
+  // The band engine's own search enters the pipeline when no port operation does
+  logic                              band_find_enter;
+  logic [ RSP_DELAY-1:0]             band_find_due_q;
+
+  assign band_find_enter = u_dut.band_find_valid && !(accept && map_op);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       find_stage_q <= 1'b0;
-      find_due_q   <= '0;
+      find_due_q <= '0;
+      band_find_due_q <= '0;
     end else begin
-      find_stage_q <= accept && (accept_op == FREE_FIND);
-      find_due_q   <= {find_due_q[FIND_DELAY-2:0], find_stage_q};
+      find_stage_q <= (accept && (accept_op == FREE_FIND)) || band_find_enter;
+      find_due_q <= {find_due_q[FIND_DELAY-2:0], find_stage_q};
+      band_find_due_q <= {band_find_due_q[RSP_DELAY-2:0], band_find_enter};
     end
-    find_lo_q <= plan_accept ? plan_req_lo : shuf_req_lo;
-    find_hi_q <= plan_accept ? plan_req_hi : shuf_req_hi;
-    find_first_q <= plan_accept ? plan_req_first : shuf_req_first;
-    find_used_q <= plan_accept ? plan_req_used : shuf_req_used;
+    if (band_find_enter) begin
+      find_lo_q <= u_dut.band_find_lo;
+      find_hi_q <= u_dut.band_find_hi;
+      find_first_q <= u_dut.band_find_first;
+      find_used_q <= 1'b1;
+    end else begin
+      find_lo_q <= plan_accept ? plan_req_lo : shuf_req_lo;
+      find_hi_q <= plan_accept ? plan_req_hi : shuf_req_hi;
+      find_first_q <= plan_accept ? plan_req_first : shuf_req_first;
+      find_used_q <= plan_accept ? plan_req_used : shuf_req_used;
+    end
     found_due_q <= {found_due_q[FIND_DELAY-2:0], find_expect_found};
     slot_found_due_q <= {slot_found_due_q[FIND_DELAY-2:0], find_expect_slot};
   end
@@ -350,12 +365,27 @@ module atc_free_formal
 `ifdef BAND_RAM
   localparam int BAND_ADDR_W = REGION_W + PRIORITY_W;
 
-  // Codes of the band engine's states B_SWEEP, B_FLUSH and B_WALK_READ to B_WALK_DONE, which
-  // the proof tool cannot name across the hierarchy
+  // Codes of the band engine's states, which the proof tool cannot name across the hierarchy
   localparam logic [4:0] STATE_SWEEP = 5'd0;
+  localparam logic [4:0] STATE_IDLE = 5'd1;
+  localparam logic [4:0] STATE_NEIGHBORS = 5'd2;
+  localparam logic [4:0] STATE_READ_LO = 5'd3;
+  localparam logic [4:0] STATE_LO_DATA = 5'd4;
+  localparam logic [4:0] STATE_HI_DATA = 5'd5;
+  localparam logic [4:0] STATE_READ = 5'd6;
+  localparam logic [4:0] STATE_DATA = 5'd7;
+  localparam logic [4:0] STATE_MODIFY = 5'd8;
+  localparam logic [4:0] STATE_FIND = 5'd9;
+  localparam logic [4:0] STATE_FIND_WAIT = 5'd10;
+  localparam logic [4:0] STATE_WRITE = 5'd11;
+  localparam logic [4:0] STATE_NEXT_READ = 5'd12;
+  localparam logic [4:0] STATE_NEXT_DATA = 5'd13;
   localparam logic [4:0] STATE_FLUSH = 5'd14;
   localparam logic [4:0] STATE_WALK_READ = 5'd15;
+  localparam logic [4:0] STATE_WALK_DATA = 5'd16;
+  localparam logic [4:0] STATE_WALK_WRITE = 5'd17;
   localparam logic [4:0] STATE_WALK_DONE = 5'd18;
+  localparam logic [4:0] STATE_DONE = 5'd19;
 
   typedef struct packed {
     logic [SLOT_W:0]   count;
@@ -382,7 +412,7 @@ module atc_free_formal
   logic                        row_read_q;
   logic                        row_code_corrected;
   logic                        row_code_uncorrectable;
-  band_row_t                   unused_row_decoded;
+  band_row_t                   row_decoded;
 
   assign row_write = u_dut.u_band.ram_req && u_dut.u_band.ram_write &&
       (u_dut.u_band.ram_addr == watch_band);
@@ -400,7 +430,7 @@ module atc_free_formal
       .DATA_W(BAND_DATA_W)
   ) u_row_dec (
       .code         (row_code_q),
-      .data         (unused_row_decoded),
+      .data         (row_decoded),
       .corrected    (row_code_corrected),
       .uncorrectable(row_code_uncorrectable)
   );
@@ -416,7 +446,9 @@ module atc_free_formal
   assign flip_rest = band_flip & (band_flip - 1'b1);
 
   always_comb begin
-    if (FLIP_MAX < 2) begin
+    if (FLIP_MAX < 1) begin
+      assume (band_flip == '0);
+    end else if (FLIP_MAX < 2) begin
       assume (flip_rest == '0);
     end else begin
       assume ((flip_rest & (flip_rest - 1'b1)) == '0);
@@ -437,6 +469,32 @@ module atc_free_formal
       (accept_op == FREE_FLUSH_BANDS));
   assign watch_accept = band_accept && (accept_region == watch_band_region) &&
       (accept_priority == watch_band_priority);
+
+  // The engine state says which row it read in the cycle before
+  logic read_expected;
+
+  always_comb begin
+    case (u_dut.u_band.state)
+      STATE_DATA, STATE_WALK_DATA: begin
+        read_expected = {u_dut.u_band.region_q, u_dut.u_band.priority_q} == watch_band;
+      end
+      STATE_LO_DATA: begin
+        read_expected = u_dut.u_band.below_valid_q &&
+            ({u_dut.u_band.region_q, u_dut.u_band.below_q} == watch_band);
+      end
+      STATE_HI_DATA: begin
+        read_expected = u_dut.u_band.above_valid_q &&
+            ({u_dut.u_band.region_q, u_dut.u_band.above_q} == watch_band);
+      end
+      STATE_NEXT_DATA: begin
+        read_expected = u_dut.u_band.next_found_q &&
+            ({u_dut.u_band.region_q, u_dut.u_band.next_priority_q} == watch_band);
+      end
+      default: begin
+        read_expected = 1'b0;
+      end
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -587,6 +645,77 @@ module atc_free_formal
       .code(pending_code)
   );
 
+  // The engine's search of a band is answered with the nearest used slot inside its bounds, as
+  // the find run proves for the pipeline. The map does not change while the engine waits.
+  logic              band_expect_found;
+  logic [SLOT_W-1:0] band_expect_slot;
+
+  always_comb begin
+    band_expect_found = 1'b0;
+    band_expect_slot  = '0;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if ((slot >= 32'(u_dut.u_band.find_lo_q)) && (slot <= 32'(u_dut.u_band.find_hi_q)) &&
+          u_dut.used_map[slot] && (!band_expect_found || !u_dut.u_band.find_lowest_q)) begin
+        band_expect_found = 1'b1;
+        band_expect_slot  = SLOT_W'(slot);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && u_dut.u_band.find_rsp_valid) begin
+      assume (u_dut.u_band.find_rsp_found == band_expect_found);
+      if (band_expect_found) begin
+        assume (u_dut.u_band.find_rsp_slot == band_expect_slot);
+      end
+    end
+  end
+
+  // Row of the watched band as it stood when the engine took an update of it
+  band_row_t                   start_row_q;
+  logic                        start_pending_q;
+  band_row_t                   start_expect;
+  logic      [BAND_CODE_W-1:0] start_code;
+  band_row_t                   expect_row;
+  logic      [BAND_CODE_W-1:0] expect_code;
+  logic                        watch_update;
+  logic                        update_read;
+  logic                        update_write;
+
+  assign expect_row  = pending_q ? pending_row : model_row;
+  assign expect_code = pending_q ? pending_code : model_code;
+
+  always_ff @(posedge clk) begin
+    if (watch_accept) begin
+      start_row_q <= expect_row;
+      start_pending_q <= pending_q;
+    end
+  end
+
+  always_comb begin
+    start_expect = span_row;
+    if (start_pending_q) begin
+      start_expect = model_row;
+      start_expect.count = span_row.count;
+    end
+  end
+
+  atc_secded_enc #(
+      .DATA_W(BAND_DATA_W)
+  ) u_start_enc (
+      .data(start_row_q),
+      .code(start_code)
+  );
+
+  assign watch_update = u_dut.u_band.busy &&
+      ((u_dut.u_band.op_q == FREE_BAND_ADD) || (u_dut.u_band.op_q == FREE_BAND_REMOVE)) &&
+      ({u_dut.u_band.region_q, u_dut.u_band.priority_q} == watch_band);
+  assign update_read = (u_dut.u_band.state == STATE_READ) || (u_dut.u_band.state == STATE_DATA);
+  assign update_write = (u_dut.u_band.state == STATE_MODIFY) ||
+      (u_dut.u_band.state == STATE_FIND) || (u_dut.u_band.state == STATE_FIND_WAIT) ||
+      (u_dut.u_band.state == STATE_WRITE);
+
+`ifdef PROVE_BAND_QUERY
   // Work out what a WINDOW or NEXT of the watched region returns about the watched band, from
   // the engine's index of non-empty bands
   logic      query_plan_q;
@@ -600,8 +729,10 @@ module atc_free_formal
   logic      next_watch_q;
   band_row_t query_row_q;
 
+  // A new operation can be taken in the cycle that answers the last one, so take it before the
+  // answer clears the query
   always_ff @(posedge clk) begin
-    if (!rst_n || band_rsp_q) begin
+    if (!rst_n) begin
       query_window_q <= 1'b0;
       query_next_q   <= 1'b0;
     end else if (band_accept) begin
@@ -639,9 +770,53 @@ module atc_free_formal
       next_watch_q <= (accept_region == watch_band_region) && (accept_first ?
           (upper_found && (upper == watch_band_priority)) :
           (lower_found && (lower == watch_band_priority)));
+    end else if (band_rsp_q) begin
+      query_window_q <= 1'b0;
+      query_next_q   <= 1'b0;
     end
   end
 
+`endif
+
+  // Band searches in flight in the map pipeline. The code of OWNER_BAND is written out, because
+  // the proof tool cannot name it across the hierarchy.
+  localparam logic [1:0] OWNER_BAND = 2'd2;
+
+  logic [2:0] band_find_flight;
+  logic       other_in_flight;
+
+  assign band_find_flight = 3'(u_dut.s1_valid && (u_dut.s1_owner == OWNER_BAND)) +
+      3'(u_dut.s2_valid && (u_dut.s2_owner == OWNER_BAND)) +
+      3'(u_dut.s3_valid && (u_dut.s3_owner == OWNER_BAND)) +
+      3'(u_dut.s4_valid && (u_dut.s4_owner == OWNER_BAND)) +
+      3'(u_dut.rsp_valid_q && (u_dut.rsp_owner_q == OWNER_BAND));
+  assign other_in_flight = (u_dut.s1_valid && (u_dut.s1_owner != OWNER_BAND)) ||
+      (u_dut.s2_valid && (u_dut.s2_owner != OWNER_BAND)) ||
+      (u_dut.s3_valid && (u_dut.s3_owner != OWNER_BAND)) ||
+      (u_dut.s4_valid && (u_dut.s4_owner != OWNER_BAND));
+
+`ifdef PROVE_BAND_QUERY
+  // Non-empty bands of the engine's region below and above its priority
+  logic [PRIORITY_COUNT-1:0] below_mask;
+  logic [PRIORITY_COUNT-1:0] above_mask;
+
+  assign below_mask = u_dut.u_band.nonempty[u_dut.u_band.region_q] &
+      ~({PRIORITY_COUNT{1'b1}} << u_dut.u_band.priority_q);
+  assign above_mask = u_dut.u_band.nonempty[u_dut.u_band.region_q] &
+      ({PRIORITY_COUNT{1'b1}} << u_dut.u_band.priority_q) &
+      ~(PRIORITY_COUNT'(1) << u_dut.u_band.priority_q);
+
+`endif
+
+  // The engine is updating the watched band or flushing its region
+  logic watch_busy;
+
+  assign watch_busy = u_dut.u_band.busy && (u_dut.u_band.region_q == watch_band_region) &&
+      ((u_dut.u_band.op_q == FREE_FLUSH_BANDS) ||
+      (((u_dut.u_band.op_q == FREE_BAND_ADD) || (u_dut.u_band.op_q == FREE_BAND_REMOVE)) &&
+      (u_dut.u_band.priority_q == watch_band_priority)));
+
+`ifdef PROVE_BAND_QUERY
   // The band response as the asking port sees it
   logic                  band_rsp;
   logic                  band_rsp_found;
@@ -652,14 +827,6 @@ module atc_free_formal
   logic                  band_rsp_uncorrectable;
   logic [PRIORITY_W-1:0] band_rsp_priority;
 
-  // The engine is updating the watched band or flushing its region
-  logic                  watch_busy;
-
-  assign watch_busy = u_dut.u_band.busy && (u_dut.u_band.region_q == watch_band_region) &&
-      ((u_dut.u_band.op_q == FREE_FLUSH_BANDS) ||
-      (((u_dut.u_band.op_q == FREE_BAND_ADD) || (u_dut.u_band.op_q == FREE_BAND_REMOVE)) &&
-      (u_dut.u_band.priority_q == watch_band_priority)));
-
   assign band_rsp = band_rsp_q && (query_plan_q ? plan_port.rsp_valid : shuf_port.rsp_valid);
   assign band_rsp_found = query_plan_q ? plan_port.rsp_found : shuf_port.rsp_found;
   assign band_rsp_lo_valid = query_plan_q ? plan_port.rsp_lo_valid : shuf_port.rsp_lo_valid;
@@ -669,6 +836,7 @@ module atc_free_formal
   assign band_rsp_uncorrectable = query_plan_q ? plan_port.rsp_uncorrectable :
       shuf_port.rsp_uncorrectable;
   assign band_rsp_priority = query_plan_q ? plan_port.rsp_priority : shuf_port.rsp_priority;
+`endif
 `endif
 
 `ifdef PROVE_WALK
@@ -748,6 +916,10 @@ module atc_free_formal
         if (u_dut.u_band.state == STATE_FLUSH) begin
           assert (u_dut.u_band.op_q == FREE_FLUSH_BANDS);
         end
+        if (u_dut.u_band.state != STATE_SWEEP) begin
+          assert (u_dut.u_band.state <= STATE_DONE);
+          assert (row_read_q == read_expected);
+        end
 `endif
 
 `ifdef PROVE_BAND
@@ -756,9 +928,206 @@ module atc_free_formal
         if (pending_q && !watch_busy) begin
           assert (row_code_q == pending_code);
         end
+        // Helpers for induction: the band's own search is alone in the map pipeline, and only
+        // while the engine waits for it
+        if (u_dut.u_band.state == STATE_FIND_WAIT) begin
+          assert (band_find_flight == 3'd1);
+          assert (!other_in_flight);
+        end else begin
+          assert (band_find_flight == 3'd0);
+        end
+        if (u_dut.u_band.state == STATE_FIND) begin
+          assert (!other_in_flight);
+        end
+        if ((u_dut.u_band.state == STATE_READ) || (u_dut.u_band.state == STATE_DATA) ||
+            (u_dut.u_band.state == STATE_MODIFY)) begin
+          assert (!u_dut.s1_valid);
+        end
+        if ((u_dut.u_band.state == STATE_DATA) || (u_dut.u_band.state == STATE_MODIFY)) begin
+          assert (!u_dut.s2_valid);
+        end
+        if (u_dut.u_band.state == STATE_MODIFY) begin
+          assert (!u_dut.s3_valid);
+        end
+        assert (u_dut.band_owner != OWNER_BAND);
+        if (u_dut.s1_valid && (u_dut.s1_owner == OWNER_BAND)) begin
+          assert ((u_dut.s1_op == FREE_FIND) && u_dut.s1_used &&
+                  (u_dut.s1_lo == u_dut.u_band.find_lo_q) &&
+                  (u_dut.s1_hi == u_dut.u_band.find_hi_q) &&
+                  (u_dut.s1_first == u_dut.u_band.find_lowest_q));
+        end
+
+        // Helpers for induction: the engine's state and operation agree
+        case (u_dut.u_band.state)
+          STATE_NEIGHBORS: begin
+            assert ((u_dut.u_band.op_q == FREE_BAND_WINDOW) ||
+                    (u_dut.u_band.op_q == FREE_BAND_NEXT));
+          end
+          STATE_READ_LO, STATE_LO_DATA, STATE_HI_DATA: begin
+            assert (u_dut.u_band.op_q == FREE_BAND_WINDOW);
+          end
+          STATE_NEXT_READ, STATE_NEXT_DATA: begin
+            assert (u_dut.u_band.op_q == FREE_BAND_NEXT);
+          end
+          STATE_READ, STATE_DATA, STATE_MODIFY, STATE_WRITE: begin
+            assert ((u_dut.u_band.op_q == FREE_BAND_ADD) ||
+                    (u_dut.u_band.op_q == FREE_BAND_REMOVE));
+          end
+          STATE_FIND, STATE_FIND_WAIT: begin
+            assert (u_dut.u_band.op_q == FREE_BAND_REMOVE);
+          end
+          STATE_WALK_READ, STATE_WALK_DATA, STATE_WALK_WRITE, STATE_WALK_DONE: begin
+            assert (u_dut.u_band.op_q == FREE_FIND);
+          end
+          STATE_DONE: begin
+            assert ((u_dut.u_band.op_q == FREE_BAND_WINDOW) ||
+                    (u_dut.u_band.op_q == FREE_BAND_NEXT) ||
+                    (u_dut.u_band.op_q == FREE_BAND_ADD) ||
+                    (u_dut.u_band.op_q == FREE_BAND_REMOVE) ||
+                    (u_dut.u_band.op_q == FREE_FLUSH_BANDS));
+          end
+          default: begin
+          end
+        endcase
+
+        // Helpers for induction: an update of the watched band reads the row it found, and
+        // builds the row of its members
+        if (watch_update) begin
+          assert (u_dut.u_band.slot_q == removed_q);
+          assert (members_q[removed_q] == (u_dut.u_band.op_q == FREE_BAND_ADD));
+          assert ((members_before_q | (SLOT_COUNT'(1) << removed_q)) ==
+                  (members_q | (SLOT_COUNT'(1) << removed_q)));
+          assert (members_before_q[removed_q] == (u_dut.u_band.op_q == FREE_BAND_REMOVE));
+          assert (start_row_q == start_expect);
+          if (start_pending_q) begin
+            assert ((u_dut.u_band.op_q == FREE_BAND_ADD) && (pending_slot_q == removed_q));
+          end
+        end
+        if (watch_update && (update_read || update_write)) begin
+          assert (row_code_q == start_code);
+        end
+        if (watch_update && update_write) begin
+          assert (!u_dut.u_band.uncorrectable_q);
+        end
+        if (watch_update && (u_dut.u_band.state == STATE_MODIFY)) begin
+          assert (u_dut.u_band.entry_q == start_row_q);
+        end
+        if (watch_update && ((u_dut.u_band.state == STATE_FIND) ||
+                             (u_dut.u_band.state == STATE_FIND_WAIT))) begin
+          assert (u_dut.u_band.new_q.count == model_row.count);
+          assert (start_row_q.count > (SLOT_W + 1)'(1));
+          assert ((removed_q == start_row_q.first) != (removed_q == start_row_q.last));
+          assert (u_dut.u_band.find_sets_first_q == (removed_q == start_row_q.first));
+          if (u_dut.u_band.find_sets_first_q) begin
+            assert (u_dut.u_band.new_q.last == start_row_q.last);
+            assert (u_dut.u_band.find_lo_q == removed_q + 1'b1);
+            assert (u_dut.u_band.find_hi_q == start_row_q.last);
+            assert (u_dut.u_band.find_lowest_q);
+          end else begin
+            assert (u_dut.u_band.new_q.first == start_row_q.first);
+            assert (u_dut.u_band.find_lo_q == start_row_q.first);
+            assert (u_dut.u_band.find_hi_q == removed_q - 1'b1);
+            assert (!u_dut.u_band.find_lowest_q);
+          end
+        end
+        if (watch_update && (u_dut.u_band.state == STATE_FIND_WAIT)) begin
+          assert ((members_q & span_slots & ~u_dut.used_map) == '0);
+          assert (pending_q == (span_extra != '0));
+          if (pending_q) begin
+            assert (span_extra == (SLOT_COUNT'(1) << pending_slot_q));
+          end
+        end
+        if (watch_update && (u_dut.u_band.state == STATE_WRITE)) begin
+          assert (u_dut.u_band.new_q == expect_row);
+        end
+        if (watch_update && (u_dut.u_band.state == STATE_DONE)) begin
+          assert (row_code_q == expect_code);
+          assert (u_dut.u_band.nonempty[watch_band_region][watch_band_priority] ==
+                  (members_q != '0));
+        end
+        if (watch_update && (update_read || update_write)) begin
+          assert (u_dut.u_band.nonempty[watch_band_region][watch_band_priority] ==
+                  (members_before_q != '0));
+        end
+
+`ifdef PROVE_BAND_QUERY
+        // Helpers for induction: a WINDOW or NEXT keeps the neighbours that the harness found,
+        // and the engine is idle in the cycle of an answer
+        if (band_rsp_q) begin
+          assert (u_dut.u_band.state == STATE_IDLE);
+        end
+        if (u_dut.u_band.busy && (u_dut.u_band.op_q == FREE_BAND_WINDOW)) begin
+          assert (query_window_q && !query_next_q);
+        end
+        if (u_dut.u_band.busy && (u_dut.u_band.op_q == FREE_BAND_NEXT)) begin
+          assert (query_next_q && !query_window_q);
+        end
+        if (query_window_q || query_next_q) begin
+          assert (query_row_q == model_row);
+          assert (!pending_q);
+        end
+        if ((query_window_q || query_next_q) && u_dut.u_band.busy) begin
+          assert (lower_none_q == (below_mask == '0));
+          assert (upper_none_q == (above_mask == '0));
+          assert (lower_watch_q == ((u_dut.u_band.region_q == watch_band_region) &&
+                                    below_mask[watch_band_priority] &&
+                                    ((below_mask >> watch_band_priority) == PRIORITY_COUNT'(1))));
+          assert (upper_watch_q == ((u_dut.u_band.region_q == watch_band_region) &&
+                                    above_mask[watch_band_priority] &&
+                                    ((above_mask & ~({PRIORITY_COUNT{1'b1}} << watch_band_priority))
+                                     == '0)));
+          if (query_next_q) begin
+            assert (next_none_q == (u_dut.u_band.first_q ? upper_none_q : lower_none_q));
+            assert (next_watch_q == (u_dut.u_band.first_q ? upper_watch_q : lower_watch_q));
+          end
+        end
+        if ((query_window_q || query_next_q) && (u_dut.u_band.state == STATE_NEIGHBORS)) begin
+          assert (u_dut.u_band.below_bits == below_mask);
+          assert (u_dut.u_band.above_bits == above_mask);
+        end
+        if (query_window_q && u_dut.u_band.busy && (u_dut.u_band.state != STATE_NEIGHBORS)) begin
+          assert (u_dut.u_band.below_valid_q == !lower_none_q);
+          assert (u_dut.u_band.above_valid_q == !upper_none_q);
+          assert (lower_watch_q == (u_dut.u_band.below_valid_q &&
+                  ({u_dut.u_band.region_q, u_dut.u_band.below_q} == watch_band)));
+          assert (upper_watch_q == (u_dut.u_band.above_valid_q &&
+                  ({u_dut.u_band.region_q, u_dut.u_band.above_q} == watch_band)));
+        end
+        if (query_window_q && lower_watch_q && !u_dut.u_band.uncorrectable_q &&
+            ((u_dut.u_band.state == STATE_HI_DATA) || (u_dut.u_band.state == STATE_DONE))) begin
+          assert (u_dut.u_band.bound_lo_q == query_row_q.last);
+        end
+        if (query_window_q && upper_watch_q && !u_dut.u_band.uncorrectable_q &&
+            (u_dut.u_band.state == STATE_DONE)) begin
+          assert (u_dut.u_band.bound_hi_q == query_row_q.first);
+        end
+        if (query_next_q && u_dut.u_band.busy && (u_dut.u_band.state != STATE_NEIGHBORS)) begin
+          assert (u_dut.u_band.next_found_q == !next_none_q);
+          assert (next_watch_q == (u_dut.u_band.next_found_q &&
+                  ({u_dut.u_band.region_q, u_dut.u_band.next_priority_q} == watch_band)));
+        end
+        if (query_next_q && next_watch_q && !u_dut.u_band.uncorrectable_q &&
+            (u_dut.u_band.state == STATE_DONE)) begin
+          assert (u_dut.u_band.bound_lo_q == query_row_q.first);
+          assert (u_dut.u_band.bound_hi_q == query_row_q.last);
+        end
+`endif
+
+`ifdef PROVE_BAND_QUERY
+        if ((u_dut.u_band.state == STATE_WALK_WRITE) &&
+            ({u_dut.u_band.region_q, u_dut.u_band.priority_q} == watch_band)) begin
+          assert (u_dut.u_band.new_code == row_code_q);
+        end
+`endif
         if (pending_q && u_dut.u_band.busy) begin
           assert ((u_dut.u_band.op_q == FREE_BAND_REMOVE) || (u_dut.u_band.op_q == FREE_FIND));
         end
+        if (pending_q && u_dut.u_band.busy && (u_dut.u_band.op_q == FREE_BAND_REMOVE)) begin
+          assert (watch_update && ((u_dut.u_band.state == STATE_FIND_WAIT) ||
+                                   (u_dut.u_band.state == STATE_WRITE) ||
+                                   (u_dut.u_band.state == STATE_DONE)));
+        end
+`ifdef PROVE_BAND_QUERY
         if (query_window_q) begin
           assert (u_dut.sweep_done && (u_dut.u_band.op_q == FREE_BAND_WINDOW) &&
                   (u_dut.u_band.busy || band_rsp_q));
@@ -767,6 +1136,7 @@ module atc_free_formal
           assert (u_dut.sweep_done && (u_dut.u_band.op_q == FREE_BAND_NEXT) &&
                   (u_dut.u_band.busy || band_rsp_q));
         end
+`endif
 `endif
 
 `ifdef PROVE_BAND
@@ -782,6 +1152,7 @@ module atc_free_formal
                   (members_q != '0));
         end
 
+`ifdef PROVE_BAND_QUERY
         // WINDOW bounds are the last slot of the nearest non-empty band below and the first slot
         // of the nearest one above, or the region's end where there is none
         if (band_rsp && query_window_q) begin
@@ -811,6 +1182,8 @@ module atc_free_formal
           end
         end
 
+`endif
+
         // Helpers for induction: the start-up sweep and a flush clear the band row by row
         if (!u_dut.sweep_done) begin
           assert (members_q == '0);
@@ -827,6 +1200,10 @@ module atc_free_formal
             assert (!u_dut.u_band.nonempty[watch_band_region][watch_band_priority]);
           end
           if (u_dut.u_band.flush_priority_q > watch_band_priority) begin
+            assert (row_code_q == '0);
+          end
+          if (u_dut.u_band.state == STATE_DONE) begin
+            assert (u_dut.u_band.flush_priority_q == '0);
             assert (row_code_q == '0);
           end
         end
@@ -863,6 +1240,16 @@ module atc_free_formal
           a_shuf_find_found : assert (shuf_port.rsp_found == found_due_q[FIND_DELAY-1]);
           if (found_due_q[FIND_DELAY-1]) begin
             a_shuf_find_slot : assert (shuf_port.rsp_slot == slot_found_due_q[FIND_DELAY-1]);
+          end
+        end
+
+        // The band engine's own search answers the nearest used slot inside its bounds
+        if (band_find_due_q[RSP_DELAY-1]) begin
+          a_band_find_found :
+          assert (u_dut.rsp_valid_q && (u_dut.rsp_owner_q == 2'd2) &&
+                  (u_dut.rsp_found_q == found_due_q[FIND_DELAY-1]));
+          if (found_due_q[FIND_DELAY-1]) begin
+            a_band_find_slot : assert (u_dut.rsp_slot_q == slot_found_due_q[FIND_DELAY-1]);
           end
         end
 
