@@ -23,6 +23,11 @@ EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
 TEST_PLAN = os.path.join(ROOT, "doc", "test_plan.rst")
 SHIPPED_LIST = os.path.join(ROOT, "rtl", "atc_top.f")
 BUILD_FLAGS = ["--timing", "--assert", "--coverage-line", "--coverage-user"]
+# Compile the unit testbenches without optimization and the top level with it. A unit run
+# takes seconds while its C++ build took up to 20 minutes at the default -Os, and the top is
+# built once for about a hundred long runs.
+UNIT_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+TOP_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2 OPT_GLOBAL=-O2"]
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 KINDS = ARMS | {"block"}
 
@@ -35,7 +40,8 @@ simulation of one build of atc_tb with the same flags and cocotb's Verilator mai
 the signals of atc_tb are public. The tests listed in dv/tests/known_failures.txt are not run.
 Only runs that passed (exit status 0 and a PASS line, or every cocotb test passed and exit
 status 0) are merged, with verilator_coverage --write. A module whose name ends in _random_init
-runs with +verilator+rand+reset+2, which randomizes every variable at time zero.
+runs with +verilator+rand+reset+2, which randomizes every variable at time zero. The C++ of
+the unit testbenches is compiled at -O0 and that of atc_tb at -O2, to shorten the builds and runs.
 
 Measured files: the files of rtl/atc_top.f. The checkers in rtl/check, the SRAM macro models
 and the testbench are compiled but not measured.
@@ -111,7 +117,7 @@ def run_unit(unit, out, args):
 
     # Build the testbench
     log(f"build {name}")
-    command = ["verilator", "--binary", *BUILD_FLAGS, LINT_WAIVERS, "-f", f"dv/unit/{unit}/tb.f",
+    command = ["verilator", "--binary", *BUILD_FLAGS, *UNIT_MAKEFLAGS, LINT_WAIVERS, "-f", f"dv/unit/{unit}/tb.f",
                "--top-module", f"tb_atc_{unit}", "--Mdir", build, "-o", "sim", "-j", str(args.build_jobs)]
     status = execute(command, os.path.join(build, "build.log"), args.timeout)
     if status != 0:
@@ -138,7 +144,7 @@ def build_top(out, args):
     build = os.path.join(out, "top", "build")
     libs = str(cocotb_tools.config.libs_dir)
     main = str(cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp")
-    command = ["verilator", "--cc", "--exe", "--build", "-j", str(args.build_jobs), "--vpi", *BUILD_FLAGS,
+    command = ["verilator", "--cc", "--exe", "--build", "-j", str(args.build_jobs), "--vpi", *BUILD_FLAGS, *TOP_MAKEFLAGS,
                "--Mdir", build, "--top-module", "atc_tb", "--prefix", "Vtop", "-o", "atc_tb",
                "--timescale", "1ns/1ps", "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
                LINT_WAIVERS, main, *expand_file_list(os.path.join(ROOT, "dv", "tb", "atc_tb.f"))]
