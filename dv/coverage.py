@@ -228,7 +228,7 @@ def run_jobs(units, modules, out, args, timings, started):
                 elif f"{module}.{test}" in skipped:
                     log(f"top {module}.{test}: not run here: {skipped[f'{module}.{test}']}")
                 else:
-                    add(1, f"top {module}.{test}", run_top, module, test, out, args)
+                    add(2, f"top {module}.{test}", run_top, module, test, out, args)
 
     def worker():
         while True:
@@ -260,8 +260,10 @@ def run_jobs(units, modules, out, args, timings, started):
     if modules:
         log("build top atc_tb")
         add(0, "top build", build_top, out, args)
+    # Take the unit testbenches ahead of the top-level runs, so that a long unit run
+    # overlaps them instead of ending the whole run late
     for unit in units:
-        add(2, f"unit {unit}", run_unit, unit, out, args)
+        add(1, f"unit {unit}", run_unit, unit, out, args)
     threads = [threading.Thread(target=worker, daemon=True) for _ in range(args.jobs)]
     for thread in threads:
         thread.start()
