@@ -17,7 +17,7 @@ TABLE = Path(__file__).with_name("mutants.tsv")
 WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 
-# Survivors that no test can catch and no proof decides, with their reasons in README.rst
+# Survivors that no test can catch and no equivalence proof closes, with their reasons in README.rst
 WAIVED = {"M21", "M52"}
 # Only the faulted module's own file differs, so every other module and the SRAM macros stay
 # black boxes on both sides
