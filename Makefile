@@ -26,7 +26,7 @@ export ATC_SIM_ARGS := $(SIM_COCOTB_ARGS)
 export ATC_SIM_SEED_ARG := $(SIM_SEED_ARG)
 export ATC_SIM_RANDOM_INIT_ARGS := $(SIM_RANDOM_INIT_ARGS)
 
-.PHONY: all ci ci-checks model mutants mutants-ci lint lint-verilator lint-slang test test-units test-model test-top elab synth clean
+.PHONY: all ci ci-checks model mutants mutants-ci lint lint-verilator lint-slang lint-units test test-units test-model test-top elab synth clean
 
 all: lint test elab
 
@@ -41,14 +41,20 @@ ci:
 
 ci-checks: coverage lint test elab mutants-ci formal
 
-# Lint the shipped build
-lint: lint-verilator lint-slang
+# Lint the shipped build, and elaborate every unit testbench with its checkers
+lint: lint-verilator lint-slang lint-units
 
 lint-verilator:
 	verilator --lint-only -Wall rtl/atc_lint.vlt -f $(RTL_FILES) -f $(RAM_MODELS) --top-module $(TOP)
 
 lint-slang:
 	slang --top $(TOP) -f $(RTL_FILES) -f $(RAM_MODELS)
+
+lint-units:
+	@for unit in $(UNIT_TESTS); do \
+	  slang -q -f dv/unit/$$unit/tb.f --top tb_atc_$$unit || { echo "FAIL lint-units: $$unit"; exit 1; }; \
+	done
+	@echo "lint-units: $(words $(UNIT_TESTS)) unit testbenches elaborated"
 
 # Design read by the synthesis tool
 elab:

@@ -1,9 +1,8 @@
 // Shadow checker binding
 
 bind atc_shadow atc_shadow_chk #(
-    .SLOT_COUNT  (SLOT_COUNT),
-    .ENTRY_CODE_W($bits(u_entry.ram_wdata)),
-    .MAP_CODE_W  ($bits(u_handle.ram_wdata))
+    .SLOT_COUNT(SLOT_COUNT),
+    .KEY_WIDTH (KEY_WIDTH)
 ) u_shadow_chk (
     .clk                  (clk),
     .rst_n                (rst_n),

@@ -4,9 +4,14 @@ module atc_shadow_chk
   import atc_pkg::*;
 #(
     parameter  int SLOT_COUNT    = atc_pkg::SLOT_COUNT,
-    parameter  int ENTRY_CODE_W  = 144,
-    parameter  int MAP_CODE_W    = 20,
+    parameter  int KEY_WIDTH     = atc_pkg::KEY_WIDTH,
     localparam int SLOT_W        = $clog2(SLOT_COUNT),
+    localparam int ENTRY_W       = 1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W + 2 * KEY_WIDTH,
+    localparam int WORD_DATA_W   = 64,
+    localparam int WORD_CODE_W   = WORD_DATA_W + atc_secded_check_w(WORD_DATA_W) + 1,
+    localparam int ENTRY_CODE_W  = ((ENTRY_W + WORD_DATA_W - 1) / WORD_DATA_W) * WORD_CODE_W,
+    localparam int MAP_W         = 1 + SLOT_W,
+    localparam int MAP_CODE_W    = MAP_W + atc_secded_check_w(MAP_W) + 1,
     localparam int ACTION_CODE_W = ACTION_W + atc_secded_check_w(ACTION_W) + 1
 ) (
     input logic                      clk,
