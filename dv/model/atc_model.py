@@ -24,7 +24,15 @@ from atc_defs import (
     REGION_CSR_STRIDE,
     Status,
     CTRL_START,
+    CTRL_CMD_ENABLE,
+    CTRL_CPL_ENABLE,
+    RING_LOG2_MIN,
+    RING_LOG2_MAX,
 )
+
+# Ring registers that can only be written while their ring is disabled
+CMD_RING_SETUP = (Csr.CMD_BASE_LO, Csr.CMD_BASE_HI, Csr.CMD_LOG2_SIZE)
+CPL_RING_SETUP = (Csr.CPL_BASE_LO, Csr.CPL_BASE_HI, Csr.CPL_LOG2_SIZE)
 
 # One acceptable lookup answer; slot is None where the model does not know it
 Answer = namedtuple("Answer", "hit action status slot")
@@ -118,6 +126,7 @@ class AtcModel:
         self.rules = [dict() for _ in range(REGION_COUNT)]
         self.handle_region = {}
         self.started = False
+        self.ctrl = 0
         self.device_latency = DEVICE_LATENCY_MAX
         self.check_slots = check_slots
         self.key_pool = []
@@ -276,6 +285,14 @@ class AtcModel:
         if addr == Csr.DEVICE_LATENCY:
             legal = not self.started and DEVICE_LATENCY_MIN <= (value & 0xF) <= DEVICE_LATENCY_MAX
             return {RESP_OKAY} if legal else {RESP_SLVERR}
+        if addr in CMD_RING_SETUP + CPL_RING_SETUP:
+            enable = CTRL_CMD_ENABLE if addr in CMD_RING_SETUP else CTRL_CPL_ENABLE
+            if self.ctrl & enable:
+                return {RESP_SLVERR}
+            if addr in (Csr.CMD_LOG2_SIZE, Csr.CPL_LOG2_SIZE):
+                legal = RING_LOG2_MIN <= (value & 0xF) <= RING_LOG2_MAX
+                return {RESP_OKAY} if legal else {RESP_SLVERR}
+            return {RESP_OKAY}
         if REGION_CSR_BASE <= addr < REGION_CSR_BASE + REGION_COUNT * REGION_CSR_STRIDE:
             region = (addr - REGION_CSR_BASE) // REGION_CSR_STRIDE
             offset = (addr - REGION_CSR_BASE) % REGION_CSR_STRIDE
@@ -289,11 +306,7 @@ class AtcModel:
         if offset in (RegionCsr.BASE, RegionCsr.SIZE):
             if not cfg.enable:
                 return {RESP_OKAY}
-            current = cfg.base if offset == RegionCsr.BASE else cfg.size
-            mask = 0xFFF if offset == RegionCsr.BASE else 0x1FFF
-            # Rewriting the value it holds changes nothing; either answer is read as legal
-            if value & mask == current:
-                return {RESP_OKAY, RESP_SLVERR}
+            # Refused even when it rewrites the value held
             return {RESP_SLVERR}
         if offset != RegionCsr.CFG:
             return {RESP_OKAY}
@@ -331,8 +344,10 @@ class AtcModel:
             self.device_latency = value & 0xF
             return
         if addr == Csr.CTRL:
+            # START stays set once written
             if value & CTRL_START:
                 self.started = True
+            self.ctrl = (value & ~CTRL_START) | (CTRL_START if self.started else 0)
             return
         if addr == Csr.GLOBAL_FAIL_ACTION:
             self.global_fail_action = value & ACTION_MASK

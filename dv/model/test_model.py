@@ -348,6 +348,26 @@ def test_region_csr_rules():
     assert model.csr_write_responses(Csr.DEVICE_LATENCY, 2) == {RESP_OKAY}
     model.csr_write(Csr.CTRL, 1, RESP_OKAY)
     assert model.csr_write_responses(Csr.DEVICE_LATENCY, 8) == {RESP_SLVERR}
+    assert model.csr_write_responses(region_csr(ROUTE, RegionCsr.BASE), 0) == {RESP_SLVERR}
+    assert model.csr_write_responses(region_csr(ROUTE, RegionCsr.SIZE), 64) == {RESP_SLVERR}
+
+
+def test_ring_register_rules():
+    model = make_model()
+    for register in (Csr.CMD_LOG2_SIZE, Csr.CPL_LOG2_SIZE):
+        for value in (0, 3, 13, 15):
+            assert model.csr_write_responses(register, value) == {RESP_SLVERR}
+        for value in (4, 12):
+            assert model.csr_write_responses(register, value) == {RESP_OKAY}
+    assert model.csr_write(Csr.CTRL, 0x3, RESP_OKAY) == []
+    for register in (Csr.CMD_BASE_LO, Csr.CMD_BASE_HI, Csr.CMD_LOG2_SIZE):
+        assert model.csr_write_responses(register, 5) == {RESP_SLVERR}
+    for register in (Csr.CPL_BASE_LO, Csr.CPL_BASE_HI):
+        assert model.csr_write_responses(register, 0x40) == {RESP_OKAY}
+    assert model.csr_write(Csr.CTRL, 0x4, RESP_OKAY) == []
+    assert model.started
+    assert model.csr_write_responses(Csr.CMD_LOG2_SIZE, 6) == {RESP_OKAY}
+    assert model.csr_write_responses(Csr.CPL_BASE_LO, 0x40) == {RESP_SLVERR}
 
 
 def test_ring_index_rules():
