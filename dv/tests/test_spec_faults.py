@@ -5,6 +5,7 @@ from cocotb.triggers import ClockCycles
 
 from atc_defs import Descriptor, Reason
 from command_bench import RegionSpec, chain, rule_pool
+from env import RamAccess
 from env.fault_bench import REGION_DEGRADED, REGION_FAIL_CLOSED, FaultBench, clean_pool
 from env.records import Counter, FaultCode, PoolEntry, Status, TcamOp
 
@@ -243,6 +244,32 @@ async def test_update_fault_record_fields(dut):
                  f"{label}: MISSING_RSP {deltas[Counter.MISSING_RSP]}, UPDATE_DEVICE_ERROR "
                  f"{deltas[Counter.UPDATE_DEVICE_ERROR]}")
 
+    label = "DELETE whose INVALIDATE response has the wrong tag"
+
+    def wrong(device, slot):
+        return device.corrupt_tag(op=TcamOp.INVALIDATE, xor=0x3, index=slot)
+
+    slot, deltas, records, _ = await delete_with_fault(bench, rules[6], wrong, label)
+    updates = [r for r in records if r.code == FaultCode.UPDATE_DEVICE_ERROR]
+    wrong_tags = [r for r in records if r.code == FaultCode.WRONG_TAG]
+    bench.expect(len(records) == 2 and len(updates) == 1 and len(wrong_tags) == 1,
+                 f"{label}: records {show(records)}")
+    for record in updates:
+        bench.expect((record.region_valid, record.region, record.slot, record.detail & 0x1FF)
+                     == (True, ROUTE.region, slot, TcamOp.INVALIDATE | 0x100),
+                     f"{label}: {record}, expected slot {slot}, op INVALIDATE and bit 8")
+    for record in wrong_tags:
+        tags = (record.detail & 0x1F) ^ ((record.detail >> 8) & 0x1F)
+        bench.expect((record.region_valid, record.slot, op_code(record), tags)
+                     == (False, slot, TcamOp.INVALIDATE, 0x3),
+                     f"{label}: {record}, expected slot {slot}, op INVALIDATE, no region and tags "
+                     "that differ by 0x3")
+    bench.expect((deltas[Counter.WRONG_TAG], deltas[Counter.MISSING_RSP], deltas[Counter.EXTRA_RSP],
+                  deltas[Counter.UPDATE_DEVICE_ERROR]) == (1, 0, 0, 1),
+                 f"{label}: WRONG_TAG, MISSING_RSP, EXTRA_RSP and UPDATE_DEVICE_ERROR moved "
+                 f"{deltas[Counter.WRONG_TAG]}, {deltas[Counter.MISSING_RSP]}, "
+                 f"{deltas[Counter.EXTRA_RSP]}, {deltas[Counter.UPDATE_DEVICE_ERROR]}")
+
     label = "INSERT whose WRITE_DATA fails"
     await env.drain_faults()
     env.device.read_ops()
@@ -287,3 +314,50 @@ async def test_update_fault_record_fields(dut):
     await bench.check_device()
     bench.finish()
 
+
+
+@cocotb.test()
+async def test_ecc_action_record_fields(dut):
+    """Every search that reads an uncorrectable action word queues ECC_ACTION
+    with the table id, the rule's slot and the lookup tag, and the region is
+    degraded."""
+    bench = FaultBench(dut, "test_ecc_action_record_fields", latency=4, seed=613, budget=1_000_000)
+    env = bench.env
+    rules = route_rules()
+    pool = clean_pool(rule_pool(rules, 32, bench.rng, extra_tables=()))
+    await bench.bring_up([ROUTE], pool=pool, global_fail_action=GLOBAL_FAIL)
+    await bench.run([rule.insert() for rule in rules], pool=pool, label="rules")
+    target = rules[2]
+    slot = bench.model.rule_by_handle(target.handle).slot
+    await env.drain_faults()
+    before = await bench.counters()
+
+    bench.log.info("uncorrectable action word at slot %d", slot)
+    await bench.ram_double(RamAccess.ACTION, slot)
+    await env.lookups.load_pool([target.entry()])
+    batch = await env.lookups.run(count=20)
+    requests = [request for request, _ in batch.pairs()]
+    results = [result for _, result in batch.pairs()]
+    bench.expect(len(results) == 20 and all((r.hit, r.slot, r.action, r.status)
+                                            == (0, 0, ROUTE.fail_action, Status.ECC) for r in results),
+                 f"results {sorted({(r.hit, r.slot, r.action, r.status) for r in results})}")
+    await ClockCycles(dut.clk, 20)
+    records = await env.drain_faults()
+    seen = [(r.code, r.region_valid, r.region, r.slot, r.detail & 0xFFFF) for r in records]
+    want = [(FaultCode.ECC_ACTION, True, ROUTE.region, slot, request.tag) for request in requests]
+    bench.expect(seen == want, f"records {show(records[:4])}.., expected ECC_ACTION at slot {slot} "
+                               "with each search's tag")
+    deltas = bench.deltas(before, await bench.counters())
+    bench.expect(deltas[Counter.ACTION_ECC] == 20 and deltas[Counter.ECC_UNCORRECTABLE] == 20,
+                 f"ACTION_ECC {deltas[Counter.ACTION_ECC]}, ECC_UNCORRECTABLE "
+                 f"{deltas[Counter.ECC_UNCORRECTABLE]}")
+    status = await env.region_status(ROUTE.region)
+    bench.expect(status & REGION_DEGRADED, f"REGION_STATUS 0x{status:x} without DEGRADED")
+    bench.model.set_region_flags(ROUTE.region, degraded=True)
+
+    bench.log.info("FLUSH_REGION recovers the region")
+    others = [entry for entry in pool if entry != target.entry()]
+    await bench.run([Descriptor.flush(ROUTE.region)], pool=others, label="flush")
+    await bench.run([rule.insert() for rule in rules], pool=pool, label="rules again")
+    await bench.check_device()
+    bench.finish()
