@@ -361,3 +361,86 @@ async def test_ecc_action_record_fields(dut):
     await bench.run([rule.insert() for rule in rules], pool=pool, label="rules again")
     await bench.check_device()
     bench.finish()
+
+
+
+OTHER = RegionSpec(2, base=128, size=32, key_width=32, default_action=0xD0000002,
+                   fail_action=0xF0000002)
+SPOILED_HANDLE = 700
+
+
+async def spoiled_handle_bench(dut, name, seed):
+    """Two healthy route regions with rules, and an uncorrectable handle map
+    word at a handle that has no rule."""
+    bench = FaultBench(dut, name, latency=4, seed=seed, budget=1_500_000)
+    rules = route_rules()
+    pool = clean_pool(rule_pool(rules, 32, bench.rng, extra_tables=()))
+    await bench.bring_up([ROUTE, OTHER], pool=pool, global_fail_action=GLOBAL_FAIL)
+    await bench.run([rule.insert() for rule in rules], pool=pool, label="rules")
+    await bench.ram_double(RamAccess.HANDLE, SPOILED_HANDLE)
+    await bench.env.drain_faults()
+    return bench, rules, pool
+
+
+async def recover(bench, rules, pool):
+    """Take the degraded flags into the model, flush both regions and load
+    the rules again."""
+    for region in (ROUTE.region, OTHER.region):
+        status = await bench.env.region_status(region)
+        if status & REGION_DEGRADED:
+            bench.model.set_region_flags(region, degraded=True,
+                                         fail_closed=bool(status & REGION_FAIL_CLOSED))
+    await bench.run([Descriptor.flush(ROUTE.region), Descriptor.flush(OTHER.region)], pool=pool,
+                    label="flushes")
+    await bench.run([rule.insert() for rule in rules], pool=pool, label="rules again")
+    await bench.check_device()
+
+
+@cocotb.test()
+async def test_handle_word_ahead_of_unknown_handle(dut):
+    """A DELETE of a handle with no rule whose handle map word is
+    uncorrectable completes ECC_ERROR, not UNKNOWN_HANDLE, queues ECC_HANDLE
+    without a region and degrades every region."""
+    bench, rules, pool = await spoiled_handle_bench(dut, "test_handle_word_ahead_of_unknown_handle",
+                                                    614)
+    env = bench.env
+    before = await bench.counters()
+    cpls = await bench.run_faulty([Descriptor.delete(ROUTE.region, SPOILED_HANDLE)], pool=pool,
+                                  label="DELETE", ecc_fault=True)
+    bench.expect(cpls[0].reason == Reason.ECC_ERROR, f"{cpls[0]}, expected ECC_ERROR")
+    await ClockCycles(dut.clk, 20)
+    records = await env.drain_faults()
+    seen = [(r.code, r.region_valid, r.slot) for r in records]
+    bench.expect(seen == [(FaultCode.ECC_HANDLE, False, SPOILED_HANDLE)],
+                 f"records {show(records)}, expected one ECC_HANDLE at handle {SPOILED_HANDLE}, "
+                 "no region")
+    deltas = bench.deltas(before, await bench.counters())
+    bench.expect(deltas[Counter.ECC_UNCORRECTABLE] >= 1, "ECC_UNCORRECTABLE did not move")
+    for region in (ROUTE.region, OTHER.region):
+        status = await env.region_status(region)
+        bench.expect(status & REGION_DEGRADED, f"region {region}: REGION_STATUS 0x{status:x}, "
+                                               "expected DEGRADED")
+    await recover(bench, rules, pool)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_handle_word_after_key_outside_mask(dut):
+    """An INSERT refused with KEY_OUTSIDE_MASK under a handle whose handle map
+    word is uncorrectable changes nothing: the word ranks after that check,
+    so no region is degraded and no record is queued."""
+    bench, rules, pool = await spoiled_handle_bench(dut, "test_handle_word_after_key_outside_mask",
+                                                    615)
+    env = bench.env
+    key, mask = 0x0A0B0C00, 0xFFFFFF00
+    cpls = await bench.run([Descriptor.insert(ROUTE.region, SPOILED_HANDLE, key | 1, mask, 5)],
+                           pool=pool, label="KEY_OUTSIDE_MASK")
+    bench.expect(cpls[0].reason == Reason.KEY_OUTSIDE_MASK, f"{cpls[0]}, expected KEY_OUTSIDE_MASK")
+    for region in (ROUTE.region, OTHER.region):
+        status = await env.region_status(region)
+        bench.expect(status & (REGION_DEGRADED | REGION_FAIL_CLOSED) == 0,
+                     f"region {region}: REGION_STATUS 0x{status:x} after a rejected command")
+    records = await env.drain_faults()
+    bench.expect(not records, f"records after a rejected command {show(records)}")
+    await recover(bench, rules, pool)
+    bench.finish()
