@@ -127,6 +127,9 @@ Model self-tests
      - With the free list set aside, TRIE_FULL until deletes have freed two
        nodes (counted by the kind of prefix deleted), ACL inserts unaffected,
        and a route region's flush rebuilds the list
+   * - test_ring_register_rules
+     - LOG2_SIZE range, ring base and size refused while their ring is
+       enabled, and START kept once written
 
 Command-path tests
 ------------------
@@ -1079,6 +1082,150 @@ once.
      - 1, 2, 5
      -
 
+Specification tests
+-------------------
+
+The modules ``dv/tests/test_spec_*.py`` (``make top-<module>``) check rules
+of the interface specification that no other test asserts, one section of it
+per module. Each test is short and runs against the model and the ordering
+checker like the command-path tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_reset_values_and_read_only (``test_spec_registers``)
+     - ID, VERSION and the reset values of DEVICE_LATENCY,
+       GLOBAL_FAIL_ACTION, both LOG2_SIZE registers, IRQ_ENABLE, IRQ_STATUS,
+       ERR_STATUS and the fault queue, STATUS.STARTED, START kept by a CTRL
+       write of 0, and writes of all ones and all zeros to every read-only
+       register answered OKAY and ignored.
+     -
+     -
+   * - test_unmapped_addresses_and_strobes (``test_spec_registers``)
+     - Eighteen unmapped addresses read 0 and take writes with OKAY and no
+       effect on any register, and one- and two-byte writes replace the
+       whole register.
+     -
+     -
+   * - test_ring_register_rules (``test_spec_registers``)
+     - LOG2_SIZE values 0 to 3 and 13 to 15 refused, base and size writes
+       refused while their ring is enabled (also of the value held) and
+       accepted while it is disabled, and enabling each ring restarting its
+       own two indices at 0, with completions then numbered from 0.
+     - 1
+     -
+   * - test_error_and_interrupt_bits (``test_spec_registers``)
+     - ERR_STATUS and IRQ_STATUS cleared by writing ones and kept by writing
+       zeros, both interrupt outputs against every IRQ_ENABLE setting, the
+       CMD_PROD_ILLEGAL and CPL_CONS_ILLEGAL records (refused value, index
+       kept, no region), and counters cleared by any write.
+     -
+     -
+   * - test_fault_queue_depth_and_order (``test_spec_registers``)
+     - 34 refused index writes: 32 records kept in order, FAULT_OVERFLOW 2 and
+       cleared by a write, the heads reading 0 once the queue is empty, and
+       FAULT_POP of an empty queue doing nothing.
+     -
+     -
+   * - test_region_register_rules (``test_spec_registers``)
+     - Region enable refused for a zero size, a range past slot 4,095, key
+       widths 0, 141 and a route 129, and an overlap, and accepted at the
+       edges. An enabled region refuses BASE and SIZE (also of the value
+       held) and CFG changes of ACL or KEY_WIDTH, and takes its actions.
+     - 1
+     -
+   * - test_lookup_fault_record_fields (``test_spec_faults``)
+     - Fields of the KEY_PARITY, SEARCH_DEVICE_ERROR, MISSING_RSP, WRONG_TAG
+       and EXTRA_RSP records, and one SEARCH on the bus for every request
+       taken, bad parity and no table included.
+     - 1, 6
+     -
+   * - test_update_fault_record_fields (``test_spec_faults``)
+     - UPDATE_DEVICE_ERROR counted and queued once per failed attempt (one,
+       two and three failed INVALIDATEs), its region, slot, op code and
+       missing-response bit, MISSING_RSP and WRONG_TAG of an update op, and
+       the INVALIDATE_FAILED record.
+     - 1, 5
+     - R6
+   * - test_ecc_action_record_fields (``test_spec_faults``)
+     - Twenty searches of an uncorrectable action word: ECC results, one
+       ECC_ACTION record each with the table, slot and tag, ACTION_ECC and
+       ECC_UNCORRECTABLE exact, region degraded until FLUSH_REGION.
+     - 1
+     -
+   * - test_handle_word_ahead_of_unknown_handle (``test_spec_faults``)
+     - A DELETE of a handle with no rule and an uncorrectable handle map
+       word: ECC_ERROR rather than UNKNOWN_HANDLE, ECC_HANDLE without a
+       region, every region degraded until its flush.
+     - 5
+     -
+   * - test_handle_word_after_key_outside_mask (``test_spec_faults``)
+     - An INSERT refused with KEY_OUTSIDE_MASK under a handle whose handle map
+       word is uncorrectable: no region degraded and no record queued.
+     - 5
+     -
+   * - test_axi_burst_attributes (``test_spec_host``)
+     - Every burst on the host memory port, under backpressure: ID 0, eight
+       beats of eight bytes, INCR, zero lock, cache, prot and qos, all
+       strobes, WLAST on the eighth beat, an aligned address inside its ring,
+       and one read and one write burst per command.
+     - 1
+     -
+   * - test_quiesce_and_idle (``test_spec_host``)
+     - QUIESCE set while a descriptor read is in flight: no AXI transaction
+       starts after it, STATUS.IDLE rises with nothing outstanding, the ring
+       indices stand still for 3,000 cycles, and every command completes once
+       QUIESCE is cleared.
+     - 1
+     -
+   * - test_fetch_and_completion_error_fields (``test_spec_host``)
+     - FETCH_ERROR records of SLVERR, DECERR, a wrong RID, an early RLAST and
+       a stray beat, and CPL_WRITE_ERROR records of SLVERR and DECERR: command
+       or completion index, response and cause bits, no region.
+     - 1, 5
+     -
+   * - test_reason_precedence_pairs (``test_spec_host``)
+     - Sixteen descriptors, most breaking two rules, each completing with the
+       reason first in check order, with no record and nothing changed.
+     - 5
+     -
+   * - test_start_up_sequence (``test_spec_startup``)
+     - With the rings enabled, commands pending and a lookup offered from
+       reset, no descriptor read and no search before the memory clear and
+       the sweep end. The sweep starts no earlier than DEVICE_LATENCY_MAX + 2
+       cycles after START and invalidates every slot once, one per cycle.
+     - 6
+     -
+   * - test_init_sweep_error_record (``test_spec_startup``)
+     - Two slots failing every sweep pass: four whole passes, one
+       INIT_SWEEP_ERROR record with detail 2 and no region, INIT_ERROR, and
+       commands working afterwards.
+     -
+     -
+   * - test_scrub_order_counters_and_resume (``test_spec_scrub``)
+     - The scrub reads slots 0 to 4,095 in turn, two READs each, SCRUB_READS
+       equal to the device READs, SCRUB_PASSES to the passes finished, no
+       READ while disabled, and the walk resuming at the next slot.
+     -
+     -
+   * - test_scrub_passes_over_flushing_region (``test_spec_scrub``)
+     - No scrub READ of a slot of a 3,072-slot region while
+       REGION_STATUS.FLUSH_ACTIVE reads 1 during its flush, with READs of the
+       slots outside it going on.
+     -
+     -
+   * - test_scrub_read_errors_agreed (``test_spec_scrub``)
+     - A scrub READ of a sound live slot that loses its response, and one of a
+       free slot with the parity flag once: one SCRUB_MISMATCH with cause bit
+       3, a repair that reads again and ends AGREED with nothing written,
+       SCRUB_MISMATCHES 1, SCRUB_REPAIRS and UPDATE_DEVICE_ERROR 0.
+     -
+     -
+
 Design review cases
 -------------------
 
@@ -1320,6 +1467,18 @@ These are not covered by a top-level test:
   tests, whose RAM error cases run with the scrub held off.
 - Review case R12 (CI run time and formal depth) is a run, not a test of
   this plan.
+- The exact cycles that the specification gives inside the block: a
+  counter event or a dropped fault record in the cycle of a clearing write
+  or the cycle before it, the FENCE and MODIFY_ACTION holds counted from
+  entry to the execute stage, and the update command's wait of at most 31
+  cycles for the bus. The ports show only a window of a few cycles around
+  each of them.
+- An uncorrectable trie node word ranked ahead of DUPLICATE_PREFIX, and a
+  band table word met at commit completing with the outcome of the device
+  writes, because the top level cannot tell which word of the walk a
+  command reads first.
+- A reset of the block alone after QUIESCE and IDLE, because the testbench
+  resets host memory with the block.
 
 Known weakness
 --------------
