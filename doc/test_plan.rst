@@ -1171,8 +1171,9 @@ checker like the command-path tests.
    * - test_axi_burst_attributes (``test_spec_host``)
      - Every burst on the host memory port, under backpressure: ID 0, eight
        beats of eight bytes, INCR, zero lock, cache, prot and qos, all
-       strobes, WLAST on the eighth beat, an aligned address inside its ring,
-       and one read and one write burst per command.
+       strobes, WLAST on the eighth beat, an aligned address inside its ring
+       and in ring order, at most four descriptor reads in flight, and one
+       read and one write burst per command.
      - 1
      -
    * - test_quiesce_and_idle (``test_spec_host``)
@@ -1189,8 +1190,10 @@ checker like the command-path tests.
      - 1, 5
      -
    * - test_reason_precedence_pairs (``test_spec_host``)
-     - Sixteen descriptors, most breaking two rules, each completing with the
-       reason first in check order, with no record and nothing changed.
+     - Nineteen descriptors, most breaking two rules, each completing with
+       the reason first in check order, with no record and nothing changed,
+       among them FLUSH_REGION of table 9, of a disabled table and with a
+       handle.
      - 5
      -
    * - test_start_up_sequence (``test_spec_startup``)
@@ -1222,7 +1225,8 @@ checker like the command-path tests.
      - A scrub READ of a sound live slot that loses its response, and one of a
        free slot with the parity flag once: one SCRUB_MISMATCH with cause bit
        3, a repair that reads again and ends AGREED with nothing written,
-       SCRUB_MISMATCHES 1, SCRUB_REPAIRS and UPDATE_DEVICE_ERROR 0.
+       SCRUB_MISMATCHES 1, SCRUB_REPAIRS and UPDATE_DEVICE_ERROR 0, and for
+       the lost response one MISSING_RSP naming the slot and READ.
      -
      -
 

@@ -11,6 +11,9 @@ BURST_SIZE = 3
 BURST_INCR = 1
 BEATS = 8
 
+# Descriptor fetches in flight at most
+READS_IN_FLIGHT = 4
+
 
 class AxiWatch:
     """Samples the host memory port every cycle: the attributes of every
@@ -29,8 +32,10 @@ class AxiWatch:
         self.writes_open = 0
         self.w_beats = 0
         self.bursts_written = 0
+        self.most_reads_open = 0
         self._ar_waiting = False
         self._aw_waiting = False
+        self._next_address = {"ar": None, "aw": None}
         self._task = cocotb.start_soon(self._run())
 
     def stop(self):
@@ -52,12 +57,22 @@ class AxiWatch:
             self.errors.append(f"cycle {cycle}: {channel.upper()} address 0x{address:x} outside the "
                                f"ring at 0x{ring_base:x} of {ring_size} entries or not aligned")
 
+        # Check ring order
+        expected = self._next_address[channel]
+        if expected is not None and address != expected:
+            self.errors.append(f"cycle {cycle}: {channel.upper()} address 0x{address:x} out of ring "
+                               f"order, expected 0x{expected:x}")
+        entry = (address - ring_base) // DESC_BYTES
+        self._next_address[channel] = ring_base + DESC_BYTES * ((entry + 1) % ring_size)
+
     async def _run(self):
         env = self.bench.env
         while True:
             await RisingEdge(self.dut.clk)
             await ReadOnly()
             cycle = env.cycle
+            if self.value("rvalid") and self.value("rready") and self.value("rlast"):
+                self.reads_open -= 1
             if self.value("arvalid"):
                 if not self._ar_waiting:
                     self.read_starts.append(cycle)
@@ -66,8 +81,9 @@ class AxiWatch:
                     self._check_address("ar", cycle, env.cmd_base, env.cmd_size)
                     self.reads += 1
                     self.reads_open += 1
-            if self.value("rvalid") and self.value("rready") and self.value("rlast"):
-                self.reads_open -= 1
+                    self.most_reads_open = max(self.most_reads_open, self.reads_open)
+                    if self.reads_open > READS_IN_FLIGHT:
+                        self.errors.append(f"cycle {cycle}: {self.reads_open} descriptor reads in flight")
             if self.value("awvalid"):
                 if not self._aw_waiting:
                     self.write_starts.append(cycle)

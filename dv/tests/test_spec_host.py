@@ -70,8 +70,8 @@ async def test_axi_burst_attributes(dut):
         await bench.run(commands[first:first + 12], pool=pool, label=f"commands {first}..")
     await ClockCycles(dut.clk, 50)
     watch.stop()
-    bench.log.info("%d read bursts, %d write bursts, %d written in full", watch.reads, watch.writes,
-                   watch.bursts_written)
+    bench.log.info("%d read bursts, %d write bursts, %d written in full, at most %d reads in flight",
+                   watch.reads, watch.writes, watch.bursts_written, watch.most_reads_open)
     bench.expect(watch.reads == len(commands) and watch.writes == len(commands),
                  f"{watch.reads} read and {watch.writes} write bursts for {len(commands)} commands")
     bench.expect(watch.bursts_written == len(commands), f"{watch.bursts_written} write bursts of "
@@ -257,7 +257,8 @@ async def test_fetch_and_completion_error_fields(dut):
 @cocotb.test()
 async def test_reason_precedence_pairs(dut):
     """Descriptors that break two rules each complete with the reason that
-    comes first in check order, and change nothing."""
+    comes first in check order, and change nothing. FLUSH_REGION of a table
+    that is out of range or disabled is refused too."""
     bench = FaultBench(dut, "test_reason_precedence_pairs", latency=4, seed=624, budget=1_000_000)
     env = bench.env
     small = RegionSpec(4, base=1024, size=2, key_width=32, default_action=0xD0000004,
@@ -305,6 +306,10 @@ async def test_reason_precedence_pairs(dut):
          Descriptor.read(ACL.region, 998), Reason.UNKNOWN_HANDLE),
         ("HANDLE_REGION ahead of a READ's success", Descriptor.read(ACL.region, inner.handle),
          Reason.HANDLE_REGION),
+        ("FLUSH_REGION of table 9", Descriptor.flush(9), Reason.TABLE_INVALID),
+        ("FLUSH_REGION of a disabled table", Descriptor.flush(OFF), Reason.TABLE_INVALID),
+        ("FLUSH_REGION with a handle", Descriptor.build(5, table=ROUTE.region, handle=3),
+         Reason.RESERVED_BITS),
     ]
     for label, desc, reason in pairs:
         expected = bench.model.expected_reasons(desc)

@@ -205,6 +205,10 @@ async def test_scrub_read_errors_agreed(dut):
         bench.expect([(r.slot, r.detail) for r in repairs] == [(slot, RepairOutcome.AGREED)],
                      f"{label}: SCRUB_REPAIR records {[str(r) for r in repairs]}, expected AGREED")
         bench.expect(not others, f"{label}: other records {others}")
+        missing = [(r.region_valid, r.slot, (r.detail >> 16) & 0x7) for r in records
+                   if r.code == FaultCode.MISSING_RSP]
+        wanted = [(False, slot, TcamOp.READ)] if error_counter is not None else []
+        bench.expect(missing == wanted, f"{label}: MISSING_RSP records {missing}, expected {wanted}")
         written = [op for op in env.device.read_ops() if op.index == slot and op.op != TcamOp.READ]
         bench.expect(not written, f"{label}: {[op.op.name for op in written]} at slot {slot}")
         want = {Counter.SCRUB_MISMATCHES: 1, Counter.SCRUB_REPAIRS: 0, Counter.UPDATE_DEVICE_ERROR: 0}
