@@ -1216,9 +1216,9 @@ checker like the command-path tests.
      -
      -
    * - test_scrub_passes_over_flushing_region (``test_spec_scrub``)
-     - No scrub READ of a slot of a 3,072-slot region while
-       REGION_STATUS.FLUSH_ACTIVE reads 1 during its flush, with READs of the
-       slots outside it going on.
+     - No scrub READ of a slot of a 1,024-slot region while
+       REGION_STATUS.FLUSH_ACTIVE reads 1 during its flush, with the walk
+       reading slots below and above it in that time.
      -
      -
    * - test_scrub_read_errors_agreed (``test_spec_scrub``)

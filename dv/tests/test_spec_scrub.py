@@ -10,7 +10,7 @@ from env.records import Counter, FaultCode, RepairOutcome, ScrubCause, TcamOp
 
 ROUTE = RegionSpec(0, base=3500, size=64, key_width=32, default_action=0xD0000000,
                    fail_action=0xF0000000)
-ACL = RegionSpec(1, base=0, size=3072, key_width=64, acl=True, default_action=0xD0000001,
+ACL = RegionSpec(1, base=1024, size=1024, key_width=64, acl=True, default_action=0xD0000001,
                  fail_action=0xF0000001)
 GLOBAL_FAIL = 0xEEEE0000
 
@@ -108,8 +108,8 @@ async def poll_flush_active(bench, region, cycles):
 
 @cocotb.test()
 async def test_scrub_passes_over_flushing_region(dut):
-    """While a 3,072-slot region is flushed, the scrub reads none of its slots
-    and goes on with the slots outside it."""
+    """While a 1,024-slot region is flushed, the scrub reads none of its slots
+    and walks on across it to the slots beyond."""
     bench = FaultBench(dut, "test_scrub_passes_over_flushing_region", latency=5, seed=642,
                        budget=1_500_000)
     env = bench.env
@@ -146,9 +146,11 @@ async def test_scrub_passes_over_flushing_region(dut):
         bench.expect(not inside, f"{len(inside)} scrub READs of the flushed region while "
                                  f"FLUSH_ACTIVE read 1 (cycles {active[0]} to {active[-1]}), "
                                  f"first (cycle, slot) {shown[:6]}")
-        bench.expect(outside, "no scrub READ outside the region during the flush, so the case was "
-                              "not reached")
-    await ClockCycles(dut.clk, 2 * SLOT_COUNT * 2)
+        below = [slot for slot in outside if slot < ACL.base]
+        above = [slot for slot in outside if slot >= ACL.base + ACL.size]
+        bench.expect(below and above, f"scrub READs below the region {len(below)} and above it "
+                                      f"{len(above)} during the flush, so the walk did not cross it")
+    await ClockCycles(dut.clk, SLOT_COUNT * 2)
     await bench.pull_records()
     records = bench.take_records()
     bench.expect(not records, f"records after the flush {[str(r) for r in records]}")
