@@ -1229,6 +1229,13 @@ checker like the command-path tests.
        the lost response one MISSING_RSP naming the slot and READ.
      -
      -
+   * - test_repair_ops_between_command_ops (``test_spec_scrub``)
+     - 24 free slots outside every region corrupted while batches of route
+       DELETE and INSERT run with the scrub on: the commands' device ops
+       match the model, no repair op falls between two ops of one command,
+       and every slot is repaired.
+     - 1
+     -
 
 Design review cases
 -------------------

@@ -4,9 +4,9 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from atc_defs import SLOT_COUNT, Descriptor, Reason
-from command_bench import RegionSpec, RuleSpec, chain, rule_pool
+from command_bench import RegionSpec, RuleSpec, assign_probes, chain, load_route_rules, rule_pool
 from env.fault_bench import REGION_FLUSH_ACTIVE, FaultBench, clean_pool
-from env.records import Counter, FaultCode, RepairOutcome, ScrubCause, TcamOp
+from env.records import Counter, FaultCode, RepairOutcome, ScrubCause, TcamField, TcamOp
 
 ROUTE = RegionSpec(0, base=3500, size=64, key_width=32, default_action=0xD0000000,
                    fail_action=0xF0000000)
@@ -218,4 +218,68 @@ async def test_scrub_read_errors_agreed(dut):
             want[error_counter] = 1
         bench.check_counter_deltas(label, deltas, want)
         await bench.check_slot_clean(label, slot)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_repair_ops_between_command_ops(dut):
+    """Free slots outside every region are corrupted while route rules are
+    deleted and inserted in batches with the scrub on. Every repair's device
+    ops fall between commands, never between two ops of one command."""
+    bench = FaultBench(dut, "test_repair_ops_between_command_ops", latency=4, seed=644,
+                       budget=2_000_000)
+    env = bench.env
+    rng = bench.rng
+    region = RegionSpec(0, base=0, size=256, key_width=32, default_action=0xD0000000,
+                        fail_action=0xF0000000)
+    rules = assign_probes(load_route_rules("route_ipv4_nested.txt", region.region, 32), rng, 32)
+    pool = clean_pool(rule_pool(rules, 32, rng, extra_tables=()))
+    await bench.bring_up([region], pool=pool, global_fail_action=GLOBAL_FAIL)
+    await bench.run([rule.insert() for rule in rules], label="rules")
+    corrupted = set(rng.sample(range(1024, SLOT_COUNT), 24))
+    for slot in sorted(corrupted):
+        await env.device.flip(slot, TcamField.DATA, rng.randrange(144))
+    env.device.read_ops()
+    before = await bench.counters()
+    await bench.set_scrub(True)
+
+    repairs_seen = 0
+    inside = []
+    for number in range(40):
+        victims = rng.sample(rules, 6)
+        await bench.run([rule.delete() for rule in victims] + [rule.insert() for rule in victims],
+                        label=f"batch {number}")
+        ops = [op for op in env.device.read_ops() if op.op != TcamOp.READ]
+        repair_ops = [op for op in ops if op.index in corrupted]
+        command_ops_seen = [op for op in ops if op.index not in corrupted]
+        expected = bench.expected_ops
+        seen = [(op.op, op.index) for op in command_ops_seen]
+        bench.expect(seen == [(op, slot) for op, slot, _ in expected],
+                     f"batch {number}: device ops of the commands differ from the model's")
+        if len(command_ops_seen) == len(expected):
+            owners = [command for _, _, command in expected]
+            for repair in repair_ops:
+                for position in range(1, len(command_ops_seen)):
+                    earlier, later = command_ops_seen[position - 1], command_ops_seen[position]
+                    if (owners[position - 1] == owners[position]
+                            and earlier.cycle < repair.cycle < later.cycle):
+                        inside.append((repair.op.name, repair.index, repair.cycle, earlier.op.name,
+                                       later.op.name, owners[position]))
+        repairs_seen += len(repair_ops)
+        repaired = (await env.read_counter(Counter.SCRUB_REPAIRS)) - before[Counter.SCRUB_REPAIRS]
+        if repaired >= len(corrupted):
+            break
+    await bench.set_scrub(False)
+    await ClockCycles(dut.clk, 200)
+    deltas = bench.deltas(before, await bench.counters())
+    bench.log.info("%d batches, %d repair ops during them, SCRUB_REPAIRS +%d", number + 1,
+                   repairs_seen, deltas[Counter.SCRUB_REPAIRS])
+    bench.expect(not inside, f"repair ops inside a command (op, slot, cycle, between, command): "
+                             f"{inside[:4]}")
+    bench.expect(deltas[Counter.SCRUB_REPAIRS] == len(corrupted),
+                 f"SCRUB_REPAIRS +{deltas[Counter.SCRUB_REPAIRS]}, expected {len(corrupted)}")
+    bench.expect(repairs_seen >= len(corrupted) // 2,
+                 f"only {repairs_seen} repair ops landed while commands ran")
+    await bench.check_device()
+    await bench.check_device_parity()
     bench.finish()
