@@ -71,6 +71,7 @@ module atc_check_state
   logic        [     KEY_WIDTH-1:0] cur_mask_q;
   logic                             entry_wide;
   logic                             entry_reads_handle;
+  logic                             entry_early_reject;
 
   // Region registers used by the decode, and derived values
   logic        [   KEY_WIDTH_W-1:0] decode_key_width_q;
@@ -150,8 +151,16 @@ module atc_check_state
     assign entry_wide = 1'b0;
   end
 
-  // Read the handle map for every command that names a rule and passed syntax
-  assign entry_reads_handle = (held_reason == RSN_OK) &&
+  // Find a refusal that ranks ahead of the handle map word. A command refused there must not
+  // read the map, since an uncorrectable word it met would degrade every region.
+  assign entry_early_reject = !region.cfg[held_region].enable ||
+      (region.degraded[held_region] && (held_desc.opcode != OPC_READ)) ||
+      ((held_desc.opcode == OPC_INSERT) &&
+       (decode_too_long_q || decode_outside_q ||
+        (!region.cfg[held_region].acl && decode_noncontig_q)));
+
+  // Read the handle map for every command that names a rule and passed the earlier checks
+  assign entry_reads_handle = (held_reason == RSN_OK) && !entry_early_reject &&
       ((held_desc.opcode == OPC_INSERT) || (held_desc.opcode == OPC_DELETE) ||
        (held_desc.opcode == OPC_MODIFY_ACTION) || (held_desc.opcode == OPC_READ));
 
