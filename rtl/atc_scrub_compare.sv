@@ -88,7 +88,10 @@ module atc_scrub_compare
   logic [       SLOT_W-1:0]                   redo_slot_q;
   logic                                       data_accept;
   logic                                       mask_accept;
+  logic                                       take;
   logic                                       load;
+  logic                                       skip;
+  logic                                       load_flushed;
   logic [       SLOT_W-1:0]                   load_slot;
   logic [ REGION_COUNT-1:0]                   load_owner;
   logic                                       shadow_accept;
@@ -140,9 +143,13 @@ module atc_scrub_compare
   assign mask_accept = dev.req_valid && issue_mask_q && dev.req_ready;
   assign read_issued = dev.req_valid && dev.req_ready;
 
-  // Load the next slot into the issue stage, a dropped one first
-  assign load = run && (!issue_busy_q || mask_accept) && (count_q != COUNT_FULL);
+  // Take the next slot, a dropped one first. A slot of a region under flush is passed over
+  // without a READ, and the others are loaded into the issue stage.
+  assign take = run && (!issue_busy_q || mask_accept) && (count_q != COUNT_FULL);
   assign load_slot = redo_valid_q ? redo_slot_q : cursor_q;
+  assign load_flushed = (load_owner & override.flush) != '0;
+  assign load = take && !load_flushed;
+  assign skip = take && load_flushed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -163,9 +170,9 @@ module atc_scrub_compare
         issue_mask_q  <= 1'b0;
         issue_slot_q  <= load_slot;
         issue_entry_q <= tail_q;
-        if (!redo_valid_q) begin
-          cursor_q <= (cursor_q == SLOT_LAST) ? '0 : cursor_q + 1'b1;
-        end
+      end
+      if (take && !redo_valid_q) begin
+        cursor_q <= (cursor_q == SLOT_LAST) ? '0 : cursor_q + 1'b1;
       end
     end
   end
@@ -308,7 +315,8 @@ module atc_scrub_compare
   assign mismatch_region_known = head_region_known;
   assign mismatch_cause = head_unreadable ? '0 : head_cause;
   assign mismatch_repair = head_unreadable || !head_degraded;
-  assign pass_done = retire && (head_flushed || !head_dropped) && (slot_q[head_q] == SLOT_LAST);
+  assign pass_done = (retire && (head_flushed || !head_dropped) && (slot_q[head_q] == SLOT_LAST)) ||
+      (skip && (load_slot == SLOT_LAST));
 
   // Entry flags and pointers
   always_ff @(posedge clk) begin
@@ -381,9 +389,9 @@ module atc_scrub_compare
         owner_q[tail_q] <= load_owner;
         slot_q[tail_q] <= load_slot;
         tail_q <= (tail_q == PTR_LAST) ? '0 : tail_q + 1'b1;
-        if (redo_valid_q) begin
-          redo_valid_q <= 1'b0;
-        end
+      end
+      if (take && redo_valid_q) begin
+        redo_valid_q <= 1'b0;
       end
 
       count_q <= count_q + COUNT_W'(load) - COUNT_W'(retire);

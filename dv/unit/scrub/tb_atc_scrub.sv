@@ -1090,7 +1090,7 @@ module tb_atc_scrub;
     int flush_region;
     int other_slot;
     int reports_before;
-    int live_left;
+    int region_reads;
     int first;
     int last;
     $display("cycle %0d: region flush", cycle);
@@ -1105,6 +1105,14 @@ module tb_atc_scrub;
     inject(other_slot, 2);
     @(negedge clk);
     override.flush[flush_region] = 1'b1;
+
+    // Let the slots loaded before the override drain, then count reads of the region
+    run_cycles(20);
+    @(negedge clk);
+    region_reads = 0;
+    for (int s = first; s <= last; s++) begin
+      region_reads -= data_reads_of[s];
+    end
     for (int s = last; s >= first; s--) begin
       override.busy_valid[1] = 1'b1;
       override.busy_slot[1]  = 12'(s);
@@ -1118,17 +1126,13 @@ module tb_atc_scrub;
       run_cycles(40);
       @(negedge clk);
     end
-    // Clear the shadow and drop the override together, with reads of the region in flight
-    live_left = 0;
+    // Check that the walk passed over the region without reading it
     for (int s = first; s <= last; s++) begin
-      live_left += int'(sh_valid[s]);
+      region_reads += data_reads_of[s];
     end
-    if (live_left != 0) begin
-      while (!(shadow_taken_cycle == cycle && shadow_taken_slot >= first &&
-               shadow_taken_slot <= last && sh_valid[shadow_taken_slot])) begin
-        @(negedge clk);
-      end
-    end
+    check(region_reads == 0, $sformatf("%0d reads of a region under flush", region_reads));
+
+    // Clear the shadow and drop the override together
     for (int s = first; s <= last; s++) begin
       sh_valid[s] = 1'b0;
     end
