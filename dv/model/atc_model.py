@@ -372,6 +372,14 @@ class AtcModel:
         self.regions[region] = replace(self.regions[region], **flags)
         self._push_version(start, end, f"region {region} flags {flags}", table=region)
 
+    def push_marker(self, start, end, label):
+        """A version with the table unchanged, taken in [start, end]. Searches
+        issued after it can no longer be explained by an older version."""
+        version = self._snapshot(start, end, label)
+        self.versions.append(version)
+        self.answers.append(self.answers[-1])
+        return version
+
     def region_used(self, region):
         return len(self.rules[region]) + len(self.stuck[region])
 
