@@ -133,15 +133,24 @@ class SoftErrors:
         shadow entries, handle map, trie nodes or band table (ECC_ERROR)."""
         if desc.opcode in (Opcode.FENCE, Opcode.FLUSH_REGION):
             return False
-        for word in self.pending():
-            if word.ram == SHADOW and self.region_of_slot(word.row) == desc.table:
-                return True
-            if word.ram == BAND and word.row // PRIORITY_COUNT == desc.table:
-                return True
-            if word.ram == HANDLE and word.row == desc.handle:
-                return True
-            if word.ram == TRIE and desc.table in self.route_regions():
-                return True
+        return any(self._may_meet(word, desc) for word in self.pending())
+
+    def only_trie_explains(self, desc):
+        """True when an ECC_ERROR of a route command can come from a trie word
+        alone, as when a route INSERT meets it on the node free list."""
+        if not self.pending(TRIE) or desc.table not in self.route_regions():
+            return False
+        return not any(self._may_meet(word, desc) for word in self.pending() if word.ram != TRIE)
+
+    def _may_meet(self, word, desc):
+        if word.ram == SHADOW:
+            return self.region_of_slot(word.row) == desc.table
+        if word.ram == BAND:
+            return word.row // PRIORITY_COUNT == desc.table
+        if word.ram == HANDLE:
+            return word.row == desc.handle
+        if word.ram == TRIE:
+            return desc.table in self.route_regions()
         return False
 
     def reasons(self, desc, reasons, degradable):
@@ -183,7 +192,7 @@ class SoftErrors:
             if written:
                 word.healed = version
 
-    def note_flush(self, region, handles):
+    def note_flush(self, region):
         """A FLUSH_REGION rewrites the shadow entries, action words and band
         rows of its region, the handle map rows that pointed into it, and
         rebuilds an unreadable handle map row from the shadow entries."""
@@ -201,13 +210,6 @@ class SoftErrors:
             if written:
                 word.healed = version
 
-    def note_trie_rewritten(self):
-        """A flush of every route region has taken each one off the list of a
-        node's possible owners, so every unreadable trie word is rewritten."""
-        version = len(self.model.versions) - 1
-        for word in self.pending(TRIE):
-            word.healed = version
-
     # Searches
 
     def bad_action_slots(self, version):
@@ -215,8 +217,13 @@ class SoftErrors:
 
     def transform(self, version, table, options):
         """Answers of a search under one version: a hit on a slot whose action
-        word cannot be read returns the fail action with status ECC."""
+        word cannot be read returns the fail action with status ECC. The copy
+        that a move writes carries its action, so a hit on it is not one."""
         bad = self.bad_action_slots(version)
+
+        # A moved rule's copy may be hit under the table before its move, and
+        # its action was written ahead of the copy
+        bad -= set(self.model.slot_aliases.get((version, table), {}).values())
         if not bad:
             return options
         fail = self.model.versions[version].regions[table].fail_action

@@ -1,6 +1,6 @@
 # Soft error rules of the reference model
 
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 from atc_defs import Completion, Descriptor, Reason, Status
 from atc_soft_errors import ACTION, BAND, HANDLE, SHADOW, TRIE, SoftErrors
@@ -90,6 +90,15 @@ def test_commands_that_may_fail_ecc():
     soft.plant(HANDLE, 7, True, 12, 12)
     assert soft.may_fail_ecc(Descriptor.read(ACL, 7))
     assert not soft.may_fail_ecc(Descriptor.read(ACL, 8))
+    assert not soft.only_trie_explains(Descriptor.read(ROUTE, 1))
+
+    # A route INSERT failed by the trie alone met the free list
+    soft.plant(TRIE, 8000, True, 13, 13)
+    assert not soft.only_trie_explains(route(9, 0x0C, 8, 0x900))
+    fresh = SoftErrors(model)
+    fresh.plant(TRIE, 8000, True, 13, 13)
+    assert fresh.only_trie_explains(route(9, 0x0C, 8, 0x900))
+    assert not fresh.only_trie_explains(route(9, 0x0C, 8, 0x900, table=ACL))
 
 
 def test_flush_rewrites_the_region():
@@ -99,11 +108,9 @@ def test_flush_rewrites_the_region():
     band = soft.plant(BAND, ROUTE * 256 + 1, True, 13, 13)
     trie = soft.plant(TRIE, 8100, True, 14, 14)
     model.apply_flush(ROUTE, 20, 30)
-    soft.note_flush(ROUTE, ())
+    soft.note_flush(ROUTE)
     assert inside.healed is not None and band.healed is not None
     assert outside.pending and trie.pending
-    soft.note_trie_rewritten()
-    assert not trie.pending
 
 
 def test_records_against_planted_words():
@@ -127,3 +134,14 @@ def test_records_against_planted_words():
     assert soft.explain_record(Record(0x08, 0, False, 4, 0)) is not None
     assert soft.explain_record(Record(0x09, 0, False, 0, 12)) is not None
     assert all(word.met for word in soft.words)
+
+
+def test_moved_copy_reads_its_new_action():
+    model, soft = loaded()
+    soft.plant(ACTION, 30, True, 11, 11)
+    version = len(model.versions) - 1
+
+    # The rule at slot 20 moves to slot 30, the word the move writes first
+    model._widen_moved(ROUTE, [(model.rules[ROUTE][1], replace(model.rules[ROUTE][1], slot=30))])
+    options = soft.transform(version, ROUTE, model.answer(version, ROUTE, 0x0A000001))
+    assert options == {(1, 0x100, Status.OK, 20), (1, 0x100, Status.OK, 30)}
