@@ -128,6 +128,35 @@ Model self-tests
        nodes (counted by the kind of prefix deleted), ACL inserts unaffected,
        and a route region's flush rebuilds the list
 
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``dv/model/test_soft_errors.py``)
+     - Checks
+   * - test_scope_by_ram
+     - The regions an uncorrectable word of each RAM may degrade, and the
+       region its record names
+   * - test_corrected_word_changes_nothing
+     - A corrected word changes no answer and degrades nothing
+   * - test_uncorrectable_action_until_rewritten
+     - A hit on the word's slot answers ECC with the fail action until
+       MODIFY_ACTION writes the word, and the table before the write still
+       answers ECC
+   * - test_degradable_region_refuses
+     - REGION_DEGRADED is added where a word may have degraded the region,
+       never for READ or after an earlier check has refused the command
+   * - test_commands_that_may_fail_ecc
+     - ECC_ERROR is allowed only where a command may meet a shadow, handle,
+       band or trie word, and a route INSERT failed by a trie word alone
+       is told apart
+   * - test_flush_rewrites_the_region
+     - FLUSH_REGION rewrites the words of its own region and no other
+   * - test_records_against_planted_words
+     - Record codes, regions, slots and details against the planted words
+   * - test_moved_copy_reads_its_new_action
+     - A moved rule's copy in a slot whose word was unreadable answers with
+       its action under the table before the move
+
 Command-path tests
 ------------------
 
@@ -1048,6 +1077,100 @@ and three kinds of RAM error case ran.
      - 1
      -
 
+Soft errors with the scrub running
+----------------------------------
+
+``dv/tests/test_random_scrub.py`` (``make top-test_random_scrub``) holds one
+test per named seed in which the scrub and its ECC walk run from the first
+insert to the end, so that the walk, the scrub's comparisons, searches and
+commands meet flipped RAM words in an order that the scrub's timing decides.
+Each seed runs over an IPv4 route region of 64 slots, an IPv6 route region of
+24, an ACL region of 48 and a route region of 12, filled to 85%. Five rounds
+follow. A round plants one uncorrectable word (two flipped bits in one SECDED
+word) and two to four corrected ones (one flipped bit, in random rows of the
+five RAMs, each row once a run), and either arms a device fault on an update
+op or corrupts free device slots. Two batches of 12 random commands of every
+kind then run, the first with a search offered on every cycle and the second
+on half of them, and every degraded region is flushed with searches on every
+cycle. The kind of uncorrectable word is taken in turn from a place that
+depends on the seed: the action word or the shadow entry of a live rule, the
+action word or the shadow entry of a free slot of a region, the band word of a
+priority the ACL region holds, and a trie row that no rule has used. The
+first round also plants the band word of a priority that no ACL rule uses,
+which only the ECC walk reads, and the last round of seed 414 plants the
+handle map word of a live handle.
+
+The model's soft error rules (``dv/model/atc_soft_errors.py``) give what each
+word may do, and the test checks the run against them:
+
+- Searches. A hit on a slot whose action word cannot be read answers the
+  fail action with status ECC, from the table version in which the word was
+  planted until the version of the command that wrote it (an INSERT or a move
+  into the slot, MODIFY_ACTION of its rule, or a flush of its region). A moved
+  rule's copy carries its own action. Every other answer must be exact, as in
+  the other tests.
+- Commands. A command of a region that a pending uncorrectable word may
+  degrade may be refused with REGION_DEGRADED, and after the first such
+  refusal every later command of the region but READ and FLUSH_REGION must be
+  refused. A command that may meet a pending shadow entry, handle map, band
+  or trie word may complete ECC_ERROR. Each command must complete within a
+  bound taken from the specification: 31 cycles of bus wait and L cycles of
+  response for each device op it and two scrub repairs before it may issue,
+  with every op tried four times, plus the flush sweeps for FLUSH_REGION and
+  an allowance of 1,500 cycles a command and 16 cycles an op for the steps
+  that the specification gives no figure for.
+- Region flags, read after every batch. A region the model has healthy may
+  show degraded, and never fail-closed, only where a pending word may have
+  degraded it. Every flush must complete OK and leave its region healthy,
+  with no slot used.
+- Fault records, collected over the run. Each ECC record must match a planted
+  word in code, slot, region and detail: ECC_ACTION with the slot, its region
+  and a detail of 0 or the tag of an ECC result, ECC_SHADOW with the slot, its
+  region and one word bit, ECC_HANDLE with the handle and no region, ECC_BAND
+  with the region and a known step (step 0, the walk's, with the row's
+  priority), ECC_TRIE with no region or a route region. SCRUB_UNREADABLE must
+  name an unreadable shadow entry, SCRUB_MISMATCH and SCRUB_REPAIR a
+  corrupted device slot, or a SKIPPED repair of an unreadable shadow entry.
+  No other code may appear but UPDATE_DEVICE_ERROR and MISSING_RSP after a
+  device fault.
+- Counters over the run. SEARCHES and each result status counter equal the
+  results seen, COMMANDS_OK, COMMANDS_REJECTED and COMMANDS_FAILED the
+  completions, ECC_UNCORRECTABLE lies between the ECC records and the ECC
+  records plus FAULT_OVERFLOW, and SCRUB_REPAIRS, UPDATE_DEVICE_ERROR and
+  MISSING_RSP equal their records when none was dropped.
+- At the end, a READ of every handle, the device compared slot by slot with
+  the model, and USED of every region. Each seed fails unless three planted
+  uncorrectable words were met, one by the scrub (an ECC_ACTION or ECC_BAND
+  record of the walk, or SCRUB_UNREADABLE), a degraded region was recovered,
+  a corrected word left its RAM and ECC_CORRECTED moved.
+
+Where the scrub reads the words is not checked cycle by cycle, and a word that
+no read met before a command rewrote it is allowed. The specification gives
+no rate for the ECC walk, so the test does not require that the walk meets
+every word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed and device latency
+     - Invariants
+   * - test_random_scrub_seed411
+     - 411, L = 6
+     - 1, 2, 3, 4, 5, 6
+   * - test_random_scrub_seed412
+     - 412, L = 7
+     - 1, 2, 3, 4, 5, 6
+   * - test_random_scrub_seed414
+     - 414, L = 9, a handle map word in the last round
+     - 1, 2, 3, 4, 5, 6
+   * - test_flush_search_reads_unreadable_action
+     - 415, L = 4: searches of a rule with an unreadable action word, on
+       every cycle before and during a FLUSH_REGION of its region, with the
+       scrub off. ECC_UNCORRECTABLE must equal the ECC_ACTION records plus
+       those dropped, and ACTION_ECC the ECC results.
+     - 1
+
 Trie node free list
 -------------------
 
@@ -1317,7 +1440,8 @@ These are not covered by a top-level test:
 - The trie's hold at 128 waiting ECC events, which only the trie unit
   testbench reaches.
 - An uncorrectable word met by the scrub's ECC walk in the random long
-  tests, whose RAM error cases run with the scrub held off.
+  tests, whose RAM error cases run with the scrub held off. The soft error
+  runs of ``test_random_scrub`` cover it on three seeds.
 - Review case R12 (CI run time and formal depth) is a run, not a test of
   this plan.
 
