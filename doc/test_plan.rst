@@ -1089,16 +1089,17 @@ Each seed runs over an IPv4 route region of 64 slots, an IPv6 route region of
 follow. A round plants one uncorrectable word (two flipped bits in one SECDED
 word) and two to four corrected ones (one flipped bit, in random rows of the
 five RAMs, each row once a run), and either arms a device fault on an update
-op or corrupts free device slots. Two batches of 12 random commands of every
-kind then run, the first with a search offered on every cycle and the second
-on half of them, and every degraded region is flushed with searches on every
-cycle. The kind of uncorrectable word is taken in turn from a place that
-depends on the seed: the action word or the shadow entry of a live rule, the
-action word or the shadow entry of a free slot of a region, the band word of a
-priority the ACL region holds, and a trie row that no rule has used. The
-first round also plants the band word of a priority that no ACL rule uses,
-which only the ECC walk reads, and the last round of seed 414 plants the
-handle map word of a live handle.
+op or corrupts free device slots. Two batches of 12 random commands then run
+(inserts with their moves, deletes, MODIFY_ACTION, READ, FENCE, the odd
+FLUSH_REGION and malformed descriptor), the first with a search offered on
+every cycle and the second on half of them, and every degraded region is
+flushed with searches on every cycle. The kind of uncorrectable word is taken
+in turn from a place that depends on the seed: the action word or the shadow
+entry of a live rule, the action word or the shadow entry of a free slot of a
+region, the band word of a priority the ACL region holds, and a trie row that
+no rule has used. The first round also plants the band word of a priority that
+no ACL rule uses, which only the ECC walk reads, and the last round of seed
+414 plants the handle map word of a live handle.
 
 The model's soft error rules (``dv/model/atc_soft_errors.py``) give what each
 word may do, and the test checks the run against them:
@@ -1121,8 +1122,8 @@ word may do, and the test checks the run against them:
   that the specification gives no figure for.
 - Region flags, read after every batch. A region the model has healthy may
   show degraded, and never fail-closed, only where a pending word may have
-  degraded it. Every flush must complete OK and leave its region healthy,
-  with no slot used.
+  degraded it. Every flush of a degraded region must complete OK and leave
+  its region healthy, with no slot used.
 - Fault records, collected over the run. Each ECC record must match a planted
   word in code, slot, region and detail: ECC_ACTION with the slot, its region
   and a detail of 0 or the tag of an ECC result, ECC_SHADOW with the slot, its

@@ -137,7 +137,7 @@ class Run:
 
 def random_batch(run, count):
     """Commands of every kind that keep each region near full. The odd
-    malformed descriptor, unknown handle and FENCE are among them."""
+    malformed descriptor, unknown handle, FENCE and flush are among them."""
     rng = run.rng
     model = run.bench.model
     live = {spec.region: set(run.live(spec.region)) for spec in REGIONS}
@@ -147,7 +147,10 @@ def random_batch(run, count):
         mine = sorted(live[spec.region])
         full = len(mine) + len(model.stuck[spec.region])
         roll = rng.random()
-        if roll < 0.04:
+        if roll < 0.015:
+            batch.append(Descriptor.flush(spec.region))
+            live[spec.region] = set()
+        elif roll < 0.04:
             batch.append(Descriptor.fence())
         elif roll < 0.07:
             bad = rng.choice(run.rules[spec.region]).insert(handle=3500 + rng.randrange(100))
@@ -289,6 +292,10 @@ async def run_commands(run, descriptors, label, rate, device_fault=False):
     check_commands(run, descriptors, indices, completions, submit_cycle, collect_cycle, degradable,
                    device_fault=device_fault, moves_seen=moves_seen)
     bench.fail(bench.checker.check())
+
+    # A route flush rebuilds the node free list, which rewrites every free row
+    if any(desc.opcode == Opcode.FLUSH_REGION and desc.table in ROUTE_REGIONS for desc in descriptors):
+        run.trie_baseline = await env.rams.dump(TRIE)
     return completions
 
 
@@ -348,10 +355,6 @@ async def recover(run, label, sweep=False):
             bench.expect(not status & (REGION_DEGRADED | REGION_FAIL_CLOSED) or bench.model.regions[region].degraded,
                          f"{label}: region {region} status 0x{status:x} after its flush")
         await bench.check_usage(targets)
-
-        # A route flush rebuilds the node free list, which rewrites every free row
-        if any(region in ROUTE_REGIONS for region in targets):
-            run.trie_baseline = await bench.env.rams.dump(TRIE)
     leftover = [spec.region for spec in REGIONS if bench.model.regions[spec.region].degraded]
     bench.expect(not leftover, f"{label}: regions {leftover} still degraded after the flushes")
 
