@@ -570,6 +570,10 @@ class AtcModel:
         if cpl.reason == Reason.DEVICE_ERROR and desc.opcode == Opcode.INSERT:
             errors += [f"{where}: {e}" for e in
                        self._apply_failed_insert(desc, cpl.moves, start, end, moves_seen)]
+        # Moves finished before an uncorrectable word was met stay
+        if cpl.reason == Reason.ECC_ERROR and desc.opcode == Opcode.INSERT and cpl.moves:
+            errors += [f"{where}: {e}" for e in
+                       self._apply_failed_insert(desc, cpl.moves, start, end, moves_seen)]
         if desc.opcode == Opcode.FLUSH_REGION and cpl.reason in (Reason.OK, Reason.DEVICE_ERROR):
             # A flush of any route region rebuilds the trie free list
             if not self.regions[desc.table].acl:
@@ -633,7 +637,7 @@ class AtcModel:
         if cpl.handle != desc.handle:
             errors.append(f"completion handle {cpl.handle}, expected {desc.handle}")
         # An INSERT's moves are checked against its plan when it is applied
-        failed_insert = desc.opcode == Opcode.INSERT and cpl.reason == Reason.DEVICE_ERROR
+        failed_insert = desc.opcode == Opcode.INSERT and cpl.reason in (Reason.DEVICE_ERROR, Reason.ECC_ERROR)
         ok_insert = desc.opcode == Opcode.INSERT and cpl.reason == Reason.OK
         if cpl.moves != 0 and not (failed_insert or ok_insert):
             errors.append(f"moves {cpl.moves} in a command that moves nothing")

@@ -4,7 +4,7 @@ from dataclasses import dataclass, replace
 
 from atc_defs import Completion, Descriptor, Reason, Status
 from atc_soft_errors import ACTION, BAND, HANDLE, SHADOW, TRIE, SoftErrors
-from test_model import ACL, ROUTE, make_model, route
+from test_model import ACL, ROUTE, add_route_region, make_model, route
 
 
 @dataclass
@@ -145,3 +145,19 @@ def test_moved_copy_reads_its_new_action():
     model._widen_moved(ROUTE, [(model.rules[ROUTE][1], replace(model.rules[ROUTE][1], slot=30))])
     options = soft.transform(version, ROUTE, model.answer(version, ROUTE, 0x0A000001))
     assert options == {(1, 0x100, Status.OK, 20), (1, 0x100, Status.OK, 30)}
+
+
+def test_ecc_error_insert_keeps_its_moves():
+    model = make_model()
+    add_route_region(model, 2, 80, 6)
+    for handle, (prefix, length, slot) in enumerate(
+        [(0x0A, 8, 85), (0x0A01, 16, 84), (0x0A0102, 24, 83), (0x0B, 8, 81), (0x0C, 8, 82)]
+    ):
+        desc = route(20 + handle, prefix, length, 0x20 + handle, table=2)
+        cpl = Completion(opcode=desc.opcode, reason=Reason.OK, handle=desc.handle, slot=slot)
+        assert model.step(desc, cpl, 0) == []
+    top = route(30, 0x0, 4, 0x30, table=2)
+    cpl = Completion(opcode=top.opcode, reason=Reason.ECC_ERROR, handle=top.handle, moves=2)
+    assert model.step(top, cpl, 0, ecc_fault=True) == []
+    assert {h: r.slot for h, r in model.rules[2].items()} == {20: 85, 21: 83, 22: 80, 23: 81, 24: 82}
+    assert model.rule_by_handle(30) is None
