@@ -156,6 +156,9 @@ Model self-tests
    * - test_moved_copy_reads_its_new_action
      - A moved rule's copy in a slot whose word was unreadable answers with
        its action under the table before the move
+   * - test_ecc_error_insert_keeps_its_moves
+     - An INSERT that completes ECC_ERROR keeps the moves its completion
+       reports and adds no rule
 
 Command-path tests
 ------------------
@@ -1099,7 +1102,10 @@ entry of a live rule, the action word or the shadow entry of a free slot of a
 region, the band word of a priority the ACL region holds, and a trie row that
 no rule has used. The first round also plants the band word of a priority that
 no ACL rule uses, which only the ECC walk reads, and the last round of seed
-414 plants the handle map word of a live handle.
+414 plants the handle map word of a live handle. The second round ends with a
+DELETE whose INVALIDATE fails on all four attempts, which leaves its region
+degraded and fail-closed until the flush, so that its searches answer
+FAIL_CLOSED with the fail action.
 
 The model's soft error rules (``dv/model/atc_soft_errors.py``) give what each
 word may do, and the test checks the run against them:
@@ -1132,8 +1138,9 @@ word may do, and the test checks the run against them:
   priority), ECC_TRIE with no region or a route region. SCRUB_UNREADABLE must
   name an unreadable shadow entry, SCRUB_MISMATCH and SCRUB_REPAIR a
   corrupted device slot, or a SKIPPED repair of an unreadable shadow entry.
-  No other code may appear but UPDATE_DEVICE_ERROR and MISSING_RSP after a
-  device fault.
+  INVALIDATE_FAILED must name the region and slot of the failing DELETE,
+  with a detail of 4. No other code may appear but UPDATE_DEVICE_ERROR and
+  MISSING_RSP after a device fault.
 - Counters over the run. SEARCHES and each result status counter equal the
   results seen, COMMANDS_OK, COMMANDS_REJECTED and COMMANDS_FAILED the
   completions, ECC_UNCORRECTABLE lies between the ECC records and the ECC
@@ -1143,7 +1150,8 @@ word may do, and the test checks the run against them:
   the model, and USED of every region. Each seed fails unless three planted
   uncorrectable words were met, one by the scrub (an ECC_ACTION or ECC_BAND
   record of the walk, or SCRUB_UNREADABLE), a degraded region was recovered,
-  a corrected word left its RAM and ECC_CORRECTED moved.
+  a search answered FAIL_CLOSED, a corrected word left its RAM and
+  ECC_CORRECTED moved.
 
 Where the scrub reads the words is not checked cycle by cycle, and a word that
 no read met before a command rewrote it is allowed. The specification gives

@@ -105,6 +105,7 @@ class Run:
         self.searches = 0
         self.ecc_tags = set()
         self.corrupted = set()
+        self.failed_invalidates = set()
         self.device_faults = 0
         self.flushes = 0
         self.recovered = 0
@@ -262,8 +263,10 @@ def check_commands(run, descriptors, indices, completions, submit_cycle, collect
         run.moves += cpl.moves
 
 
-async def run_commands(run, descriptors, label, rate, device_fault=False):
-    """A batch with searches at the given rate, checked in full."""
+async def run_commands(run, descriptors, label, rate, device_fault=False, failing_invalidate=False):
+    """A batch with searches at the given rate, checked in full. With
+    failing_invalidate an INVALIDATE fails for good, so a command that
+    completes DEVICE_ERROR leaves its region degraded and fail-closed."""
     bench = run.bench
     env = bench.env
     degradable = run.soft.may_degrade()
@@ -291,6 +294,10 @@ async def run_commands(run, descriptors, label, rate, device_fault=False):
                        [(op.cycle, op.op.name, op.index, int(op.performed)) for op in ops])
     check_commands(run, descriptors, indices, completions, submit_cycle, collect_cycle, degradable,
                    device_fault=device_fault, moves_seen=moves_seen)
+    if failing_invalidate:
+        for desc, completion, (start, end) in zip(descriptors, completions, bench.last_windows):
+            if completion.reason == Reason.DEVICE_ERROR:
+                bench.model.set_region_flags(desc.table, start=start, end=end, degraded=True, fail_closed=True)
     bench.fail(bench.checker.check())
 
     # A route flush rebuilds the node free list, which rewrites every free row
@@ -309,6 +316,29 @@ async def run_faulted(run, descriptors, label, rate):
         if not env.device.pending():
             return descriptors[number + 1:]
     return []
+
+
+async def failing_delete(run, label):
+    """A DELETE whose INVALIDATE fails on all four attempts: the region is
+    degraded and fail-closed, and its searches answer the fail action with
+    status FAIL_CLOSED until a flush recovers it."""
+    bench = run.bench
+    model = bench.model
+    degradable = run.soft.may_degrade()
+    victims = [h for h, r in model.handle_region.items() if not model.regions[r].degraded and r not in degradable]
+    if not victims:
+        return
+    handle = run.rng.choice(sorted(victims))
+    rule = model.rule_by_handle(handle)
+    await bench.env.device.force_parity(op=TcamOp.INVALIDATE, perform=False, count=ATTEMPTS, index=rule.slot)
+    run.device_faults += 1
+    run.failed_invalidates.add((rule.table, rule.slot))
+    completions = await run_commands(run, [Descriptor.delete(rule.table, handle)],
+                                     f"{label}: DELETE with a failing INVALIDATE", rate=1.0, device_fault=True,
+                                     failing_invalidate=True)
+    await bench.env.device.clear_faults()
+    bench.expect(completions[0].reason == Reason.DEVICE_ERROR,
+                 f"{label}: DELETE of handle {handle} with its INVALIDATE failing: {completions[0]}")
 
 
 async def sync_flags(run, label, degradable):
@@ -503,6 +533,11 @@ def check_records(run, records):
                 problem = "repair of a slot that was not corrupted"
             elif record.detail not in REPAIR_OUTCOMES:
                 problem = f"outcome {record.detail}"
+        elif code == FaultCode.INVALIDATE_FAILED:
+            if not (record.region_valid and (record.region, record.slot) in run.failed_invalidates):
+                problem = "no INVALIDATE was made to fail for good there"
+            elif record.detail != ATTEMPTS:
+                problem = f"detail {record.detail}, expected {ATTEMPTS} attempts"
         elif code in (FaultCode.UPDATE_DEVICE_ERROR, FaultCode.MISSING_RSP):
             if not run.device_faults:
                 problem = "no device fault was armed"
@@ -626,6 +661,10 @@ async def round_of_errors(run, number):
         await sync_flags(run, where, degradable)
         await pull_records(run)
 
+    # One DELETE a run whose INVALIDATE never succeeds
+    if number == 1:
+        await failing_delete(run, label)
+
     # Route commands that may meet a trie word run before its sweep
     await recover(run, f"{label}: recovery", sweep=kind == "trie")
     await pull_records(run)
@@ -694,6 +733,7 @@ async def random_scrub(dut, name, seed):
     bench.expect(len(met) >= 3, f"seed {seed}: only {met} of the uncorrectable words were met")
     bench.expect(walk, f"seed {seed}: no uncorrectable word was met by the scrub")
     bench.expect(run.recovered > 0, f"seed {seed}: no degraded region was recovered")
+    bench.expect(run.statuses[Status.FAIL_CLOSED] > 0, f"seed {seed}: no search of a fail-closed region")
     bench.expect(restored > 0, f"seed {seed}: no corrected word was written back")
     bench.expect(deltas[Counter.ECC_CORRECTED] > 0, f"seed {seed}: ECC_CORRECTED did not move")
     bench.expect(deltas[Counter.SCRUB_READS] > 0, f"seed {seed}: no scrub READ")
