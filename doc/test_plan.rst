@@ -1049,7 +1049,8 @@ whose words are sound, and is recovered by FLUSH_REGION, which must complete
 OK and clear DEGRADED. At the end of an
 epoch ECC_UNCORRECTABLE must equal the sum counted in the cases, so no bad
 word survives its recovery. A seed fails unless a completion write failed
-and three kinds of RAM error case ran.
+and three kinds of RAM error case ran. The same kinds of word with the scrub
+running are in the soft error runs below.
 
 .. list-table::
    :header-rows: 1
@@ -1448,9 +1449,6 @@ These are not covered by a top-level test:
   wrong mask, which needs a device fault that corrupts the written mask.
 - The trie's hold at 128 waiting ECC events, which only the trie unit
   testbench reaches.
-- An uncorrectable word met by the scrub's ECC walk in the random long
-  tests, whose RAM error cases run with the scrub held off. The soft error
-  runs of ``test_random_scrub`` cover it on three seeds.
 - Review case R12 (CI run time and formal depth) is a run, not a test of
   this plan.
 
