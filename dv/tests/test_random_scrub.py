@@ -597,9 +597,8 @@ async def check_counters(run, before, records, overflow):
 
 
 async def check_singles(run, label):
-    """A corrected word is written back by the walk or replaced by a write:
-    its flipped image never stays once the walk has read it. Returns the
-    number restored."""
+    """Count the corrected words whose flipped image has left the RAM,
+    written back by the walk or replaced by a command's write."""
     bench = run.bench
     dumps = {}
     restored = 0
@@ -639,14 +638,14 @@ async def round_of_errors(run, number):
     if number == 0:
         planted = f"{planted}, {await plant_double(run, 'band unused', label)}"
     await plant_singles(run, rng.randint(2, 4))
-    repairs = 0
+    corrupted = 0
     fault = None
     if rng.random() < 0.4:
         fault = await arm_device_fault(run)
     else:
-        repairs = len(await corrupt_device_slots(run, rng.randint(1, 2)))
+        corrupted = len(await corrupt_device_slots(run, rng.randint(1, 2)))
     bench.log.info("%s: %s, %d corrected words so far, %s", label, planted or f"no room for a {kind} word",
-                   len(run.singles), fault or f"{repairs} device slots corrupted")
+                   len(run.singles), fault or f"{corrupted} device slots corrupted")
 
     # Two batches with searches on every cycle and on half of them
     for batch_number, rate in enumerate((1.0, 0.5)):
@@ -665,7 +664,7 @@ async def round_of_errors(run, number):
     if number == 1:
         await failing_delete(run, label)
 
-    # Route commands that may meet a trie word run before its sweep
+    # Flush the degraded regions, and sweep the node RAM after a trie word
     await recover(run, f"{label}: recovery", sweep=kind == "trie")
     await pull_records(run)
 
