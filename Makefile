@@ -176,7 +176,8 @@ model-%:
 # Prove the free map, arbiter and update engine properties at small sizes
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_RUNS := atc_free.quarantine atc_free.quarantine_depth2 atc_free.count atc_free.response \
-  atc_free.find atc_free.band_row atc_free.walk atc_shadow.walk atc_trie.walk \
+  atc_free.find atc_free.band_row atc_free.band_query atc_free.find_first atc_free.walk \
+  atc_shadow.walk atc_trie.walk \
   atc_arb.order atc_arb.order_period16 atc_arb.progress atc_arb.progress_period4 \
   atc_arb.progress_period16 atc_arb.progress_cover atc_shuf.bmc atc_shuf.cover \
   atc_shuf.move_bmc atc_shuf.move_cover atc_secded.data5 atc_secded.data12 atc_secded.data13 \

@@ -361,7 +361,6 @@ module atc_free_formal
     end
   end
 
-
 `ifdef BAND_RAM
   localparam int BAND_ADDR_W = REGION_W + PRIORITY_W;
 
@@ -507,6 +506,144 @@ module atc_free_formal
         walk_pending_q <= 1'b0;
       end
       band_rsp_q <= u_dut.band_done;
+    end
+  end
+`endif
+
+`ifdef PROVE_BAND_QUERY
+  // Codes of the map pipeline's owners, written out for the same reason as the states
+  localparam logic [1:0] OWNER_PLAN = 2'd0;
+  localparam logic [1:0] OWNER_SHUF = 2'd1;
+
+  // Non-empty bands of the asked region in the engine's index, below and above the asked
+  // priority, as a WINDOW or NEXT is taken
+  logic [PRIORITY_COUNT-1:0] accept_bands;
+  logic [PRIORITY_COUNT-1:0] accept_below;
+  logic [PRIORITY_COUNT-1:0] accept_above;
+
+  assign accept_bands = u_dut.u_band.nonempty[accept_region];
+  assign accept_below = accept_bands & ~({PRIORITY_COUNT{1'b1}} << accept_priority);
+  assign accept_above = accept_bands & ({PRIORITY_COUNT{1'b1}} << accept_priority) &
+      ~(PRIORITY_COUNT'(1) << accept_priority);
+
+  // Keep the request and the bands on each side of it
+  logic                      query_plan_q;
+  logic                      query_window_q;
+  logic                      query_next_q;
+  logic [      REGION_W-1:0] query_region_q;
+  logic                      query_first_q;
+  logic [PRIORITY_COUNT-1:0] query_below_q;
+  logic [PRIORITY_COUNT-1:0] query_above_q;
+
+  // A new operation can be taken in the cycle that answers the last one, so take it before the
+  // answer clears the query
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      query_window_q <= 1'b0;
+      query_next_q   <= 1'b0;
+    end else if (band_accept) begin
+      query_plan_q   <= plan_accept;
+      query_window_q <= (accept_op == FREE_BAND_WINDOW);
+      query_next_q   <= (accept_op == FREE_BAND_NEXT);
+      query_region_q <= accept_region;
+      query_first_q  <= accept_first;
+      query_below_q  <= accept_below;
+      query_above_q  <= accept_above;
+    end else if (band_rsp_q) begin
+      query_window_q <= 1'b0;
+      query_next_q   <= 1'b0;
+    end
+  end
+
+  // Bands above and below the watched one
+  logic [PRIORITY_COUNT-1:0] past_watch_high;
+  logic [PRIORITY_COUNT-1:0] past_watch_low;
+
+  always_comb begin
+    for (int band = 0; band < PRIORITY_COUNT; band++) begin
+      past_watch_high[band] = band > 32'(watch_band_priority);
+      past_watch_low[band]  = band < 32'(watch_band_priority);
+    end
+  end
+
+  // The watched band is the nearest one when it is non-empty and no non-empty band lies
+  // between it and the asked priority. Work this out from the engine's split of its index,
+  // which a helper below holds equal to the bands kept from the request.
+  logic below_none;
+  logic below_watch;
+  logic above_none;
+  logic above_watch;
+
+  assign below_none = (u_dut.u_band.below_bits == '0);
+  assign below_watch = u_dut.u_band.below_bits[watch_band_priority] &&
+      ((u_dut.u_band.below_bits & past_watch_high) == '0);
+  assign above_none = (u_dut.u_band.above_bits == '0);
+  assign above_watch = u_dut.u_band.above_bits[watch_band_priority] &&
+      ((u_dut.u_band.above_bits & past_watch_low) == '0);
+
+  // The engine's search of its index answers the highest band below and the lowest band above,
+  // as the find_first run proves for every position
+  always_comb begin
+    assume (u_dut.u_band.below_found == !below_none);
+    assume (u_dut.u_band.above_found == !above_none);
+    if (u_dut.u_band.below_found) begin
+      assume ((u_dut.u_band.below_index == watch_band_priority) == below_watch);
+    end
+    if (u_dut.u_band.above_found) begin
+      assume ((u_dut.u_band.above_index == watch_band_priority) == above_watch);
+    end
+  end
+
+  // Keep what the answer must say about the watched band
+  logic lower_none_q;
+  logic lower_watch_q;
+  logic upper_none_q;
+  logic upper_watch_q;
+  logic next_none_q;
+  logic next_watch_q;
+  logic in_region;
+
+  assign in_region = (query_region_q == watch_band_region);
+
+  always_ff @(posedge clk) begin
+    if (u_dut.u_band.state == STATE_NEIGHBORS) begin
+      lower_none_q  <= below_none;
+      lower_watch_q <= in_region && below_watch;
+      upper_none_q  <= above_none;
+      upper_watch_q <= in_region && above_watch;
+      next_none_q   <= query_first_q ? above_none : below_none;
+      next_watch_q  <= in_region && (query_first_q ? above_watch : below_watch);
+    end
+  end
+
+  logic engine_query;
+
+  assign engine_query = u_dut.u_band.busy && (query_window_q || query_next_q);
+
+  // The band response as the asking port sees it
+  logic                  band_rsp;
+  logic                  band_rsp_found;
+  logic                  band_rsp_lo_valid;
+  logic [    SLOT_W-1:0] band_rsp_lo;
+  logic                  band_rsp_hi_valid;
+  logic [    SLOT_W-1:0] band_rsp_hi;
+  logic                  band_rsp_uncorrectable;
+  logic [PRIORITY_W-1:0] band_rsp_priority;
+
+  assign band_rsp = band_rsp_q && (query_plan_q ? plan_port.rsp_valid : shuf_port.rsp_valid);
+  assign band_rsp_found = query_plan_q ? plan_port.rsp_found : shuf_port.rsp_found;
+  assign band_rsp_lo_valid = query_plan_q ? plan_port.rsp_lo_valid : shuf_port.rsp_lo_valid;
+  assign band_rsp_lo = query_plan_q ? plan_port.rsp_lo : shuf_port.rsp_lo;
+  assign band_rsp_hi_valid = query_plan_q ? plan_port.rsp_hi_valid : shuf_port.rsp_hi_valid;
+  assign band_rsp_hi = query_plan_q ? plan_port.rsp_hi : shuf_port.rsp_hi;
+  assign band_rsp_uncorrectable = query_plan_q ? plan_port.rsp_uncorrectable :
+      shuf_port.rsp_uncorrectable;
+  assign band_rsp_priority = query_plan_q ? plan_port.rsp_priority : shuf_port.rsp_priority;
+
+  // Helper for induction, in reset too: every write stores a whole codeword
+  always_comb begin
+    if (row_written_q) begin
+      assert (!row_code_corrected && !row_code_uncorrectable);
     end
   end
 `endif
@@ -715,69 +852,6 @@ module atc_free_formal
       (u_dut.u_band.state == STATE_FIND) || (u_dut.u_band.state == STATE_FIND_WAIT) ||
       (u_dut.u_band.state == STATE_WRITE);
 
-`ifdef PROVE_BAND_QUERY
-  // Work out what a WINDOW or NEXT of the watched region returns about the watched band, from
-  // the engine's index of non-empty bands
-  logic      query_plan_q;
-  logic      query_window_q;
-  logic      query_next_q;
-  logic      lower_none_q;
-  logic      lower_watch_q;
-  logic      upper_none_q;
-  logic      upper_watch_q;
-  logic      next_none_q;
-  logic      next_watch_q;
-  band_row_t query_row_q;
-
-  // A new operation can be taken in the cycle that answers the last one, so take it before the
-  // answer clears the query
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      query_window_q <= 1'b0;
-      query_next_q   <= 1'b0;
-    end else if (band_accept) begin
-      logic                  lower_found;
-      logic [PRIORITY_W-1:0] lower;
-      logic                  upper_found;
-      logic [PRIORITY_W-1:0] upper;
-      lower_found = 1'b0;
-      lower = '0;
-      upper_found = 1'b0;
-      upper = '0;
-      for (int band = 0; band < PRIORITY_COUNT; band++) begin
-        if (u_dut.u_band.nonempty[accept_region][band] && (band < 32'(accept_priority))) begin
-          lower_found = 1'b1;
-          lower = PRIORITY_W'(band);
-        end
-      end
-      for (int band = PRIORITY_COUNT - 1; band >= 0; band--) begin
-        if (u_dut.u_band.nonempty[accept_region][band] && (band > 32'(accept_priority))) begin
-          upper_found = 1'b1;
-          upper = PRIORITY_W'(band);
-        end
-      end
-      query_plan_q <= plan_accept;
-      query_window_q <= (accept_op == FREE_BAND_WINDOW);
-      query_next_q <= (accept_op == FREE_BAND_NEXT);
-      query_row_q <= model_row;
-      lower_none_q <= !lower_found;
-      lower_watch_q <= lower_found && (accept_region == watch_band_region) &&
-          (lower == watch_band_priority);
-      upper_none_q <= !upper_found;
-      upper_watch_q <= upper_found && (accept_region == watch_band_region) &&
-          (upper == watch_band_priority);
-      next_none_q <= accept_first ? !upper_found : !lower_found;
-      next_watch_q <= (accept_region == watch_band_region) && (accept_first ?
-          (upper_found && (upper == watch_band_priority)) :
-          (lower_found && (lower == watch_band_priority)));
-    end else if (band_rsp_q) begin
-      query_window_q <= 1'b0;
-      query_next_q   <= 1'b0;
-    end
-  end
-
-`endif
-
   // Band searches in flight in the map pipeline. The code of OWNER_BAND is written out, because
   // the proof tool cannot name it across the hierarchy.
   localparam logic [1:0] OWNER_BAND = 2'd2;
@@ -795,19 +869,6 @@ module atc_free_formal
       (u_dut.s3_valid && (u_dut.s3_owner != OWNER_BAND)) ||
       (u_dut.s4_valid && (u_dut.s4_owner != OWNER_BAND));
 
-`ifdef PROVE_BAND_QUERY
-  // Non-empty bands of the engine's region below and above its priority
-  logic [PRIORITY_COUNT-1:0] below_mask;
-  logic [PRIORITY_COUNT-1:0] above_mask;
-
-  assign below_mask = u_dut.u_band.nonempty[u_dut.u_band.region_q] &
-      ~({PRIORITY_COUNT{1'b1}} << u_dut.u_band.priority_q);
-  assign above_mask = u_dut.u_band.nonempty[u_dut.u_band.region_q] &
-      ({PRIORITY_COUNT{1'b1}} << u_dut.u_band.priority_q) &
-      ~(PRIORITY_COUNT'(1) << u_dut.u_band.priority_q);
-
-`endif
-
   // The engine is updating the watched band or flushing its region
   logic watch_busy;
 
@@ -816,27 +877,6 @@ module atc_free_formal
       (((u_dut.u_band.op_q == FREE_BAND_ADD) || (u_dut.u_band.op_q == FREE_BAND_REMOVE)) &&
       (u_dut.u_band.priority_q == watch_band_priority)));
 
-`ifdef PROVE_BAND_QUERY
-  // The band response as the asking port sees it
-  logic                  band_rsp;
-  logic                  band_rsp_found;
-  logic                  band_rsp_lo_valid;
-  logic [    SLOT_W-1:0] band_rsp_lo;
-  logic                  band_rsp_hi_valid;
-  logic [    SLOT_W-1:0] band_rsp_hi;
-  logic                  band_rsp_uncorrectable;
-  logic [PRIORITY_W-1:0] band_rsp_priority;
-
-  assign band_rsp = band_rsp_q && (query_plan_q ? plan_port.rsp_valid : shuf_port.rsp_valid);
-  assign band_rsp_found = query_plan_q ? plan_port.rsp_found : shuf_port.rsp_found;
-  assign band_rsp_lo_valid = query_plan_q ? plan_port.rsp_lo_valid : shuf_port.rsp_lo_valid;
-  assign band_rsp_lo = query_plan_q ? plan_port.rsp_lo : shuf_port.rsp_lo;
-  assign band_rsp_hi_valid = query_plan_q ? plan_port.rsp_hi_valid : shuf_port.rsp_hi_valid;
-  assign band_rsp_hi = query_plan_q ? plan_port.rsp_hi : shuf_port.rsp_hi;
-  assign band_rsp_uncorrectable = query_plan_q ? plan_port.rsp_uncorrectable :
-      shuf_port.rsp_uncorrectable;
-  assign band_rsp_priority = query_plan_q ? plan_port.rsp_priority : shuf_port.rsp_priority;
-`endif
 `endif
 
 `ifdef PROVE_WALK
@@ -923,8 +963,8 @@ module atc_free_formal
 `endif
 
 `ifdef PROVE_BAND
-        // Helpers for induction: while a move target waits to join the band, the row bounds
-        // count it, and a WINDOW or NEXT is expected only while the engine serves one
+        // Helper for induction: while a move target waits to join the band, the row bounds
+        // count it
         if (pending_q && !watch_busy) begin
           assert (row_code_q == pending_code);
         end
@@ -1050,75 +1090,6 @@ module atc_free_formal
                   (members_before_q != '0));
         end
 
-`ifdef PROVE_BAND_QUERY
-        // Helpers for induction: a WINDOW or NEXT keeps the neighbours that the harness found,
-        // and the engine is idle in the cycle of an answer
-        if (band_rsp_q) begin
-          assert (u_dut.u_band.state == STATE_IDLE);
-        end
-        if (u_dut.u_band.busy && (u_dut.u_band.op_q == FREE_BAND_WINDOW)) begin
-          assert (query_window_q && !query_next_q);
-        end
-        if (u_dut.u_band.busy && (u_dut.u_band.op_q == FREE_BAND_NEXT)) begin
-          assert (query_next_q && !query_window_q);
-        end
-        if (query_window_q || query_next_q) begin
-          assert (query_row_q == model_row);
-          assert (!pending_q);
-        end
-        if ((query_window_q || query_next_q) && u_dut.u_band.busy) begin
-          assert (lower_none_q == (below_mask == '0));
-          assert (upper_none_q == (above_mask == '0));
-          assert (lower_watch_q == ((u_dut.u_band.region_q == watch_band_region) &&
-                                    below_mask[watch_band_priority] &&
-                                    ((below_mask >> watch_band_priority) == PRIORITY_COUNT'(1))));
-          assert (upper_watch_q == ((u_dut.u_band.region_q == watch_band_region) &&
-                                    above_mask[watch_band_priority] &&
-                                    ((above_mask & ~({PRIORITY_COUNT{1'b1}} << watch_band_priority))
-                                     == '0)));
-          if (query_next_q) begin
-            assert (next_none_q == (u_dut.u_band.first_q ? upper_none_q : lower_none_q));
-            assert (next_watch_q == (u_dut.u_band.first_q ? upper_watch_q : lower_watch_q));
-          end
-        end
-        if ((query_window_q || query_next_q) && (u_dut.u_band.state == STATE_NEIGHBORS)) begin
-          assert (u_dut.u_band.below_bits == below_mask);
-          assert (u_dut.u_band.above_bits == above_mask);
-        end
-        if (query_window_q && u_dut.u_band.busy && (u_dut.u_band.state != STATE_NEIGHBORS)) begin
-          assert (u_dut.u_band.below_valid_q == !lower_none_q);
-          assert (u_dut.u_band.above_valid_q == !upper_none_q);
-          assert (lower_watch_q == (u_dut.u_band.below_valid_q &&
-                  ({u_dut.u_band.region_q, u_dut.u_band.below_q} == watch_band)));
-          assert (upper_watch_q == (u_dut.u_band.above_valid_q &&
-                  ({u_dut.u_band.region_q, u_dut.u_band.above_q} == watch_band)));
-        end
-        if (query_window_q && lower_watch_q && !u_dut.u_band.uncorrectable_q &&
-            ((u_dut.u_band.state == STATE_HI_DATA) || (u_dut.u_band.state == STATE_DONE))) begin
-          assert (u_dut.u_band.bound_lo_q == query_row_q.last);
-        end
-        if (query_window_q && upper_watch_q && !u_dut.u_band.uncorrectable_q &&
-            (u_dut.u_band.state == STATE_DONE)) begin
-          assert (u_dut.u_band.bound_hi_q == query_row_q.first);
-        end
-        if (query_next_q && u_dut.u_band.busy && (u_dut.u_band.state != STATE_NEIGHBORS)) begin
-          assert (u_dut.u_band.next_found_q == !next_none_q);
-          assert (next_watch_q == (u_dut.u_band.next_found_q &&
-                  ({u_dut.u_band.region_q, u_dut.u_band.next_priority_q} == watch_band)));
-        end
-        if (query_next_q && next_watch_q && !u_dut.u_band.uncorrectable_q &&
-            (u_dut.u_band.state == STATE_DONE)) begin
-          assert (u_dut.u_band.bound_lo_q == query_row_q.first);
-          assert (u_dut.u_band.bound_hi_q == query_row_q.last);
-        end
-`endif
-
-`ifdef PROVE_BAND_QUERY
-        if ((u_dut.u_band.state == STATE_WALK_WRITE) &&
-            ({u_dut.u_band.region_q, u_dut.u_band.priority_q} == watch_band)) begin
-          assert (u_dut.u_band.new_code == row_code_q);
-        end
-`endif
         if (pending_q && u_dut.u_band.busy) begin
           assert ((u_dut.u_band.op_q == FREE_BAND_REMOVE) || (u_dut.u_band.op_q == FREE_FIND));
         end
@@ -1127,16 +1098,6 @@ module atc_free_formal
                                    (u_dut.u_band.state == STATE_WRITE) ||
                                    (u_dut.u_band.state == STATE_DONE)));
         end
-`ifdef PROVE_BAND_QUERY
-        if (query_window_q) begin
-          assert (u_dut.sweep_done && (u_dut.u_band.op_q == FREE_BAND_WINDOW) &&
-                  (u_dut.u_band.busy || band_rsp_q));
-        end
-        if (query_next_q) begin
-          assert (u_dut.sweep_done && (u_dut.u_band.op_q == FREE_BAND_NEXT) &&
-                  (u_dut.u_band.busy || band_rsp_q));
-        end
-`endif
 `endif
 
 `ifdef PROVE_BAND
@@ -1151,38 +1112,6 @@ module atc_free_formal
           assert (u_dut.u_band.nonempty[watch_band_region][watch_band_priority] ==
                   (members_q != '0));
         end
-
-`ifdef PROVE_BAND_QUERY
-        // WINDOW bounds are the last slot of the nearest non-empty band below and the first slot
-        // of the nearest one above, or the region's end where there is none
-        if (band_rsp && query_window_q) begin
-          if (lower_none_q) begin
-            a_window_lo_end : assert (!band_rsp_lo_valid);
-          end
-          if (lower_watch_q && !band_rsp_uncorrectable) begin
-            a_window_lo : assert (band_rsp_lo_valid && (band_rsp_lo == query_row_q.last));
-          end
-          if (upper_none_q) begin
-            a_window_hi_end : assert (!band_rsp_hi_valid);
-          end
-          if (upper_watch_q && !band_rsp_uncorrectable) begin
-            a_window_hi : assert (band_rsp_hi_valid && (band_rsp_hi == query_row_q.first));
-          end
-        end
-
-        // NEXT returns the nearest non-empty band in the asked direction with its bounds
-        if (band_rsp && query_next_q) begin
-          if (next_none_q) begin
-            a_next_none : assert (!band_rsp_found);
-          end
-          if (next_watch_q && !band_rsp_uncorrectable) begin
-            a_next_band :
-            assert (band_rsp_found && (band_rsp_priority == watch_band_priority) &&
-                    (band_rsp_lo == query_row_q.first) && (band_rsp_hi == query_row_q.last));
-          end
-        end
-
-`endif
 
         // Helpers for induction: the start-up sweep and a flush clear the band row by row
         if (!u_dut.sweep_done) begin
@@ -1205,6 +1134,128 @@ module atc_free_formal
           if (u_dut.u_band.state == STATE_DONE) begin
             assert (u_dut.u_band.flush_priority_q == '0);
             assert (row_code_q == '0);
+          end
+        end
+`endif
+
+`ifdef PROVE_BAND_QUERY
+        // Helper for induction: the sweep has written the row
+        if (u_dut.sweep_done || (u_dut.u_band.sweep_addr > watch_band)) begin
+          assert (row_written_q);
+        end
+
+        // Helpers for induction: a WINDOW or NEXT runs through its own states, and the engine
+        // is idle in the cycle of an answer
+        case (u_dut.u_band.state)
+          STATE_NEIGHBORS: begin
+            assert ((u_dut.u_band.op_q == FREE_BAND_WINDOW) ||
+                    (u_dut.u_band.op_q == FREE_BAND_NEXT));
+          end
+          STATE_READ_LO, STATE_LO_DATA, STATE_HI_DATA: begin
+            assert (u_dut.u_band.op_q == FREE_BAND_WINDOW);
+          end
+          STATE_NEXT_READ, STATE_NEXT_DATA: begin
+            assert (u_dut.u_band.op_q == FREE_BAND_NEXT);
+          end
+          STATE_IDLE, STATE_SWEEP, STATE_DONE: begin
+          end
+          default: begin
+            assert ((u_dut.u_band.op_q != FREE_BAND_WINDOW) &&
+                    (u_dut.u_band.op_q != FREE_BAND_NEXT));
+          end
+        endcase
+        if (band_rsp_q) begin
+          assert (u_dut.u_band.state == STATE_IDLE);
+        end
+        if (u_dut.u_band.busy && (u_dut.u_band.op_q == FREE_BAND_WINDOW)) begin
+          assert (query_window_q && !query_next_q);
+        end
+        if (u_dut.u_band.busy && (u_dut.u_band.op_q == FREE_BAND_NEXT)) begin
+          assert (query_next_q && !query_window_q);
+        end
+        if (query_window_q) begin
+          assert (u_dut.sweep_done && (u_dut.u_band.op_q == FREE_BAND_WINDOW) &&
+                  (u_dut.u_band.busy || band_rsp_q));
+        end
+        if (query_next_q) begin
+          assert (u_dut.sweep_done && (u_dut.u_band.op_q == FREE_BAND_NEXT) &&
+                  (u_dut.u_band.busy || band_rsp_q));
+        end
+
+        // Helpers for induction: the answer goes back to the port that asked
+        if (engine_query) begin
+          assert (u_dut.band_owner == (query_plan_q ? OWNER_PLAN : OWNER_SHUF));
+        end
+        if (band_rsp_q && (query_window_q || query_next_q)) begin
+          assert (band_rsp);
+        end
+
+        // Helpers for induction: the engine serves the request that was taken, split its index
+        // there, and takes the neighbours from its search
+        if (engine_query) begin
+          assert ((u_dut.u_band.region_q == query_region_q) &&
+                  (u_dut.u_band.first_q == query_first_q));
+        end
+        if (engine_query && (u_dut.u_band.state == STATE_NEIGHBORS)) begin
+          assert (u_dut.u_band.below_bits == query_below_q);
+          assert (u_dut.u_band.above_bits == query_above_q);
+        end
+        if (engine_query && query_window_q && (u_dut.u_band.state != STATE_NEIGHBORS)) begin
+          assert (u_dut.u_band.below_valid_q == !lower_none_q);
+          assert (u_dut.u_band.above_valid_q == !upper_none_q);
+          assert (lower_watch_q == (u_dut.u_band.below_valid_q &&
+                  ({u_dut.u_band.region_q, u_dut.u_band.below_q} == watch_band)));
+          assert (upper_watch_q == (u_dut.u_band.above_valid_q &&
+                  ({u_dut.u_band.region_q, u_dut.u_band.above_q} == watch_band)));
+        end
+        if (engine_query && query_next_q && (u_dut.u_band.state != STATE_NEIGHBORS)) begin
+          assert (u_dut.u_band.next_found_q == !next_none_q);
+          assert (next_watch_q == (u_dut.u_band.next_found_q &&
+                  ({u_dut.u_band.region_q, u_dut.u_band.next_priority_q} == watch_band)));
+        end
+
+        // Helpers for induction: the bounds taken from the watched row are its stored bounds
+        if (query_window_q && lower_watch_q && !u_dut.u_band.uncorrectable_q &&
+            ((u_dut.u_band.state == STATE_HI_DATA) || (u_dut.u_band.state == STATE_DONE))) begin
+          assert (u_dut.u_band.bound_lo_q == row_decoded.last);
+        end
+        if (query_window_q && upper_watch_q && !u_dut.u_band.uncorrectable_q &&
+            (u_dut.u_band.state == STATE_DONE)) begin
+          assert (u_dut.u_band.bound_hi_q == row_decoded.first);
+        end
+        if (query_next_q && next_watch_q && !u_dut.u_band.uncorrectable_q &&
+            (u_dut.u_band.state == STATE_DONE)) begin
+          assert (u_dut.u_band.bound_lo_q == row_decoded.first);
+          assert (u_dut.u_band.bound_hi_q == row_decoded.last);
+        end
+
+        // WINDOW bounds are the last slot of the nearest non-empty band below and the first slot
+        // of the nearest one above, as its row stores them, or the region's end where there is
+        // none
+        if (band_rsp && query_window_q) begin
+          if (lower_none_q) begin
+            a_window_lo_end : assert (!band_rsp_lo_valid);
+          end
+          if (lower_watch_q && !band_rsp_uncorrectable) begin
+            a_window_lo : assert (band_rsp_lo_valid && (band_rsp_lo == row_decoded.last));
+          end
+          if (upper_none_q) begin
+            a_window_hi_end : assert (!band_rsp_hi_valid);
+          end
+          if (upper_watch_q && !band_rsp_uncorrectable) begin
+            a_window_hi : assert (band_rsp_hi_valid && (band_rsp_hi == row_decoded.first));
+          end
+        end
+
+        // NEXT returns the nearest non-empty band in the asked direction with its stored bounds
+        if (band_rsp && query_next_q) begin
+          if (next_none_q) begin
+            a_next_none : assert (!band_rsp_found);
+          end
+          if (next_watch_q && !band_rsp_uncorrectable) begin
+            a_next_band :
+            assert (band_rsp_found && (band_rsp_priority == watch_band_priority) &&
+                    (band_rsp_lo == row_decoded.first) && (band_rsp_hi == row_decoded.last));
           end
         end
 `endif
