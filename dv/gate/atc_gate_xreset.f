@@ -1,3 +1,4 @@
++incdir+dv/tb
 rtl/atc_pkg.sv
 -f rtl/ram/atc_ram_macros.f
 dv/tb/atc_tcam_model.sv

@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/atc_top.f
 -f rtl/ram/atc_ram_models.f
 -f rtl/atc_chk.f
