@@ -44,6 +44,19 @@ module atc_tb_ram_access #(
     depth = '0;
   end
 
+`ifdef ATC_TB_NETLIST
+
+  // The netlist keeps no RAM wrapper to reach into. Fail every request, so that a test which needs
+  // a soft error or a dump cannot pass on the netlist, then answer it so that the test ends.
+  always @(negedge clk) begin
+    if (seq !== done_seq) begin
+      $error("ram access: no backdoor on the netlist (kind %0d, RAM %0d, row %0d)", kind, ram, row);
+      done_seq = seq;
+    end
+  end
+
+`else
+
   // Flip one or two bits of a row
   task automatic flip_bits(input logic [2:0] which, input int index, input int first,
                            input int second);
@@ -140,6 +153,8 @@ module atc_tb_ram_access #(
       done_seq = seq;
     end
   end
+
+`endif
 
 endmodule
 
