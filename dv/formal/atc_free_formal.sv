@@ -80,17 +80,17 @@ module atc_free_formal
   assign shuf_port.req_priority = shuf_req_priority;
   assign shuf_port.q_slot = shuf_q_slot;
 
-  assign region.cfg = region_cfg;
-  assign region.global_fail_action = '0;
-  assign region.device_latency = '0;
-  assign region.started = 1'b1;
-  assign region.scrub_enable = 1'b0;
-  assign region.degraded = '0;
-  assign region.fail_closed = '0;
-  assign walk.req_valid = walk_req_valid;
-  assign walk.req_ram = walk_req_ram;
-  assign walk.req_row = walk_req_row;
-  assign fault.rec_ready = fault_rec_ready;
+  // Drive the region, walk and fault ports
+  atc_formal_ctrl u_ctrl (
+      .region_cfg     (region_cfg),
+      .walk_req_valid (walk_req_valid),
+      .walk_req_ram   (walk_req_ram),
+      .walk_req_row   (walk_req_row),
+      .fault_rec_ready(fault_rec_ready),
+      .region         (region.csr),
+      .walk           (walk.walker),
+      .fault          (fault.sink)
+  );
 
   atc_free #(
       .SLOT_COUNT   (SLOT_COUNT),
@@ -109,17 +109,13 @@ module atc_free_formal
   );
 
   // Start from reset
-  logic first_cycle = 1'b1;
+  logic first_cycle;
 
-  always_ff @(posedge clk) begin
-    first_cycle <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_cycle) begin
-      assume (!rst_n);
-    end
-  end
+  atc_formal_start u_start (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_cycle(first_cycle)
+  );
 
   // Pick one slot to watch, constant over the run
   logic [SLOT_W-1:0] watch;

@@ -109,23 +109,23 @@ module atc_shadow_formal
   `ATC_DRIVE_SHADOW_PORT(scrub_port, scrub_request)
   `undef ATC_DRIVE_SHADOW_PORT
 
-  assign action.wr_valid = action_wr_valid;
-  assign action.wr_slot = action_wr_slot;
+  assign action.wr_valid  = action_wr_valid;
+  assign action.wr_slot   = action_wr_slot;
   assign action.wr_action = action_wr_action;
-  assign action.rd_valid = action_rd_valid;
-  assign action.rd_slot = action_rd_slot;
+  assign action.rd_valid  = action_rd_valid;
+  assign action.rd_slot   = action_rd_slot;
 
-  assign region.cfg = region_cfg;
-  assign region.global_fail_action = '0;
-  assign region.device_latency = '0;
-  assign region.started = 1'b1;
-  assign region.scrub_enable = 1'b0;
-  assign region.degraded = '0;
-  assign region.fail_closed = '0;
-  assign walk.req_valid = walk_req_valid;
-  assign walk.req_ram = walk_req_ram;
-  assign walk.req_row = walk_req_row;
-  assign fault.rec_ready = fault_rec_ready;
+  // Drive the region, walk and fault ports
+  atc_formal_ctrl u_ctrl (
+      .region_cfg     (region_cfg),
+      .walk_req_valid (walk_req_valid),
+      .walk_req_ram   (walk_req_ram),
+      .walk_req_row   (walk_req_row),
+      .fault_rec_ready(fault_rec_ready),
+      .region         (region.csr),
+      .walk           (walk.walker),
+      .fault          (fault.sink)
+  );
 
   atc_shadow #(
       .SLOT_COUNT(SLOT_COUNT),
@@ -144,17 +144,13 @@ module atc_shadow_formal
   );
 
   // Start from reset
-  logic first_cycle = 1'b1;
+  logic first_cycle;
 
-  always_ff @(posedge clk) begin
-    first_cycle <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_cycle) begin
-      assume (!rst_n);
-    end
-  end
+  atc_formal_start u_start (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_cycle(first_cycle)
+  );
 
   // Codes of the walk's and the flush's idle states, which the proof tool cannot name across the
   // hierarchy
