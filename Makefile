@@ -144,11 +144,11 @@ top-%:
 MUTANT_JOBS ?= 2
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS)
 
 # Run the faults of every unit whose own testbench passes
 mutants-ci:
-	$(PYTHON) dv/mutants/run.py --ci --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run.py --ci --build $(BUILD) --jobs $(MUTANT_JOBS)
 
 # Line and branch coverage of the shipped RTL and the test plan's cover points under Verilator
 COVERAGE_BUILD := $(BUILD)/coverage

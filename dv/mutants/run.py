@@ -8,13 +8,13 @@ import shutil
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
+from functools import partial
 from pathlib import Path
 
 import proofs
 
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
-WORK = ROOT / "build" / "mutants"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 
 # Survivors that no test can catch and no equivalence proof closes, with their reasons in README.rst
@@ -96,19 +96,19 @@ def proved_equivalent(copy, path):
     return False
 
 
-def unit_passes(unit):
+def unit_passes(work, unit):
     # Run the unit's own test on the unmodified project, in a build folder of its own
-    own = WORK / "own"
+    own = work / "own"
     result = subprocess.run(["make", "-s", f"BUILD={own}", f"unit-{unit}"], cwd=ROOT,
                             capture_output=True, text=True)
     log = own / "unit" / f"{unit}.log"
     return result.returncode == 0 and log.is_file() and re.search(r"^PASS: ", log.read_text(), re.M) is not None
 
 
-def run_row(row):
+def run_row(work, row):
     # Apply one fault to a fresh copy and return its outcome and a report line
     ident, unit, path, line, kind, old, new, test = row
-    copy = WORK / ident
+    copy = work / ident
     shutil.rmtree(copy, ignore_errors=True)
     copy.mkdir(parents=True)
     for item in COPIED:
@@ -140,7 +140,8 @@ def run_row(row):
     if build.returncode != 0:
         (copy / "build.log").write_text(build.stdout + build.stderr)
         return "unbuilt", f"{ident} {unit} {kind}: did not build, see {copy / 'build.log'}"
-    result = subprocess.run(["make", "-s", test], cwd=copy, capture_output=True, text=True)
+    # Keep the copy's build inside the copy, even where the caller's BUILD is an absolute path
+    result = subprocess.run(["make", "-s", "BUILD=build", test], cwd=copy, capture_output=True, text=True)
     (copy / "run.log").write_text(result.stdout + result.stderr)
     # A fault in a reset value has a proof of its own, since eqy matches the faulted register
     if result.returncode == 0 and ident in proofs.PROOFS:
@@ -169,7 +170,10 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="faults run at once")
     parser.add_argument("--ci", action="store_true",
                         help="run only the faults of units whose own tests pass")
+    parser.add_argument("--build", default=os.environ.get("BUILD", "build"),
+                        help="build folder, relative to the project root (default $BUILD, else build)")
     args = parser.parse_args()
+    work = ROOT / args.build / "mutants"
 
     rows = [row.split("\t") for row in TABLE.read_text().splitlines()[1:]]
     if args.ids:
@@ -179,7 +183,7 @@ def main():
     if args.ci:
         units = sorted({row[1] for row in rows})
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            passing = dict(zip(units, pool.map(unit_passes, units)))
+            passing = dict(zip(units, pool.map(partial(unit_passes, work), units)))
         failing = [unit for unit in units if not passing[unit]]
         for unit in failing:
             count = sum(1 for row in rows if row[1] == unit)
@@ -189,7 +193,7 @@ def main():
     print(f"running {len(rows)} faults, {args.jobs} at a time", flush=True)
     outcomes = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, (outcome, report) in zip(rows, pool.map(run_row, rows)):
+        for row, (outcome, report) in zip(rows, pool.map(partial(run_row, work), rows)):
             print(report, flush=True)
             outcomes.setdefault(outcome, []).append(row[0])
 
