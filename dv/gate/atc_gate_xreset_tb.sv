@@ -111,27 +111,6 @@ module atc_gate_xreset_tb;
     device_rsp_parity_error
   } : 'x;
 
-  // Every valid, ready, interrupt and TCAM command strobe of the block
-  function automatic logic [14:0] control_outputs();
-    return {
-      s_axil_awready,
-      s_axil_wready,
-      s_axil_bvalid,
-      s_axil_arready,
-      s_axil_rvalid,
-      m_axi_awvalid,
-      m_axi_wvalid,
-      m_axi_bready,
-      m_axi_arvalid,
-      m_axi_rready,
-      lookup_ready,
-      result_valid,
-      tcam_cmd_valid,
-      irq_completion,
-      irq_fault
-    };
-  endfunction
-
   // Check the strobes between clock edges
   task automatic check_known(input string phase, input int cycle);
     logic [14:0] outputs;

@@ -78,27 +78,6 @@ module atc_xstart_tb;
       .fault_fired_count     (fault_fired_count)
   );
 
-  // Every valid, ready, interrupt and TCAM command strobe of the block
-  function automatic logic [14:0] control_outputs();
-    return {
-      s_axil_awready,
-      s_axil_wready,
-      s_axil_bvalid,
-      s_axil_arready,
-      s_axil_rvalid,
-      m_axi_awvalid,
-      m_axi_wvalid,
-      m_axi_bready,
-      m_axi_arvalid,
-      m_axi_rready,
-      lookup_ready,
-      result_valid,
-      tcam_cmd_valid,
-      irq_completion,
-      irq_fault
-    };
-  endfunction
-
   // Control state of the units that lookup_ready and result_valid hang on, and of their neighbours
   function automatic logic [255:0] control_state();
     return 256'({

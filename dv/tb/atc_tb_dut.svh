@@ -184,3 +184,24 @@ atc_top dut (
     .irq_completion       (irq_completion),
     .irq_fault            (irq_fault)
 );
+
+// Every valid, ready, interrupt and TCAM command strobe of the block
+function automatic logic [14:0] control_outputs();
+  return {
+    s_axil_awready,
+    s_axil_wready,
+    s_axil_bvalid,
+    s_axil_arready,
+    s_axil_rvalid,
+    m_axi_awvalid,
+    m_axi_wvalid,
+    m_axi_bready,
+    m_axi_arvalid,
+    m_axi_rready,
+    lookup_ready,
+    result_valid,
+    tcam_cmd_valid,
+    irq_completion,
+    irq_fault
+  };
+endfunction
