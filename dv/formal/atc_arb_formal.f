@@ -7,4 +7,5 @@ rtl/interfaces/atc_fault_if.sv
 rtl/atc_arb_expect.sv
 rtl/atc_arb_sweep.sv
 rtl/atc_arb.sv
+dv/formal/atc_formal_start.sv
 dv/formal/atc_arb_formal.sv

@@ -126,17 +126,13 @@ module atc_arb_formal
   );
 
   // Start from reset
-  logic first_cycle = 1'b1;
+  logic first_cycle;
 
-  always_ff @(posedge clk) begin
-    first_cycle <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_cycle) begin
-      assume (!rst_n);
-    end
-  end
+  atc_formal_start u_start (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_cycle(first_cycle)
+  );
 
   // Keep the environment's side of each port
   logic started_q;

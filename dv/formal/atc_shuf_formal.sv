@@ -69,17 +69,13 @@ module atc_shuf_formal
   );
 
   // Start from reset
-  logic first_cycle = 1'b1;
+  logic first_cycle;
 
-  always_ff @(posedge clk) begin
-    first_cycle <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_cycle) begin
-      assume (!rst_n);
-    end
-  end
+  atc_formal_start u_start (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .first_cycle(first_cycle)
+  );
 
   // Leave q_busy free. A slot counts as cleared once the engine has seen it out of quarantine
   // and stays cleared until the engine releases it again. The free map proof shows that q_busy
