@@ -10,13 +10,9 @@ rtl/ram/atc_ram_1p_macros.sv
 rtl/ram/atc_ram_1r1w.sv
 rtl/ram/atc_ram_1r1w_flops.sv
 rtl/ram/atc_ram_1r1w_macros.sv
-dv/formal/atc_sram_cut.sv
-rtl/ram/models/RM_IHPSG13_1P_4096x16_c3_bm_bist.sv
-rtl/ram/models/RM_IHPSG13_1P_4096x8_c3_bm_bist.sv
-rtl/ram/models/RM_IHPSG13_1P_2048x64_c2_bm_bist.sv
-rtl/ram/models/RM_IHPSG13_1P_1024x64_c2_bm_bist.sv
-rtl/ram/models/RM_IHPSG13_1P_1024x16_c2_bm_bist.sv
-rtl/ram/models/RM_IHPSG13_2P_1024x32_c2_bm_bist.sv
-rtl/ram/models/RM_IHPSG13_2P_1024x16_c2_bm_bist.sv
+// Read the SRAM array as a black box, so its read data is free in every cycle. Only the band
+// table engine reads an SRAM macro, and the proofs cut that engine or its read data.
+--blackboxed-module atc_sram_model
+-f rtl/ram/atc_ram_macros.f
 dv/formal/atc_formal_start.sv
 dv/formal/atc_formal_ctrl.sv
