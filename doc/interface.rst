@@ -267,7 +267,8 @@ included, and results leave in request order. The requirement's limit is
    * - 1 + L
      - Device response
    * - 2 + L
-     - Response registered, action bank read at the response index
+     - Response registered, action bank read at the response index for a hit
+       whose result takes the rule's action (see Results)
    * - 3 + L
      - ECC correction and result selection
    * - 4 + L
@@ -327,7 +328,8 @@ The slot is where the rule was when it was searched, so the same rule can show
 in different slots over time. Compare results by hit and action. A request
 with bad parity or no table still takes its bus cycle, and its response is
 ignored. An uncorrectable action word also marks the region degraded and
-queues fault ``ECC_ACTION``.
+queues fault ``ECC_ACTION``. A hit that an earlier row of the table decides
+does not read the action bank, so its word is neither counted nor reported.
 
 .. list-table:: Result status codes
    :header-rows: 1
@@ -937,8 +939,8 @@ reserved cycles is given under TCAM bus. A pass takes at most 10 ms at 64 MHz
 with searches on every cycle, also when update commands are offered back to
 back.
 
-A slot whose region has its flush override set is passed over, because the
-flush is clearing it. A slot that an update is working on while the scrub
+A slot whose region has its flush override set is passed over without a
+READ, because the flush is clearing it. A slot that an update is working on while the scrub
 reads it is read again later. When the scrub is disabled, reads already issued
 finish, and the scrub resumes at the next slot when it is enabled again.
 

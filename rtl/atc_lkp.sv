@@ -142,8 +142,11 @@ module atc_lkp
     end
   end
 
-  // Read the action bank at the response index
-  assign action.rd_valid = tap_valid && search.rsp_valid && search.rsp_hit;
+  // Read the action bank at the response index, only for a result that uses the word. A word
+  // read for nothing would count as uncorrectable without its fault record.
+  assign action.rd_valid = tap_valid && search.rsp_valid && search.rsp_hit && !search.rsp_missing &&
+      !search.rsp_parity_error && !tap.no_table && !tap.parity_error && !tap.fail_closed &&
+      !tap.flush;
   assign action.rd_slot  = search.rsp_index;
 
   always_ff @(posedge clk) begin

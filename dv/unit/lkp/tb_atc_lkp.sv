@@ -213,13 +213,18 @@ module tb_atc_lkp;
         in_flight.push_back(lookup);
       end
 
-      // Action read at the response cycle
+      // Action read at the response cycle, only for a hit whose result takes its action
       bank_read_q = 1'b0;
       foreach (in_flight[i]) begin
         if (in_flight[i].accept_cycle + latency + 2 == cycle) begin
+          bit uses_action;
+          uses_action = in_flight[i].rsp_hit && !in_flight[i].rsp_missing &&
+              !in_flight[i].rsp_parity_error && !in_flight[i].no_table &&
+              !in_flight[i].parity_error && !in_flight[i].fail_closed && !in_flight[i].flush;
           check(in_flight[i].rsp_driven, "response not driven");
-          check(action.rd_valid == in_flight[i].rsp_hit, $sformatf(
-                "action read %0b for hit %0b", action.rd_valid, in_flight[i].rsp_hit));
+          check(action.rd_valid == uses_action, $sformatf(
+                "action read %0b for hit %0b, result using it %0b", action.rd_valid,
+                in_flight[i].rsp_hit, uses_action));
           if (action.rd_valid) begin
             check(action.rd_slot == in_flight[i].rsp_index, "action read at the wrong slot");
             in_flight[i].uncorrectable = chance(ecc_percent);
