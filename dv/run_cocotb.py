@@ -132,14 +132,16 @@ def main():
     command += ["-f", file_list, "--top", args.top]
 
     # Run the known failures apart, so that they cannot hide another test's assertion
-    expected = known_failures(args.module)
-    listed = "|".join(re.escape(name) for name in sorted(expected))
     # cocotb searches each filter in the test's full name, module.test
+    listed_all = "|".join(re.escape(name) for name in sorted(known_failures(args.module)))
+    expected = {name for name in known_failures(args.module)
+                if not args.testcase or re.search(args.testcase, f"{args.module}.{name}")}
+    listed = "|".join(re.escape(name) for name in sorted(expected))
     strict_filter = f"(?=.*(?:{args.testcase or ''}))"
-    if expected:
-        strict_filter = f"^(?!.*\\.(?:{listed})$){strict_filter}"
+    if listed_all:
+        strict_filter = f"^(?!.*\\.(?:{listed_all})$){strict_filter}"
     runs = [("", strict_filter)]
-    if expected and not args.testcase:
+    if expected:
         runs.append(("known", f"\\.(?:{listed})$"))
 
     passed, failed, known = 0, 0, []
