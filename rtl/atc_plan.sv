@@ -124,6 +124,7 @@ module atc_plan
   logic        [      SLOT_W-1:0] first_dst_q;
   logic        [MOVE_COUNT_W-1:0] move_count_q;
   logic        [MOVE_INDEX_W-1:0] list_base_q;
+  logic        [MOVE_INDEX_W-1:0] scan_index_q;
   logic                           list_descending_q;
 
   // Move list port
@@ -264,6 +265,7 @@ module atc_plan
       move_count_q <= '0;
       list_base_q <= '0;
       list_descending_q <= 1'b0;
+      scan_index_q <= '0;
     end else begin
       case (state)
         P_IDLE: begin
@@ -393,6 +395,7 @@ module atc_plan
         P_COST: begin
           walk_up_q <= up_found_q;
           band_q <= priority_q;
+          scan_index_q <= MOVE_INDEX_W'(chain_count - 1'b1);
           if (!up_found_q && !down_found_q) begin
             reason_q <= RSN_REGION_FULL;
             state <= P_OUTPUT;
@@ -409,6 +412,7 @@ module atc_plan
         P_SCAN: begin
           if ((up_count_q != chain_count) && (scan_slot < up_slot_q)) begin
             up_count_q <= up_count_q + 1'b1;
+            scan_index_q <= scan_index_q - 1'b1;
           end else begin
             state <= down_found_q ? P_DESC_REQ : P_DECIDE;
           end
@@ -569,13 +573,14 @@ module atc_plan
     endcase
   end
 
-  // Read the list for the scan, or for the update engine by move index
+  // Read the list for the scan, or for the update engine by move index. The scan's index is
+  // kept in a register of its own, since a subtraction ahead of the list read missed timing.
   always_comb begin
     if (state == P_OUTPUT) begin
       list_read_index = list_descending_q ? list_base_q - plan.move_index :
           list_base_q + plan.move_index;
     end else begin
-      list_read_index = MOVE_INDEX_W'(chain_count - up_count_q - 1'b1);
+      list_read_index = scan_index_q;
     end
   end
 
