@@ -1048,6 +1048,102 @@ and three kinds of RAM error case ran.
      - 1
      -
 
+Stress tests
+------------
+
+``dv/tests/test_stress.py`` (``make top-test_stress``) combines at once what the
+other tests exercise one or two at a time, to look for data corruption and
+hangs. Every test runs with the scrub on, searches of every region on every
+cycle and both rings at 16 entries, so they wrap many times. Each batch of
+commands is checked as a whole: every completion and search against the
+model, every counter by its exact change (SEARCHES by the requests taken, the
+result counters by the statuses seen, the response and update error counters
+by the faults that fired), and every fault record by its code. A batch that
+does not complete within a bound taken from the specification is a hang. Each
+device op may wait 2 x ``SLOT_PERIOD`` - 1 cycles for the bus, then
+``DEVICE_LATENCY_MAX`` and 8 cycles for its response, an INVALIDATE may be
+tried four times, a command gets 800 cycles for its fetch, checks and
+completion, and a flush 16,400 cycles for its sweeps. The testbench's own
+checks catch lookup_ready or results that stop. Region status, USED, READ of
+every handle and the device contents are compared with the model after each
+round.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+     - Invariants
+   * - test_stress_moves_beside_flushes
+     - At L = 12 with AXI backpressure, inserts that shift a full route chain
+       at slot 0 and an IPv6 chain that ends at slot 4095, and ACL inserts
+       across a full band table, each followed at once by a MODIFY_ACTION,
+       READ or DELETE of a rule it moved, run in one ring around FLUSH_REGIONs
+       of a 96-slot route region and a 48-slot ACL region of key width 140,
+       which are filled again at once from their quarantined slots. The
+       flush's INVALIDATEs fail at its top, middle and bottom slot and are
+       retried.
+     - 1, 2, 4, 6
+   * - test_stress_device_faults_in_moves
+     - At L = 5, three inserts with moves at once (route chains at both ends
+       of the slot range and ACL bands), each with its own device fault:
+       parity on a move's WRITE_MASK_VALID (performed or not), a dropped and a
+       wrong-tag response on a move's WRITE_DATA, a rollback whose INVALIDATE
+       fails twice, a source INVALIDATE retried after a dropped or wrong-tag
+       response, and the new rule's WRITE_MASK_VALID failing. MODIFY_ACTION,
+       READ and DELETE of the moved rules and the insert again follow at once.
+       Searches meet parity errors, a dropped and a wrong-tag response and an
+       extra response meanwhile. A source INVALIDATE that fails four times
+       ends it, leaving two copies and a degraded region that FLUSH_REGION
+       recovers.
+     - 1, 2, 3, 4, 5, 6
+   * - test_stress_field_limits
+     - At L = 2, a one-bit route region at slot 0 with /0 and both /1, a
+       one-bit ACL region, a one-slot region, an IPv6 region with /0 and /128
+       of all ones and zeros, and a 140-bit ACL region ending at slot 4095,
+       with handles 0 and 4095, priorities 0 and 255 and actions 0 and
+       0xFFFFFFFF. Region registers and commands one past each limit are
+       refused, inserts shift rules at both ends of the slot range, and
+       searches use keys of all ones and zeros, bits above the key width, a
+       disabled table and bad parity. Handle 4095 moves from the one-bit
+       route region to the ACL region and back within one ring. At last
+       searches with bad parity fill the fault queue, which must keep the
+       oldest 32 KEY_PARITY records in order, with their lookup tags, and
+       count the rest in FAULT_OVERFLOW.
+     - 1, 2, 5
+   * - test_stress_rings_and_axi_faults
+     - At L = 8 with every AXI channel paused half the time, six rounds of
+       about 22 commands that move rules. Fetches at the ring entries where
+       the rings wrap fail by SLVERR, DECERR, a wrong RID, an early RLAST and
+       a missing RLAST, an R beat comes with no read outstanding, CMD_PROD and
+       CPL_CONS writes that go backwards or out of range are refused in mid
+       batch, and completion writes at the wrap are refused with SLVERR and
+       DECERR, which halts the ring until it is enabled again.
+     - 1, 2, 5
+   * - test_stress_reset_mid_everything
+     - At L = 7, three resets under the same load with device faults armed
+       and a ring that shifts the chain at slot 0 and moves ACL rules:
+       one while a FLUSH_REGION runs, one while a move's writes are on the bus
+       and one while the completion ring is full and commands wait behind it.
+       The completions written before the reset are checked by the model.
+       Searches taken before the first unfinished command are checked by rule
+       and slot, and later ones by hit and action against the commands that
+       had been fetched, applied as the model predicts them. After the reset
+       the CSRs answer in the first cycle, the held lookup goes in the first
+       ready cycle, and the start-up sweep meets two failing INVALIDATEs and a
+       dropped response and still leaves every slot invalid.
+     - 1, 2, 6
+   * - test_stress_quiesce_and_halt
+     - At L = 10 with AXI backpressure and fetch faults, CTRL.QUIESCE is set
+       in the middle of rings that move rules. STATUS.IDLE must come within
+       4,000 cycles, no AXI transaction may start and neither ring index may
+       move while QUIESCE holds, and every command completes once it is
+       cleared. QUIESCE is then set on a halted completion ring, which is
+       enabled again under QUIESCE and must write nothing until it is
+       cleared, with the refused completion first. A reset of the idle block
+       ends it.
+     - 1, 2, 6
+
 Trie node free list
 -------------------
 
