@@ -1112,13 +1112,14 @@ round.
        count the rest in FAULT_OVERFLOW.
      - 1, 2, 5
    * - test_stress_rings_and_axi_faults
-     - At L = 8 with every AXI channel paused half the time, six rounds of
+     - At L = 8 with every AXI channel paused half the time, five rounds of
        about 22 commands that move rules. Fetches at the ring entries where
        the rings wrap fail by SLVERR, DECERR, a wrong RID, an early RLAST and
        a missing RLAST, an R beat comes with no read outstanding, CMD_PROD and
        CPL_CONS writes that go backwards or out of range are refused in mid
        batch, and completion writes at the wrap are refused with SLVERR and
-       DECERR, which halts the ring until it is enabled again.
+       DECERR, which halts the ring until it is enabled again. The last round
+       has all of these at once.
      - 1, 2, 5
    * - test_stress_reset_mid_everything
      - At L = 7, three resets under the same load with device faults armed
@@ -1143,6 +1144,21 @@ round.
        cleared, with the refused completion first. A reset of the idle block
        ends it.
      - 1, 2, 6
+   * - test_stress_soft_errors_under_moves
+     - At L = 3, one bit is flipped in every action and shadow row of a full
+       route chain at slot 0 and a full ACL band table, in the handle map rows
+       of their rules and in band table and trie node rows, again every round
+       and always the same bit of a row, while inserts move rules. The scrub's
+       walk writes corrected words back while the moves rewrite the same rows.
+       Every search, completion and READ must be exact, ECC_UNCORRECTABLE must
+       stay 0 and no fault record may appear.
+     - 1, 3
+   * - test_stress_reset_one_cycle
+     - At L = 4, resets that last one cycle with fault records queued and with
+       none, and one of two cycles with records queued and the completion ring
+       full. In the first cycle after each, ID reads back, FAULT_COUNT and both
+       head registers read 0, and the block restarts clean.
+     - 6
 
 Trie node free list
 -------------------

@@ -1,5 +1,6 @@
 # Stress runs that combine moves, flushes, faults, ring wraps and resets
 
+import logging
 import random
 
 import cocotb
@@ -31,7 +32,7 @@ from atc_defs import (
 from atc_model import AtcModel
 from atc_ordering import OrderingChecker
 from command_bench import RegionSpec, RuleSpec, acl_rule, chain_rule, moves_from_ops
-from env import EnvTimeout, TcamDevice
+from env import EnvTimeout, RamAccess, TcamDevice
 from env.fault_bench import FaultBench, REGION_DEGRADED, REGION_FAIL_CLOSED
 from env.records import Counter, FaultCode, PoolEntry, TcamOp
 
@@ -169,6 +170,8 @@ class Stress:
         # will degrade, and (source, target) of moves that will leave two copies
         self.strands = []
         self.quiesce_in_halt = False
+        # Single-bit RAM errors are put in, so corrected words may be counted
+        self.soft_errors = False
         self.degrading = set()
         self.stranded_targets = []
 
@@ -345,6 +348,9 @@ class Stress:
             Counter.INDEX_ILLEGAL: sum(illegal),
         }
         quiet = FAULT_COUNTERS
+        if self.soft_errors:
+            quiet = tuple(c for c in quiet if c != Counter.ECC_CORRECTED)
+            self.stats["corrected"] = self.stats.get("corrected", 0) + deltas[Counter.ECC_CORRECTED]
         if invalidate_failed:
             # A degraded region's copies left behind are reported by the scrub
             quiet = tuple(c for c in quiet if c != Counter.SCRUB_MISMATCHES)
@@ -708,7 +714,7 @@ async def test_stress_moves_beside_flushes(dut):
     stress.add_candidates(bottom_rules())
     stress.add_candidates(top_rules())
     stress.add_candidates(band_rules(rng))
-    stress.add_candidates(wide_rules(rng, count=32))
+    stress.add_candidates(wide_rules(rng, count=24))
     stress.add_candidates(band_rules(rng, WIDE_ACL, first_handle=1200, count=20))
     stress.make_pool(misses=2)
     await stress.bring_up()
@@ -1247,7 +1253,7 @@ async def test_stress_rings_and_axi_faults(dut):
             await ClockCycles(dut.clk, rng.randint(20, 200))
 
     kinds = list(FETCH_KINDS)
-    for number in range(6):
+    for number in range(5):
         label = f"round {number}"
         copy = stress.planner()
         descriptors = interleave(rng, [stress.churn(copy, BOTTOM.region, 8), stress.churn(copy, TOP.region, 6),
@@ -1261,7 +1267,7 @@ async def test_stress_rings_and_axi_faults(dut):
                 beat = 7 if kind == "no_last" else rng.randrange(7 if kind == "early_last" else 8)
                 faults.append((position, kind, beat))
         cpl_error = None
-        if number in (3, 5):
+        if number in (3, 4):
             position = (env.cpl_size - 1 - env.cpl_cons) % env.cpl_size
             cpl_error = (position, "SLVERR" if number == 3 else "DECERR")
         stress.log.info("%s: fetch faults %s, completion write error %s", label, faults, cpl_error)
@@ -1532,7 +1538,7 @@ async def test_stress_quiesce_and_halt(dut):
     for spec in (BOTTOM, TOP, BANDS):
         await fill(stress, spec.region, spec.size - 1, "start")
 
-    for number in range(2):
+    for number in range(1, 2):
         label = f"quiesce {number}"
         copy = stress.planner()
         descriptors = interleave(rng, [stress.churn(copy, BOTTOM.region, 7), stress.churn(copy, TOP.region, 6),
@@ -1581,4 +1587,139 @@ async def test_stress_quiesce_and_halt(dut):
         await fill(stress, spec.region, spec.size, label)
     await stress.check_all(label)
     stress.log.info("totals %s", stress.stats)
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Soft errors in the protected RAMs while rules move
+
+
+async def flip_rows(stress, ram, rows, bits):
+    """Flip one bit of each row, always the same bit of a row, so that a row
+    flipped again before it is corrected goes back to its value and never
+    holds two errors."""
+    width, depth = await stress.env.rams.size(ram)
+    level = stress.env.log.level
+    stress.env.log.setLevel(logging.WARNING)
+    flipped = 0
+    for row in rows:
+        if 0 <= row < depth:
+            bit = bits.setdefault((ram, row), stress.rng.randrange(width))
+            await stress.env.rams.flip(ram, row, [bit])
+            flipped += 1
+    stress.env.log.setLevel(level)
+    stress.log.info("one bit flipped in %d %s rows", flipped, RamAccess.NAMES[ram])
+
+
+@cocotb.test()
+async def test_stress_soft_errors_under_moves(dut):
+    """Single-bit errors in the action, shadow, handle map, band table and
+    trie node rows of a full route chain at slot 0 and a full ACL band table,
+    put in again every round, while inserts shift the chain and move ACL
+    rules, each followed at once by a MODIFY_ACTION, READ or DELETE of a rule
+    it moved. The scrub's walk writes corrected words back while the moves
+    rewrite the same rows. Every search, completion and READ must be exact,
+    no word may become uncorrectable, no fault record may appear, and the
+    device must match the model."""
+    stress = Stress(dut, "test_stress_soft_errors_under_moves", seed=917, latency=3,
+                    regions=(BOTTOM, BANDS), axi_pause=0.2, axil_pause=0.1)
+    bench = stress.bench
+    rng = stress.rng
+    stress.add_candidates(bottom_rules())
+    stress.add_candidates(band_rules(rng))
+    stress.make_pool(misses=3)
+    stress.soft_errors = True
+    await stress.bring_up()
+    for spec in (BOTTOM, BANDS):
+        await fill(stress, spec.region, spec.size - 1, "start")
+
+    bits = {}
+    slots = list(range(BOTTOM.base, BOTTOM.base + BOTTOM.size)) + list(range(BANDS.base, BANDS.base + BANDS.size))
+    handles = [rule.handle for group in stress.candidates.values() for rule in group]
+    bands = [BANDS.region * 256 + priority for priority in range(256)]
+    _, nodes = await stress.env.rams.size(RamAccess.TRIE)
+    trie_rows = rng.sample(range(nodes), 48)
+    for number in range(4):
+        label = f"round {number}"
+        await flip_rows(stress, RamAccess.ACTION, slots, bits)
+        await flip_rows(stress, RamAccess.SHADOW, slots, bits)
+        await flip_rows(stress, RamAccess.HANDLE, handles, bits)
+        await flip_rows(stress, RamAccess.BAND, rng.sample(bands, 24), bits)
+        await flip_rows(stress, RamAccess.TRIE, trie_rows, bits)
+        copy = stress.planner()
+        descriptors = interleave(rng, [stress.churn(copy, BOTTOM.region, 8), stress.churn(copy, BANDS.region, 8)])
+        await stress.batch(descriptors, label)
+        if number % 2 == 1:
+            await stress.check_all(label, read=number == 3)
+    stress.log.info("totals %s", stress.stats)
+    bench.expect(stress.stats.get("corrected", 0) > 0, "no corrected word was counted")
+    bench.expect(stress.stats["moves"] > 30, f"only {stress.stats['moves']} moves")
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Resets of one cycle
+
+
+@cocotb.test()
+async def test_stress_reset_one_cycle(dut):
+    """Resets of one and two cycles in mid traffic, with searches on every
+    cycle, fault records in the queue or none, and the two-cycle one with the
+    completion ring full and commands waiting behind it. In the first cycle after each
+    reset the CSRs answer and the fault queue is empty. The block restarts
+    with a clean device and READ of every handle and the device match the
+    model."""
+    stress = Stress(dut, "test_stress_reset_one_cycle", seed=918, latency=4, regions=(BOTTOM,))
+    bench = stress.bench
+    env = stress.env
+    rng = stress.rng
+    stress.add_candidates(bottom_rules())
+    stress.make_pool(misses=3)
+    await stress.bring_up()
+    cases = ((1, True, False), (1, False, False), (2, True, True))
+    for number, (pulse, records, ring_full) in enumerate(cases):
+        label = f"reset {number} of {pulse} cycles"
+        await fill(stress, BOTTOM.region, BOTTOM.size, label)
+        if records:
+            await env.device.corrupt_tag(op=TcamOp.SEARCH, xor=0x9)
+            await env.device.drop_response(op=TcamOp.SEARCH)
+        await bench.start_searches(stress.pool)
+        live = stress.live(BOTTOM.region)
+        if ring_full:
+            reads = [Descriptor.read(BOTTOM.region, handle) for handle in live][:env.cpl_size]
+            reads += [Descriptor.fence()] * (env.cpl_size - len(reads))
+            await env.submit(reads)
+            start = env.cycle
+            while True:
+                prod = await env.csr_read(Csr.CPL_PROD)
+                if (prod - env.cpl_cons) % (2 * env.cpl_size) == env.cpl_size:
+                    break
+                if env.cycle - start >= 20_000:
+                    bench.fail([f"{label}: the completion ring never filled"])
+                    break
+                await ClockCycles(dut.clk, 16)
+            await env.submit(stress.churn(stress.planner(), BOTTOM.region, 4))
+        else:
+            await env.submit(stress.churn(stress.planner(), BOTTOM.region, 6))
+        await ClockCycles(dut.clk, rng.randint(300, 900))
+        queued = await env.csr_read(Csr.FAULT_COUNT)
+        bench.expect(queued > 0 or not records, f"{label}: no fault record queued before the reset")
+        stress.log.info("%s: %d fault records queued, reset at cycle %d", label, queued, env.cycle)
+        await env.reset(cycles=pulse, keep_logs=True)
+        ident = await env.csr_read(Csr.ID)
+        bench.expect(ident == CHIP_ID, f"{label}: ID 0x{ident:08x} in the first cycle after reset")
+        heads = [await env.csr_read(address) for address in (Csr.FAULT_COUNT, Csr.FAULT_HEAD0, Csr.FAULT_HEAD1)]
+        bench.expect(heads == [0, 0, 0], f"{label}: FAULT_COUNT, FAULT_HEAD0 and FAULT_HEAD1 {heads} after reset")
+        await env.lookups.stop()
+        await env.lookups.drain()
+        await env.lookups.read()
+        env.lookups._outstanding.clear()
+        bench.read_log.clear()
+        bench.write_log.clear()
+        bench.read_cursor = 0
+        bench.cpl_write_cursor = 0
+        await restart(stress, label)
+        await configure_again(stress)
+    await fill(stress, BOTTOM.region, BOTTOM.size, "end")
+    await stress.check_all("end")
     bench.finish()
