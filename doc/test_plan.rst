@@ -1054,7 +1054,9 @@ Stress tests
 ``dv/tests/test_stress.py`` (``make top-test_stress``) combines at once what the
 other tests exercise one or two at a time, to look for data corruption and
 hangs. Every test runs with the scrub on, searches of every region on every
-cycle and both rings at 16 entries, so they wrap many times. Each batch of
+cycle and rings of 16 to 64 entries, so they wrap many times. Some tests give
+the two rings different sizes, so that an index taken modulo the wrong ring's
+size shows. Each batch of
 commands is checked as a whole: every completion and search against the
 model, every counter by its exact change (SEARCHES by the requests taken, the
 result counters by the statuses seen, the response and update error counters

@@ -154,7 +154,7 @@ class Stress:
     on how long the batch may take."""
 
     def __init__(self, dut, name, seed, latency, regions, axi_pause=0.0, axil_pause=0.0,
-                 budget=12_000_000):
+                 budget=12_000_000, rings=(4, 4)):
         self.bench = FaultBench(dut, name, latency=latency, seed=seed, budget=budget,
                                 axi_pause=axi_pause, axil_pause=axil_pause)
         self.env = self.bench.env
@@ -162,6 +162,8 @@ class Stress:
         self.log = self.bench.log
         self.rng = random.Random(seed)
         self.regions = {spec.region: spec for spec in regions}
+        # LOG2_SIZE of the command and completion rings
+        self.rings = rings
         self.candidates = {spec.region: [] for spec in regions}
         self.pool = []
         self.stats = {"batches": 0, "commands": 0, "moves": 0, "searches": 0, "faults": 0,
@@ -202,7 +204,7 @@ class Stress:
     async def bring_up(self):
         bench = self.bench
         await bench.bring_up(list(self.regions.values()), pool=self.pool, global_fail_action=GLOBAL_FAIL,
-                             cmd_log2=4, cpl_log2=4)
+                             cmd_log2=self.rings[0], cpl_log2=self.rings[1])
         await bench.enable_interrupts()
         await bench.set_scrub(True)
         await bench.pull_records()
@@ -629,8 +631,9 @@ class Stress:
     def churn(self, copy, region, count):
         """Commands that keep a small region full and make every insert move
         rules: a DELETE of the rule at the top or bottom slot, then the absent
-        rule whose insert moves the most, then a MODIFY_ACTION, READ or DELETE
-        of a rule that it moved, named at once behind it."""
+        rule whose insert moves the most, with a MODIFY_ACTION of a rule that
+        it moves just ahead of it half the time, and a MODIFY_ACTION, READ or
+        DELETE of a rule that it moved at once behind it."""
         rng = self.rng
         spec = self.regions[region]
         descriptors = []
@@ -655,6 +658,16 @@ class Stress:
                     best, most = desc, moves
             if best is None:
                 break
+
+            # Half the time a MODIFY_ACTION of a rule the insert will move goes
+            # just ahead of it, so the move must copy the new action
+            free, plans, _ = copy.insert_plans(region, best)
+            sources = {source for source, _ in plans[0].moves} if plans and not free else set()
+            ahead = [rule for rule in copy.rules[region].values() if rule.slot in sources]
+            if ahead and rng.random() < 0.5:
+                modify = Descriptor.modify(region, rng.choice(ahead).handle, rng.getrandbits(32))
+                self.predict(copy, modify)
+                descriptors.append(modify)
             moves = self.predict(copy, best) or ()
             descriptors.append(best)
             moved = [copy.rules[region][handle] for handle in copy.rules[region]
@@ -703,12 +716,12 @@ async def test_stress_moves_beside_flushes(dut):
     width 140, which are then filled again at once from their quarantined
     slots. INVALIDATEs of each flush fail at its top, middle and bottom slot
     (a dropped response, a wrong tag, three parity errors) and are retried.
-    The scrub runs, searches of every region come on every cycle, and both
-    rings of 16 entries wrap. After each round the completions, every
+    The scrub runs, searches of every region come on every cycle, and a
+    command ring of 16 entries and a completion ring of 32 wrap. After each round the completions, every
     search, the counters, the fault records, the region status, READ of every
     handle and the device contents are checked against the model."""
     stress = Stress(dut, "test_stress_moves_beside_flushes", seed=911, latency=12,
-                    regions=(BOTTOM, TOP, BANDS, WIDE, WIDE_ACL), axi_pause=0.3, axil_pause=0.2)
+                    regions=(BOTTOM, TOP, BANDS, WIDE, WIDE_ACL), axi_pause=0.3, axil_pause=0.2, rings=(4, 5))
     bench = stress.bench
     rng = stress.rng
     stress.add_candidates(bottom_rules())
@@ -895,7 +908,7 @@ async def test_stress_device_faults_in_moves(dut):
     paused at random. Every result, completion, counter and fault record is
     checked, and the device after each round."""
     stress = Stress(dut, "test_stress_device_faults_in_moves", seed=912, latency=5,
-                    regions=(BOTTOM, TOP, BANDS), axi_pause=0.2, axil_pause=0.2)
+                    regions=(BOTTOM, TOP, BANDS), axi_pause=0.2, axil_pause=0.2, rings=(5, 4))
     bench = stress.bench
     stress.add_candidates(bottom_rules())
     stress.add_candidates(top_rules())
@@ -1322,7 +1335,7 @@ async def configure_again(stress):
     await bench.csr_write(Csr.GLOBAL_FAIL_ACTION, GLOBAL_FAIL)
     for spec in stress.regions.values():
         await bench.configure(spec)
-    await bench.setup_rings(cmd_log2=4, cpl_log2=4)
+    await bench.setup_rings(cmd_log2=stress.rings[0], cpl_log2=stress.rings[1])
     await bench.enable_interrupts()
     await bench.set_scrub(True)
     await bench.pull_records()
@@ -1526,7 +1539,7 @@ async def test_stress_quiesce_and_halt(dut):
     nothing until QUIESCE is cleared, and the refused completion comes first.
     A reset follows a last QUIESCE, and the block starts clean."""
     stress = Stress(dut, "test_stress_quiesce_and_halt", seed=916, latency=10,
-                    regions=(BOTTOM, TOP, BANDS), axi_pause=0.4, axil_pause=0.2)
+                    regions=(BOTTOM, TOP, BANDS), axi_pause=0.4, axil_pause=0.2, rings=(4, 6))
     bench = stress.bench
     env = stress.env
     rng = stress.rng
