@@ -1079,8 +1079,9 @@ round.
    * - test_stress_moves_beside_flushes
      - At L = 12 with AXI backpressure, inserts that shift a full route chain
        at slot 0 and an IPv6 chain that ends at slot 4095, and ACL inserts
-       across a full band table, each followed at once by a MODIFY_ACTION,
-       READ or DELETE of a rule it moved, run in one ring around FLUSH_REGIONs
+       across a full band table, half of them just behind a MODIFY_ACTION of
+       a rule they move and each followed at once by a MODIFY_ACTION, READ or
+       DELETE of a rule it moved, run in one ring around FLUSH_REGIONs
        of a 96-slot route region and a 48-slot ACL region of key width 140,
        which are filled again at once from their quarantined slots. The
        flush's INVALIDATEs fail at its top, middle and bottom slot and are

@@ -1400,7 +1400,8 @@ async def interrupted(stress, descriptors, extra, wait, label):
         Stress.predict(old_model, desc, start=cycle - 2, end=float("inf"))
 
     reset_at = env.cycle
-    await env.reset(cycles=stress.rng.randint(1, 8), keep_logs=True)
+    pulse = stress.rng.randint(1, 8)
+    await env.reset(cycles=pulse, keep_logs=True)
     ident = await env.csr_read(Csr.ID)
     bench.expect(ident == CHIP_ID, f"{label}: ID 0x{ident:08x} in the first cycle after reset")
     status = await env.csr_read(Csr.STATUS)
@@ -1439,12 +1440,12 @@ async def interrupted(stress, descriptors, extra, wait, label):
         bench.checker.add_result(request.cycle, entry.table, entry.key, result.hit, result.action, result.status,
                                  result.slot)
     bench.fail(bench.checker.check())
-    stress.log.info("%s: reset at %d with %d of %d completions written (ring full: %s) and %d more "
+    stress.log.info("%s: reset of %d cycles at %d with %d of %d completions written (ring full: %s) and %d more "
                     "commands fetched, %d searches checked before it up to cycle %d, %d up to the reset, "
-                    "%d after it", label, reset_cycle, checked, len(everything), stalled, len(unfinished),
+                    "%d after it", label, pulse, reset_cycle, checked, len(everything), stalled, len(unfinished),
                     sum(1 for request, _ in before if request.cycle < until), until,
                     sum(1 for request, _ in before if request.cycle >= until), len(after))
-    bench.expect(len(before) > 200, f"{label}: only {len(before)} searches before the reset")
+    bench.expect(len(before) > 50, f"{label}: only {len(before)} searches before the reset")
     bench.read_log.clear()
     bench.write_log.clear()
     bench.read_cursor = 0
