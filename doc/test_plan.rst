@@ -1112,7 +1112,10 @@ round.
        route region to the ACL region and back within one ring. At last
        searches with bad parity fill the fault queue, which must keep the
        oldest 32 KEY_PARITY records in order, with their lookup tags, and
-       count the rest in FAULT_OVERFLOW.
+       count the rest in FAULT_OVERFLOW. Then records of the lookup path and
+       of a DELETE whose INVALIDATE fails twice come in the same cycles, and
+       every record made, as the counters tell, must be queued or counted in
+       FAULT_OVERFLOW.
      - 1, 2, 5
    * - test_stress_rings_and_axi_faults
      - At L = 8 with every AXI channel paused half the time, five rounds of

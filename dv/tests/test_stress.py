@@ -1210,6 +1210,50 @@ async def test_stress_field_limits(dut):
                  f"{label}: records {[str(r) for r in records[:4]]}..., tags {tags[:6]}, expected {wanted[:6]}")
     stress.log.info("%s: %d KEY_PARITY results, %d records kept in order, %d counted as dropped", label,
                     len(parity), len(records), overflow)
+
+    # Records of the lookup and update paths in the same cycles: every record
+    # made is either queued or counted as dropped
+    label = "records from two units"
+    await env.csr_write(Csr.FAULT_OVERFLOW, 0)
+    mixed = [PoolEntry(entry.key, entry.table, True) for entry in stress.pool[::4]] + stress.pool
+    bench.model.set_key_pool([(entry.table, entry.key) for entry in mixed])
+    victim = next(rule for rule in bench.model.rules[FULL_KEY.region].values())
+    await env.device.force_parity(op=TcamOp.INVALIDATE, perform=False, count=2, index=victim.slot)
+    await env.device.drop_response(op=TcamOp.SEARCH)
+    before = await bench.counters()
+    env.device.read_fired()
+    await env.lookups.load_pool(mixed)
+    await env.lookups.start(seed=stress.rng.getrandbits(31) + 1)
+    desc = Descriptor.delete(FULL_KEY.region, victim.handle)
+    indices = bench.next_indices(1)
+    submit_cycle = env.cycle
+    completions = await env.run_commands([desc], limit=stress.bound([desc]))
+    await ClockCycles(dut.clk, 40)
+    await env.lookups.stop()
+    await env.lookups.drain()
+    lookups = await env.lookups.read()
+    fired = {fault.cycle for fault in env.device.read_fired() if fault.op == TcamOp.SEARCH}
+    bench.check_completions([desc], indices, completions, submit_cycle, env.cycle, device_fault=True)
+    for request, result in lookups.pairs():
+        entry = request.entry
+        bench.checker.add_result(request.cycle, entry.table, entry.key, result.hit, result.action, result.status,
+                                 result.slot, parity_ok=not entry.bad_parity,
+                                 device_error=request.cycle + 1 in fired)
+    bench.fail(bench.checker.check())
+    await ClockCycles(dut.clk, 40)
+    deltas = bench.deltas(before, await bench.counters())
+    made = sum(deltas[counter] for counter in (Counter.KEY_PARITY, Counter.SEARCH_DEVICE_ERROR,
+                                               Counter.MISSING_RSP, Counter.UPDATE_DEVICE_ERROR))
+    count = await env.csr_read(Csr.FAULT_COUNT)
+    overflow = await env.csr_read(Csr.FAULT_OVERFLOW)
+    bench.expect(deltas[Counter.UPDATE_DEVICE_ERROR] == 2 and deltas[Counter.MISSING_RSP] == 1,
+                 f"{label}: UPDATE_DEVICE_ERROR +{deltas[Counter.UPDATE_DEVICE_ERROR]} and MISSING_RSP "
+                 f"+{deltas[Counter.MISSING_RSP]}, expected 2 and 1")
+    bench.expect(count + overflow == made, f"{label}: FAULT_COUNT {count} and FAULT_OVERFLOW {overflow} after "
+                                           f"{made} records made")
+    records = await env.drain_faults(limit=40)
+    stress.log.info("%s: %d records made, %d queued, %d counted as dropped, codes %s", label, made, count,
+                    overflow, sorted({FaultCode(record.code).name for record in records}))
     stress.log.info("totals %s", stress.stats)
     bench.expect(stress.stats["moves"] > 10, f"only {stress.stats['moves']} moves")
     bench.finish()
