@@ -99,8 +99,10 @@ module atc_csr_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(source_ready));
   queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fault_count <= QUEUE_FULL);
+  // Start only on a cycle whose sampled reset is high. disable iff looks at the current reset,
+  // which a one-cycle pulse has already released when the next edge is checked.
   queue_step :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> fault_count == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> fault_count == $past(
       fault_count
   ) + ($clog2(
       FAULT_DEPTH
