@@ -158,7 +158,6 @@ class Stress:
         self.bench = FaultBench(dut, name, latency=latency, seed=seed, budget=budget,
                                 axi_pause=axi_pause, axil_pause=axil_pause)
         self.env = self.bench.env
-        self._end_truncated_bursts()
         self.log = self.bench.log
         self.rng = random.Random(seed)
         self.regions = {spec.region: spec for spec in regions}
@@ -176,21 +175,6 @@ class Stress:
         self.soft_errors = False
         self.degrading = set()
         self.stranded_targets = []
-
-    def _end_truncated_bursts(self):
-        """Forget the beats an early RLAST cut off once a beat of another
-        burst is read. The fault bench keeps them, and a later fetch of the
-        same ring entry would lose its beats and never end."""
-        bench = self.bench
-        inner = self.env.ram.read_if._read
-
-        async def read(address, length):
-            low, high = bench._drop_range
-            if not low < address < high:
-                bench._drop_range = (0, 0)
-            return await inner(address, length)
-
-        self.env.ram.read_if._read = read
 
     def add_candidates(self, rules):
         for rule in rules:

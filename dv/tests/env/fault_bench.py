@@ -72,8 +72,13 @@ class FaultBench(CommandBench):
         write_inner = env.ram.write_if._write
         self._send_raw = send_inner
 
+        # Forget the beats an early RLAST cut off once a beat outside them is read, so
+        # that a later fetch of the same entry is sent whole
         async def read(address, length):
             self._beat_address = address
+            low, high = self._drop_range
+            if not low < address < high:
+                self._drop_range = (0, 0)
             return await read_inner(address, length)
 
         # Protocol faults on the R beat of a marked address. An early RLAST
