@@ -23,10 +23,11 @@ EXCLUSIONS = os.path.join(ROOT, "dv", "coverage_exclusions.txt")
 TEST_PLAN = os.path.join(ROOT, "doc", "test_plan.rst")
 SHIPPED_LIST = os.path.join(ROOT, "rtl", "atc_top.f")
 BUILD_FLAGS = ["--timing", "--assert", "--coverage-line", "--coverage-user"]
-# Compile the unit testbenches without optimization and the top level with it. A unit run
-# takes seconds while its C++ build took up to 20 minutes at the default -Os, and the top is
-# built once for about a hundred long runs.
-UNIT_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+# Compile the unit testbenches without optimization, except the trie's, and the top level with
+# it. Most unit runs take seconds while the C++ build of the free map's took 20 minutes at the
+# default -Os. The trie's run took over 15 minutes at -O0 and under 3 at -O1, so it gets -O1.
+# The top is built once for about a hundred long runs.
+UNIT_OPTIMIZATION = {"trie": "-O1"}
 TOP_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2 OPT_GLOBAL=-O2"]
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 KINDS = ARMS | {"block"}
@@ -41,7 +42,8 @@ the signals of atc_tb are public. The tests listed in dv/tests/known_failures.tx
 Only runs that passed (exit status 0 and a PASS line, or every cocotb test passed and exit
 status 0) are merged, with verilator_coverage --write. A module whose name ends in _random_init
 runs with +verilator+rand+reset+2, which randomizes every variable at time zero. The C++ of
-the unit testbenches is compiled at -O0 and that of atc_tb at -O2, to shorten the builds and runs.
+the unit testbenches is compiled at -O0 (the trie's at -O1) and that of atc_tb at -O2, to
+shorten the builds and runs.
 
 Measured files: the files of rtl/atc_top.f. The checkers in rtl/check, the SRAM macro models
 and the testbench are compiled but not measured.
@@ -117,7 +119,9 @@ def run_unit(unit, out, args):
 
     # Build the testbench
     log(f"build {name}")
-    command = ["verilator", "--binary", *BUILD_FLAGS, *UNIT_MAKEFLAGS, LINT_WAIVERS, "-f", f"dv/unit/{unit}/tb.f",
+    level = UNIT_OPTIMIZATION.get(unit, "-O0")
+    makeflags = ["-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW=-O0 OPT_GLOBAL={level}"]
+    command = ["verilator", "--binary", *BUILD_FLAGS, *makeflags, LINT_WAIVERS, "-f", f"dv/unit/{unit}/tb.f",
                "--top-module", f"tb_atc_{unit}", "--Mdir", build, "-o", "sim", "-j", str(args.build_jobs)]
     status = execute(command, os.path.join(build, "build.log"), args.timeout)
     if status != 0:
