@@ -30,8 +30,9 @@ export ATC_SIM_RANDOM_INIT_ARGS := $(SIM_RANDOM_INIT_ARGS)
 
 all: lint test elab
 
-# Checks run on every landing. Coverage starts first, since it runs longest, and keeps half the
-# cores busy with its own jobs, so make gets the other half plus its slot.
+# Checks run on every landing. Coverage starts first, since it runs longest, with half the cores
+# for its own jobs, and make gets the other half plus the slot that coverage holds. Once the other
+# checks leave make's slots free, coverage takes them too, up to one job a core.
 CORES := $(shell nproc 2>/dev/null || echo 2)
 COVERAGE_JOBS ?= $(shell echo $$(( $(CORES) / 2 > 1 ? $(CORES) / 2 : 1 )))
 CI_JOBS ?= $(shell echo $$(( $(CORES) - $(COVERAGE_JOBS) + 1 > 2 ? $(CORES) - $(COVERAGE_JOBS) + 1 : 2 )))
@@ -156,7 +157,7 @@ COVERAGE_THRESHOLD := 90
 
 .PHONY: coverage
 coverage:
-	$(PYTHON) dv/coverage.py --build $(COVERAGE_BUILD) --seed $(SEED) --jobs $(COVERAGE_JOBS) \
+	$(PYTHON) dv/coverage.py --build $(COVERAGE_BUILD) --seed $(SEED) --jobs $(COVERAGE_JOBS) --max-jobs $(CORES) \
 	  --line-threshold $(COVERAGE_THRESHOLD) --branch-threshold $(COVERAGE_THRESHOLD) \
 	  --units "$(UNIT_TESTS)" --top-tests "$(TOP_TESTS)"
 
