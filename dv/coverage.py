@@ -27,7 +27,8 @@ SHIPPED_LIST = os.path.join(ROOT, "rtl", "atc_top.f")
 BUILD_FLAGS = ["--timing", "--assert", "--coverage-line", "--coverage-user"]
 # Compile the unit testbenches without optimization, except the trie's, and the top level with
 # it. Most unit runs take seconds while the C++ build of the free map's took 20 minutes at the
-# default -Os. The trie's run took over 15 minutes at -O0 and under 3 at -O1, so it gets -O1.
+# default -Os. The trie's run had not ended after 14 minutes at -O0 and took under 3 minutes
+# of CPU time at -O1, so it gets -O1.
 # The top is built once for about a hundred long runs.
 UNIT_OPTIMIZATION = {"trie": "-O1"}
 TOP_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2 OPT_GLOBAL=-O2"]
@@ -339,7 +340,7 @@ def run_jobs(units, modules, out, args, timings, started):
                     if token is None:
                         break
                     tokens.append(token)
-                    log(f"took a free job slot of make, {args.jobs + len(tokens)} jobs at {time.time() - started:.0f} s")
+                    log(f"took a job slot of make, {args.jobs + len(tokens)} jobs at {time.time() - started:.0f} s")
                 _, _, _, name, function, arguments = heapq.heappop(waiting)
                 threading.Thread(target=work, args=(name, function, arguments), daemon=True).start()
                 running += 1
