@@ -26,7 +26,7 @@ export ATC_SIM_ARGS := $(SIM_COCOTB_ARGS)
 export ATC_SIM_SEED_ARG := $(SIM_SEED_ARG)
 export ATC_SIM_RANDOM_INIT_ARGS := $(SIM_RANDOM_INIT_ARGS)
 
-.PHONY: all ci ci-checks model mutants mutants-ci lint lint-verilator lint-slang lint-units test test-units test-model test-top elab synth clean
+.PHONY: all ci ci-checks coverage-timings model mutants mutants-ci lint lint-verilator lint-slang lint-units test test-units test-model test-top elab synth clean
 
 all: lint test elab
 
@@ -156,10 +156,16 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_THRESHOLD := 90
 
 .PHONY: coverage
+COVERAGE_RUN = $(PYTHON) dv/coverage.py --build $(COVERAGE_BUILD) --seed $(SEED) --jobs $(COVERAGE_JOBS) \
+  --max-jobs $(CORES) --line-threshold $(COVERAGE_THRESHOLD) --branch-threshold $(COVERAGE_THRESHOLD) \
+  --units "$(UNIT_TESTS)" --top-tests "$(TOP_TESTS)"
+
 coverage:
-	$(PYTHON) dv/coverage.py --build $(COVERAGE_BUILD) --seed $(SEED) --jobs $(COVERAGE_JOBS) --max-jobs $(CORES) \
-	  --line-threshold $(COVERAGE_THRESHOLD) --branch-threshold $(COVERAGE_THRESHOLD) \
-	  --units "$(UNIT_TESTS)" --top-tests "$(TOP_TESTS)"
+	$(COVERAGE_RUN)
+
+# Coverage, then rewrite the committed run times that order the work
+coverage-timings:
+	$(COVERAGE_RUN) --save-timings
 
 # Model-check the ordering protocol (outside CI)
 MURPHI_MODELS := $(patsubst dv/murphi/%.m,%,$(wildcard dv/murphi/*.m))
