@@ -207,13 +207,11 @@ async def test_fetch_protocol_errors(dut):
         indices = bench.next_indices(len(descriptors))
         submit_cycle = env.cycle
         completions = await env.run_commands(descriptors)
-        # The stray beat may be charged to the next descriptor fetched
-        charged = {0} if completions[0].reason == Reason.FETCH_ERROR else set()
+        # No descriptor is charged with the stray beat
         bench.check_completions(descriptors, indices, completions, submit_cycle, env.cycle,
-                                fetch_errors=charged)
-        await row.check({Counter.FETCH_ERRORS: 1, Counter.COMMANDS_REJECTED: len(charged)},
+                                fetch_errors=set())
+        await row.check({Counter.FETCH_ERRORS: 1, Counter.COMMANDS_REJECTED: 0},
                         {FaultCode.FETCH_ERROR: 1})
-        bench.log.info("stray beat charged to %s", "the next descriptor" if charged else "no descriptor")
     await bench.read_all()
     await bench.check_device()
     bench.finish()
