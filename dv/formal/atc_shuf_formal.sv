@@ -174,7 +174,7 @@ module atc_shuf_formal
   end
 
 `ifdef MOVE_ENV
-  // Run inserts with moves only, and let the neighbours answer at once: the shadow, trie and
+  // Run route inserts only, and let the neighbours answer at once: the shadow, trie and
   // free map take every request and answer the cycle after, completions and fault records are
   // taken at once, the region settings hold, and no repair is asked for. The bus grants,
   // device errors, q_busy and the rest of the plan stay free. These inputs are driven rather
@@ -222,10 +222,17 @@ module atc_shuf_formal
               (region.fail_closed == fail_closed_q));
     end
     if (rst_n) begin
-      assume ((plan.move_count != '0) && (plan.move_count <= MOVE_COUNT_W'(2)));
+      assume (plan.move_count <= MOVE_COUNT_W'(MOVE_MAX));
 `ifdef COVER
-      // Let the covers grant the bus at once, with no slot in quarantine and one move a command
-      assume (dev.req_ready && !free.q_busy && (plan.move_count == MOVE_COUNT_W'(1)));
+      // Let the covers grant the bus at once and offer a plan in every cycle, with no slot in
+      // quarantine and no ECC error from the shadow or the trie
+      assume (dev.req_ready && !free.q_busy && plan.valid && !shadow.entry_rsp_uncorrectable &&
+              !trie.rsp_uncorrectable);
+`ifdef COVER_LONG
+      assume (plan.move_count <= MOVE_COUNT_W'(2));
+`else
+      assume (plan.move_count == MOVE_COUNT_W'(1));
+`endif
 `endif
     end
   end
@@ -315,6 +322,108 @@ module atc_shuf_formal
     end
   end
 
+`ifdef COVER
+`ifdef MOVE_ENV
+  // Sort each run of INVALIDATE attempts by the op that led to it, and count its failures
+  typedef enum logic [2:0] {
+    CAUSE_SOURCE,
+    CAUSE_MOVE_DATA,
+    CAUSE_MOVE_MASK,
+    CAUSE_DATA,
+    CAUSE_ABORT,
+    CAUSE_READ_ERROR,
+    CAUSE_READ_MISMATCH,
+    CAUSE_OTHER
+  } cause_e;
+
+  localparam int CAUSE_COUNT = 8;
+
+  logic                   last_move_q;
+  logic                   last_matched_q;
+  cause_e                 cause_q;
+  logic [  ATTEMPT_W-1:0] fails_q;
+  logic [CAUSE_COUNT-1:0] retried_q;
+  logic [CAUSE_COUNT-1:0] stuck_q;
+  logic                   read_matched_q;
+  logic                   read_invalid_q;
+  logic                   trie_back_q;
+
+  function automatic cause_e cause_of(atc_tcam_op_e op, logic clean, logic move, logic matched);
+    if ((op == TCAM_WRITE_MASK_VALID) && clean && move) begin
+      return CAUSE_SOURCE;
+    end else if ((op == TCAM_WRITE_DATA) && !clean) begin
+      return move ? CAUSE_MOVE_DATA : CAUSE_DATA;
+    end else if ((op == TCAM_WRITE_MASK_VALID) && !clean && move) begin
+      return CAUSE_MOVE_MASK;
+    end else if ((op == TCAM_WRITE_DATA) && clean && !move) begin
+      return CAUSE_ABORT;
+    end else if ((op == TCAM_READ) && !clean) begin
+      return CAUSE_READ_ERROR;
+    end else if ((op == TCAM_READ) && !matched) begin
+      return CAUSE_READ_MISMATCH;
+    end
+    return CAUSE_OTHER;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_dut.plan_start) begin
+      last_move_q <= 1'b0;
+      last_matched_q <= 1'b0;
+      cause_q <= CAUSE_OTHER;
+      fails_q <= '0;
+      retried_q <= '0;
+      stuck_q <= '0;
+      read_matched_q <= 1'b0;
+      read_invalid_q <= 1'b0;
+      trie_back_q <= 1'b0;
+    end else begin
+      if (dev_taken) begin
+        last_move_q <= u_dut.u_route.move_active;
+        if ((dev.req_op == TCAM_INVALIDATE) && (last_op_q != TCAM_INVALIDATE)) begin
+          cause_q <= cause_of(last_op_q, last_clean_q, last_move_q, last_matched_q);
+          fails_q <= '0;
+        end
+      end
+
+      // Count the failed attempts of the run, and note how it ended
+      if (dev.rsp_valid && (last_op_q == TCAM_INVALIDATE)) begin
+        if (dev.rsp_error) begin
+          fails_q <= fails_q + 1'b1;
+          if (fails_q == ATTEMPT_W'(INVALIDATE_ATTEMPTS - 1)) begin
+            stuck_q[cause_q] <= 1'b1;
+          end
+        end else if (fails_q == ATTEMPT_W'(INVALIDATE_ATTEMPTS - 1)) begin
+          retried_q[cause_q] <= 1'b1;
+        end
+      end
+
+      // Note the read-back of a failed WRITE_MASK_VALID of the new rule
+      if (dev.rsp_valid && (last_op_q == TCAM_READ)) begin
+        last_matched_q <= dev.rsp_entry_valid && (dev.rsp_data == u_dut.u_route.ops_mask_word);
+        if (!dev.rsp_error && dev.rsp_entry_valid &&
+            (dev.rsp_data == u_dut.u_route.ops_mask_word)) begin
+          read_matched_q <= 1'b1;
+        end
+        if (!dev.rsp_error && !dev.rsp_entry_valid) begin
+          read_invalid_q <= 1'b1;
+        end
+      end
+
+      // Note the trie take-back of the command rollback
+      if (trie.req_valid && trie.req_ready && (trie.req_op == TRIE_DELETE)) begin
+        trie_back_q <= 1'b1;
+      end
+    end
+  end
+
+  logic insert_done;
+  logic insert_ok;
+
+  assign insert_done = cpl.valid && insert_q;
+  assign insert_ok = insert_done && (cpl.cpl.reason == RSN_OK);
+`endif
+`endif
+
   // Properties
   always_comb begin
     if (!first_cycle && rst_n) begin
@@ -357,11 +466,57 @@ module atc_shuf_formal
                              written_valid_q && (dev.req_index != written_slot_q));
 
 `ifdef MOVE_ENV
+`ifndef COVER_LONG
       // Complete an insert whose move failed on a write of its target, after every INVALIDATE
       // attempt of the rollback
       c_rollback_every_retry :
       cover (cpl.valid && insert_q && write_failed_q && u_dut.moves_valid_q &&
              (u_dut.moves_done == '0) && (rollback_attempts_q == ATTEMPT_W'(INVALIDATE_ATTEMPTS)));
+
+      // Commit a move whose source INVALIDATE is clean at its last attempt, and complete one
+      // whose source INVALIDATE fails at every attempt
+      c_source_retried : cover (u_dut.move_moved && retried_q[CAUSE_SOURCE]);
+      c_source_stuck : cover (insert_done && stuck_q[CAUSE_SOURCE]);
+
+      // Roll back a move whose WRITE_DATA or WRITE_MASK_VALID failed, with its target clean at
+      // the last INVALIDATE attempt or failing at every attempt, and take back the trie node
+      c_move_data_retried : cover (insert_done && retried_q[CAUSE_MOVE_DATA] && trie_back_q);
+      c_move_data_stuck : cover (insert_done && stuck_q[CAUSE_MOVE_DATA] && trie_back_q);
+      c_move_mask_retried : cover (insert_done && retried_q[CAUSE_MOVE_MASK] && trie_back_q);
+      c_move_mask_stuck : cover (insert_done && stuck_q[CAUSE_MOVE_MASK] && trie_back_q);
+`else
+
+      // Roll back the new rule after its moves: a failed WRITE_DATA, a trie answer that stops
+      // the WRITE_MASK_VALID, and a failed WRITE_MASK_VALID whose read-back fails or differs
+      c_install_data_retried : cover (insert_done && retried_q[CAUSE_DATA] && trie_back_q);
+      c_install_data_stuck : cover (insert_done && stuck_q[CAUSE_DATA] && trie_back_q);
+      c_install_abort_retried : cover (insert_done && retried_q[CAUSE_ABORT]);
+      c_install_abort_stuck : cover (insert_done && stuck_q[CAUSE_ABORT]);
+      c_install_read_error_retried :
+      cover (insert_done && retried_q[CAUSE_READ_ERROR] && trie_back_q);
+      c_install_read_error_stuck : cover (insert_done && stuck_q[CAUSE_READ_ERROR] && trie_back_q);
+      c_install_read_mismatch_retried :
+      cover (insert_done && retried_q[CAUSE_READ_MISMATCH] && trie_back_q);
+      c_install_read_mismatch_stuck :
+      cover (insert_done && stuck_q[CAUSE_READ_MISMATCH] && trie_back_q);
+
+      // Finish a failed WRITE_MASK_VALID of the new rule by its read-back alone
+      c_install_read_matched : cover (insert_ok && read_matched_q);
+      c_install_read_invalid : cover (insert_done && read_invalid_q && trie_back_q);
+
+      // The longest commands: a first move that uses every retry of its source INVALIDATE, then
+      // a second move or the new rule whose write fails, rolled back with every retry
+      c_longest_move_retried :
+      cover (insert_done && retried_q[CAUSE_SOURCE] && retried_q[CAUSE_MOVE_MASK] && trie_back_q);
+      c_longest_move_stuck :
+      cover (insert_done && retried_q[CAUSE_SOURCE] && stuck_q[CAUSE_MOVE_MASK] && trie_back_q);
+      c_longest_install_retried :
+      cover (insert_done && retried_q[CAUSE_SOURCE] && retried_q[CAUSE_READ_MISMATCH] &&
+             trie_back_q);
+      c_longest_install_stuck :
+      cover (insert_done && retried_q[CAUSE_SOURCE] && stuck_q[CAUSE_READ_MISMATCH] &&
+             trie_back_q);
+`endif
 `endif
 `endif
     end
