@@ -5,6 +5,7 @@ bmc
 cover
 move_cover
 move_cover_long
+move_cover_longest
 move_prove
 prove
 
@@ -16,7 +17,9 @@ cover: depth 20
 move_cover: mode cover
 move_cover: depth 40
 move_cover_long: mode cover
-move_cover_long: depth 80
+move_cover_long: depth 36
+move_cover_longest: mode cover
+move_cover_longest: depth 80
 move_prove: mode prove
 prove: mode prove
 
@@ -25,6 +28,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 move_cover: smtbmc yices
 move_cover_long: smtbmc yices
+move_cover_longest: smtbmc yices
 move_prove: abc pdr
 prove: abc pdr
 
@@ -35,6 +39,7 @@ prove: read_slang --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_for
 move_prove: read_slang -D MOVE_ENV --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover: read_slang -D MOVE_ENV -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_long: read_slang -D MOVE_ENV -D COVER -D COVER_LONG --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_cover_longest: read_slang -D MOVE_ENV -D COVER -D COVER_LONG -D COVER_LONGEST --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 # Inputs of the engine that the harness does not drive are free in every cycle
 hierarchy -top atc_shuf_formal
 setundef -undriven -anyseq

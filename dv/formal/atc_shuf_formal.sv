@@ -504,6 +504,7 @@ module atc_shuf_formal
       c_install_read_matched : cover (insert_ok && read_matched_q);
       c_install_read_invalid : cover (insert_done && read_invalid_q && trie_back_q);
 
+`ifdef COVER_LONGEST
       // The longest commands: a first move that uses every retry of its source INVALIDATE, then
       // a second move or the new rule whose write fails, rolled back with every retry
       c_longest_move_retried :
@@ -516,6 +517,7 @@ module atc_shuf_formal
       c_longest_install_stuck :
       cover (insert_done && retried_q[CAUSE_SOURCE] && stuck_q[CAUSE_READ_MISMATCH] &&
              trie_back_q);
+`endif
 `endif
 `endif
 `endif
