@@ -179,7 +179,7 @@ FORMAL_RUNS := atc_free.quarantine atc_free.quarantine_depth2 atc_free.count atc
   atc_free.find atc_free.band_row atc_free.walk atc_shadow.walk atc_trie.walk \
   atc_arb.order atc_arb.order_period16 atc_arb.progress atc_arb.progress_period4 \
   atc_arb.progress_period16 atc_arb.progress_cover atc_shuf.bmc atc_shuf.cover \
-  atc_shuf.move_prove atc_shuf.move_cover atc_shuf.move_cover_long
+  atc_shuf.move_prove atc_shuf.move_prove_latency2 atc_shuf.move_cover atc_shuf.move_cover_long
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_RUNS))

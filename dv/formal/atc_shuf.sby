@@ -7,6 +7,9 @@ move_cover
 move_cover_long
 move_cover_longest
 move_prove
+move_prove_latency2
+move_prove_flush
+move_prove_repair
 prove
 
 [options]
@@ -21,6 +24,9 @@ move_cover_long: depth 36
 move_cover_longest: mode cover
 move_cover_longest: depth 80
 move_prove: mode prove
+move_prove_latency2: mode prove
+move_prove_flush: mode prove
+move_prove_repair: mode prove
 prove: mode prove
 
 [engines]
@@ -30,6 +36,9 @@ move_cover: smtbmc yices
 move_cover_long: smtbmc yices
 move_cover_longest: smtbmc yices
 move_prove: abc pdr
+move_prove_latency2: abc pdr
+move_prove_flush: abc pdr
+move_prove_repair: abc pdr
 prove: abc pdr
 
 [script]
@@ -37,6 +46,9 @@ bmc: read_slang --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_forma
 cover: read_slang -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 prove: read_slang --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove: read_slang -D MOVE_ENV --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_latency2: read_slang -D MOVE_ENV -D MOVE_LATENCY --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_flush: read_slang -D MOVE_ENV -D MOVE_FLUSH --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_repair: read_slang -D MOVE_ENV -D MOVE_REPAIR --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover: read_slang -D MOVE_ENV -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_long: read_slang -D MOVE_ENV -D COVER -D COVER_LONG --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_longest: read_slang -D MOVE_ENV -D COVER -D COVER_LONG -D COVER_LONGEST --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f

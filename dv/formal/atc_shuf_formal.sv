@@ -13,10 +13,14 @@ module atc_shuf_formal
 );
 
   // An op taken in cycle t is answered to its requester in t+2+L. The move tasks answer in
-  // t+2: the engine waits for each response and counts no latency on the move path, so the
-  // shorter answer only shortens the traces.
+  // t+2 unless MOVE_LATENCY is set: the engine waits for each response and counts no latency on
+  // the move path, so the shorter answer only shortens the traces.
 `ifdef MOVE_ENV
+`ifdef MOVE_LATENCY
+  localparam int RSP_DELAY = DEVICE_LATENCY_MAX + 2;
+`else
   localparam int RSP_DELAY = 2;
+`endif
 `else
   localparam int RSP_DELAY = DEVICE_LATENCY_MAX + 2;
 `endif
@@ -174,11 +178,11 @@ module atc_shuf_formal
   end
 
 `ifdef MOVE_ENV
-  // Run route inserts only, and let the neighbours answer at once: the shadow, trie and
-  // free map take every request and answer the cycle after, completions and fault records are
-  // taken at once, the region settings hold, and no repair is asked for. The bus grants,
-  // device errors, q_busy and the rest of the plan stay free. These inputs are driven rather
-  // than assumed, so that synthesis removes the flush and repair logic before the proof.
+  // Let the neighbours answer at once: the shadow, trie and free map take every request and
+  // answer the cycle after, completions and fault records are taken at once, the region
+  // settings hold, and no repair is asked for. Every command but FLUSH_REGION may come. The bus
+  // grants, device errors, q_busy and the rest of the plan stay free. MOVE_FLUSH adds
+  // FLUSH_REGION, and MOVE_REPAIR lets repairs be asked for; with both, PDR did not finish.
   logic entry_taken_q;
   logic trie_taken_q;
 
@@ -192,10 +196,9 @@ module atc_shuf_formal
     end
   end
 
+`ifndef MOVE_REPAIR
   assign repair.req_valid = 1'b0;
-  assign plan.opcode = OPC_INSERT;
-  assign plan.reason = RSN_OK;
-  assign plan.acl = 1'b0;
+`endif
   assign cpl.ready = 1'b1;
   assign fault.rec_ready = 1'b1;
   assign shadow.entry_req_ready = 1'b1;
@@ -223,9 +226,13 @@ module atc_shuf_formal
     end
     if (rst_n) begin
       assume (plan.move_count <= MOVE_COUNT_W'(MOVE_MAX));
+`ifndef MOVE_FLUSH
+      assume (plan.opcode != OPC_FLUSH_REGION);
+`endif
 `ifdef COVER
-      // Let the covers grant the bus at once and offer a plan in every cycle, with no slot in
-      // quarantine and no ECC error from the shadow or the trie
+      // Let the covers run route inserts alone, grant the bus at once and offer a plan in every
+      // cycle, with no slot in quarantine and no ECC error from the shadow or the trie
+      assume ((plan.opcode == OPC_INSERT) && (plan.reason == RSN_OK) && !plan.acl);
       assume (dev.req_ready && !free.q_busy && plan.valid && !shadow.entry_rsp_uncorrectable &&
               !trie.rsp_uncorrectable);
 `ifdef COVER_LONG
@@ -338,15 +345,15 @@ module atc_shuf_formal
 
   localparam int CAUSE_COUNT = 8;
 
-  logic                   last_move_q;
-  logic                   last_matched_q;
-  cause_e                 cause_q;
-  logic [  ATTEMPT_W-1:0] fails_q;
-  logic [CAUSE_COUNT-1:0] retried_q;
-  logic [CAUSE_COUNT-1:0] stuck_q;
-  logic                   read_matched_q;
-  logic                   read_invalid_q;
-  logic                   trie_back_q;
+  logic                     last_move_q;
+  logic                     last_matched_q;
+  cause_e                   cause_q;
+  logic   [  ATTEMPT_W-1:0] fails_q;
+  logic   [CAUSE_COUNT-1:0] retried_q;
+  logic   [CAUSE_COUNT-1:0] stuck_q;
+  logic                     read_matched_q;
+  logic                     read_invalid_q;
+  logic                     trie_back_q;
 
   function automatic cause_e cause_of(atc_tcam_op_e op, logic clean, logic move, logic matched);
     if ((op == TCAM_WRITE_MASK_VALID) && clean && move) begin
@@ -420,7 +427,7 @@ module atc_shuf_formal
   logic insert_ok;
 
   assign insert_done = cpl.valid && insert_q;
-  assign insert_ok = insert_done && (cpl.cpl.reason == RSN_OK);
+  assign insert_ok   = insert_done && (cpl.cpl.reason == RSN_OK);
 `endif
 `endif
 
@@ -515,8 +522,7 @@ module atc_shuf_formal
       cover (insert_done && retried_q[CAUSE_SOURCE] && retried_q[CAUSE_READ_MISMATCH] &&
              trie_back_q);
       c_longest_install_stuck :
-      cover (insert_done && retried_q[CAUSE_SOURCE] && stuck_q[CAUSE_READ_MISMATCH] &&
-             trie_back_q);
+      cover (insert_done && retried_q[CAUSE_SOURCE] && stuck_q[CAUSE_READ_MISMATCH] && trie_back_q);
 `endif
 `endif
 `endif
