@@ -353,6 +353,17 @@ module atc_tb;
     log_flush_seq = '0;
   end
 
+  // Wake-ups for waits in Python, which then sleep through the cycles between
+  logic [31:0] drv_issued_wait;
+  logic        drv_issued_reached;
+  logic [31:0] dev_logged_ops;
+
+  initial drv_issued_wait = '1;
+
+  assign drv_issued_reached = drv_issued >= drv_issued_wait;
+  assign dev_logged_ops = dev_write_data_count + dev_write_mask_valid_count + dev_read_count +
+      dev_invalidate_count + dev_parity_discard_count;
+
   // Count cycles and stop a hung run
   always @(posedge clk) begin
     cycle <= cycle + 1;

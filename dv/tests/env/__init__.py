@@ -5,10 +5,11 @@ import os
 import random
 import warnings
 from dataclasses import dataclass, field
+from operator import itemgetter
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, ReadOnly
+from cocotb.triggers import ClockCycles, First, ReadOnly, RisingEdge, Timer, ValueChange
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 
 from .records import (
@@ -42,6 +43,7 @@ __all__ = [
     "LookupResult",
     "RamAccess",
     "TcamDevice",
+    "clock_edges",
 ]
 
 # Names of the files the testbench exchanges with Python
@@ -52,6 +54,7 @@ DUMP_FILE = "tcam_dump.hex"
 OP_LOG = "tcam_ops.log"
 RAM_DUMP_FILE = "ram_dump.hex"
 POOL_DEPTH = 16384
+RESULT_WORDS = 7
 
 # Clock of 64 MHz, high for the odd picosecond
 CLOCK_PERIOD_PS = 15625
@@ -86,8 +89,24 @@ def _start_clock(dut):
     """Start the clock unless an environment of this test already did."""
     task = _CLOCK["task"]
     if task is None or task.done():
-        clock = Clock(dut.clk, CLOCK_PERIOD_PS, "ps", period_high=CLOCK_HIGH_PS)
+        clock = Clock(dut.clk, CLOCK_PERIOD_PS, "ps", impl="gpi", period_high=CLOCK_HIGH_PS)
         _CLOCK["task"] = clock.start(start_high=False)
+
+
+async def clock_edges(clock, count):
+    """Return at the count-th next rising edge of the clock, in the same phase
+    as ClockCycles(clock, count), with three wake-ups however long the wait.
+
+    The wait sleeps from the first edge until a quarter period before the
+    last one, which holds because the clock keeps its period for the whole
+    test.
+    """
+    if count <= 3:
+        await ClockCycles(clock, count)
+        return
+    await RisingEdge(clock)
+    await Timer((count - 1) * CLOCK_PERIOD_PS - CLOCK_PERIOD_PS // 4, "ps")
+    await RisingEdge(clock)
 
 
 def _pause_generator(rng, busy):
@@ -224,11 +243,16 @@ class TcamDevice:
 
     async def wait_fired(self, limit=10000):
         """Wait until every armed fault has fired."""
-        for _ in range(limit):
-            if self.pending() == 0:
-                return
-            await RisingEdge(self.dut.clk)
-        raise EnvTimeout(f"device faults still pending (0x{self.pending():x}) after {limit} cycles")
+        dut = self.dut
+        deadline = self.env.cycle + limit
+        # Sleep until the pending bits change, then take the next edge, which is
+        # where a poll on every edge would have seen them clear
+        while self.pending() != 0:
+            if self.env.cycle >= deadline:
+                raise EnvTimeout(f"device faults still pending (0x{self.pending():x}) after {limit} cycles")
+            left = deadline - self.env.cycle
+            await First(ValueChange(dut.fault_pending), Timer(left * CLOCK_PERIOD_PS, "ps"))
+            await RisingEdge(dut.clk)
 
     async def peek(self, slot):
         """Backdoor read of one slot."""
@@ -498,16 +522,22 @@ class LookupTraffic:
 
     async def drain(self):
         """Wait for the results of every accepted request."""
-        await ClockCycles(self.dut.clk, self.env.latency + LOOKUP_EXTRA + 4)
+        await clock_edges(self.dut.clk, self.env.latency + LOOKUP_EXTRA + 4)
 
     async def wait_issued(self, count, limit):
         """Wait until the driver has had `count` requests accepted since start."""
         dut = self.dut
-        for _ in range(limit):
-            if int(dut.drv_issued.value) >= count:
-                return
+        deadline = self.env.cycle + limit
+        # Sleep until the testbench flags the count, then take the next edge,
+        # which is where a poll on every edge would have seen it
+        while int(dut.drv_issued.value) < count:
+            left = deadline - self.env.cycle
+            if left <= 0:
+                raise EnvTimeout(f"{int(dut.drv_issued.value)} of {count} lookups accepted after {limit} cycles")
+            dut.drv_issued_wait.value = count
+            await First(RisingEdge(dut.drv_issued_reached), Timer(left * CLOCK_PERIOD_PS, "ps"))
+            dut.drv_issued_wait.value = 0xFFFFFFFF
             await RisingEdge(dut.clk)
-        raise EnvTimeout(f"{int(dut.drv_issued.value)} of {count} lookups accepted after {limit} cycles")
 
     async def run(self, count=None, cycles=None, rate=1.0, random_order=False, seed=1, limit=None):
         """Issue `count` requests (or run for `cycles`), drain, and read back."""
@@ -517,7 +547,7 @@ class LookupTraffic:
         if count is not None:
             await self.wait_issued(count, limit or (count * 4 + 1000) * max(1, int(1 / max(rate, 1e-3))))
         else:
-            await ClockCycles(self.dut.clk, cycles)
+            await clock_edges(self.dut.clk, cycles)
         await self.stop()
         await self.drain()
         return await self.read()
@@ -537,19 +567,28 @@ class LookupTraffic:
         """Read every request and result logged since the last read."""
         await self._flush()
         batch = LookupBatch()
+        pool = self.pool
+        requests = batch.requests
         for line in _log_reader(REQUEST_LOG).read().splitlines():
             parts = line.split()
             if parts[0] == "Q":
                 seq, pool_index, cycle = int(parts[1]), int(parts[2]), int(parts[3])
-                entry = self.pool[pool_index] if pool_index < len(self.pool) else None
-                batch.requests.append(LookupRequest(seq, pool_index, cycle, entry))
+                entry = pool[pool_index] if pool_index < len(pool) else None
+                requests.append(LookupRequest(seq, pool_index, cycle, entry))
             elif parts[0] == "X":
                 batch.resets.append(int(parts[1]))
             elif parts[0] == "I":
                 batch.ready_cycles.append(int(parts[1]))
-        for line in _log_reader(RESULT_LOG).read().splitlines():
-            parts = line.split()
-            batch.results.append(LookupResult(*(int(value) for value in parts[1:7])))
+
+        # Take the result log as one list of words, seven to a line
+        words = _log_reader(RESULT_LOG).read().split()
+        if len(words) % RESULT_WORDS or words[::RESULT_WORDS].count("R") != len(words) // RESULT_WORDS:
+            raise AssertionError(f"unparsed lines in {RESULT_LOG}")
+        values = iter(words)
+        batch.results = [
+            LookupResult(int(cycle), int(tag), int(hit), int(slot), int(action), int(status))
+            for _, cycle, tag, hit, slot, action, status in zip(*[values] * RESULT_WORDS)
+        ]
         self._match(batch)
         return batch
 
@@ -559,7 +598,7 @@ class LookupTraffic:
         events = [(req.cycle, 1, req) for req in batch.requests]
         events += [(res.cycle, 2, res) for res in batch.results]
         events += [(cycle, 0, None) for cycle in batch.resets]
-        events.sort(key=lambda item: (item[0], item[1]))
+        events.sort(key=itemgetter(0, 1))
         outstanding = self._outstanding
         for _, kind, item in events:
             if kind == 0:
@@ -630,10 +669,11 @@ class AtcEnv:
         self.rng = random.Random(seed)
         self.latency = latency
 
-        # Drive the clock from Python. Verilator reports an edge of a clock made
-        # in the testbench only after the flops on that edge have updated, so
-        # the AXI models would sample one edge late and lose handshakes under
-        # backpressure.
+        # Drive the clock from cocotb, through VPI, and not from the testbench.
+        # Verilator reports an edge of a clock made in the testbench only after
+        # the flops on that edge have updated, so the AXI models would sample
+        # one edge late and lose handshakes under backpressure. The clock runs
+        # in cocotb's C layer, so Python does not wake on every edge for it.
         _start_clock(dut)
 
         for name in ("m_axi", "s_axil"):
@@ -652,6 +692,7 @@ class AtcEnv:
         self._read_errors = []
         self._write_errors = []
         self._install_error_hooks()
+        self._pause_task = None
         self.set_backpressure(axi_pause, axil_pause)
         self.cmd_base = 0
         self.cmd_size = 0
@@ -673,7 +714,7 @@ class AtcEnv:
         return int(self.dut.cycle.value)
 
     async def cycles(self, count):
-        await ClockCycles(self.dut.clk, count)
+        await clock_edges(self.dut.clk, count)
 
     def set_watchdog(self, cycles):
         """Stop the simulation with $fatal once the cycle counter passes this."""
@@ -687,7 +728,7 @@ class AtcEnv:
         if latency is not None:
             self.set_latency(latency)
         self.dut.rst_n.value = 0
-        await ClockCycles(self.dut.clk, cycles)
+        await clock_edges(self.dut.clk, cycles)
         if not keep_logs:
             await self.lookups.discard()
         self.dut.rst_n.value = 1
@@ -717,18 +758,28 @@ class AtcEnv:
 
     def set_backpressure(self, axi_pause=0.0, axil_pause=0.0):
         """Random pauses on every channel of the AXI memory and CSR port."""
+        paused = []
         for group, pause in ((self.ram, axi_pause), (self.axil, axil_pause)):
             for port in (group.write_if, group.read_if):
                 names = ("aw_channel", "w_channel", "b_channel") if port is group.write_if else ("ar_channel", "r_channel")
                 for name in names:
                     channel = getattr(port, name)
+                    channel.clear_pause_generator()
+                    channel.pause = False
                     if pause:
-                        channel.set_pause_generator(_pause_generator(random.Random(self.rng.random()), pause))
-                    else:
-                        # Clearing the generator leaves the channel paused if its last
-                        # value was a pause, so release the channel as well
-                        channel.clear_pause_generator()
-                        channel.pause = False
+                        paused.append((channel, _pause_generator(random.Random(self.rng.random()), pause)))
+        if self._pause_task is not None and not self._pause_task.done():
+            self._pause_task.cancel()
+        self._pause_task = cocotb.start_soon(self._drive_pauses(paused)) if paused else None
+
+    async def _drive_pauses(self, paused):
+        # One task steps the pause pattern of every channel, where each channel's
+        # own generator task would wake on every edge
+        edge = RisingEdge(self.dut.clk)
+        while True:
+            for channel, pattern in paused:
+                channel.pause = next(pattern)
+            await edge
 
     def _install_error_hooks(self):
         read_original = self.ram.read_if._read
@@ -801,7 +852,7 @@ class AtcEnv:
                 return status
             if self.cycle - start > limit:
                 raise EnvTimeout(f"STATUS 0x{status:x} & 0x{mask:x} != 0x{value:x} after {limit} cycles")
-            await ClockCycles(self.dut.clk, 16)
+            await clock_edges(self.dut.clk, 16)
 
     async def start(self, latency=None, limit=40000):
         """Write DEVICE_LATENCY, set CTRL.START and wait for INIT_DONE.
@@ -870,7 +921,7 @@ class AtcEnv:
             if room == 0:
                 if self.cycle - start > limit:
                     raise EnvTimeout(f"command ring full for {limit} cycles")
-                await ClockCycles(self.dut.clk, 32)
+                await clock_edges(self.dut.clk, 32)
                 continue
             chunk, pending = pending[:room], pending[room:]
             for desc in chunk:
@@ -895,7 +946,7 @@ class AtcEnv:
             if ready == 0:
                 if self.cycle - start > limit:
                     raise EnvTimeout(f"{len(completions)} of {count} completions after {limit} cycles")
-                await ClockCycles(self.dut.clk, 16)
+                await clock_edges(self.dut.clk, 16)
                 continue
             ready = min(ready, count - len(completions))
             for _ in range(ready):

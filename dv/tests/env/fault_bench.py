@@ -1,6 +1,6 @@
 # Bench for the scrub, flush and fault-path tests
 
-from cocotb.triggers import ClockCycles, RisingEdge
+from cocotb.triggers import First, RisingEdge, Timer, ValueChange
 
 from atc_defs import (
     CTRL_CMD_ENABLE,
@@ -14,7 +14,7 @@ from atc_defs import (
     Reason,
 )
 from command_bench import CommandBench
-from env import EnvTimeout, RamAccess
+from env import CLOCK_PERIOD_PS, EnvTimeout, RamAccess, clock_edges
 from env.records import (
     COUNTER_COUNT,
     Counter,
@@ -212,7 +212,7 @@ class FaultBench(CommandBench):
                     return record, self.env.cycle
             if self.env.cycle - start > limit:
                 raise EnvTimeout(f"no {what} within {limit} cycles")
-            await ClockCycles(self.dut.clk, poll)
+            await clock_edges(self.dut.clk, poll)
 
     def take_records(self):
         records, self.records = self.records, []
@@ -292,15 +292,20 @@ class FaultBench(CommandBench):
     async def wait_op(self, predicate, limit, what="device op"):
         """Wait until the device executes an op that satisfies predicate; return it.
         Ops read here are kept in self.op_log."""
+        dut = self.dut
         start = self.env.cycle
         while True:
             for op in self.env.device.read_ops():
                 self.op_log.append(op)
                 if predicate(op):
                     return op
-            if self.env.cycle - start > limit:
+            left = start + limit - self.env.cycle
+            if left < 0:
                 raise EnvTimeout(f"no {what} within {limit} cycles")
-            await RisingEdge(self.dut.clk)
+            # Sleep until the device logs an op, then take the next edge, where
+            # a read on every edge would have found it
+            await First(ValueChange(dut.dev_logged_ops), Timer((left + 1) * CLOCK_PERIOD_PS, "ps"))
+            await RisingEdge(dut.clk)
 
     @property
     def op_log(self):

@@ -1,9 +1,8 @@
 # Helpers of the recovery and reset tests
 
-from cocotb.triggers import ClockCycles
-
 from atc_defs import Status
 from command_bench import moves_from_ops
+from env import clock_edges
 from env.records import FaultCode, TcamOp
 
 REGION_DEGRADED = 1 << 0
@@ -114,7 +113,7 @@ async def wait_records(bench, predicate, count, limit, poll=512):
     start = env.cycle
     found = [record for record in bench.records if predicate(record)]
     while len(found) < count and env.cycle - start <= limit:
-        await ClockCycles(bench.dut.clk, poll)
+        await clock_edges(bench.dut.clk, poll)
         found += [record for record in await bench.pull_records() if predicate(record)]
     return found
 
