@@ -356,6 +356,7 @@ module atc_check_state
     shadow.entry_wr_handle = '0;
     shadow.entry_wr_priority = '0;
     shadow.entry_wr_node = '0;
+    shadow.entry_wr_tail = 1'b0;
     shadow.handle_req_valid = handle_pending_q || (entry && entry_reads_handle);
     shadow.handle_req_write = 1'b0;
     shadow.handle_req_handle = entry ? held_desc.handle[HANDLE_W-1:0] : cur_handle_q[HANDLE_W-1:0];
@@ -444,6 +445,10 @@ module atc_check_state
   assign cmd.handle        = cur_handle_q[HANDLE_W-1:0];
   assign cmd.rule_priority = cur_priority_q;
   assign cmd.action        = cur_action_q;
+  assign cmd.wide          = 1'b0;
+  assign cmd.extended      = 1'b0;
+  assign cmd.tail_key      = '0;
+  assign cmd.tail_mask     = '0;
   assign cmd.key           = cur_key_q;
   assign cmd.mask          = cur_mask_q;
   assign cmd.prefix        = out_prefix_q;

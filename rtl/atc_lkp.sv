@@ -14,6 +14,7 @@ module atc_lkp
     // Lookup request
     input  logic                 lookup_valid,
     output logic                 lookup_ready,
+    input  logic                 lookup_more,
     input  logic [KEY_WIDTH-1:0] lookup_key,
     input  logic [  TABLE_W-1:0] lookup_table,
     input  logic                 lookup_parity,
@@ -88,6 +89,7 @@ module atc_lkp
   assign accept = lookup_valid && lookup_ready;
 
   assign search.req_valid = accept;
+  assign search.req_op = TCAM_SEARCH;
   assign search.req_word = {1'b0, lookup_table, lookup_key};
 
   // Check parity and look up the region in parallel with the bus

@@ -5,6 +5,7 @@ package atc_pkg;
   // Sizes
   localparam int SLOT_COUNT = 4096;
   localparam int KEY_WIDTH = 140;
+  localparam int WIDE_KEY_WIDTH = 2 * KEY_WIDTH;
   localparam int TABLE_W = 3;
   localparam int SLOT_PERIOD = 16;
   localparam int DEVICE_LATENCY_MAX = 12;
@@ -23,7 +24,7 @@ package atc_pkg;
   localparam int NODE_COUNT = 8192;
   localparam int NODE_W = 13;
   localparam int ROUTE_KEY_MAX = 128;
-  localparam int KEY_WIDTH_W = 8;
+  localparam int KEY_WIDTH_W = 9;
   localparam int MOVE_MAX = 256;
   localparam int MOVE_COUNT_W = 9;
   localparam int FAULT_DEPTH = 32;
@@ -46,7 +47,7 @@ package atc_pkg;
   localparam int OPCODE_W = 8;
   localparam int FAULT_CODE_W = 8;
   localparam int FAULT_DETAIL_W = 32;
-  localparam int EVENT_COUNT = 22;
+  localparam int EVENT_COUNT = 24;
   localparam int SCRUB_CREDIT_MAX = 4;
   localparam int SCRUB_CREDIT_PERIODS = 4;
 
@@ -74,8 +75,14 @@ package atc_pkg;
     TCAM_WRITE_DATA       = 3'd1,
     TCAM_WRITE_MASK_VALID = 3'd2,
     TCAM_READ             = 3'd3,
-    TCAM_INVALIDATE       = 3'd4
+    TCAM_INVALIDATE       = 3'd4,
+    TCAM_LOAD_KEY         = 3'd5,
+    TCAM_SEARCH_WIDE      = 3'd6
   } atc_tcam_op_e;
+
+  // Reserved word bit: low in a narrow entry and a wide head, high in a wide tail
+  localparam logic WORD_HEAD = 1'b0;
+  localparam logic WORD_TAIL = 1'b1;
 
   localparam logic WORD_SEL_DATA = 1'b0;
   localparam logic WORD_SEL_MASK = 1'b1;
@@ -88,7 +95,8 @@ package atc_pkg;
     OPC_MODIFY_ACTION = 8'h03,
     OPC_READ          = 8'h04,
     OPC_FLUSH_REGION  = 8'h05,
-    OPC_FENCE         = 8'h06
+    OPC_FENCE         = 8'h06,
+    OPC_EXTENSION     = 8'h07
   } atc_opcode_e;
 
   // Completion reason codes
@@ -109,6 +117,9 @@ package atc_pkg;
     RSN_REGION_DEGRADED  = 8'h0D,
     RSN_FETCH_ERROR      = 8'h0E,
     RSN_HANDLE_REGION    = 8'h0F,
+    RSN_MISSING_EXTENSION  = 8'h10,
+    RSN_ORPHAN_EXTENSION   = 8'h11,
+    RSN_EXTENSION_MISMATCH = 8'h12,
     RSN_DEVICE_ERROR     = 8'h20,
     RSN_ECC_ERROR        = 8'h21
   } atc_reason_e;
@@ -120,7 +131,8 @@ package atc_pkg;
     ST_DEVICE_ERROR = 3'd2,
     ST_NO_TABLE     = 3'd3,
     ST_ECC          = 3'd4,
-    ST_FAIL_CLOSED  = 3'd5
+    ST_FAIL_CLOSED  = 3'd5,
+    ST_FRAMING      = 3'd6
   } atc_status_e;
 
   // Fault record codes
@@ -145,7 +157,8 @@ package atc_pkg;
     FLT_SCRUB_REPAIR        = 8'h11,
     FLT_SCRUB_MISMATCH      = 8'h12,
     FLT_INIT_SWEEP_ERROR    = 8'h13,
-    FLT_SCRUB_UNREADABLE    = 8'h14
+    FLT_SCRUB_UNREADABLE    = 8'h14,
+    FLT_FRAMING             = 8'h15
   } atc_fault_code_e;
 
   // Event counter ids and the units that strobe them; a counter adds one for
@@ -172,7 +185,9 @@ package atc_pkg;
     EV_INDEX_ILLEGAL       = 18,  // atc_csr
     EV_FETCH_ERRORS        = 19,  // atc_cmdq
     EV_SCRUB_MISMATCHES    = 20,  // atc_scrub
-    EV_SCRUB_PASSES        = 21   // atc_scrub
+    EV_SCRUB_PASSES        = 21,  // atc_scrub
+    EV_FRAMING             = 22,  // atc_lkp
+    EV_WIDE_SEARCHES       = 23   // atc_lkp
   } atc_event_e;
 
   // Trie operations
@@ -229,6 +244,7 @@ package atc_pkg;
   typedef struct packed {
     logic                   enable;
     logic                   acl;
+    logic                   wide;
     logic [KEY_WIDTH_W-1:0] key_width;
     logic [11:0]            base;
     logic [12:0]            size;

@@ -645,6 +645,8 @@ module atc_plan
 
   // Quarantine state is not needed for planning
   assign free.q_slot = '0;
+  assign free.q_pair = 1'b0;
+  assign free.req_pair = 1'b0;
 
   // Offer the plan once the cancelled searches have answered, so that no request of this
   // command reaches the free map after its plan
@@ -658,6 +660,10 @@ module atc_plan
   assign plan.handle = handle_q;
   assign plan.rule_priority = priority_q;
   assign plan.action = action_q;
+  assign plan.wide = 1'b0;
+  assign plan.extended = 1'b0;
+  assign plan.tail_key = '0;
+  assign plan.tail_mask = '0;
   assign plan.key = key_q;
   assign plan.mask = mask_q;
   assign plan.prefix = prefix_q;

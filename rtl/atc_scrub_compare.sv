@@ -193,6 +193,7 @@ module atc_scrub_compare
   assign shadow.entry_wr_handle = '0;
   assign shadow.entry_wr_priority = '0;
   assign shadow.entry_wr_node = '0;
+  assign shadow.entry_wr_tail = 1'b0;
   assign shadow.handle_req_valid = 1'b0;
   assign shadow.handle_req_write = 1'b0;
   assign shadow.handle_req_handle = '0;

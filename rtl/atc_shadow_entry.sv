@@ -230,6 +230,9 @@ module atc_shadow_entry
 
   // Share the response data between the three ports
   assign shuf_port.entry_rsp_valid          = rsp_shuf_valid_q;
+  assign shuf_port.entry_rsp_tail           = 1'b0;
+  assign check_port.entry_rsp_tail          = 1'b0;
+  assign scrub_port.entry_rsp_tail          = 1'b0;
   assign check_port.entry_rsp_valid         = rsp_check_valid_q;
   assign scrub_port.entry_rsp_valid         = rsp_scrub_valid_q;
   assign shuf_port.entry_rsp_uncorrectable  = rsp_uncorrectable_q;

@@ -147,6 +147,7 @@ module atc_shuf_commit
     shadow.entry_wr_handle = '0;
     shadow.entry_wr_priority = '0;
     shadow.entry_wr_node = '0;
+    shadow.entry_wr_tail = 1'b0;
     unique case (state_q)
       COMMIT_FETCH_REQ: begin
         shadow.entry_req_valid = rst_n;
@@ -278,6 +279,7 @@ module atc_shuf_commit
     free.req_valid = 1'b0;
     free.req_op = FREE_ALLOC;
     free.req_priority = '0;
+    free.req_pair = 1'b0;
     unique case (state_q)
       COMMIT_ALLOC: begin
         free.req_valid = rst_n;

@@ -286,6 +286,7 @@ module atc_shuf_route
 
   // Ask about quarantine for the slot the op sequencer writes
   assign free.q_slot = ops_slot;
+  assign free.q_pair = 1'b0;
 
   // A repaired slot that should be free may already be free in the map, so it is released the way
   // a flush releases its slots
@@ -525,6 +526,7 @@ module atc_shuf_route
   always_comb begin
     override.busy_valid = '0;
     override.busy_slot  = '0;
+    override.busy_pair  = '0;
     if (move_running) begin
       override.busy_valid = move_busy;
       override.busy_slot  = {BUSY_SLOT_W'(move_busy_slot[1]), BUSY_SLOT_W'(move_busy_slot[0])};

@@ -76,6 +76,7 @@ module atc_top
     // Lookup request
     input  logic                 lookup_valid,
     output logic                 lookup_ready,
+    input  logic                 lookup_more,
     input  logic [KEY_WIDTH-1:0] lookup_key,
     input  logic [  TABLE_W-1:0] lookup_table,
     input  logic                 lookup_parity,
@@ -425,6 +426,7 @@ module atc_top
       .rst_n        (rst_n),
       .lookup_valid (lookup_valid),
       .lookup_ready (lookup_ready),
+      .lookup_more  (lookup_more),
       .lookup_key   (lookup_key),
       .lookup_table (lookup_table),
       .lookup_parity(lookup_parity),

@@ -319,6 +319,7 @@ module atc_gate_xreset_tb;
     {m_axi_awready, m_axi_wready, m_axi_bvalid, m_axi_arready, m_axi_rvalid} = '0;
     {m_axi_bid, m_axi_bresp, m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast} = 'x;
     lookup_valid = 1'b0;
+    lookup_more = 1'b0;
     {lookup_key, lookup_table, lookup_parity, lookup_tag} = 'x;
 
     // Check from the first edge in reset

@@ -142,6 +142,8 @@ module atc_xstart_tb;
   // Offer a lookup on every cycle after reset, with a new key each time it is taken
   logic offering;
 
+  assign lookup_more = 1'b0;
+
   always @(posedge clk) begin
     if (!rst_n || !offering) begin
       lookup_valid <= 1'b0;

@@ -65,6 +65,7 @@ logic                  m_axi_rlast;
 // Lookup request and result
 logic                  lookup_valid;
 logic                  lookup_ready;
+logic                  lookup_more;
 logic [ KEY_WIDTH-1:0] lookup_key;
 logic [   TABLE_W-1:0] lookup_table;
 logic                  lookup_parity;
@@ -157,6 +158,7 @@ atc_top dut (
     .m_axi_rlast          (m_axi_rlast),
     .lookup_valid         (lookup_valid),
     .lookup_ready         (lookup_ready),
+    .lookup_more          (lookup_more),
     .lookup_key           (lookup_key),
     .lookup_table         (lookup_table),
     .lookup_parity        (lookup_parity),

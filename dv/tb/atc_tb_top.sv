@@ -221,6 +221,7 @@ module atc_tb;
     drv_issued = '0;
     flush_seen = '0;
     lookup_valid = 1'b0;
+    lookup_more = 1'b0;
     lookup_key = '0;
     lookup_table = '0;
     lookup_parity = 1'b0;

@@ -19,6 +19,10 @@ interface atc_free_if
   logic         [  REGION_W-1:0] req_region;
   logic         [PRIORITY_W-1:0] req_priority;
 
+  // req_pair: FIND answers head slots of aligned pairs with both slots free (or both used),
+  // ALLOC takes req_slot and req_slot + 1 together; RELEASE stays one slot at a time
+  logic                          req_pair;
+
   // FIND: found/slot; BAND_WINDOW: exclusive bounds, lo_valid/hi_valid low means the region's end
   logic                          rsp_valid;
   logic                          rsp_found;
@@ -32,6 +36,7 @@ interface atc_free_if
 
   // Quarantine query, combinational
   logic         [    SLOT_W-1:0] q_slot;
+  logic                          q_pair;
   logic                          q_busy;
   logic                          q_full;
 
@@ -47,6 +52,7 @@ interface atc_free_if
       output req_slot,
       output req_region,
       output req_priority,
+      output req_pair,
       input rsp_valid,
       input rsp_found,
       input rsp_slot,
@@ -57,6 +63,7 @@ interface atc_free_if
       input rsp_uncorrectable,
       input rsp_priority,
       output q_slot,
+      output q_pair,
       input q_busy,
       input q_full
   );
@@ -72,6 +79,7 @@ interface atc_free_if
       input req_slot,
       input req_region,
       input req_priority,
+      input req_pair,
       output rsp_valid,
       output rsp_found,
       output rsp_slot,
@@ -82,6 +90,7 @@ interface atc_free_if
       output rsp_uncorrectable,
       output rsp_priority,
       input q_slot,
+      input q_pair,
       output q_busy,
       output q_full
   );

@@ -25,6 +25,13 @@ interface atc_plan_if
   logic        [    ACTION_W-1:0] action;
   logic        [   KEY_WIDTH-1:0] key;
   logic        [   KEY_WIDTH-1:0] mask;
+
+  // A wide rule: key and mask hold the head halves, tail_key and tail_mask the tail halves.
+  // extended: the command took the next ring entry as its EXTENSION, completed as index + 1.
+  logic                           wide;
+  logic                           extended;
+  logic        [   KEY_WIDTH-1:0] tail_key;
+  logic        [   KEY_WIDTH-1:0] tail_mask;
   logic        [    PREFIX_W-1:0] prefix;
   logic        [PREFIX_LEN_W-1:0] prefix_len;
   logic        [      SLOT_W-1:0] slot;
@@ -51,6 +58,10 @@ interface atc_plan_if
       output action,
       output key,
       output mask,
+      output wide,
+      output extended,
+      output tail_key,
+      output tail_mask,
       output prefix,
       output prefix_len,
       output slot,
@@ -75,6 +86,10 @@ interface atc_plan_if
       input action,
       input key,
       input mask,
+      input wide,
+      input extended,
+      input tail_key,
+      input tail_mask,
       input prefix,
       input prefix_len,
       input slot,

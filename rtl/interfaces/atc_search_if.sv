@@ -11,9 +11,11 @@ interface atc_search_if
   localparam int WORD_W = KEY_WIDTH + TABLE_W + 1;
 
   // A request has no ready: slot_open says the cycle may carry one
-  logic              slot_open;
-  logic              req_valid;
-  logic [WORD_W-1:0] req_word;
+  // req_op is TCAM_SEARCH, TCAM_LOAD_KEY or TCAM_SEARCH_WIDE
+  logic               slot_open;
+  logic               req_valid;
+  atc_tcam_op_e       req_op;
+  logic  [WORD_W-1:0] req_word;
 
   // Response exactly DEVICE_LATENCY + 2 cycles after req_valid
   logic              rsp_valid;
@@ -25,6 +27,7 @@ interface atc_search_if
   modport lkp(
       input slot_open,
       output req_valid,
+      output req_op,
       output req_word,
       input rsp_valid,
       input rsp_hit,
@@ -36,6 +39,7 @@ interface atc_search_if
   modport arb(
       output slot_open,
       input req_valid,
+      input req_op,
       input req_word,
       output rsp_valid,
       output rsp_hit,

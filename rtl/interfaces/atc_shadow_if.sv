@@ -22,6 +22,7 @@ interface atc_shadow_if
   logic [  HANDLE_W-1:0] entry_wr_handle;
   logic [PRIORITY_W-1:0] entry_wr_priority;
   logic [    NODE_W-1:0] entry_wr_node;
+  logic                  entry_wr_tail;
   logic                  entry_rsp_valid;
   logic                  entry_rsp_uncorrectable;
   logic                  entry_rsp_entry_valid;
@@ -32,6 +33,7 @@ interface atc_shadow_if
   logic [  HANDLE_W-1:0] entry_rsp_handle;
   logic [PRIORITY_W-1:0] entry_rsp_priority;
   logic [    NODE_W-1:0] entry_rsp_node;
+  logic                  entry_rsp_tail;
 
   // Handle map port
   logic                  handle_req_valid;
@@ -65,6 +67,7 @@ interface atc_shadow_if
       output entry_wr_handle,
       output entry_wr_priority,
       output entry_wr_node,
+      output entry_wr_tail,
       input entry_rsp_valid,
       input entry_rsp_uncorrectable,
       input entry_rsp_entry_valid,
@@ -75,6 +78,7 @@ interface atc_shadow_if
       input entry_rsp_handle,
       input entry_rsp_priority,
       input entry_rsp_node,
+      input entry_rsp_tail,
       output handle_req_valid,
       input handle_req_ready,
       output handle_req_write,
@@ -105,6 +109,7 @@ interface atc_shadow_if
       input entry_wr_handle,
       input entry_wr_priority,
       input entry_wr_node,
+      input entry_wr_tail,
       output entry_rsp_valid,
       output entry_rsp_uncorrectable,
       output entry_rsp_entry_valid,
@@ -115,6 +120,7 @@ interface atc_shadow_if
       output entry_rsp_handle,
       output entry_rsp_priority,
       output entry_rsp_node,
+      output entry_rsp_tail,
       input handle_req_valid,
       output handle_req_ready,
       input handle_req_write,
