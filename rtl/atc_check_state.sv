@@ -447,6 +447,7 @@ module atc_check_state
   assign cmd.action        = cur_action_q;
   assign cmd.wide          = 1'b0;
   assign cmd.extended      = 1'b0;
+  assign cmd.ext_index     = '0;
   assign cmd.tail_key      = '0;
   assign cmd.tail_mask     = '0;
   assign cmd.key           = cur_key_q;

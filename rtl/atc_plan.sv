@@ -662,6 +662,7 @@ module atc_plan
   assign plan.action = action_q;
   assign plan.wide = 1'b0;
   assign plan.extended = 1'b0;
+  assign plan.ext_index = '0;
   assign plan.tail_key = '0;
   assign plan.tail_mask = '0;
   assign plan.key = key_q;

@@ -27,9 +27,11 @@ interface atc_plan_if
   logic        [   KEY_WIDTH-1:0] mask;
 
   // A wide rule: key and mask hold the head halves, tail_key and tail_mask the tail halves.
-  // extended: the command took the next ring entry as its EXTENSION, completed as index + 1.
+  // extended: the command took the next ring entry as its EXTENSION, whose own completion
+  // carries ext_index.
   logic                           wide;
   logic                           extended;
+  logic        [ CMD_INDEX_W-1:0] ext_index;
   logic        [   KEY_WIDTH-1:0] tail_key;
   logic        [   KEY_WIDTH-1:0] tail_mask;
   logic        [    PREFIX_W-1:0] prefix;
@@ -60,6 +62,7 @@ interface atc_plan_if
       output mask,
       output wide,
       output extended,
+      output ext_index,
       output tail_key,
       output tail_mask,
       output prefix,
@@ -88,6 +91,7 @@ interface atc_plan_if
       input mask,
       input wide,
       input extended,
+      input ext_index,
       input tail_key,
       input tail_mask,
       input prefix,
