@@ -45,8 +45,8 @@
 #define ATC_REGION_FAIL_ACTION(r)     (ATC_REGION_BLOCK(r) + 0x10u)
 #define ATC_REGION_STATUS(r)          (ATC_REGION_BLOCK(r) + 0x14u)
 
-/* Event counters, i = 0..21 */
-#define ATC_COUNTER_COUNT  22u
+/* Event counters, i = 0..23 */
+#define ATC_COUNTER_COUNT  24u
 #define ATC_COUNTER(i)     (0x200u + 4u * (uint32_t)(i))
 
 /* CTRL */
@@ -127,9 +127,12 @@
 #define ATC_REGION_CFG_ENABLE_MASK      0x00000001u
 #define ATC_REGION_CFG_ACL_SHIFT        1
 #define ATC_REGION_CFG_ACL_MASK         0x00000002u
+#define ATC_REGION_CFG_WIDE_SHIFT       2
+#define ATC_REGION_CFG_WIDE_MASK        0x00000004u
 #define ATC_REGION_CFG_KEY_WIDTH_SHIFT  8
-#define ATC_REGION_CFG_KEY_WIDTH_MASK   0x0000FF00u
+#define ATC_REGION_CFG_KEY_WIDTH_MASK   0x0001FF00u
 #define ATC_REGION_KEY_WIDTH_MAX        140u
+#define ATC_REGION_WIDE_KEY_WIDTH_MAX   280u
 #define ATC_REGION_ROUTE_KEY_WIDTH_MAX  128u
 
 /* REGION_BASE and REGION_SIZE */
@@ -172,6 +175,8 @@
 #define ATC_EV_FETCH_ERRORS         19u
 #define ATC_EV_SCRUB_MISMATCHES     20u
 #define ATC_EV_SCRUB_PASSES         21u
+#define ATC_EV_FRAMING              22u
+#define ATC_EV_WIDE_SEARCHES        23u
 
 /* Fault codes (FAULT_HEAD0 code field) */
 #define ATC_FLT_KEY_PARITY           0x01u
@@ -194,6 +199,7 @@
 #define ATC_FLT_SCRUB_MISMATCH       0x12u
 #define ATC_FLT_INIT_SWEEP_ERROR     0x13u
 #define ATC_FLT_SCRUB_UNREADABLE     0x14u
+#define ATC_FLT_FRAMING              0x15u
 
 /* Command opcodes (descriptor word 0 bits 7:0) */
 #define ATC_OPC_INSERT         0x01u
@@ -202,6 +208,7 @@
 #define ATC_OPC_READ           0x04u
 #define ATC_OPC_FLUSH_REGION   0x05u
 #define ATC_OPC_FENCE          0x06u
+#define ATC_OPC_EXTENSION      0x07u
 
 /* Completion reason codes (completion word 0 bits 31:24) */
 #define ATC_RSN_OK                0x00u
@@ -220,6 +227,9 @@
 #define ATC_RSN_REGION_DEGRADED   0x0Du
 #define ATC_RSN_FETCH_ERROR       0x0Eu
 #define ATC_RSN_HANDLE_REGION     0x0Fu
+#define ATC_RSN_MISSING_EXTENSION  0x10u
+#define ATC_RSN_ORPHAN_EXTENSION   0x11u
+#define ATC_RSN_EXTENSION_MISMATCH 0x12u
 #define ATC_RSN_DEVICE_ERROR      0x20u
 #define ATC_RSN_ECC_ERROR         0x21u
 
@@ -262,9 +272,13 @@
 #define ATC_ST_NO_TABLE      3u
 #define ATC_ST_ECC           4u
 #define ATC_ST_FAIL_CLOSED   5u
+#define ATC_ST_FRAMING       6u
 
 /* Key and mask words: 140 bits over three 64-bit words, the last holding bits 139:128 */
 #define ATC_KEY_BITS       140u
+
+/* Wide rules: the command entry holds key and mask bits 279:140, its EXTENSION entry bits 139:0 */
+#define ATC_WIDE_KEY_BITS  280u
 #define ATC_KEY_TOP_MASK   0x0000000000000FFFull
 
 /* Command descriptor, 64 bytes, little-endian words */
