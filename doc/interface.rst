@@ -4,9 +4,10 @@ Astypalea-TCAM interface specification
 Astypalea-TCAM sits between a packet processor, a host CPU and one external
 4,096-entry, 144-bit TCAM device. It turns lookup requests into device searches
 at a fixed latency, and it executes host commands that insert, delete and
-change rules while those searches go on. This document specifies everything you
-can see at the block's ports and registers. Where it and any other document
-disagree, this one decides.
+change rules while those searches go on. An ACL region can also hold 280-bit
+rules for IPv6, each in an aligned pair of device slots. This document
+specifies everything you can see at the block's ports and registers. Where it
+and any other document disagree, this one decides.
 
 Clocking and parameters
 -----------------------
@@ -35,8 +36,9 @@ crossings.
      - Largest device latency the block supports
 
 The TCAM word is 144 bits: ``{1'b0, table[2:0], key[139:0]}``. Bit 143 is
-reserved and always compared. Region ``r`` uses table id ``r``, so a search
-only hits rules of its own region.
+reserved and always compared. It is 0 in every word except the tail half of a
+wide rule (see TCAM bus). Region ``r`` uses table id ``r``, so a search only
+hits rules of its own region.
 
 Ports
 -----
@@ -92,10 +94,14 @@ moves one 64-byte descriptor or completion. ``lock``, ``cache``, ``prot`` and
      - out
      - 1
      - Request taken when valid and ready are both high
+   * - ``lookup_more``
+     - in
+     - 1
+     - High on the first beat of a wide request, low on every other beat
    * - ``lookup_key``
      - in
      - 140
-     - Search key
+     - Search key, or one half of a wide key
    * - ``lookup_table``
      - in
      - 3
@@ -119,7 +125,8 @@ moves one 64-byte descriptor or completion. ``lock``, ``cache``, ``prot`` and
    * - ``result_slot``
      - out
      - 12
-     - Slot of the matching rule, 0 without a hit
+     - Slot of the matching rule (the head slot of a wide rule), 0 without a
+       hit
    * - ``result_action``
      - out
      - 32
@@ -246,6 +253,14 @@ exactly the cycle whose accepted request would land on the reserved bus cycle,
 so after start-up it is high on 15 of every 16 cycles. It never depends on
 update, scrub or host traffic.
 
+Every beat taken is one request for the schedule, and a wide request takes two
+beats. The block therefore takes 60 million narrow requests per second, or at
+most 30 million wide ones, or any mix that adds up to 60 million beats. Two
+10GbE ports of minimum-size IPv6 packets, each with one narrow and one wide
+search, need three beats per packet, about 89 million beats per second. That
+traffic cannot be carried at line rate by one device, and needs the second
+TCAM device of the requirements' later work.
+
 Latency
 ~~~~~~~
 
@@ -348,10 +363,148 @@ does not read the action bank, so its word is neither counted nor reported.
      - ECC
    * - 5
      - FAIL_CLOSED
+   * - 6
+     - FRAMING (wide requests only, see below)
 
 The fail action of an ACL region is its configured deny action, and of a route
 region its punt-to-CPU action. Both are simply the region's
 ``REGION_FAIL_ACTION``.
+
+Wide requests
+~~~~~~~~~~~~~
+
+A region of type ACL_WIDE (``REGION_CFG`` with ACL and WIDE set) holds rules
+with a 280-bit key. You search it with a wide request, which is two beats on
+the lookup port with the same table and tag.
+
+.. list-table:: Beats of a wide request
+   :header-rows: 1
+
+   * - Beat
+     - ``lookup_more``
+     - ``lookup_key``
+   * - First
+     - 1
+     - key[279:140]
+   * - Second
+     - 0
+     - key[139:0]
+
+Each beat carries its own parity bit, computed over its own key half and the
+table as for a narrow request (``lookup_more`` is not covered). The beats need
+not be taken in adjacent cycles. The cycle with ``lookup_ready`` low, or any
+gap in ``lookup_valid``, may fall between them, and the block waits for the
+second beat without a time limit. A source that keeps ``lookup_more`` low only
+ever makes narrow requests.
+
+The block issues LOAD_KEY with the first half in the cycle after the first
+beat, and SEARCH_WIDE with the second half in the cycle after the second beat.
+The device compares the whole key at the SEARCH_WIDE, whatever the bus carried
+between the two beats, so a wide search sees exactly one table. A wide search
+is taken when its second beat is taken. Wherever this document speaks of the
+cycle in which a search is taken, for a wide search it means that cycle. This
+holds for the sampling of the region's enable, type and override bits, for
+the quarantine of freed slots, for the MODIFY_ACTION hold, for FENCE and for
+the ordering rules under Execution and ordering.
+
+.. list-table:: Wide lookup pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 0
+     - First beat taken and held
+   * - 1
+     - LOAD_KEY on the TCAM bus
+   * - k (1 or later)
+     - Second beat taken. Pairing checked, region sampled
+   * - k + 1
+     - SEARCH_WIDE on the TCAM bus
+   * - k + 1 + L
+     - Device response
+   * - k + 2 + L
+     - Action bank read at the head slot
+   * - k + 3 + L
+     - ECC correction and result selection
+   * - k + 4 + L
+     - Result on the port
+
+The result leaves ``L + 4`` cycles after the second beat, like a narrow
+result. Counted from the first beat, that is ``L + 5`` when the beats are
+taken back to back, ``L + 6`` when the cycle with ``lookup_ready`` low falls
+between them, and more when you leave a gap.
+
+Pairing
+^^^^^^^
+
+The block holds a first beat until the next beat taken decides its fate.
+Every beat is handled by this table, where "held" means that a first beat is
+being held when the beat is taken.
+
+.. list-table:: Pairing of beats
+   :header-rows: 1
+
+   * - ``lookup_more``
+     - Held
+     - The block
+   * - 1
+     - no
+     - holds the beat and issues its LOAD_KEY in the next cycle, whatever its
+       table
+   * - 1
+     - yes
+     - ends the held beat with a FRAMING result, holds the new beat in its
+       place and issues the new beat's LOAD_KEY
+   * - 0
+     - yes
+     - completes the pair. A good pair issues SEARCH_WIDE in the next cycle.
+       Any other pair gives a FRAMING result and issues no device op.
+   * - 0
+     - no
+     - takes a narrow request, except that a beat whose region is enabled and
+       ACL_WIDE gives a FRAMING result and issues no device op
+
+A pair is good when both beats carry the same table and the same tag, and the
+region of that table is enabled and ACL_WIDE when the second beat is taken. A
+bus cycle in which the block issues no op is offered to updates and the scrub,
+as any cycle without a search is.
+
+A reset drops a held beat without a result.
+
+A FRAMING result leaves ``L + 4`` cycles after the beat that caused it. It
+names the held beat (its table and tag) when a new first beat ended it, and
+otherwise the second beat or the lone beat. It has hit 0, slot 0, status
+FRAMING and the region's ``REGION_FAIL_ACTION`` when the named region is
+enabled, or ``GLOBAL_FAIL_ACTION`` when it is not. The region's enable is
+sampled when the causing beat is taken. FRAMING comes before every other
+status, so the parity of its beats does not matter. Each FRAMING result counts
+SEARCHES and FRAMING, and queues one ``FRAMING`` fault record. It counts
+nothing else, though a bus error on a LOAD_KEY that was issued for it is
+counted and reported as under TCAM bus.
+
+For example, if the second beat of request A is lost, you send A1, B1 and B2.
+A1 is held and issues its LOAD_KEY, B1 ends it and is held in its place, and
+B2 completes B. The port shows a FRAMING result with A's tag ``L + 4`` cycles
+after B1, then B's result ``L + 4`` cycles after B2. A1 and B1 are never
+searched as one key.
+
+Results of a good pair
+^^^^^^^^^^^^^^^^^^^^^^
+
+A good pair gives one result, selected by the table under Results, in which:
+
+- a key parity error is one on either beat or both,
+- a device error is a parity flag, a missing response or a wrong tag on the
+  LOAD_KEY or the SEARCH_WIDE (the first beat's errors are kept until the
+  result),
+- a hit returns the head slot ``2i`` of the matching pair as
+  ``result_slot``, and the action is read from the action bank at that slot.
+
+The region of a good pair is enabled by definition, so NO_TABLE is never
+given. A request with bad parity queues one KEY_PARITY record whichever beat
+was wrong, and a request with a device error queues one SEARCH_DEVICE_ERROR
+record whose bits 16 and 17 gather the errors of both ops. Each SEARCH_WIDE
+issued counts WIDE_SEARCHES, including one whose beats had bad parity.
 
 TCAM bus
 --------
@@ -388,12 +541,51 @@ compare. SEARCH returns the lowest matching slot.
      - 4
      - index
      - parity error
+   * - LOAD_KEY
+     - 5
+     - first half of a wide search word
+     - parity error
+   * - SEARCH_WIDE
+     - 6
+     - second half of a wide search word
+     - hit, head index, parity error
 
-The block writes rules as data ``{1'b0, table, key}`` and mask
-``{4'b1111, mask}``. The device must discard a command with bad command parity,
-change nothing, and answer it with the parity-error flag. Array parity is
-reported only on SEARCH (on the matching entry) and on READ. Writes and
-INVALIDATE report command parity alone.
+The device has one wide-key register, used only by LOAD_KEY and SEARCH_WIDE.
+LOAD_KEY loads its command word into the register, replacing what it held.
+SEARCH_WIDE compares the register and its own command word with every aligned
+slot pair (2i, 2i + 1) whose two slots are both valid: the head slot 2i against
+the register and the tail slot 2i + 1 against the command word, each under its
+own mask. It returns hit and the lowest matching head slot 2i, and it empties
+the register in every case. A LOAD_KEY with bad command parity leaves the
+register empty, and a SEARCH_WIDE that finds the register empty answers with
+the parity-error flag and no hit. No other op reads or changes the register.
+
+The block writes and searches these words:
+
+.. list-table:: Device words
+   :header-rows: 1
+
+   * - Word
+     - Data or search word
+     - Mask word
+   * - Narrow rule, and SEARCH
+     - ``{1'b0, table, key[139:0]}``
+     - ``{4'b1111, mask[139:0]}``
+   * - Head slot 2i of a wide rule, and LOAD_KEY
+     - ``{1'b0, table, key[279:140]}``
+     - ``{4'b1111, mask[279:140]}``
+   * - Tail slot 2i + 1 of a wide rule, and SEARCH_WIDE
+     - ``{1'b1, table, key[139:0]}``
+     - ``{4'b1111, mask[139:0]}``
+
+Because bit 143 is always compared, a SEARCH never matches a tail slot, and a
+SEARCH_WIDE never takes a narrow rule or a head as the tail of a pair. A valid
+tail under an invalid head matches nothing.
+
+The device must discard a command with bad command parity, change nothing, and
+answer it with the parity-error flag. Array parity is reported only on SEARCH
+(on the matching entry), on SEARCH_WIDE (on either slot of the returned pair)
+and on READ. Writes, INVALIDATE and LOAD_KEY report command parity alone.
 
 The block tags every command and keeps an expectation line of what it issued.
 At the cycle a response is due:
@@ -405,10 +597,12 @@ At the cycle a response is due:
 - a response when none is due is an extra response. It is dropped, fault
   ``EXTRA_RSP`` is queued and counted.
 
-A wrong-tag response is not also counted as extra.
+A wrong-tag response is not also counted as extra. LOAD_KEY and SEARCH_WIDE
+responses are matched in the same way as SEARCH responses.
 
-Bus cycles go to searches first. A search is never delayed. Update commands
-take the reserved cycle and every cycle with no search. Scrub reads take what
+Bus cycles go to searches first, and LOAD_KEY and SEARCH_WIDE count as
+searches here. A search is never delayed. Update commands take the reserved
+cycle and every cycle with no search. Scrub reads take what
 is left, and the scrub is owed one read per four reserved cycles. Every scrub
 read counts against that share, including reads in cycles that no update
 wanted, and at most four reads of unused share are kept. While the scrub is
@@ -552,6 +746,10 @@ is reserved for that opcode and must be zero too.
      - none
      - Completes once every earlier command has completed and every search
        taken before it started has returned
+   * - 7
+     - EXTENSION
+     - table, handle, key, mask (INSERT only)
+     - Carries the second half of a wide INSERT or READ (see Wide commands)
 
 Completion
 ~~~~~~~~~~
@@ -611,6 +809,16 @@ changes nothing.
    * - 0x0E
      - FETCH_ERROR
      - The descriptor fetch returned SLVERR or DECERR
+   * - 0x11
+     - ORPHAN_EXTENSION
+     - An EXTENSION that does not follow a wide INSERT or READ
+   * - 0x10
+     - MISSING_EXTENSION
+     - A wide INSERT or READ whose next ring entry is not an EXTENSION
+   * - 0x12
+     - EXTENSION_MISMATCH
+     - A wide INSERT or READ and its EXTENSION name different tables or
+       handles
    * - 0x02
      - UNKNOWN_OPCODE
      - Opcode not in the opcode table
@@ -625,8 +833,9 @@ changes nothing.
      - Handle 4,096 or above
    * - 0x06
      - TABLE_INVALID
-     - (state check) The region is not enabled. FENCE names no table and is
-       never refused here.
+     - (state check) The region is not enabled, or an INSERT or READ was
+       taken as wide and the region is not ACL_WIDE now, or the other way
+       round. FENCE names no table and is never refused here.
    * - 0x0D
      - REGION_DEGRADED
      - The region is degraded (not for READ or FLUSH_REGION)
@@ -651,7 +860,8 @@ changes nothing.
        slot range of the descriptor's table
    * - 0x0B
      - REGION_FULL
-     - INSERT into a region whose used count equals its size
+     - INSERT into a region whose used count equals its size, or into an
+       ACL_WIDE region with no aligned pair of free slots
    * - 0x0C
      - TRIE_FULL
      - Route INSERT with fewer than two free trie nodes
@@ -694,6 +904,84 @@ region the mask is free. In both, a key bit under a zero mask bit is refused,
 so host bits past the prefix length are refused. Two route rules with the same
 length and prefix bits are duplicates. ACL regions accept equal rules.
 
+In an ACL_WIDE region the key and mask are 280 bits, and KW can be up to 280.
+Bits 279:140 come from the INSERT and bits 139:0 from its EXTENSION.
+PREFIX_TOO_LONG is given for a key or mask bit at or above KW of the 280-bit
+key, and KEY_OUTSIDE_MASK for a key bit under a zero mask bit in either half.
+
+Wide commands
+~~~~~~~~~~~~~
+
+An INSERT or READ whose table names a region with ACL and WIDE set in
+``REGION_CFG`` is a wide command and takes two consecutive ring entries, the
+command and then an EXTENSION with the same table and handle. The block reads
+``REGION_CFG`` for this when the syntax check sees the command, whether or
+not the region is enabled. DELETE, MODIFY_ACTION and FLUSH_REGION of a wide
+region take one entry each, as in any region, and FENCE is unchanged.
+
+.. list-table:: Fields of a wide command
+   :header-rows: 1
+
+   * - Field
+     - INSERT
+     - Its EXTENSION
+     - READ
+     - Its EXTENSION
+   * - opcode
+     - 1
+     - 7
+     - 4
+     - 7
+   * - table, handle
+     - the rule's
+     - the same
+     - the rule's
+     - the same
+   * - priority, action
+     - the rule's
+     - reserved
+     - reserved
+     - reserved
+   * - key, mask
+     - key[279:140], mask[279:140]
+     - key[139:0], mask[139:0]
+     - reserved
+     - reserved
+
+The command waits in the syntax check until the next ring entry has been
+posted and fetched, however long that takes and across a ring wrap. The two
+entries are then decided in this order:
+
+#. A fetch error on either entry: both complete FETCH_ERROR. The next entry
+   is taken as the EXTENSION whatever it holds.
+#. The next entry's opcode is not 7: the command alone completes
+   MISSING_EXTENSION, and the next entry is then checked and executed on its
+   own.
+#. The EXTENSION names another table or handle: both complete
+   EXTENSION_MISMATCH.
+#. Otherwise the two entries are checked as one rule, in the order of the
+   reason table from RESERVED_BITS on, and both take the one reason. A
+   reserved bit set in either entry gives RESERVED_BITS.
+
+An EXTENSION that does not follow a wide INSERT or READ completes
+ORPHAN_EXTENSION alone, whatever its fields hold. The exception is an
+EXTENSION that follows an entry whose fetch failed, which completes
+FETCH_ERROR alone, because the block cannot tell what the failed entry was.
+
+Each ring entry gets its own completion, in ring order, so the completion ring
+stays one for one with the command ring. The command's completion is filled
+as for any command, and for a wide READ it holds the priority, the action,
+key[279:140] and mask[279:140]. The EXTENSION's completion holds its own ring
+index, opcode 7, and the same reason, handle, slot and moves as its command.
+For a wide READ it also holds key[139:0] and mask[139:0] in the key and mask
+fields, with priority and action 0. The slot of a wide rule is always its head
+slot. A lone EXTENSION's completion holds its own index, opcode 7, its reason
+and the handle it names, with slot and moves 0.
+
+A wide rule counts two slots in ``REGION_STATUS.USED``. DELETE and
+MODIFY_ACTION of a wide rule are checked and executed like those of a narrow
+one, by the handle, which names the head slot.
+
 Placement
 ~~~~~~~~~
 
@@ -732,8 +1020,14 @@ anywhere. REGION_FULL is given only when every slot of the region is used.
   other way. The block takes the direction with fewer moves, so an insert
   moves at most 255 rules.
 
-The completion's ``moves`` field gives the number of rules moved. Each move is
-counted in counter MOVES.
+- ACL_WIDE region: the unit of placement is an aligned pair of slots (2i,
+  2i + 1), both free, and the ACL rule above holds for pairs in place of
+  slots. At most one pair moves per priority band, so an insert moves at most
+  255 pairs. REGION_FULL is given only when the region has no pair with both
+  slots free.
+
+The completion's ``moves`` field gives the number of rules moved, counting a
+moved pair as one. Each move is counted in counter MOVES.
 
 Execution and ordering
 ----------------------
@@ -769,13 +1063,38 @@ effect at one point in search order:
 - FENCE completes no earlier than ``DEVICE_LATENCY_MAX + 6`` cycles after it
   entered the execute stage.
 
+A wide rule is written and removed as a pair, each step again after the clean
+response of the one before:
+
+.. list-table:: Write order of a wide rule
+   :header-rows: 1
+
+   * - Work
+     - Order
+     - The pair's answer changes at
+   * - INSERT, or the target of a move
+     - action at the head slot, WRITE_DATA tail, WRITE_MASK_VALID tail,
+       WRITE_DATA head, WRITE_MASK_VALID head
+     - the head's WRITE_MASK_VALID (starts to match)
+   * - DELETE, or the source of a move
+     - INVALIDATE head, INVALIDATE tail
+     - the head's INVALIDATE (stops matching)
+
+A wide INSERT therefore takes effect at its head's WRITE_MASK_VALID bus cycle
+and a wide DELETE at its head's INVALIDATE bus cycle. A move of a pair writes
+the whole target pair before it invalidates the source pair. MODIFY_ACTION
+writes the action at the head slot with the hold given above, and READ returns
+both halves from the shadow copy.
+
 So every search returns the table before or after the command that was
 running when it was taken, and never an older table than one some earlier
 search has seen. Results are compared by hit and action.
 
 A freed slot (after DELETE, a move, a flush or a repair) is quarantined. Its
 action and device entry are not written again until every search taken before
-its INVALIDATE has read its action.
+its INVALIDATE has read its action. Each slot of a pair enters quarantine after
+its own clean INVALIDATE, and a pair is written again only after both of its
+slots have been released.
 
 The ordering rules were model-checked (``make model``) with two small Murphi
 models of three slots, an ancestor rule that moves up one slot and a longer
@@ -815,6 +1134,12 @@ Where requests meet on one resource, the outcome is:
      - As above: old, then either, then new, never back.
    * - A lookup and an update command wanting one bus cycle
      - The lookup takes it. The update waits.
+   * - A wide search and update ops between its two beats
+     - The search sees the table as it is at its SEARCH_WIDE, as if it had
+       been taken whole at its second beat.
+   * - A wide search for a pair being written, moved or removed
+     - Before or after the head's WRITE_MASK_VALID or INVALIDATE bus cycle.
+       A pair with only its tail valid matches nothing.
    * - A region disable while a command for it is in the execute stage
      - Refused with SLVERR.
    * - A register write and a command of the same region
@@ -867,6 +1192,26 @@ effect, so the block commits nothing on such an outcome.
   both may be valid in the device. That move is not counted in the
   completion's ``moves``. FLUSH_REGION invalidates both.
 
+A wide rule follows the same rules, applied to its pair:
+
+- Any of the four device writes of a target pair fails, in an INSERT or a
+  move: both slots of the target pair are invalidated with the retry rule, in
+  either order, because either INVALIDATE stops the pair from matching. The
+  source pair of a move stays valid.
+- Only the head's WRITE_MASK_VALID commits the rule, so the read-back after a
+  failed committing WRITE_MASK_VALID reads the head's mask word. A failed tail
+  WRITE_MASK_VALID is rolled back as above.
+- A target slot that is not invalidated in four attempts keeps its whole pair
+  counted as used, with the region degraded and fail-closed.
+- The source head's INVALIDATE of a move fails four times: the region is
+  degraded and fail-closed, both pairs stay counted as used and the move is
+  not counted. The source tail's INVALIDATE fails four times after a clean
+  head INVALIDATE: the pair no longer matches, and the region is degraded and
+  fail-closed with the tail slot counted as used.
+- A wide DELETE stops at an INVALIDATE that fails four times. If the head was
+  invalidated cleanly, the rule no longer matches, and READ of its handle may
+  return the rule or UNKNOWN_HANDLE until FLUSH_REGION.
+
 Every failed device op of an update command counts ``UPDATE_DEVICE_ERROR``
 and queues fault ``UPDATE_DEVICE_ERROR``, once per attempt, so a DELETE whose
 INVALIDATE fails twice before a clean one counts two. An error that the
@@ -917,6 +1262,9 @@ node that another region may own:
   once. The block tracks up to eight such nodes at a time. A further one is
   kept allocated and degrades nothing, and it is handled as a new one by the
   first later flush that meets it with room in the table.
+
+An ACL_WIDE region is flushed in the same way, heads and tails alike, and the
+shadow entries of both halves are cleared.
 
 The completion is written after the last response. FLUSH_REGION is allowed on
 a degraded region. It takes about one reserved bus cycle per slot of the
@@ -992,6 +1340,21 @@ the override until the region's own FAIL_CLOSED bit is set, so its searches
 stay fail-closed without a gap. ``REGION_STATUS.FAIL_CLOSED`` does not show
 the override. You can see it only in the search status and in counter
 FAIL_CLOSED_RESULTS.
+
+In an ACL_WIDE region each slot is compared with its own shadow entry, the
+head with the head entry and the tail with the tail entry, against the words
+of the Device words table. The two slots of a pair that an update is working
+on are both passed over and read again later. A mismatch in either slot of a
+live wide rule is repaired by rewriting the whole pair. In step 3 the region
+is made fail-closed, then the head and the tail are invalidated in that order,
+both are released from quarantine, and the pair is written in its write order
+(action at the head, then tail data, tail mask, head data, head mask). The
+override is cleared after the clean response of the head's WRITE_MASK_VALID,
+or after its read-back. A failed pair rewrite is undone as a failed wide
+insert is and started again from the head's INVALIDATE, up to four attempts
+in all. A slot of a wide region that should be free only gets an INVALIDATE.
+Either way the repair is one repair, reported and counted once, for the slot
+that mismatched.
 
 Every finished repair queues fault ``SCRUB_REPAIR`` with the outcome in the
 detail field (0 agreed, 1 invalidated, 2 rewritten, 3 failed, 4 skipped), and
@@ -1141,7 +1504,8 @@ Each region ``r`` has six registers at ``0x100 + 0x20 * r``.
    * - +0x00
      - REGION_CFG
      - RW
-     - [0] ENABLE, [1] ACL (0 route, 1 ACL), [15:8] KEY_WIDTH
+     - [0] ENABLE, [1] ACL (0 route, 1 ACL), [2] WIDE (with ACL, an
+       ACL_WIDE region), [16:8] KEY_WIDTH
    * - +0x04
      - REGION_BASE
      - RW
@@ -1161,17 +1525,25 @@ Each region ``r`` has six registers at ``0x100 + 0x20 * r``.
    * - +0x14
      - REGION_STATUS
      - RO
-     - [0] DEGRADED, [1] FAIL_CLOSED, [2] FLUSH_ACTIVE, [28:16] USED
+     - [0] DEGRADED, [1] FAIL_CLOSED, [2] FLUSH_ACTIVE, [28:16] USED (slots,
+       two for a wide rule)
 
 The two actions can be written at any time. Everything else can only be
 written while the region is disabled. While it is enabled, a write of BASE
-or SIZE, even of the value held, and a REGION_CFG write that would change ACL
-or KEY_WIDTH answer SLVERR. Enabling a region answers SLVERR and changes
-nothing when its size is 0, ``base + size`` is over 4,096, KEY_WIDTH is 0 or
-over 140, a route region's KEY_WIDTH is over 128, or its slot range overlaps
-another enabled region. Disabling a region answers
-SLVERR while its USED count is not 0 (rules, or slots kept as used after a
-failed INVALIDATE) or while the execute stage holds a command for it.
+or SIZE, even of the value held, and a REGION_CFG write that would change ACL,
+WIDE or KEY_WIDTH answer SLVERR. Enabling a region answers SLVERR and changes
+nothing when:
+
+- its size is 0 or ``base + size`` is over 4,096,
+- KEY_WIDTH is 0, or over 280 in an ACL_WIDE region, over 140 in a narrow ACL
+  region or over 128 in a route region,
+- WIDE is set without ACL,
+- it is ACL_WIDE and its base or its size is odd,
+- its slot range overlaps another enabled region.
+
+Disabling a region answers SLVERR while its USED count is not 0 (rules, or
+slots kept as used after a failed INVALIDATE) or while the execute stage holds
+a command for it.
 
 A degraded region refuses every command but READ and FLUSH_REGION. A
 fail-closed region answers every search with its fail action. DEGRADED and
@@ -1193,7 +1565,8 @@ clear.
      - Counts
    * - 0
      - SEARCHES
-     - Lookup requests taken
+     - Lookup results, one for each narrow request, good wide pair or FRAMING
+       result
    * - 1
      - KEY_PARITY
      - Results with status KEY_PARITY
@@ -1257,6 +1630,15 @@ clear.
    * - 21
      - SCRUB_PASSES
      - Finished scrub passes over every slot
+   * - 22
+     - FRAMING
+     - Results with status FRAMING
+   * - 23
+     - WIDE_SEARCHES
+     - SEARCH_WIDE ops issued
+
+COMMANDS_OK, COMMANDS_REJECTED and COMMANDS_FAILED count completions, so a
+wide INSERT or READ counts two, one for the command and one for its EXTENSION.
 
 Fault queue
 ~~~~~~~~~~~
@@ -1337,6 +1719,9 @@ both head registers read 0 and FAULT_POP does nothing.
      - SCRUB_UNREADABLE
      - The scrub could not compare a slot, because its shadow entry is
        uncorrectable
+   * - 0x15
+     - FRAMING
+     - A lookup result had status FRAMING
 
 Records whose fields are not given elsewhere in this document carry the
 following. Where no region is named, FAULT_HEAD0 bit 11 is clear and the
@@ -1357,9 +1742,13 @@ region field carries no meaning. A slot that is not named is 0.
      - table id
      -
      - [15:0] lookup tag, [16] missing response or wrong tag, [17] parity flag
+   * - FRAMING
+     - table id, valid when that region is enabled
+     -
+     - [15:0] lookup tag of the result
    * - MISSING_RSP, WRONG_TAG
-     - table id of a SEARCH
-     - slot of the op (0 for a SEARCH)
+     - table id of a SEARCH, LOAD_KEY or SEARCH_WIDE
+     - slot of the op (0 for those three)
      - [4:0] tag received (WRONG_TAG), [12:8] tag expected, [18:16] op code
    * - EXTRA_RSP
      -
@@ -1375,8 +1764,9 @@ region field carries no meaning. A slot that is not named is 0.
      - slot of the entry
      - [5:0] the entry's uncorrectable 64-bit words, bit w for entry bits
        64w+63 to 64w. From bit 0 up, the entry holds valid (1 bit), region
-       (3), handle (12), priority (8), trie node (13), action (32), key (140)
-       and mask (140).
+       (3), handle (12), priority (8), trie node (13), action (32), key (140),
+       mask (140) and the tail bit (1), which is set in the entry of a wide
+       rule's tail.
    * - ECC_HANDLE
      -
      - handle
@@ -1414,6 +1804,12 @@ Single-bit errors in the shadow entries, action bank, handle map, trie nodes
 and band table are corrected on read and counted. An uncorrectable word is
 counted, queues a fault and marks its region degraded, or every region when
 the word does not tell its region (a handle map word, for example).
+
+While a shadow entry stays uncorrectable, ``ECC_SHADOW`` is queued for it at
+its first uncorrectable read only. Later reads of it count ECC_UNCORRECTABLE
+without a record, as the repeated scrub mismatches of a degraded region do.
+Once the entry has been written again, by FLUSH_REGION for example, it is
+reported afresh.
 
 A shadow entry word tells its region by its slot, through the base and size
 of the enabled region that holds the slot. For a slot that no enabled region
