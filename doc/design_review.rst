@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below came with a failing case, and
 the plan was fixed before the RTL was written. A second review of the plan
-added the S rows. The last column names the test or run that covers the case,
-and says so plainly where none exists yet.
+added the S rows. The plan for double-slot entries was reviewed in turn by one
+reviewer who had the requirements and the whole plan, and added rows R14 to
+R17. The last column names the test or run that covers the case, and says so
+plainly where none exists yet.
 
 First review
 ------------
@@ -201,3 +203,72 @@ Second review
        ``test_flush_after_uncorrectable_action_word`` in ``test_flush``. The
        kept nodes in the trie unit testbench and
        ``test_flush_spares_other_region_nodes`` in ``test_recovery``.
+
+Review of double-slot entries
+-----------------------------
+
+The reviewer worked through ordinary operation, limits, errors and mode
+changes, and the budgets of the plan with its section on double-slot entries.
+The tests named below are those of the double-slot modules ``test_wide_lookup``
+and ``test_wide_commands``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R14
+     - A wide search sampled its region's override bits at the first beat.
+       The first beat is taken with the fail-closed override low, a scrub
+       repair of a deny rule's tail sets the override and invalidates the
+       head in the reserved cycle, the second beat follows, and SEARCH_WIDE
+       falls through to a permit rule with status OK. A longer gap fits a
+       whole delete, release and re-insert between the beats.
+     - high
+     - A wide search counts as taken at its second beat for the sampling of
+       enable, type and override bits, the quarantine, the MODIFY_ACTION
+       hold, FENCE and the ordering rules.
+     - ``test_wide_override_at_second_beat`` in ``test_wide_lookup``: wide
+       searches for a deny rule above a permit rule through a repair of each
+       half, with the reserved cycle and with gaps of several cycles between
+       the beats, checked per command. The message model (``make model``)
+       runs the split search against pair writes.
+   * - R15
+     - A wide search takes two beats of the 15-in-16 schedule. IPv6 traffic
+       with one narrow and one wide search per packet needs three beats a
+       packet, 89 million per second on two 10GbE ports of minimum-size
+       packets, against 60 million.
+     - medium
+     - None in the design, because it is a limit of one device. The
+       specification states at most 30 million wide searches per second and
+       that line rate for that traffic needs a second device. Latency is
+       counted from the second beat.
+     - ``test_wide_rate_mix`` in ``test_wide_lookup``: wide and narrow
+       requests mixed at full rate, 15 beats taken in every 16 cycles, every
+       result ``L + 4`` cycles after its second beat, and the wide search
+       rate reported.
+   * - R16
+     - A lost second beat paired two first halves. With A1, B1 and B2 sent
+       and A2 lost, the block paired A1 with B1 and could hit a permit rule
+       whose low half is all don't-care, with status OK.
+     - high
+     - A first beat taken while another is held ends the held one with a
+       FRAMING result and is held in its place.
+     - ``test_wide_framing_cases`` in ``test_wide_lookup``, each against the
+       model: lost first beat, lost second beat, two first beats in a row,
+       table or tag mismatch, a narrow table sent as a pair, and a reset
+       between the beats.
+   * - R17
+     - A fetch error on a wide INSERT hid what the entry was, so its clean
+       EXTENSION could only be taken as an orphan, while the plan asked for
+       both entries to complete with the fetch error.
+     - low
+     - An EXTENSION that follows an entry whose fetch failed completes
+       FETCH_ERROR.
+     - ``test_extension_fetch_errors`` in ``test_wide_commands``: fetch
+       errors on the command and on the EXTENSION, with a ring wrap between
+       them.
