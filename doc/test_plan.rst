@@ -74,6 +74,14 @@ While a rule is being moved both copies are valid, so the table before the
 insert answers a moved rule from either slot, and results are compared by hit
 and action.
 
+For an ACL_WIDE region the model answers a good pair with the matching rule
+of best priority on the whole 280-bit key (ties accepted as above) and the
+head slot, and it pairs the beats of the lookup stream by the specification's
+pairing table, so it knows which beats give FRAMING results, with which tag
+and in which cycle. A wide search is placed in issue order at its second
+beat. For a wide INSERT or READ the model checks both completions, the
+command's and the EXTENSION's, and counts two slots in USED.
+
 After each step the tests also dump the device and compare every slot with
 the model: a rule's slot holds exactly its data and mask words and is valid,
 and every other slot is invalid, except a copy left behind by a failed move,
@@ -1488,6 +1496,189 @@ checker like the command-path tests.
      - 1
      -
 
+Double-slot tests
+-----------------
+
+The modules ``dv/tests/test_wide_lookup.py`` and
+``dv/tests/test_wide_commands.py`` (``make top-<module>``) cover double-slot
+entries. They run against the model and the ordering checker like the
+command-path tests, with ACL_WIDE regions next to narrow route and ACL
+regions. Their lookup streams are built from beats, so that a test can drop,
+repeat or split beats, and every framing case is checked by the model's
+pairing. The move and write tests read the device's op log and check the
+pair write order: for a target, the action and then WRITE_DATA tail,
+WRITE_MASK_VALID tail, WRITE_DATA head and WRITE_MASK_VALID head, and for a
+source INVALIDATE head and then INVALIDATE tail, each op after the response
+of the one before, and no slot written sooner than L + 1 cycles after its
+INVALIDATE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``test_wide_lookup``)
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_wide_hit_miss
+     - Wide rules of several priorities with overlapping masks, including
+       rules whose low or high half is all don't-care: hits with the head
+       slot and the rule's action, misses with the default action, and a
+       narrow search of the same keys in a narrow region that never hits a
+       tail. LOAD_KEY carries bit 143 low and SEARCH_WIDE high in the bus
+       log.
+     - 1
+     -
+   * - test_wide_framing_cases
+     - Each framing case against the model, with the result's tag, table,
+       action, status, cycle, the FRAMING and SEARCHES counters, the fault
+       record and the bus ops issued: a lone second beat to a wide table
+       (first beat lost), A1 B1 B2 (second beat lost, FRAMING for A after
+       B1), two first beats in a row, beats of one pair with different
+       tables and with different tags, a pair sent to a narrow ACL table, a
+       route table and a disabled table, a lone beat to a disabled wide
+       table (NO_TABLE, as a narrow request), and a reset between the beats
+       (no result). No SEARCH_WIDE is issued for any of them.
+     - 1, 6
+     - R16
+   * - test_wide_beat_spacing
+     - At L = 2, 7 and 12, beats back to back, split by the cycle with
+       lookup_ready low, and split by gaps of 1 to 40 cycles with update
+       commands running: every result ``L + 4`` cycles after its second
+       beat.
+     - 1, 6
+     -
+   * - test_wide_lookup_errors
+     - Bad parity on the first beat, the second and both (one KEY_PARITY
+       result and record each), the parity flag, a lost response and a wrong
+       tag on LOAD_KEY and on SEARCH_WIDE, LOAD_KEY with bad command parity
+       (empty register), array parity on the head and on the tail of the hit
+       pair, and the status order between them.
+     - 1, 6
+     -
+   * - test_wide_override_at_second_beat
+     - A wide deny rule above a wide permit rule, with each half corrupted in
+       turn so that a scrub repair rewrites the pair. Searches for the deny
+       key run through each repair with the first beat before the override
+       and the second after it, across the reserved cycle and with gaps of 2
+       to 40 cycles, and every result is checked against the repair's
+       fail-closed window counted from the second beat. None returns the
+       permit action.
+     - 1
+     - R14
+   * - test_wide_search_moved_pair
+     - A wide rule moved up and down by inserts of other priorities, searched
+       on every cycle of each move, with the beats back to back, across the
+       reserved cycle and with gaps, and with the first beat before and the
+       second after each op of the move.
+     - 1, 3, 4, 6
+     - R14
+   * - test_wide_rate_mix
+     - At L = 12, wide and narrow requests mixed at full rate for 100,000
+       cycles with updates running: 15 beats taken in every 16 cycles, every
+       result at ``L + 4`` after its last beat, SEARCHES, WIDE_SEARCHES and
+       FRAMING exact, and the wide search rate logged on a FIGURE line,
+       which must reach 30 million per second for an all-wide stream.
+     - 1, 6
+     - R15
+   * - test_wide_and_narrow_regions_full_rate
+     - A wide region, a narrow ACL region and an IPv6 route region loaded
+       and changed together at full search rate, and every search checked.
+     - 1, 2, 3, 6
+     -
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``test_wide_commands``)
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_wide_insert_delete_read
+     - Wide INSERT, READ and DELETE with searches on every cycle: both
+       completions of each wide command (index, opcode, reason, handle, head
+       slot, moves, and the two key and mask halves of READ), the device
+       words of head and tail, USED counting two per rule, and the
+       COMMANDS_OK count of two per wide command.
+     - 1, 2, 3, 5
+     -
+   * - test_extension_cases
+     - MISSING_EXTENSION before a narrow INSERT, a FENCE and another wide
+       INSERT (each then executed on its own), ORPHAN_EXTENSION first in the
+       ring, after a narrow INSERT and after a DELETE, EXTENSION_MISMATCH by
+       table and by handle, reserved bits in either entry (priority or action
+       in an EXTENSION, key or mask in a READ's EXTENSION), PREFIX_TOO_LONG
+       in the head half, KEY_OUTSIDE_MASK in either half,
+       DUPLICATE_HANDLE, and REGION_FULL with free slots but no free pair.
+       Both entries carry the one reason where the specification says so,
+       and nothing changes.
+     - 1, 5
+     -
+   * - test_extension_waits
+     - A wide INSERT whose EXTENSION is posted 5,000 cycles later, and one
+       whose EXTENSION is the first entry after a ring wrap: the command
+       waits, then both complete OK.
+     - 1
+     -
+   * - test_extension_fetch_errors
+     - Fetch errors on the command, on the EXTENSION and on both, and on a
+       narrow entry followed by an EXTENSION, with a ring wrap between the
+       two entries: FETCH_ERROR on each entry as the specification gives,
+       the next entries unaffected.
+     - 1, 5
+     - R17
+   * - test_wide_region_type_change
+     - A region disabled and changed between wide and narrow ACL while a
+       wide INSERT and a narrow INSERT for it are queued: both TABLE_INVALID.
+     - 5
+     -
+   * - test_wide_pair_moves
+     - Inserts that move pairs up and down, one pair per band, with the
+       cheaper direction taken, up to a move in every band of a 512-slot
+       region, checked against the model's plans and the op log.
+     - 1, 2, 3, 4
+     -
+   * - test_wide_write_errors
+     - In an insert and in a move, each of the four target writes (tail
+       data, tail mask, head data, head mask) with the parity flag and the op
+       discarded, the flag and the op performed, and a lost response: the
+       outcome, the rollback of both target slots (in either order), the
+       read-back of the head's mask after a failed head WRITE_MASK_VALID,
+       the source pair left valid, counters and records. A parity error on
+       the head's and on the tail's WRITE_MASK_VALID of a duplicate pair.
+     - 1, 3, 5
+     -
+   * - test_wide_invalidate_failures
+     - The source head INVALIDATE of a move failing four times, the source
+       tail INVALIDATE failing four times after a clean head, a target slot
+       not invalidated in four attempts, and a wide DELETE whose head or
+       tail INVALIDATE fails four times: region degraded and fail-closed,
+       USED as the specification gives, and FLUSH_REGION recovering.
+     - 1, 3
+     -
+   * - test_wide_region_registers
+     - REGION_CFG with WIDE and a 9-bit KEY_WIDTH: enable refused for WIDE
+       without ACL, an odd base, an odd size, key width 0 and 281, and for
+       narrow ACL 141 and route 129, accepted at 280 and at the edges.
+       Changes of ACL, WIDE or KEY_WIDTH refused while enabled, and disable
+       refused while USED is not 0.
+     -
+     -
+   * - test_wide_modify_and_flush
+     - MODIFY_ACTION of a wide rule with wide searches of it on every cycle,
+       old then either then new from the second beat on, and FLUSH_REGION of
+       a wide region under full search traffic, every slot invalidated.
+     - 1
+     -
+   * - test_wide_scrub_repairs
+     - A data, a mask and a valid corruption in the head and in the tail of
+       live wide rules and in free slots of a wide region: one mismatch and
+       one repair each, the whole pair rewritten in the write order with the
+       region fail-closed for the window, and the free slot invalidated.
+       Uncorrectable head and tail shadow entries, each reported once as
+       ECC_SHADOW over three scrub passes.
+     - 1, 3
+     - R14
+
 Design review cases
 -------------------
 
@@ -1549,6 +1740,15 @@ Design review cases
      - test_flush_after_uncorrectable_words,
        test_flush_after_uncorrectable_action_word and
        test_flush_spares_other_region_nodes
+   * - R14 wide search override sampled at the first beat
+     - test_wide_override_at_second_beat, test_wide_search_moved_pair and
+       test_wide_scrub_repairs, and the message model
+   * - R15 wide search rate
+     - test_wide_rate_mix
+   * - R16 lost second beat pairs two first halves
+     - test_wide_framing_cases
+   * - R17 EXTENSION after a failed fetch
+     - test_extension_fetch_errors
 
 Lookup-path tests
 -----------------
