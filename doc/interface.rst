@@ -1118,6 +1118,52 @@ copies in place. The first check holds in every case. The models leave out
 the scrub, several searched keys, more than one move and latencies other than
 2, and the cycle model also leaves out device errors.
 
+The message model also runs the same command on wide rules. A moves from the
+pair (0, 1) up to the free pair (2, 3) and P is then written into (0, 1), both
+in the write order of a wide rule. Each wide search is a LOAD_KEY followed by
+a SEARCH_WIDE, with any number of update ops between the two, and the
+SEARCH_WIDE compares the whole key in one step. The model also checks that no
+search matches a pair whose halves belong to two rules, and that a search
+taken after the command has completed sees the table after it. A run starts
+with no fault or with one fault, taken by the device or not, on any write of
+either target pair or on either INVALIDATE of the source. A failed head
+WRITE_MASK_VALID of P is read back, and any other failed write is rolled back.
+With four searches the model explores 262,806 states in about 3 seconds and
+finds no error and no deadlock.
+
+Copies of the model with one rule changed were run to see what the rules
+protect. None of these changes is kept in the model.
+
+.. list-table:: Wide runs with a changed rule
+   :header-rows: 1
+
+   * - Change
+     - Result
+   * - Head written before tail, the read-back still of the head
+     - Fails. P's head is valid and its tail WRITE_MASK_VALID is discarded
+       with the parity flag. The read-back finds the head valid, so the
+       command completes OK while P never matches, and a search whose
+       SEARCH_WIDE comes after the completion returns A.
+   * - Head written before tail, the read-back of the tail
+     - Holds.
+   * - Source tail invalidated before its head
+     - Holds.
+   * - Head compared at LOAD_KEY and tail at SEARCH_WIDE
+     - Fails. A search's LOAD_KEY sees A's head in (0, 1) before the move,
+       the target pair is written and the source invalidated before its
+       SEARCH_WIDE, and the search misses, which is neither table.
+
+So within a pair the tables are kept by the read-back following the write that
+completes the pair, by writing the whole target pair before the source is
+invalidated, and by rewriting a pair only once both slots are released. With
+the tail written first, that completing write is the head's WRITE_MASK_VALID,
+and the only part-written state that can be valid is a lone tail, which no
+search matches because of bit 143. The wide part of the model leaves out the
+scrub and its pair repairs, the fail-closed and flush overrides, FRAMING and
+beats of the wrong kind, bus errors on LOAD_KEY and SEARCH_WIDE, faults on the
+rollback INVALIDATEs, a second fault in one run and more than one pair move.
+The cycle model has no wide searches.
+
 Where requests meet on one resource, the outcome is:
 
 .. list-table:: Requests on one resource
