@@ -41,17 +41,47 @@ module atc_lkp
   localparam logic [LATENCY_W-1:0] LATENCY_MIN = LATENCY_W'(DEVICE_LATENCY_MIN);
   localparam logic [LATENCY_W-1:0] LATENCY_MAX = LATENCY_W'(DEVICE_LATENCY_MAX);
 
+  // What the result needs, and what the response stage needs besides
   typedef struct packed {
     logic [TAG_W-1:0]   tag;
     logic [TABLE_W-1:0] table_id;
+    logic               framing;
     logic               parity_error;
     logic               no_table;
     logic               fail_closed;
     logic               flush;
+  } lookup_t;
+
+  typedef struct packed {
+    lookup_t lookup;
+    logic    result;
+    logic    load;
+    logic    wide;
   } context_t;
 
   logic                            accept;
   context_t                        accept_context;
+
+  // Pairing of wide beats
+  logic                            held_q;
+  logic        [      TABLE_W-1:0] held_table_q;
+  logic        [        TAG_W-1:0] held_tag_q;
+  logic                            held_parity_error_q;
+  logic                            beat_parity_error;
+  logic                            table_wide;
+  logic                            pair_good;
+  logic                            issue_load;
+  logic                            issue_wide;
+  logic                            issue_narrow;
+  logic                            end_held;
+  logic                            framing;
+  logic        [      TABLE_W-1:0] context_table;
+
+  // LOAD_KEY outcome, kept for the SEARCH_WIDE that follows it
+  logic                            load_missing_q;
+  logic                            load_parity_error_q;
+  logic                            tap_load_missing;
+  logic                            tap_load_parity_error;
   logic        [    LATENCY_W-1:0] latency_q;
 
   logic        [CONTEXT_DEPTH-1:0] context_valid_q;
@@ -61,7 +91,7 @@ module atc_lkp
 
   // Response stage, action data arrives here
   logic                            response_valid_q;
-  context_t                        response_context_q;
+  lookup_t                         response_context_q;
   logic                            response_hit_q;
   logic        [       SLOT_W-1:0] response_index_q;
   logic                            response_device_error_q;
@@ -88,18 +118,66 @@ module atc_lkp
   assign lookup_ready = rst_n && init.all_done && search.slot_open;
   assign accept = lookup_valid && lookup_ready;
 
-  assign search.req_valid = accept;
-  assign search.req_op = TCAM_SEARCH;
-  assign search.req_word = {1'b0, lookup_table, lookup_key};
+  // Classify the beat against the held first half
+  assign beat_parity_error = ^{lookup_key, lookup_table, lookup_parity};
+  assign table_wide = region.cfg[lookup_table].enable && region.cfg[lookup_table].acl &&
+      region.cfg[lookup_table].wide;
+  assign pair_good = (lookup_table == held_table_q) && (lookup_tag == held_tag_q) && table_wide;
 
-  // Check parity and look up the region in parallel with the bus
+  assign issue_load = accept && lookup_more;
+  assign issue_wide = accept && !lookup_more && held_q && pair_good;
+  assign issue_narrow = accept && !lookup_more && !held_q && !table_wide;
+  assign end_held = lookup_more && held_q;
+  assign framing = end_held || (!lookup_more && (held_q ? !pair_good : table_wide));
+
+  // Issue LOAD_KEY for a first half, SEARCH_WIDE for a good pair, SEARCH for a narrow beat
+  assign search.req_valid = issue_load || issue_wide || issue_narrow;
+
   always_comb begin
-    accept_context.tag = lookup_tag;
-    accept_context.table_id = lookup_table;
-    accept_context.parity_error = ^{lookup_key, lookup_table, lookup_parity};
-    accept_context.no_table = !region.cfg[lookup_table].enable;
-    accept_context.fail_closed = region.fail_closed[lookup_table] || override.repair[lookup_table];
-    accept_context.flush = override.flush[lookup_table];
+    search.req_op   = TCAM_SEARCH;
+    search.req_word = {WORD_HEAD, lookup_table, lookup_key};
+    if (lookup_more) begin
+      search.req_op = TCAM_LOAD_KEY;
+    end else if (held_q) begin
+      search.req_op   = TCAM_SEARCH_WIDE;
+      search.req_word = {WORD_TAIL, lookup_table, lookup_key};
+    end
+  end
+
+  // Check parity and look up the region in parallel with the bus. A FRAMING result for a held
+  // beat ended by a new first half names the held beat.
+  assign context_table = end_held ? held_table_q : lookup_table;
+
+  always_comb begin
+    accept_context.lookup.tag = end_held ? held_tag_q : lookup_tag;
+    accept_context.lookup.table_id = context_table;
+    accept_context.lookup.framing = framing;
+    accept_context.lookup.parity_error = beat_parity_error ||
+        (!lookup_more && held_q && held_parity_error_q);
+    accept_context.lookup.no_table = !region.cfg[context_table].enable;
+    accept_context.lookup.fail_closed = region.fail_closed[lookup_table] ||
+        override.repair[lookup_table];
+    accept_context.lookup.flush = override.flush[lookup_table];
+    accept_context.result = !lookup_more || held_q;
+    accept_context.load = lookup_more;
+    accept_context.wide = !lookup_more && held_q;
+  end
+
+  // Hold a first half until the next beat decides its fate
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (accept) begin
+      held_q <= lookup_more;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_load) begin
+      held_table_q        <= lookup_table;
+      held_tag_q          <= lookup_tag;
+      held_parity_error_q <= beat_parity_error;
+    end
   end
 
   // Latch the device latency until START
@@ -144,28 +222,45 @@ module atc_lkp
     end
   end
 
+  // Keep each LOAD_KEY outcome for the SEARCH_WIDE of its pair, which is the next lookup op
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_missing_q      <= 1'b0;
+      load_parity_error_q <= 1'b0;
+    end else if (tap_valid && tap.load) begin
+      load_missing_q      <= !search.rsp_valid || search.rsp_missing;
+      load_parity_error_q <= search.rsp_valid && search.rsp_parity_error;
+    end
+  end
+
+  assign tap_load_missing = tap.wide && load_missing_q;
+  assign tap_load_parity_error = tap.wide && load_parity_error_q;
+
   // Read the action bank at the response index, only for a result that uses the word. A word
   // read for nothing would count as uncorrectable without its fault record.
-  assign action.rd_valid = tap_valid && search.rsp_valid && search.rsp_hit && !search.rsp_missing &&
-      !search.rsp_parity_error && !tap.no_table && !tap.parity_error && !tap.fail_closed &&
-      !tap.flush;
-  assign action.rd_slot  = search.rsp_index;
+  assign action.rd_valid = tap_valid && tap.result && !tap.lookup.framing && search.rsp_valid &&
+      search.rsp_hit && !search.rsp_missing && !search.rsp_parity_error && !tap_load_missing &&
+      !tap_load_parity_error && !tap.lookup.no_table && !tap.lookup.parity_error &&
+      !tap.lookup.fail_closed && !tap.lookup.flush;
+  assign action.rd_slot = search.rsp_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       response_valid_q <= 1'b0;
     end else begin
-      response_valid_q <= tap_valid;
+      response_valid_q <= tap_valid && tap.result;
     end
   end
 
   always_ff @(posedge clk) begin
-    response_context_q      <= tap;
-    response_hit_q          <= search.rsp_valid && search.rsp_hit && !search.rsp_missing;
-    response_index_q        <= search.rsp_index;
-    response_missing_q      <= !search.rsp_valid || search.rsp_missing;
-    response_parity_error_q <= search.rsp_valid && search.rsp_parity_error;
-    response_device_error_q <= !search.rsp_valid || search.rsp_missing || search.rsp_parity_error;
+    response_context_q <= tap.lookup;
+    response_hit_q <= search.rsp_valid && search.rsp_hit && !search.rsp_missing;
+    response_index_q <= search.rsp_index;
+    response_missing_q <= !search.rsp_valid || search.rsp_missing || tap_load_missing;
+    response_parity_error_q <= (search.rsp_valid && search.rsp_parity_error) ||
+        tap_load_parity_error;
+    response_device_error_q <= !search.rsp_valid || search.rsp_missing || search.rsp_parity_error ||
+        tap_load_missing || tap_load_parity_error;
   end
 
   // Select the result, first rule that applies
@@ -177,7 +272,12 @@ module atc_lkp
     select_slot = '0;
     select_action = fail_action;
     select_status = ST_OK;
-    if (response_context_q.no_table) begin
+    if (response_context_q.framing) begin
+      if (response_context_q.no_table) begin
+        select_action = region.global_fail_action;
+      end
+      select_status = ST_FRAMING;
+    end else if (response_context_q.no_table) begin
       select_action = region.global_fail_action;
       select_status = ST_NO_TABLE;
     end else if (response_context_q.parity_error) begin
@@ -231,10 +331,12 @@ module atc_lkp
       event_q   <= '0;
       degrade_q <= '0;
     end else begin
-      event_q   <= '0;
+      event_q <= '0;
       degrade_q <= '0;
+      event_q[EV_WIDE_SEARCHES] <= issue_wide;
       if (response_valid_q) begin
         event_q[EV_SEARCHES] <= 1'b1;
+        event_q[EV_FRAMING] <= (select_status == ST_FRAMING);
         event_q[EV_NO_TABLE] <= (select_status == ST_NO_TABLE);
         event_q[EV_KEY_PARITY] <= (select_status == ST_KEY_PARITY);
         event_q[EV_FAIL_CLOSED_RESULTS] <= (select_status == ST_FAIL_CLOSED);
@@ -248,12 +350,16 @@ module atc_lkp
   // Build a fault record for parity, device and ECC errors
   always_comb begin
     new_record = response_valid_q && ((select_status == ST_KEY_PARITY) ||
-        (select_status == ST_DEVICE_ERROR) || (select_status == ST_ECC));
+        (select_status == ST_DEVICE_ERROR) || (select_status == ST_ECC) ||
+        (select_status == ST_FRAMING));
     new_record_value = '0;
     new_record_value.region = response_context_q.table_id;
-    new_record_value.region_valid = 1'b1;
+    new_record_value.region_valid = !response_context_q.no_table;
     new_record_value.detail[TAG_W-1:0] = response_context_q.tag;
     unique case (select_status)
+      ST_FRAMING: begin
+        new_record_value.code = FLT_FRAMING;
+      end
       ST_KEY_PARITY: begin
         new_record_value.code = FLT_KEY_PARITY;
       end

@@ -14,6 +14,7 @@ module atc_lkp_chk
 
     input logic                 lookup_valid,
     input logic                 lookup_ready,
+    input logic                 lookup_more,
     input logic [KEY_WIDTH-1:0] lookup_key,
     input logic [  TABLE_W-1:0] lookup_table,
     input logic [    TAG_W-1:0] lookup_tag,
@@ -24,17 +25,21 @@ module atc_lkp_chk
     input logic [   TAG_W-1:0] result_tag,
     input logic [STATUS_W-1:0] result_status,
 
-    input logic              search_slot_open,
-    input logic              search_req_valid,
-    input logic [WORD_W-1:0] search_req_word,
-    input logic              search_rsp_valid,
+    input logic                 search_slot_open,
+    input logic                 search_req_valid,
+    input logic [TCAM_OP_W-1:0] search_req_op,
+    input logic [   WORD_W-1:0] search_req_word,
+    input logic                 search_rsp_valid,
 
     input logic action_rd_valid,
     input logic init_done,
 
-    input logic       fault_rec_valid,
-    input logic       fault_rec_ready,
-    input atc_fault_t fault_rec,
+    input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg,
+
+    input logic                         fault_rec_valid,
+    input logic                         fault_rec_ready,
+    input atc_fault_t                   fault_rec,
+    input logic       [EVENT_COUNT-1:0] event_strobe,
 
     // Internal: latched latency
     input logic [LATENCY_W-1:0] latency
@@ -56,47 +61,128 @@ module atc_lkp_chk
 
   default disable iff (!rst_n || (reset_history_q != 2'b11));
 
-  // Track accepted requests and their tags
-  logic             accept;
-  logic             accept_history_q[HISTORY_DEPTH];
-  logic [TAG_W-1:0] tag_history_q   [HISTORY_DEPTH];
-  logic             response_due;
-  logic             result_due;
-  logic [TAG_W-1:0] result_due_tag;
+  // Pair the beats as the packet processor sent them
+  logic                 accept;
+  logic                 held_q;
+  logic [  TABLE_W-1:0] held_table_q;
+  logic [    TAG_W-1:0] held_tag_q;
+  logic                 table_wide;
+  logic                 same_request;
+  logic                 beat_result;
+  logic                 beat_framing;
+  logic [    TAG_W-1:0] beat_tag;
+  logic                 op_due;
+  logic [TCAM_OP_W-1:0] op_due_code;
 
   assign accept = lookup_valid && lookup_ready;
+  assign table_wide = region_cfg[lookup_table].enable && region_cfg[lookup_table].acl &&
+      region_cfg[lookup_table].wide;
+  assign same_request = held_q && (held_table_q == lookup_table) && (held_tag_q == lookup_tag);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (accept) begin
+      held_q <= lookup_more;
+    end
+    if (accept && lookup_more) begin
+      held_table_q <= lookup_table;
+      held_tag_q   <= lookup_tag;
+    end
+  end
+
+  // A beat gives a result unless it is a first half with nothing held. FRAMING ends a held
+  // half, a pair that is not one request on an enabled wide table, and a wide table's lone beat.
+  always_comb begin
+    beat_result = accept && (held_q || !lookup_more);
+    beat_framing = 1'b0;
+    beat_tag = lookup_tag;
+    op_due = accept;
+    op_due_code = TCAM_SEARCH;
+    if (accept && lookup_more) begin
+      beat_framing = held_q;
+      beat_tag = held_q ? held_tag_q : lookup_tag;
+      op_due_code = TCAM_LOAD_KEY;
+    end else if (accept && held_q) begin
+      beat_framing = !(same_request && table_wide);
+      op_due = same_request && table_wide;
+      op_due_code = TCAM_SEARCH_WIDE;
+    end else if (accept) begin
+      beat_framing = table_wide;
+      op_due = !table_wide;
+    end
+  end
+
+  // Track the last lookup op and the request that issued it
+  logic [TCAM_OP_W-1:0] last_op_q;
+  logic [  TABLE_W-1:0] last_table_q;
+  logic [    TAG_W-1:0] last_tag_q;
+  logic                 wide_issued_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_op_q     <= TCAM_SEARCH;
+      wide_issued_q <= 1'b0;
+    end else begin
+      wide_issued_q <= search_req_valid && (search_req_op == TCAM_SEARCH_WIDE);
+      if (search_req_valid) begin
+        last_op_q <= search_req_op;
+      end
+    end
+    if (search_req_valid) begin
+      last_table_q <= lookup_table;
+      last_tag_q   <= lookup_tag;
+    end
+  end
+
+  // Track ops, results and their tags
+  logic             request_history_q  [HISTORY_DEPTH];
+  logic             result_history_q   [HISTORY_DEPTH];
+  logic             framing_history_q  [HISTORY_DEPTH];
+  logic [TAG_W-1:0] tag_history_q      [HISTORY_DEPTH];
+  logic             response_due;
+  logic             result_due;
+  logic             result_due_framing;
+  logic [TAG_W-1:0] result_due_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int k = 0; k < HISTORY_DEPTH; k++) begin
-        accept_history_q[k] <= 1'b0;
+        request_history_q[k] <= 1'b0;
+        result_history_q[k]  <= 1'b0;
       end
     end else begin
-      accept_history_q[0] <= accept;
+      request_history_q[0] <= search_req_valid;
+      result_history_q[0]  <= beat_result;
       for (int k = 1; k < HISTORY_DEPTH; k++) begin
-        accept_history_q[k] <= accept_history_q[k-1];
+        request_history_q[k] <= request_history_q[k-1];
+        result_history_q[k]  <= result_history_q[k-1];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    tag_history_q[0] <= lookup_tag;
+    framing_history_q[0] <= beat_framing;
+    tag_history_q[0] <= beat_tag;
     for (int k = 1; k < HISTORY_DEPTH; k++) begin
+      framing_history_q[k] <= framing_history_q[k-1];
       tag_history_q[k] <= tag_history_q[k-1];
     end
   end
 
-  // Entry k was accepted k+1 cycles ago
+  // Entry k was recorded k+1 cycles ago
   always_comb begin
     response_due = 1'b0;
     result_due = 1'b0;
+    result_due_framing = 1'b0;
     result_due_tag = '0;
     for (int k = 0; k < HISTORY_DEPTH; k++) begin
       if (LATENCY_W'(k) == latency + 1'b1) begin
-        response_due = accept_history_q[k];
+        response_due = request_history_q[k];
       end
       if ((k >= 3) && (LATENCY_W'(k - 3) == latency)) begin
-        result_due = accept_history_q[k];
+        result_due = result_history_q[k];
+        result_due_framing = framing_history_q[k];
         result_due_tag = tag_history_q[k];
       end
     end
@@ -109,30 +195,59 @@ module atc_lkp_chk
   a_ready_in_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !lookup_ready);
 
-  // Accepted requests go to the arbiter in the same cycle
+  // Each beat issues its op in the same cycle, and a beat that ends in FRAMING issues none
   a_search_request :
-  assert property (search_req_valid == accept);
+  assert property (search_req_valid == op_due);
+
+  a_search_op :
+  assert property (search_req_valid |-> search_req_op == op_due_code);
 
   a_search_word :
-  assert property (accept |-> search_req_word == {1'b0, lookup_table, lookup_key});
+  assert property (search_req_valid |-> search_req_word == {
+    (search_req_op == TCAM_SEARCH_WIDE) ? WORD_TAIL : WORD_HEAD, lookup_table, lookup_key
+  });
 
-  // Responses arrive L+2 cycles after acceptance
+  // SEARCH_WIDE only for a held first half of the same table and tag on an enabled wide table
+  a_wide_held :
+  assert property (search_req_valid && (search_req_op == TCAM_SEARCH_WIDE) |->
+                   accept && !lookup_more && same_request && table_wide);
+
+  // Among lookup ops, SEARCH_WIDE follows its own request's LOAD_KEY
+  a_wide_after_load :
+  assert property (search_req_valid && (search_req_op == TCAM_SEARCH_WIDE) |->
+                   (last_op_q == TCAM_LOAD_KEY) && (last_table_q == lookup_table) &&
+                   (last_tag_q == lookup_tag));
+
+  a_wide_count :
+  assert property (event_strobe[EV_WIDE_SEARCHES] == wide_issued_q);
+
+  // Responses arrive L+2 cycles after the op
   a_response_time :
   assert property (search_rsp_valid == response_due);
 
   a_action_read :
   assert property (action_rd_valid |-> search_rsp_valid);
 
-  // One result L+4 cycles after each acceptance and none otherwise
+  // One result L+4 cycles after each beat that ends a request and none otherwise
   a_result_time :
   assert property (result_valid == result_due);
 
   a_result_tag :
   assert property (result_valid |-> result_tag == result_due_tag);
 
+  // FRAMING exactly for the framing cases, counted with the result
+  a_framing :
+  assert property (result_valid |-> (result_status == ST_FRAMING) == result_due_framing);
+
+  a_search_count :
+  assert property (event_strobe[EV_SEARCHES] == result_valid);
+
+  a_framing_count :
+  assert property (event_strobe[EV_FRAMING] == (result_valid && (result_status == ST_FRAMING)));
+
   // Result fields agree with the status
   a_status_legal :
-  assert property (result_valid |-> result_status <= ST_FAIL_CLOSED);
+  assert property (result_valid |-> result_status <= ST_FRAMING);
 
   a_hit_ok :
   assert property (result_valid && result_hit |-> result_status == ST_OK);

@@ -4,34 +4,105 @@ module tb_atc_lkp;
   import atc_pkg::*;
 
   localparam int SLOT_W = $clog2(SLOT_COUNT);
-  localparam int WATCHDOG_CYCLES = 200000;
+  localparam int WATCHDOG_CYCLES = 400000;
   localparam int PHASE_COUNT = 3;
+  localparam int STATUS_COUNT = 7;
+
+  // Results of the reference model
+  localparam int RESULT_NARROW = 0;
+  localparam int RESULT_WIDE = 1;
+  localparam int RESULT_FRAMING = 2;
+
+  // Request shapes of the stimulus
+  localparam int SHAPE_NARROW = 0;
+  localparam int SHAPE_PAIR = 1;
+  localparam int SHAPE_LONE_FIRST = 2;
+  localparam int SHAPE_LONE_SECOND = 3;
+  localparam int SHAPE_TAG_MISMATCH = 4;
+  localparam int SHAPE_TABLE_MISMATCH = 5;
+  localparam int SHAPE_NARROW_PAIR = 6;
+  localparam int SHAPE_COUNT = 7;
+
+  // Device response kinds forced by the directed cases
+  localparam int FORCE_NONE = 0;
+  localparam int FORCE_CLEAN = 1;
+  localparam int FORCE_MISSING = 2;
+  localparam int FORCE_PARITY = 3;
+
+  // Cases the reference model saw
+  typedef enum int {
+    CASE_NARROW,
+    CASE_GOOD_PAIR,
+    CASE_WIDE_HIT,
+    CASE_TWO_FIRST,
+    CASE_LONE_SECOND,
+    CASE_TAG_MISMATCH,
+    CASE_TABLE_MISMATCH,
+    CASE_NOT_WIDE_PAIR,
+    CASE_DISABLED_PAIR,
+    CASE_BACK_TO_BACK,
+    CASE_READY_LOW_BETWEEN,
+    CASE_GAP_BETWEEN,
+    CASE_FIRST_PARITY,
+    CASE_SECOND_PARITY,
+    CASE_LOAD_MISSING,
+    CASE_LOAD_PARITY,
+    CASE_WIDE_MISSING,
+    CASE_WIDE_PARITY,
+    CASE_OVERRIDE_CHANGED,
+    CASE_ENABLE_CHANGED,
+    CASE_RESET_HELD,
+    CASE_COUNT
+  } case_e;
+
+  typedef struct {
+    bit                   more;
+    logic [KEY_WIDTH-1:0] key;
+    logic [TABLE_W-1:0]   table_id;
+    logic                 parity;
+    logic [TAG_W-1:0]     tag;
+    int                   gap;
+  } beat_t;
+
+  // Lookup op on the bus and the response the arbiter side gave it
+  typedef struct {
+    int                accept_cycle;
+    atc_tcam_op_e      op;
+    bit                rsp_driven;
+    bit                rsp_hit;
+    bit                rsp_missing;
+    bit                rsp_parity_error;
+    logic [SLOT_W-1:0] rsp_index;
+    bit                uncorrectable;
+  } bus_op_t;
 
   typedef struct {
     int                 accept_cycle;
+    int                 kind;
     logic [TAG_W-1:0]   tag;
     logic [TABLE_W-1:0] table_id;
     bit                 parity_error;
     bit                 no_table;
     bit                 fail_closed;
     bit                 flush;
-    bit                 rsp_driven;
-    bit                 rsp_hit;
-    bit                 rsp_missing;
-    bit                 rsp_parity_error;
-    logic [SLOT_W-1:0]  rsp_index;
-    bit                 uncorrectable;
-  } lookup_t;
+    int                 op_id;
+    int                 load_id;
+  } result_t;
 
   typedef struct {
-    atc_fault_code_e  code;
-    logic [TAG_W-1:0] tag;
+    atc_fault_code_e     code;
+    logic [TAG_W-1:0]    tag;
+    logic [REGION_W-1:0] region;
+    logic                region_valid;
+    logic [11:0]         slot;
+    logic [1:0]          device_flags;
   } record_t;
 
   logic                 clk;
   logic                 rst_n;
   logic                 lookup_valid;
   logic                 lookup_ready;
+  logic                 lookup_more;
   logic [KEY_WIDTH-1:0] lookup_key;
   logic [  TABLE_W-1:0] lookup_table;
   logic                 lookup_parity;
@@ -55,6 +126,7 @@ module tb_atc_lkp;
       .rst_n        (rst_n),
       .lookup_valid (lookup_valid),
       .lookup_ready (lookup_ready),
+      .lookup_more  (lookup_more),
       .lookup_key   (lookup_key),
       .lookup_table (lookup_table),
       .lookup_parity(lookup_parity),
@@ -73,36 +145,63 @@ module tb_atc_lkp;
       .fault        (fault)
   );
 
-  int                   cycle;
-  int                   checks;
-  int                   failures;
-  int                   latency;
-  int                   phase_latency         [PHASE_COUNT] = '{2, 7, 12};
-  int                   slot_counter;
-  int                   next_tag;
+  int                         cycle;
+  int                         checks;
+  int                         failures;
+  int                         latency;
+  int                         phase_latency         [ PHASE_COUNT] = '{2, 7, 12};
+  int                         slot_counter;
+  int                         next_tag;
 
   // Traffic mix, percentages
-  int                   request_percent;
-  int                   bad_parity_percent;
-  int                   override_percent;
-  int                   missing_percent;
-  int                   device_parity_percent;
-  int                   hit_percent;
-  int                   ecc_percent;
-  int                   ready_percent;
+  int                         request_percent;
+  int                         bad_parity_percent;
+  int                         override_percent;
+  int                         missing_percent;
+  int                         device_parity_percent;
+  int                         hit_percent;
+  int                         ecc_percent;
+  int                         ready_percent;
+  int                         gap_percent;
+  int                         enable_flip_percent;
+  int                         shape_weight          [ SHAPE_COUNT];
 
-  lookup_t              in_flight             [          $];
-  record_t              record_expect         [          $];
-  int                   records_expected;
-  int                   records_received;
-  int                   records_dropped;
-  int                   status_count          [          6];
-  int                   results;
+  // Directed overrides of the environment
+  logic    [REGION_COUNT-1:0] force_fail_closed;
+  logic    [REGION_COUNT-1:0] force_flush;
+  int                         force_load;
+  int                         force_wide;
+  bit                         force_hit;
+
+  // Stimulus and reference model
+  beat_t                      beats                 [           $];
+  bus_op_t                    bus_ops               [int];
+  int                         op_order              [           $];
+  int                         next_op_id;
+  result_t                    in_flight             [           $];
+  record_t                    record_expect         [           $];
+  bit                         held;
+  beat_t                      held_beat;
+  bit                         held_parity_error;
+  int                         held_load_id;
+  int                         held_cycle;
+  bit                         held_fail_closed;
+  bit                         held_flush;
+  bit                         held_enable;
+  int                         ready_low_cycle;
+  bit                         wide_issued_q;
+
+  int                         records_expected;
+  int                         records_received;
+  int                         records_dropped;
+  int                         status_count          [STATUS_COUNT];
+  int                         case_count            [  CASE_COUNT];
+  int                         results;
 
   // Action bank model
-  bit                   bank_read_q;
-  logic    [SLOT_W-1:0] bank_slot_q;
-  bit                   bank_uncorrectable_q;
+  bit                         bank_read_q;
+  logic    [      SLOT_W-1:0] bank_slot_q;
+  bit                         bank_uncorrectable_q;
 
   function automatic logic [ACTION_W-1:0] bank_action(logic [SLOT_W-1:0] slot);
     return {8'hA5, 12'(slot), 12'(~slot)};
@@ -110,6 +209,16 @@ module tb_atc_lkp;
 
   function automatic bit chance(int percent);
     return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic logic [KEY_WIDTH-1:0] random_key();
+    logic [159:0] bits;
+    bits = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    return bits[KEY_WIDTH-1:0];
+  endfunction
+
+  function automatic bit table_is_wide(logic [TABLE_W-1:0] table_id);
+    return region.cfg[table_id].enable && region.cfg[table_id].acl && region.cfg[table_id].wide;
   endfunction
 
   task automatic check(bit condition, string message);
@@ -125,30 +234,157 @@ module tb_atc_lkp;
     forever #5 clk = ~clk;
   end
 
-  // Region setup for a phase
+  // Region setup for a phase: region 5 disabled, region 6 ACL_WIDE, region 7 narrow ACL, the
+  // rest random
   task automatic configure_regions();
     atc_region_cfg_t [REGION_COUNT-1:0] cfg;
     cfg = '0;
     for (int r = 0; r < REGION_COUNT; r++) begin
       cfg[r].enable = (r != 5) && chance(85);
       cfg[r].acl = 1'($urandom());
-      cfg[r].key_width = 8'd32;
+      cfg[r].wide = cfg[r].acl && chance(50);
+      cfg[r].key_width = 9'd32;
       cfg[r].default_action = $urandom();
       cfg[r].fail_action = $urandom();
     end
+    cfg[5].acl = 1'b1;
+    cfg[5].wide = 1'b1;
+    cfg[6].enable = 1'b1;
+    cfg[6].acl = 1'b1;
+    cfg[6].wide = 1'b1;
+    cfg[7].enable = 1'b1;
+    cfg[7].acl = 1'b1;
+    cfg[7].wide = 1'b0;
     region.cfg = cfg;
     region.global_fail_action = $urandom();
   endtask
 
+  // Stimulus: queue the beats of one request
+  function automatic beat_t make_beat(bit more, logic [TABLE_W-1:0] table_id, logic [TAG_W-1:0] tag,
+                                      bit bad_parity, int gap);
+    beat_t beat;
+    beat.more = more;
+    beat.key = random_key();
+    beat.table_id = table_id;
+    beat.tag = tag;
+    beat.parity = ^{beat.key, table_id} ^ bad_parity;
+    beat.gap = gap;
+    return beat;
+  endfunction
+
+  function automatic logic [TABLE_W-1:0] pick_wide_table();
+    logic [TABLE_W-1:0] candidates[$];
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      if (region.cfg[r].acl && region.cfg[r].wide && (r != 5 || chance(10))) begin
+        candidates.push_back(TABLE_W'(r));
+      end
+    end
+    return (candidates.size() == 0) ? TABLE_W'(6) : candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  function automatic logic [TABLE_W-1:0] pick_narrow_table();
+    logic [TABLE_W-1:0] candidates[$];
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      if (!table_is_wide(TABLE_W'(r))) begin
+        candidates.push_back(TABLE_W'(r));
+      end
+    end
+    return (candidates.size() == 0) ? TABLE_W'(7) : candidates[$urandom_range(candidates.size()-1)];
+  endfunction
+
+  function automatic int random_gap();
+    return chance(gap_percent) ? 1 + $urandom_range(4) : 0;
+  endfunction
+
+  task automatic queue_request(int shape, logic [TABLE_W-1:0] table_id, logic [TAG_W-1:0] tag);
+    logic [TABLE_W-1:0] other_table;
+    other_table = table_id ^ TABLE_W'(1 + $urandom_range(REGION_COUNT - 2));
+    case (shape)
+      SHAPE_NARROW, SHAPE_LONE_SECOND: begin
+        beats.push_back(make_beat(1'b0, table_id, tag, chance(bad_parity_percent), random_gap()));
+      end
+      SHAPE_LONE_FIRST: begin
+        beats.push_back(make_beat(1'b1, table_id, tag, chance(bad_parity_percent), random_gap()));
+      end
+      SHAPE_TAG_MISMATCH: begin
+        beats.push_back(make_beat(1'b1, table_id, tag, chance(bad_parity_percent), random_gap()));
+        beats.push_back(make_beat(
+                        1'b0,
+                        table_id,
+                        tag ^ TAG_W'(1 << $urandom_range(
+                            TAG_W - 1
+                        )),
+                        chance(
+                            bad_parity_percent
+                        ),
+                        random_gap()
+                        ));
+      end
+      SHAPE_TABLE_MISMATCH: begin
+        beats.push_back(make_beat(1'b1, table_id, tag, chance(bad_parity_percent), random_gap()));
+        beats.push_back(make_beat(1'b0, other_table, tag, chance(bad_parity_percent), random_gap()
+                        ));
+      end
+      default: begin
+        beats.push_back(make_beat(1'b1, table_id, tag, chance(bad_parity_percent), random_gap()));
+        beats.push_back(make_beat(1'b0, table_id, tag, chance(bad_parity_percent), random_gap()));
+      end
+    endcase
+  endtask
+
+  task automatic generate_request();
+    int total;
+    int roll;
+    int shape;
+    logic [TAG_W-1:0] tag;
+    total = 0;
+    foreach (shape_weight[i]) total += shape_weight[i];
+    if (total == 0) begin
+      return;
+    end
+    roll  = $urandom_range(total - 1);
+    shape = 0;
+    while (roll >= shape_weight[shape]) begin
+      roll -= shape_weight[shape];
+      shape++;
+    end
+    tag = TAG_W'(next_tag);
+    next_tag++;
+    case (shape)
+      SHAPE_NARROW: queue_request(shape, TABLE_W'($urandom()), tag);
+      SHAPE_NARROW_PAIR: queue_request(shape, pick_narrow_table(), tag);
+      default: queue_request(shape, chance(85) ? pick_wide_table() : TABLE_W'($urandom()), tag);
+    endcase
+  endtask
+
   // Reference result selection
   task automatic expected_result(
-      input lookup_t lookup, output bit hit, output logic [SLOT_W-1:0] slot,
-      output logic [ACTION_W-1:0] action_value, output atc_status_e status);
+      input result_t lookup, output bit hit, output logic [SLOT_W-1:0] slot,
+      output logic [ACTION_W-1:0] action_value, output atc_status_e status, output bit missing,
+      output bit device_parity);
     atc_region_cfg_t cfg;
-    cfg  = region.cfg[lookup.table_id];
-    hit  = 1'b0;
+    bus_op_t         op;
+    bit              rsp_hit;
+    cfg = region.cfg[lookup.table_id];
+    hit = 1'b0;
     slot = '0;
-    if (lookup.no_table) begin
+    missing = 1'b0;
+    device_parity = 1'b0;
+    rsp_hit = 1'b0;
+    if (lookup.op_id >= 0) begin
+      op = bus_ops[lookup.op_id];
+      missing = op.rsp_missing;
+      device_parity = op.rsp_parity_error;
+      rsp_hit = op.rsp_hit;
+    end
+    if (lookup.load_id >= 0) begin
+      missing = missing || bus_ops[lookup.load_id].rsp_missing;
+      device_parity = device_parity || bus_ops[lookup.load_id].rsp_parity_error;
+    end
+    if (lookup.kind == RESULT_FRAMING) begin
+      action_value = lookup.no_table ? region.global_fail_action : cfg.fail_action;
+      status = ST_FRAMING;
+    end else if (lookup.no_table) begin
       action_value = region.global_fail_action;
       status = ST_NO_TABLE;
     end else if (lookup.parity_error) begin
@@ -157,24 +393,183 @@ module tb_atc_lkp;
     end else if (lookup.fail_closed) begin
       action_value = cfg.fail_action;
       status = ST_FAIL_CLOSED;
-    end else if (lookup.rsp_missing || lookup.rsp_parity_error) begin
+    end else if (missing || device_parity) begin
       action_value = cfg.fail_action;
       status = ST_DEVICE_ERROR;
     end else if (lookup.flush) begin
       action_value = cfg.default_action;
       status = ST_OK;
-    end else if (lookup.rsp_hit && lookup.uncorrectable) begin
+    end else if (rsp_hit && op.uncorrectable) begin
       action_value = cfg.fail_action;
       status = ST_ECC;
-    end else if (lookup.rsp_hit) begin
+    end else if (rsp_hit) begin
       hit = 1'b1;
-      slot = lookup.rsp_index;
-      action_value = bank_action(lookup.rsp_index);
+      slot = op.rsp_index;
+      action_value = bank_action(op.rsp_index);
       status = ST_OK;
     end else begin
       action_value = cfg.default_action;
       status = ST_OK;
     end
+  endtask
+
+  // Does the result of this lookup read the action bank at its response
+  function automatic bit uses_action(result_t lookup);
+    bus_op_t op;
+    bit      load_error;
+    op = bus_ops[lookup.op_id];
+    load_error = (lookup.load_id >= 0) &&
+        (bus_ops[lookup.load_id].rsp_missing || bus_ops[lookup.load_id].rsp_parity_error);
+    return op.rsp_hit && !op.rsp_missing && !op.rsp_parity_error && !load_error &&
+        !lookup.no_table && !lookup.parity_error && !lookup.fail_closed && !lookup.flush;
+  endfunction
+
+  // Reference pairing of an accepted beat
+  task automatic accept_beat();
+    atc_region_cfg_t              cfg;
+    bit                           parity_error;
+    bit                           wide_table;
+    bit                           expect_valid;
+    atc_tcam_op_e                 expect_op;
+    logic            [WORD_W-1:0] expect_word;
+    bit                           make_result;
+    result_t                      lookup;
+    bus_op_t                      op;
+
+    cfg = region.cfg[lookup_table];
+    parity_error = ^{lookup_key, lookup_table, lookup_parity};
+    wide_table = cfg.enable && cfg.acl && cfg.wide;
+    expect_valid = 1'b1;
+    expect_op = TCAM_SEARCH;
+    expect_word = {WORD_HEAD, lookup_table, lookup_key};
+    make_result = 1'b1;
+
+    lookup.accept_cycle = cycle;
+    lookup.kind = RESULT_NARROW;
+    lookup.tag = lookup_tag;
+    lookup.table_id = lookup_table;
+    lookup.parity_error = parity_error;
+    lookup.no_table = !cfg.enable;
+    lookup.fail_closed = region.fail_closed[lookup_table] || override.repair[lookup_table];
+    lookup.flush = override.flush[lookup_table];
+    lookup.op_id = -1;
+    lookup.load_id = -1;
+
+    if (lookup_more) begin
+      // First half: LOAD_KEY, and a held beat ends alone
+      expect_op   = TCAM_LOAD_KEY;
+      make_result = held;
+      if (held) begin
+        lookup.kind = RESULT_FRAMING;
+        lookup.tag = held_beat.tag;
+        lookup.table_id = held_beat.table_id;
+        lookup.no_table = !region.cfg[held_beat.table_id].enable;
+        case_count[CASE_TWO_FIRST]++;
+      end
+      held = 1'b1;
+      held_beat.tag = lookup_tag;
+      held_beat.table_id = lookup_table;
+      held_parity_error = parity_error;
+      held_load_id = next_op_id;
+      held_cycle = cycle;
+      held_fail_closed = lookup.fail_closed;
+      held_flush = override.flush[lookup_table];
+      held_enable = cfg.enable;
+    end else if (held) begin
+      // Second half completes the pair
+      held = 1'b0;
+      if ((lookup_table == held_beat.table_id) && (lookup_tag == held_beat.tag) && wide_table) begin
+        expect_op = TCAM_SEARCH_WIDE;
+        expect_word = {WORD_TAIL, lookup_table, lookup_key};
+        lookup.kind = RESULT_WIDE;
+        lookup.parity_error = parity_error || held_parity_error;
+        lookup.load_id = held_load_id;
+        case_count[CASE_GOOD_PAIR]++;
+        case_count[CASE_FIRST_PARITY] += held_parity_error;
+        case_count[CASE_SECOND_PARITY] += parity_error;
+        if (cycle == held_cycle + 1) begin
+          case_count[CASE_BACK_TO_BACK]++;
+        end else if (ready_low_cycle > held_cycle) begin
+          case_count[CASE_READY_LOW_BETWEEN]++;
+        end else begin
+          case_count[CASE_GAP_BETWEEN]++;
+        end
+        if ((lookup.fail_closed != held_fail_closed) || (lookup.flush != held_flush)) begin
+          case_count[CASE_OVERRIDE_CHANGED]++;
+        end
+        if (!held_enable) begin
+          case_count[CASE_ENABLE_CHANGED]++;
+        end
+      end else begin
+        expect_valid = 1'b0;
+        lookup.kind  = RESULT_FRAMING;
+        if (lookup_tag != held_beat.tag) begin
+          case_count[CASE_TAG_MISMATCH]++;
+        end else if (lookup_table != held_beat.table_id) begin
+          case_count[CASE_TABLE_MISMATCH]++;
+        end else if (!cfg.enable) begin
+          case_count[CASE_DISABLED_PAIR]++;
+          if (held_enable) begin
+            case_count[CASE_ENABLE_CHANGED]++;
+          end
+        end else begin
+          case_count[CASE_NOT_WIDE_PAIR]++;
+        end
+      end
+    end else if (wide_table) begin
+      // Lone second half of a wide table
+      expect_valid = 1'b0;
+      lookup.kind  = RESULT_FRAMING;
+      case_count[CASE_LONE_SECOND]++;
+    end else begin
+      case_count[CASE_NARROW]++;
+    end
+
+    check(search.req_valid == expect_valid, $sformatf(
+          "search request %0b, expected %0b", search.req_valid, expect_valid));
+    if (expect_valid && search.req_valid) begin
+      check(search.req_op == expect_op, $sformatf(
+            "search op %0d, expected %0d", search.req_op, expect_op));
+      check(search.req_word == expect_word, "search word wrong");
+    end
+    if (expect_valid) begin
+      op.accept_cycle = cycle;
+      op.op = expect_op;
+      op.rsp_driven = 1'b0;
+      op.rsp_hit = 1'b0;
+      op.rsp_missing = 1'b0;
+      op.rsp_parity_error = 1'b0;
+      op.rsp_index = '0;
+      op.uncorrectable = 1'b0;
+      bus_ops[next_op_id] = op;
+      op_order.push_back(next_op_id);
+      if (expect_op != TCAM_LOAD_KEY) begin
+        lookup.op_id = next_op_id;
+      end
+      next_op_id++;
+    end
+    wide_issued_q = expect_valid && (expect_op == TCAM_SEARCH_WIDE);
+    if (make_result) begin
+      in_flight.push_back(lookup);
+    end
+  endtask
+
+  // Forget what a reset cancels
+  task automatic forget_in_flight();
+    if (held) begin
+      case_count[CASE_RESET_HELD]++;
+    end
+    held = 1'b0;
+    in_flight.delete();
+    op_order.delete();
+    bus_ops.delete();
+    record_expect.delete();
+    records_expected = 0;
+    records_received = 0;
+    records_dropped = 0;
+    bank_read_q = 1'b0;
+    slot_counter = 0;
+    wide_issued_q = 1'b0;
   endtask
 
   // Sample before each clock edge
@@ -185,77 +580,99 @@ module tb_atc_lkp;
 
     if (!rst_n) begin
       check(lookup_ready !== 1'b1, "lookup_ready during reset");
-      in_flight.delete();
-      record_expect.delete();
-      records_expected = 0;
-      records_received = 0;
-      records_dropped = 0;
-      bank_read_q = 1'b0;
-      slot_counter = 0;
+      forget_in_flight();
     end else begin
+      bit wide_issued_before;
+
       // Ready rule
       check(lookup_ready == (init.all_done && search.slot_open), "lookup_ready rule broken");
-
-      // Accepted request goes to the arbiter as it is
-      check(search.req_valid == (lookup_valid && lookup_ready), "search request not in step");
-      if (lookup_valid && lookup_ready) begin
-        lookup_t lookup;
-        check(search.req_word == {1'b0, lookup_table, lookup_key}, "search word wrong");
-        lookup.accept_cycle = cycle;
-        lookup.tag = lookup_tag;
-        lookup.table_id = lookup_table;
-        lookup.parity_error = ^{lookup_key, lookup_table, lookup_parity};
-        lookup.no_table = !region.cfg[lookup_table].enable;
-        lookup.fail_closed = region.fail_closed[lookup_table] || override.repair[lookup_table];
-        lookup.flush = override.flush[lookup_table];
-        lookup.rsp_driven = 1'b0;
-        lookup.uncorrectable = 1'b0;
-        in_flight.push_back(lookup);
+      if (!lookup_ready) begin
+        ready_low_cycle = cycle;
       end
+
+      // Pairing and bus op of an accepted beat
+      wide_issued_before = wide_issued_q;
+      wide_issued_q = 1'b0;
+      if (lookup_valid && lookup_ready) begin
+        accept_beat();
+        void'(beats.pop_front());
+      end else begin
+        check(search.req_valid == 1'b0, "search request without a beat");
+      end
+
+      // SEARCH_WIDE counted in the cycle it is on the bus
+      check(fault.event_strobe[EV_WIDE_SEARCHES] == wide_issued_before, $sformatf(
+            "EV_WIDE_SEARCHES %0b, expected %0b",
+            fault.event_strobe[EV_WIDE_SEARCHES],
+            wide_issued_before
+            ));
 
       // Action read at the response cycle, only for a hit whose result takes its action
       bank_read_q = 1'b0;
-      foreach (in_flight[i]) begin
-        if (in_flight[i].accept_cycle + latency + 2 == cycle) begin
-          bit uses_action;
-          uses_action = in_flight[i].rsp_hit && !in_flight[i].rsp_missing &&
-              !in_flight[i].rsp_parity_error && !in_flight[i].no_table &&
-              !in_flight[i].parity_error && !in_flight[i].fail_closed && !in_flight[i].flush;
-          check(in_flight[i].rsp_driven, "response not driven");
-          check(action.rd_valid == uses_action, $sformatf(
-                "action read %0b for hit %0b, result using it %0b", action.rd_valid,
-                in_flight[i].rsp_hit, uses_action));
-          if (action.rd_valid) begin
-            check(action.rd_slot == in_flight[i].rsp_index, "action read at the wrong slot");
-            in_flight[i].uncorrectable = chance(ecc_percent);
-            bank_read_q = 1'b1;
-            bank_slot_q = action.rd_slot;
-            bank_uncorrectable_q = in_flight[i].uncorrectable;
+      if (op_order.size() != 0 && bus_ops[op_order[0]].accept_cycle + latency + 2 == cycle) begin
+        int      op_id;
+        bus_op_t op;
+        bit      wanted;
+        op_id  = op_order.pop_front();
+        op     = bus_ops[op_id];
+        wanted = 1'b0;
+        check(op.rsp_driven, "response not driven");
+        foreach (in_flight[i]) begin
+          if (in_flight[i].op_id == op_id) begin
+            wanted = uses_action(in_flight[i]);
           end
         end
+        check(action.rd_valid == wanted, $sformatf(
+              "action read %0b for op %0d hit %0b, result using it %0b",
+              action.rd_valid,
+              op.op,
+              op.rsp_hit,
+              wanted
+              ));
+        if (action.rd_valid) begin
+          check(action.rd_slot == op.rsp_index, "action read at the wrong slot");
+          op.uncorrectable = chance(ecc_percent);
+          bus_ops[op_id] = op;
+          bank_read_q = 1'b1;
+          bank_slot_q = action.rd_slot;
+          bank_uncorrectable_q = op.uncorrectable;
+        end
+      end else begin
+        check(action.rd_valid == 1'b0, "action read without a response");
       end
 
-      // Result in cycle L+4, nothing otherwise
+      // Result in cycle L+4 after its beat, nothing otherwise
       if (in_flight.size() != 0 && in_flight[0].accept_cycle + latency + 4 == cycle) begin
-        lookup_t                    lookup;
+        result_t                    lookup;
         bit                         hit;
         logic        [  SLOT_W-1:0] slot;
         logic        [ACTION_W-1:0] action_value;
         atc_status_e                status;
+        bit                         missing;
+        bit                         device_parity;
         lookup = in_flight.pop_front();
-        expected_result(lookup, hit, slot, action_value, status);
+        expected_result(lookup, hit, slot, action_value, status, missing, device_parity);
         check(result_valid == 1'b1, $sformatf(
-              "no result for the lookup of cycle %0d", lookup.accept_cycle));
-        check(result_tag == lookup.tag, "result tag");
-        check(result_status == status, $sformatf("status %0d, expected %0d", result_status, status
-              ));
+              "no result for the beat of cycle %0d", lookup.accept_cycle));
+        check(result_tag == lookup.tag, $sformatf(
+              "result tag %0d, expected %0d", result_tag, lookup.tag));
+        check(result_status == status, $sformatf(
+              "status %0d, expected %0d (kind %0d)", result_status, status, lookup.kind));
         check(result_hit == hit, "result hit");
         check(result_slot == slot, "result slot");
         check(result_action == action_value, $sformatf(
               "action %08h, expected %08h", result_action, action_value));
         status_count[status]++;
         results++;
-
+        if (lookup.kind == RESULT_WIDE) begin
+          case_count[CASE_WIDE_HIT] += hit;
+          if (lookup.load_id >= 0) begin
+            case_count[CASE_LOAD_MISSING] += bus_ops[lookup.load_id].rsp_missing;
+            case_count[CASE_LOAD_PARITY] += bus_ops[lookup.load_id].rsp_parity_error;
+          end
+          case_count[CASE_WIDE_MISSING] += bus_ops[lookup.op_id].rsp_missing;
+          case_count[CASE_WIDE_PARITY] += bus_ops[lookup.op_id].rsp_parity_error;
+        end
         // Counters and region status
         check(fault.event_strobe[EV_SEARCHES] == 1'b1, "EV_SEARCHES not strobed");
         check(fault.event_strobe[EV_NO_TABLE] == (status == ST_NO_TABLE), "EV_NO_TABLE");
@@ -265,19 +682,38 @@ module tb_atc_lkp;
         check(fault.event_strobe[EV_SEARCH_DEVICE_ERROR] == (status == ST_DEVICE_ERROR),
               "EV_SEARCH_DEVICE_ERROR");
         check(fault.event_strobe[EV_ACTION_ECC] == (status == ST_ECC), "EV_ACTION_ECC");
+        check(fault.event_strobe[EV_FRAMING] == (status == ST_FRAMING), "EV_FRAMING");
         check(fault.degrade == ((status == ST_ECC) ? REGION_COUNT'(1) << lookup.table_id : '0),
               "degrade pulse");
-        if (status == ST_KEY_PARITY || status == ST_DEVICE_ERROR || status == ST_ECC) begin
+        if (status == ST_KEY_PARITY || status == ST_DEVICE_ERROR || status == ST_ECC ||
+            status == ST_FRAMING) begin
           record_t record;
-          record.code = (status == ST_KEY_PARITY) ? FLT_KEY_PARITY :
-              (status == ST_DEVICE_ERROR) ? FLT_SEARCH_DEVICE_ERROR : FLT_ECC_ACTION;
+          case (status)
+            ST_KEY_PARITY: record.code = FLT_KEY_PARITY;
+            ST_DEVICE_ERROR: record.code = FLT_SEARCH_DEVICE_ERROR;
+            ST_ECC: record.code = FLT_ECC_ACTION;
+            default: record.code = FLT_FRAMING;
+          endcase
           record.tag = lookup.tag;
+          record.region = lookup.table_id;
+          record.region_valid = !lookup.no_table;
+          record.slot = (status == ST_ECC) ? 12'(bus_ops[lookup.op_id].rsp_index) : '0;
+          record.device_flags = (status == ST_DEVICE_ERROR) ? {device_parity, missing} : 2'b00;
           record_expect.push_back(record);
           records_expected++;
         end
+        if (lookup.op_id >= 0) begin
+          bus_ops.delete(lookup.op_id);
+        end
+        if (lookup.load_id >= 0) begin
+          bus_ops.delete(lookup.load_id);
+        end
       end else begin
+        logic [EVENT_COUNT-1:0] result_events;
+        result_events = fault.event_strobe;
+        result_events[EV_WIDE_SEARCHES] = 1'b0;
         check(result_valid == 1'b0, "result without a lookup");
-        check(fault.event_strobe == '0, "event strobe without a result");
+        check(result_events == '0, "event strobe without a result");
         check(fault.degrade == '0, "degrade without a result");
       end
       check(fault.fail_close == '0 && fault.recover == '0, "lookup drives fail_close or recover");
@@ -291,12 +727,14 @@ module tb_atc_lkp;
           record_t expected;
           expected = record_expect.pop_front();
           found = (expected.code == fault.rec.code) &&
-              (expected.tag == fault.rec.detail[TAG_W-1:0]);
+              (expected.tag == fault.rec.detail[TAG_W-1:0]) &&
+              (expected.region_valid == fault.rec.region_valid) &&
+              (expected.region == fault.rec.region) && (expected.slot == fault.rec.slot) &&
+              (expected.device_flags == fault.rec.detail[TAG_W+:2]);
         end
         check(found, $sformatf(
               "fault record %0h tag %0d not expected", fault.rec.code, fault.rec.detail[TAG_W-1:0]
               ));
-        check(fault.rec.region_valid == 1'b1, "record without a region");
       end
       if (fault.rec_drop) begin
         records_dropped++;
@@ -309,26 +747,38 @@ module tb_atc_lkp;
 
   // Drive inputs for the cycle just begun
   always @(negedge clk) begin
-    // Arbiter side: slot pattern and search responses
+    // Arbiter side: slot pattern and responses to lookup ops
     search.slot_open = (slot_counter != SLOT_PERIOD - 1);
     search.rsp_valid = 1'b0;
-    search.rsp_hit = 1'b0;
-    search.rsp_index = '0;
-    search.rsp_parity_error = 1'b0;
-    search.rsp_missing = 1'b0;
-    foreach (in_flight[i]) begin
-      if (in_flight[i].accept_cycle + latency + 2 == cycle) begin
-        in_flight[i].rsp_driven = 1'b1;
-        in_flight[i].rsp_missing = chance(missing_percent);
-        in_flight[i].rsp_parity_error = !in_flight[i].rsp_missing && chance(device_parity_percent);
-        in_flight[i].rsp_hit = !in_flight[i].rsp_missing && chance(hit_percent);
-        in_flight[i].rsp_index = SLOT_W'($urandom());
-        search.rsp_valid = 1'b1;
-        search.rsp_hit = in_flight[i].rsp_hit;
-        search.rsp_index = in_flight[i].rsp_index;
-        search.rsp_parity_error = in_flight[i].rsp_parity_error;
-        search.rsp_missing = in_flight[i].rsp_missing;
+    search.rsp_hit = 1'($urandom());
+    search.rsp_index = SLOT_W'($urandom());
+    search.rsp_parity_error = 1'($urandom());
+    search.rsp_missing = 1'($urandom());
+    if (op_order.size() != 0 && bus_ops[op_order[0]].accept_cycle + latency + 2 == cycle) begin
+      bus_op_t op;
+      int      forced;
+      op = bus_ops[op_order[0]];
+      forced = (op.op == TCAM_LOAD_KEY) ? force_load : (op.op == TCAM_SEARCH_WIDE) ? force_wide :
+          FORCE_NONE;
+      op.rsp_driven = 1'b1;
+      if (forced == FORCE_NONE) begin
+        op.rsp_missing = chance(missing_percent);
+        op.rsp_parity_error = !op.rsp_missing && chance(device_parity_percent);
+      end else begin
+        op.rsp_missing = (forced == FORCE_MISSING);
+        op.rsp_parity_error = (forced == FORCE_PARITY);
       end
+      op.rsp_hit   = !op.rsp_missing && (force_hit || chance(hit_percent));
+      op.rsp_index = SLOT_W'($urandom());
+      if (op.op == TCAM_SEARCH_WIDE) begin
+        op.rsp_index[0] = 1'b0;
+      end
+      bus_ops[op_order[0]] = op;
+      search.rsp_valid = 1'b1;
+      search.rsp_hit = op.rsp_hit;
+      search.rsp_index = op.rsp_index;
+      search.rsp_parity_error = op.rsp_parity_error;
+      search.rsp_missing = op.rsp_missing;
     end
 
     // Action bank, one cycle after the read
@@ -336,19 +786,41 @@ module tb_atc_lkp;
     action.rd_uncorrectable = bank_read_q ? bank_uncorrectable_q : 1'($urandom());
 
     // Overrides change every cycle
-    region.fail_closed = chance(override_percent) ? REGION_COUNT'($urandom()) : '0;
-    override.flush = chance(override_percent) ? REGION_COUNT'($urandom()) : '0;
+    region.fail_closed = (chance(override_percent) ? REGION_COUNT'($urandom()) : '0) |
+        force_fail_closed;
+    override.flush = (chance(override_percent) ? REGION_COUNT'($urandom()) : '0) | force_flush;
     override.repair = chance(override_percent) ? REGION_COUNT'($urandom()) : '0;
 
-    // Lookup requests
-    lookup_valid = chance(request_percent);
-    lookup_key = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    // Regions enabled and disabled under traffic
+    if (chance(enable_flip_percent)) begin
+      int r;
+      r = $urandom_range(REGION_COUNT - 1);
+      if (r != 5) begin
+        region.cfg[r].enable = !region.cfg[r].enable;
+      end
+    end
+
+    // Lookup beats, with gaps in valid
+    if (beats.size() == 0) begin
+      generate_request();
+    end
+    lookup_valid = 1'b0;
+    lookup_more = 1'($urandom());
+    lookup_key = random_key();
     lookup_table = TABLE_W'($urandom());
-    lookup_tag = TAG_W'(next_tag);
-    next_tag++;
-    lookup_parity = ^{lookup_key, lookup_table};
-    if (chance(bad_parity_percent)) begin
-      lookup_parity = !lookup_parity;
+    lookup_tag = TAG_W'($urandom());
+    lookup_parity = 1'($urandom());
+    if (beats.size() != 0) begin
+      if (beats[0].gap > 0) begin
+        beats[0].gap--;
+      end else begin
+        lookup_valid = chance(request_percent);
+        lookup_more = beats[0].more;
+        lookup_key = beats[0].key;
+        lookup_table = beats[0].table_id;
+        lookup_tag = beats[0].tag;
+        lookup_parity = beats[0].parity;
+      end
     end
 
     fault.rec_ready = chance(ready_percent);
@@ -358,7 +830,38 @@ module tb_atc_lkp;
     repeat (count) @(posedge clk);
   endtask
 
+  task automatic set_shapes(int narrow, int pair, int malformed);
+    shape_weight[SHAPE_NARROW] = narrow;
+    shape_weight[SHAPE_PAIR] = pair;
+    shape_weight[SHAPE_LONE_FIRST] = malformed;
+    shape_weight[SHAPE_LONE_SECOND] = malformed;
+    shape_weight[SHAPE_TAG_MISMATCH] = malformed;
+    shape_weight[SHAPE_TABLE_MISMATCH] = malformed;
+    shape_weight[SHAPE_NARROW_PAIR] = malformed;
+  endtask
+
+  task automatic quiet_errors();
+    bad_parity_percent = 0;
+    override_percent = 0;
+    missing_percent = 0;
+    device_parity_percent = 0;
+    ecc_percent = 0;
+    gap_percent = 0;
+    enable_flip_percent = 0;
+    ready_percent = 100;
+  endtask
+
+  // Stop the generator and let every beat in the queue go
+  task automatic flush_beats();
+    set_shapes(0, 0, 0);
+    request_percent = 100;
+    while (beats.size() != 0) begin
+      @(posedge clk);
+    end
+  endtask
+
   task automatic drain_and_check(string label);
+    flush_beats();
     request_percent = 0;
     ready_percent   = 100;
     run_cycles(DEVICE_LATENCY_MAX + 10);
@@ -375,27 +878,216 @@ module tb_atc_lkp;
              results, records_received, records_dropped);
   endtask
 
+  // Directed cases: queue beats in the cycle just begun and wait until the last is taken
+  task automatic send(beat_t stream[$]);
+    @(posedge clk);
+    #1;
+    foreach (stream[i]) beats.push_back(stream[i]);
+    while (beats.size() != 0) begin
+      @(posedge clk);
+    end
+    #1;
+  endtask
+
+  function automatic logic [TAG_W-1:0] new_tag();
+    next_tag++;
+    return TAG_W'(next_tag - 1);
+  endfunction
+
+  // Send a good pair whose first beat lands two cycles before the reserved cycle
+  task automatic send_pair_around_reserved(logic [TABLE_W-1:0] table_id);
+    logic [TAG_W-1:0] tag;
+    tag = new_tag();
+    @(posedge clk);
+    #1;
+    while (slot_counter != SLOT_PERIOD - 2) begin
+      @(posedge clk);
+      #1;
+    end
+    beats.push_back(make_beat(1'b1, table_id, tag, 1'b0, 0));
+    beats.push_back(make_beat(1'b0, table_id, tag, 1'b0, 0));
+    while (beats.size() != 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Send a first beat, change the environment, then send the second beat
+  task automatic send_pair_with_change(logic [TABLE_W-1:0] table_id, int change);
+    logic  [TAG_W-1:0] tag;
+    beat_t             first [$];
+    beat_t             second[$];
+    tag = new_tag();
+    first.push_back(make_beat(1'b1, table_id, tag, 1'b0, 0));
+    second.push_back(make_beat(1'b0, table_id, tag, 1'b0, 1));
+    send(first);
+    case (change)
+      0: force_fail_closed[table_id] = 1'b1;
+      1: force_flush[table_id] = 1'b1;
+      2: region.cfg[table_id].enable = 1'b0;
+      3: region.cfg[table_id].enable = 1'b1;
+      default: begin
+        force_fail_closed = '0;
+        force_flush = '0;
+      end
+    endcase
+    send(second);
+    force_fail_closed = '0;
+    force_flush = '0;
+  endtask
+
+  task automatic run_directed(string label);
+    logic  [TAG_W-1:0] tag_a;
+    logic  [TAG_W-1:0] tag_b;
+    beat_t             stream[$];
+    $display("cycle %0d: %s directed wide cases", cycle, label);
+    quiet_errors();
+    flush_beats();
+    request_percent = 100;
+    hit_percent = 100;
+    region.cfg[6].enable = 1'b1;
+    region.cfg[7].enable = 1'b1;
+
+    // Good pair back to back, and after a gap
+    tag_a = new_tag();
+    stream = {make_beat(1'b1, 3'd6, tag_a, 1'b0, 0), make_beat(1'b0, 3'd6, tag_a, 1'b0, 0)};
+    send(stream);
+    tag_a  = new_tag();
+    stream = {make_beat(1'b1, 3'd6, tag_a, 1'b0, 0), make_beat(1'b0, 3'd6, tag_a, 1'b0, 3)};
+    send(stream);
+
+    // Good pair split by the cycle with ready low
+    send_pair_around_reserved(3'd6);
+
+    // Lost second beat: A1, B1, B2
+    tag_a = new_tag();
+    tag_b = new_tag();
+    stream = {
+      make_beat(1'b1, 3'd6, tag_a, 1'b0, 0),
+      make_beat(1'b1, 3'd6, tag_b, 1'b0, 0),
+      make_beat(1'b0, 3'd6, tag_b, 1'b0, 0)
+    };
+    send(stream);
+
+    // Lost first beat, and a lone second beat on a disabled wide table
+    stream = {make_beat(1'b0, 3'd6, new_tag(), 1'b0, 0)};
+    send(stream);
+    stream = {make_beat(1'b0, 3'd5, new_tag(), 1'b0, 0)};
+    send(stream);
+
+    // First beat followed by a narrow request, which completes it as a bad pair
+    stream = {make_beat(1'b1, 3'd6, new_tag(), 1'b0, 0), make_beat(1'b0, 3'd7, new_tag(), 1'b0, 0)};
+    send(stream);
+
+    // Tag and table mismatch
+    tag_a = new_tag();
+    stream = {
+      make_beat(1'b1, 3'd6, tag_a, 1'b0, 0), make_beat(1'b0, 3'd6, tag_a ^ 16'h0100, 1'b0, 0)
+    };
+    send(stream);
+    tag_a  = new_tag();
+    stream = {make_beat(1'b1, 3'd6, tag_a, 1'b0, 0), make_beat(1'b0, 3'd7, tag_a, 1'b0, 0)};
+    send(stream);
+
+    // Narrow table and disabled table sent as a pair
+    tag_a  = new_tag();
+    stream = {make_beat(1'b1, 3'd7, tag_a, 1'b0, 0), make_beat(1'b0, 3'd7, tag_a, 1'b0, 0)};
+    send(stream);
+    tag_a  = new_tag();
+    stream = {make_beat(1'b1, 3'd5, tag_a, 1'b0, 0), make_beat(1'b0, 3'd5, tag_a, 1'b0, 0)};
+    send(stream);
+
+    // Key parity on each beat and on both
+    for (int bad = 1; bad < 4; bad++) begin
+      tag_a  = new_tag();
+      stream = {make_beat(1'b1, 3'd6, tag_a, bad[0], 0), make_beat(1'b0, 3'd6, tag_a, bad[1], 0)};
+      send(stream);
+    end
+
+    // Device errors on LOAD_KEY and SEARCH_WIDE
+    for (int kind = 0; kind < 4; kind++) begin
+      force_load = (kind == 0) ? FORCE_MISSING : (kind == 1) ? FORCE_PARITY : FORCE_CLEAN;
+      force_wide = (kind == 2) ? FORCE_MISSING : (kind == 3) ? FORCE_PARITY : FORCE_CLEAN;
+      tag_a = new_tag();
+      stream = {make_beat(1'b1, 3'd6, tag_a, 1'b0, 0), make_beat(1'b0, 3'd6, tag_a, 1'b0, 0)};
+      send(stream);
+      run_cycles(DEVICE_LATENCY_MAX + 4);
+    end
+
+    // A LOAD_KEY error of a pair ended by FRAMING stays out of the next pair
+    force_load = FORCE_MISSING;
+    force_wide = FORCE_CLEAN;
+    stream = {make_beat(1'b1, 3'd6, new_tag(), 1'b0, 0)};
+    send(stream);
+    run_cycles(DEVICE_LATENCY_MAX + 4);
+    force_load = FORCE_CLEAN;
+    tag_a = new_tag();
+    stream = {make_beat(1'b1, 3'd6, tag_a, 1'b0, 0), make_beat(1'b0, 3'd6, tag_a, 1'b0, 0)};
+    send(stream);
+    run_cycles(DEVICE_LATENCY_MAX + 4);
+    force_load = FORCE_NONE;
+    force_wide = FORCE_NONE;
+
+    // Overrides and enable sampled at the second beat
+    send_pair_with_change(3'd6, 0);
+    send_pair_with_change(3'd6, 1);
+    force_fail_closed[6] = 1'b1;
+    send_pair_with_change(3'd6, 4);
+    send_pair_with_change(3'd6, 2);
+    send_pair_with_change(3'd6, 3);
+    hit_percent = 50;
+  endtask
+
+  // Reset with a first beat held, then the second beat alone
+  task automatic reset_between_beats(logic [TABLE_W-1:0] table_id);
+    logic  [TAG_W-1:0] tag;
+    beat_t             stream[$];
+    request_percent = 100;
+    tag = new_tag();
+    stream = {make_beat(1'b1, table_id, tag, 1'b0, 0)};
+    send(stream);
+    run_cycles($urandom_range(3));
+    @(negedge clk);
+    rst_n = 1'b0;
+    region.started = 1'b0;
+    init.arb_done = 1'b0;
+    run_cycles(2);
+    @(negedge clk);
+    rst_n = 1'b1;
+    run_cycles(2);
+    region.started = 1'b1;
+    run_cycles(2);
+    init.arb_done = 1'b1;
+    stream = {make_beat(1'b0, table_id, tag, 1'b0, 0)};
+    send(stream);
+    run_cycles(DEVICE_LATENCY_MAX + 6);
+  endtask
+
   initial begin
     cycle = 0;
     checks = 0;
     failures = 0;
     next_tag = 0;
+    next_op_id = 0;
     results = 0;
+    held = 1'b0;
+    ready_low_cycle = -1;
     rst_n = 1'b0;
     request_percent = 0;
-    bad_parity_percent = 0;
-    override_percent = 0;
-    missing_percent = 0;
-    device_parity_percent = 0;
+    quiet_errors();
     hit_percent = 50;
-    ecc_percent = 0;
-    ready_percent = 100;
+    set_shapes(0, 0, 0);
+    force_fail_closed = '0;
+    force_flush = '0;
+    force_load = FORCE_NONE;
+    force_wide = FORCE_NONE;
+    force_hit = 1'b0;
     region.started = 1'b0;
     region.device_latency = LATENCY_W'(DEVICE_LATENCY_MAX);
     region.scrub_enable = 1'b0;
     region.degraded = '0;
-    override.busy_valid = 1'b0;
+    override.busy_valid = '0;
     override.busy_slot = '0;
+    override.busy_pair = '0;
     init.arb_done = 1'b0;
     init.arb_error = 1'b0;
     init.shadow_done = 1'b0;
@@ -418,6 +1110,7 @@ module tb_atc_lkp;
       configure_regions();
       $display("cycle %0d: phase %0d, latency %0d", cycle, phase, latency);
       request_percent = 100;
+      set_shapes(1, 0, 0);
       run_cycles(5);
       region.started = 1'b1;
       run_cycles(10);
@@ -428,7 +1121,7 @@ module tb_atc_lkp;
       @(negedge clk);
       init.shadow_done = 1'b1;
 
-      // Clean full-rate traffic
+      // Clean full-rate narrow traffic
       request_percent  = 100;
       run_cycles(500);
 
@@ -440,21 +1133,59 @@ module tb_atc_lkp;
       ecc_percent = 15;
       ready_percent = 50;
       request_percent = 80;
-      run_cycles(4000);
-      drain_and_check($sformatf("phase %0d", phase));
+      run_cycles(3000);
+      drain_and_check($sformatf("phase %0d narrow", phase));
+
+      // Clean full-rate wide and narrow traffic
+      quiet_errors();
+      request_percent = 100;
+      set_shapes(4, 6, 0);
+      run_cycles(1000);
+
+      // Wide, narrow and malformed traffic with every error source and gaps
+      bad_parity_percent = 8;
+      override_percent = 15;
+      missing_percent = 6;
+      device_parity_percent = 6;
+      ecc_percent = 15;
+      gap_percent = 20;
+      enable_flip_percent = 2;
+      ready_percent = 50;
+      request_percent = 85;
+      set_shapes(4, 6, 1);
+      run_cycles(5000);
+      drain_and_check($sformatf("phase %0d wide", phase));
+
+      run_directed($sformatf("phase %0d", phase));
+      drain_and_check($sformatf("phase %0d directed", phase));
+      reset_between_beats(3'd6);
+      reset_between_beats(3'd7);
+      drain_and_check($sformatf("phase %0d reset between beats", phase));
 
       // Traffic the next reset cuts
+      bad_parity_percent = 5;
+      override_percent = 10;
+      missing_percent = 5;
       request_percent = 90;
+      set_shapes(4, 6, 1);
       run_cycles(100 + $urandom_range(50));
     end
 
     drain_and_check("last phase");
     $display(
-        "statuses: ok %0d, key parity %0d, device error %0d, no table %0d, ecc %0d, fail closed %0d",
+        "statuses: ok %0d, key parity %0d, device error %0d, no table %0d, ecc %0d, fail closed %0d, framing %0d",
         status_count[ST_OK], status_count[ST_KEY_PARITY], status_count[ST_DEVICE_ERROR],
-        status_count[ST_NO_TABLE], status_count[ST_ECC], status_count[ST_FAIL_CLOSED]);
+        status_count[ST_NO_TABLE], status_count[ST_ECC], status_count[ST_FAIL_CLOSED],
+        status_count[ST_FRAMING]);
     foreach (status_count[i]) begin
       check(status_count[i] > 20, $sformatf("status %0d seen only %0d times", i, status_count[i]));
+    end
+    for (int i = 0; i < CASE_COUNT; i++) begin
+      case_e seen;
+      seen = case_e'(i);
+      $display("case %s: %0d", seen.name(), case_count[i]);
+      check(case_count[i] >= 3, $sformatf("case %s seen only %0d times", seen.name(), case_count[i]
+            ));
     end
     if (failures != 0) begin
       $fatal(1, "FAIL: %0d of %0d checks failed", failures, checks);
