@@ -221,8 +221,9 @@ module atc_arb
     issue_word_sel = WORD_SEL_DATA;
     issue_owner = '0;
     issue_table = search.req_word[SEARCH_TABLE_LSB+:TABLE_W];
-    issue_parity = ^search.req_word;
+    issue_parity = ^{search.req_op, search.req_word};
     if (search_take) begin
+      issue_op = search.req_op;
       issue_owner[OWNER_SEARCH] = 1'b1;
     end else if (shuf_take) begin
       issue_op = shuf_port.req_op;

@@ -14,8 +14,9 @@ module atc_arb_formal
     input logic clk,
     input logic rst_n,
 
-    input logic              search_req_valid,
-    input logic [WORD_W-1:0] search_req_word,
+    input logic                 search_req_valid,
+    input logic [TCAM_OP_W-1:0] search_req_op,
+    input logic [   WORD_W-1:0] search_req_word,
 
     input logic                 shuf_req_valid,
     input logic [TCAM_OP_W-1:0] shuf_req_op,
@@ -72,6 +73,7 @@ module atc_arb_formal
 
   // Drive the ports from free inputs
   assign search.req_valid = search_req_valid;
+  assign search.req_op = atc_tcam_op_e'(search_req_op);
   assign search.req_word = search_req_word;
   assign shuf_port.req_valid = shuf_req_valid;
   assign shuf_port.req_op = atc_tcam_op_e'(shuf_req_op);
@@ -160,9 +162,12 @@ module atc_arb_formal
         assume (started);
       end
 
-      // The lookup pipeline offers a search only in an open slot after start-up
+      // The lookup pipeline offers a lookup op only in an open slot after start-up, and only
+      // SEARCH, LOAD_KEY or SEARCH_WIDE
       if (search_req_valid) begin
         assume (search.slot_open && init.arb_done);
+        assume ((search_req_op == TCAM_SEARCH) || (search_req_op == TCAM_LOAD_KEY) ||
+                (search_req_op == TCAM_SEARCH_WIDE));
       end
 
       // Requesters hold an op until it is taken
@@ -185,6 +190,7 @@ module atc_arb_formal
   logic [ RSP_DELAY-1:0] scrub_due_q;
   logic [TCAM_TAG_W-1:0] issued_tag_q       [RSP_DELAY];
   logic                  search_on_bus_q;
+  logic [ TCAM_OP_W-1:0] search_op_q;
   logic [    WORD_W-1:0] search_word_q;
   logic                  shuf_on_bus_q;
   logic                  matched_q;
@@ -213,6 +219,7 @@ module atc_arb_formal
       search_on_bus_q <= search_take;
       shuf_on_bus_q <= shuf_take;
     end
+    search_op_q     <= search_req_op;
     search_word_q   <= search_req_word;
 
     // The tag is known once the op is on the bus
@@ -264,10 +271,11 @@ module atc_arb_formal
 
       if (rst_n) begin
 `ifdef PROVE_ORDER
-        // A search goes on the bus in the next cycle, never delayed by updates or scrub
+        // A lookup op goes on the bus in the next cycle with its own op, never delayed by updates
+        // or scrub
         if (search_on_bus_q) begin
           a_search_on_bus :
-          assert (tcam_cmd_valid && (tcam_cmd_op == TCAM_SEARCH) && (tcam_cmd_data == search_word_q));
+          assert (tcam_cmd_valid && (tcam_cmd_op == search_op_q) && (tcam_cmd_data == search_word_q));
         end
         a_grant_exclusive :
         assert (!(search_take && (shuf_port.req_ready || scrub_port.req_ready)));

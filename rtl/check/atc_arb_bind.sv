@@ -17,6 +17,7 @@ bind atc_arb atc_arb_chk #(
     .tcam_cmd_parity   (tcam_cmd_parity),
     .search_slot_open  (search.slot_open),
     .search_req_valid  (search.req_valid),
+    .search_req_op     (search.req_op),
     .search_req_word   (search.req_word),
     .search_rsp_valid  (search.rsp_valid),
     .search_rsp_missing(search.rsp_missing),

@@ -21,11 +21,12 @@ module atc_arb_chk
     input logic                  tcam_cmd_word_sel,
     input logic                  tcam_cmd_parity,
 
-    input logic              search_slot_open,
-    input logic              search_req_valid,
-    input logic [WORD_W-1:0] search_req_word,
-    input logic              search_rsp_valid,
-    input logic              search_rsp_missing,
+    input logic                 search_slot_open,
+    input logic                 search_req_valid,
+    input logic [TCAM_OP_W-1:0] search_req_op,
+    input logic [   WORD_W-1:0] search_req_word,
+    input logic                 search_rsp_valid,
+    input logic                 search_rsp_missing,
 
     input logic                 shuf_req_valid,
     input logic                 shuf_req_ready,
@@ -152,12 +153,18 @@ module atc_arb_chk
     end
   end
 
-  // Searches go on the bus in the next cycle, never delayed
+  // Lookup ops go on the bus in the next cycle with their own op, never delayed
   a_search_on_bus :
-  assert property (search_req_valid |=> tcam_cmd_valid && (tcam_cmd_op == TCAM_SEARCH) &&
-                   (tcam_cmd_data == $past(
+  assert property (search_req_valid |=> tcam_cmd_valid && (tcam_cmd_op == $past(
+      search_req_op
+  )) && (tcam_cmd_data == $past(
       search_req_word
   )));
+
+  // The lookup pipeline issues only SEARCH, LOAD_KEY and SEARCH_WIDE (requester rule)
+  a_search_op_legal :
+  assert property (search_req_valid |-> (search_req_op == TCAM_SEARCH) ||
+                   (search_req_op == TCAM_LOAD_KEY) || (search_req_op == TCAM_SEARCH_WIDE));
 
   // Searches arrive only in open slots after the sweep (requester rule)
   a_search_slot_open :

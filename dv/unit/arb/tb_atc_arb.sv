@@ -140,72 +140,77 @@ module tb_atc_arb
   );
 
   // Test state
-  int                       cycle;
-  int                       checks;
-  int                       failures;
-  int                       latency;
-  int                       phase_latency          [           3] = '{2, 7, 12};
-  int                       phase_fail_passes      [           3] = '{0, 2, 4};
+  int                        cycle;
+  int                        checks;
+  int                        failures;
+  int                        latency;
+  int                        phase_latency          [           3] = '{2, 7, 12};
+  int                        phase_fail_passes      [           3] = '{0, 2, 4};
 
   // Traffic mix, percentages
-  int                       search_percent;
-  int                       shuf_percent;
-  int                       scrub_percent;
-  int                       drop_percent;
-  int                       wrong_tag_percent;
-  int                       parity_percent;
-  int                       extra_percent;
-  int                       stale_extra_percent;
-  int                       ready_percent;
+  int                        search_percent;
+  int                        shuf_percent;
+  int                        scrub_percent;
+  int                        drop_percent;
+  int                        wrong_tag_percent;
+  int                        parity_percent;
+  int                        extra_percent;
+  int                        stale_extra_percent;
+  int                        ready_percent;
 
   // Device model and expectations
-  device_rsp_t              device_queue           [           $];
-  owner_rsp_t               search_expect          [           $];
-  owner_rsp_t               shuf_expect            [           $];
-  owner_rsp_t               scrub_expect           [           $];
-  record_t                  record_expect          [           $];
-  bit          [       2:0] event_expect           [int];
-  bus_op_t                  bus_expect;
+  device_rsp_t               device_queue           [           $];
+  owner_rsp_t                search_expect          [           $];
+  owner_rsp_t                shuf_expect            [           $];
+  owner_rsp_t                scrub_expect           [           $];
+  record_t                   record_expect          [           $];
+  bit           [       2:0] event_expect           [int];
+  bus_op_t                   bus_expect;
 
   // Accounting per reset
-  int                       records_expected;
-  int                       records_received;
-  int                       records_dropped;
-  int                       records_skipped;
-  int                       sweep_records_expected;
-  int                       sweep_records_received;
+  int                        records_expected;
+  int                        records_received;
+  int                        records_dropped;
+  int                        records_skipped;
+  int                        sweep_records_expected;
+  int                        sweep_records_received;
 
   // Schedule model
-  int                       slot_model;
-  int                       credit_model;
-  int                       earn_model;
-  bit                       credit_taken_model;
+  int                        slot_model;
+  int                        credit_model;
+  int                        earn_model;
+  bit                        credit_taken_model;
 
   // Sweep model
-  int                       started_cycle;
-  int                       sweep_next_index;
-  int                       sweep_passes_done;
-  int                       sweep_fail_passes;
-  int                       sweep_error_index      [SWEEP_PASSES];
-  int                       sweep_pass_errors;
-  int                       sweep_op_pass;
-  bit                       done_seen;
+  int                        started_cycle;
+  int                        sweep_next_index;
+  int                        sweep_passes_done;
+  int                        sweep_fail_passes;
+  int                        sweep_error_index      [SWEEP_PASSES];
+  int                        sweep_pass_errors;
+  int                        sweep_op_pass;
+  bit                        done_seen;
 
   // Measurements
-  int                       reserved_busy_slots;
-  int                       reserved_scrub_grants;
-  int                       shuf_wait;
-  int                       shuf_wait_max;
-  int                       pass_cycles;
-  int                       search_count;
-  int                       open_cycles;
-  int                       fault_injected;
+  int                        reserved_busy_slots;
+  int                        reserved_scrub_grants;
+  int                        shuf_wait;
+  int                        shuf_wait_max;
+  int                        pass_cycles;
+  int                        search_count;
+  int                        open_cycles;
+  int                        fault_injected;
 
   // Requesters
-  bit                       search_drive;
-  logic        [WORD_W-1:0] search_word;
-  bit                       shuf_hold;
-  bit                       scrub_hold;
+  bit                        search_drive;
+  logic         [WORD_W-1:0] search_word;
+  atc_tcam_op_e              search_op;
+  bit                        search_pairs;
+
+  // Response kinds seen on each lookup op: SEARCH, LOAD_KEY, SEARCH_WIDE
+  int                        search_op_kinds        [           3]               [4];
+  bit                        shuf_hold;
+  bit                        scrub_hold;
 
   function automatic logic [WORD_W-1:0] random_word();
     logic [159:0] bits;
@@ -226,6 +231,32 @@ module tb_atc_arb
 
   function automatic bit chance(int percent);
     return $urandom_range(99) < percent;
+  endfunction
+
+  // Lookup ops: mostly LOAD_KEY then SEARCH_WIDE as the lookup pipeline pairs them, some of
+  // every op in any order
+  function automatic atc_tcam_op_e next_search_op(atc_tcam_op_e last_op);
+    if (search_pairs) begin
+      return (last_op == TCAM_LOAD_KEY) ? TCAM_SEARCH_WIDE : TCAM_LOAD_KEY;
+    end
+    if (last_op == TCAM_LOAD_KEY && chance(80)) begin
+      return TCAM_SEARCH_WIDE;
+    end
+    case ($urandom_range(
+        9
+    ))
+      0, 1, 2, 3, 4: return TCAM_SEARCH;
+      5, 6, 7: return TCAM_LOAD_KEY;
+      default: return TCAM_SEARCH_WIDE;
+    endcase
+  endfunction
+
+  function automatic int search_op_number(logic [TCAM_OP_W-1:0] op);
+    case (op)
+      TCAM_LOAD_KEY: return 1;
+      TCAM_SEARCH_WIDE: return 2;
+      default: return 0;
+    endcase
   endfunction
 
   task automatic check(bit condition, string message);
@@ -499,6 +530,9 @@ module tb_atc_arb
           end
         end
         device_queue.push_back(rsp);
+        if (owner == OWNER_SEARCH) begin
+          search_op_kinds[search_op_number(bus_expect.op)][rsp.kind]++;
+        end
 
         // What the owner must see
         owner_rsp.due = rsp.due + 1;
@@ -597,6 +631,7 @@ module tb_atc_arb
       if (search_take) begin
         next_bus.valid = 1'b1;
         next_bus.owner = OWNER_SEARCH;
+        next_bus.op    = search_op;
         next_bus.data  = search.req_word;
       end else if (expect_shuf) begin
         next_bus.valid = 1'b1;
@@ -755,10 +790,12 @@ module tb_atc_arb
     search_drive = 1'b0;
     if (rst_n && init.arb_done && slot_model != SLOT_PERIOD - 1 && chance(search_percent)) begin
       search_drive = 1'b1;
+      search_op = next_search_op(search_op);
       search_word = random_word();
-      search_word[WORD_W-1] = 1'b0;
+      search_word[WORD_W-1] = (search_op == TCAM_SEARCH_WIDE) ? WORD_TAIL : WORD_HEAD;
     end
     search.req_valid = search_drive;
+    search.req_op    = search_op;
     search.req_word  = search_word;
 
     // Update requester holds its op until granted
@@ -875,7 +912,10 @@ module tb_atc_arb
     region.started = 1'b0;
     region.device_latency = LATENCY_W'(DEVICE_LATENCY_MAX);
     search.req_valid = 1'b0;
+    search.req_op = TCAM_SEARCH;
     search.req_word = '0;
+    search_op = TCAM_SEARCH;
+    search_pairs = 1'b0;
     shuf_dev.req_valid = 1'b0;
     scrub_dev.req_valid = 1'b0;
     fault.rec_ready = 1'b1;
@@ -942,6 +982,12 @@ module tb_atc_arb
       // Mixed bursts
       set_mix(95, 80, 50, 5, 30);
       run_cycles(3000);
+
+      // Wide lookups only, LOAD_KEY and SEARCH_WIDE in turn at full rate, with response faults
+      search_pairs = 1'b1;
+      set_mix(100, 70, 50, 6, 60);
+      run_cycles(3000);
+      search_pairs = 1'b0;
       drain_and_check($sformatf("phase %0d", phase));
 
       // Traffic again, the next phase resets under it
@@ -951,6 +997,19 @@ module tb_atc_arb
 
     drain_and_check("last phase");
     $display("fault injections %0d", fault_injected);
+    foreach (search_op_kinds[op]) begin
+      $display("lookup op %0d: normal %0d, dropped %0d, wrong tag %0d, parity %0d", op,
+               search_op_kinds[op][KIND_NORMAL], search_op_kinds[op][KIND_DROP],
+               search_op_kinds[op][KIND_WRONG_TAG], search_op_kinds[op][KIND_PARITY]);
+      foreach (search_op_kinds[op][kind]) begin
+        check(search_op_kinds[op][kind] >= 10, $sformatf(
+              "lookup op %0d saw response kind %0d only %0d times",
+              op,
+              kind,
+              search_op_kinds[op][kind]
+              ));
+      end
+    end
     $display("longest update wait %0d cycles, bound %0d", shuf_wait_max, 2 * SLOT_PERIOD - 1);
     check(shuf_wait_max == 2 * SLOT_PERIOD - 1, "the longest update wait was not reached");
     if (checks < 1000) begin
