@@ -82,6 +82,7 @@ module atc_lkp
   logic                            load_parity_error_q;
   logic                            tap_load_missing;
   logic                            tap_load_parity_error;
+
   logic        [    LATENCY_W-1:0] latency_q;
 
   logic        [CONTEXT_DEPTH-1:0] context_valid_q;

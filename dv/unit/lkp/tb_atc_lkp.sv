@@ -1139,7 +1139,7 @@ module tb_atc_lkp;
       // Clean full-rate wide and narrow traffic
       quiet_errors();
       request_percent = 100;
-      set_shapes(4, 6, 0);
+      set_shapes(3, 8, 0);
       run_cycles(1000);
 
       // Wide, narrow and malformed traffic with every error source and gaps
@@ -1152,7 +1152,7 @@ module tb_atc_lkp;
       enable_flip_percent = 2;
       ready_percent = 50;
       request_percent = 85;
-      set_shapes(4, 6, 1);
+      set_shapes(3, 8, 1);
       run_cycles(5000);
       drain_and_check($sformatf("phase %0d wide", phase));
 
