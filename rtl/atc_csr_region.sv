@@ -30,6 +30,7 @@ module atc_csr_region
   localparam int REG_SEL_W = 3;
   localparam int CFG_ENABLE = 0;
   localparam int CFG_ACL = 1;
+  localparam int CFG_WIDE = 2;
   localparam int CFG_KEY_WIDTH_LSB = 8;
   localparam int STATUS_DEGRADED = 0;
   localparam int STATUS_FAIL_CLOSED = 1;
@@ -37,6 +38,7 @@ module atc_csr_region
   localparam int STATUS_USED_LSB = 16;
   localparam logic [SIZE_W-1:0] SLOT_LIMIT = SIZE_W'(SLOT_COUNT);
   localparam logic [KEY_WIDTH_W-1:0] KEY_WIDTH_LIMIT = KEY_WIDTH_W'(KEY_WIDTH);
+  localparam logic [KEY_WIDTH_W-1:0] WIDE_KEY_LIMIT = KEY_WIDTH_W'(WIDE_KEY_WIDTH);
   localparam logic [KEY_WIDTH_W-1:0] ROUTE_KEY_LIMIT = KEY_WIDTH_W'(ROUTE_KEY_MAX);
 
   // Register selectors inside a region block
@@ -60,12 +62,16 @@ module atc_csr_region
   logic            [   REG_SEL_W-1:0]           write_sel;
   logic                                         target_enable;
   logic                                         target_acl;
+  logic                                         target_wide;
   logic            [ KEY_WIDTH_W-1:0]           target_key_width;
   logic            [      BASE_W-1:0]           target_base;
   logic            [      SIZE_W-1:0]           target_size;
   logic                                         new_enable;
   logic                                         new_acl;
+  logic                                         new_wide;
   logic            [ KEY_WIDTH_W-1:0]           new_key_width;
+  logic            [ KEY_WIDTH_W-1:0]           width_limit;
+  logic                                         wide_legal;
   logic                                         shape_changed;
   logic                                         overlap;
   logic                                         enable_legal;
@@ -87,11 +93,13 @@ module atc_csr_region
   assign write_sel = write_addr[REG_SEL_LSB+:REG_SEL_W];
   assign target_enable = region_q[write_region].enable;
   assign target_acl = region_q[write_region].acl;
+  assign target_wide = region_q[write_region].wide;
   assign target_key_width = region_q[write_region].key_width;
   assign target_base = region_q[write_region].base;
   assign target_size = region_q[write_region].size;
   assign new_enable = write_data[CFG_ENABLE];
   assign new_acl = write_data[CFG_ACL];
+  assign new_wide = write_data[CFG_WIDE];
   assign new_key_width = write_data[CFG_KEY_WIDTH_LSB+:KEY_WIDTH_W];
 
   // Compute each region end once
@@ -113,11 +121,25 @@ module atc_csr_region
     end
   end
 
+  // Pick the key width limit of the region type
+  always_comb begin
+    if (!new_acl) begin
+      width_limit = ROUTE_KEY_LIMIT;
+    end else if (new_wide) begin
+      width_limit = WIDE_KEY_LIMIT;
+    end else begin
+      width_limit = KEY_WIDTH_LIMIT;
+    end
+  end
+
+  // A wide region is ACL and holds whole aligned pairs
+  assign wide_legal = !new_wide || (new_acl && !target_base[0] && !target_size[0]);
+
   // Judge a configuration write
-  assign shape_changed = (new_acl != target_acl) || (new_key_width != target_key_width);
+  assign shape_changed = (new_acl != target_acl) || (new_wide != target_wide) ||
+      (new_key_width != target_key_width);
   assign enable_legal = (target_size != '0) && (region_end[write_region] <= {1'b0, SLOT_LIMIT}) &&
-      (new_key_width != '0) && (new_key_width <= KEY_WIDTH_LIMIT) &&
-      (new_acl || new_key_width <= ROUTE_KEY_LIMIT) && !overlap;
+      (new_key_width != '0) && (new_key_width <= width_limit) && wide_legal && !overlap;
   assign disable_legal = (used_count[write_region] == '0) &&
       !(exec_busy && exec_region == write_region);
 
@@ -145,6 +167,7 @@ module atc_csr_region
           if (cfg_apply) begin
             region_q[write_region].enable <= new_enable;
             region_q[write_region].acl <= new_acl;
+            region_q[write_region].wide <= new_wide;
             region_q[write_region].key_width <= new_key_width;
           end
         end
@@ -192,6 +215,7 @@ module atc_csr_region
         SEL_CFG: begin
           read_data[CFG_ENABLE] = read_target.enable;
           read_data[CFG_ACL] = read_target.acl;
+          read_data[CFG_WIDE] = read_target.wide;
           read_data[CFG_KEY_WIDTH_LSB+:KEY_WIDTH_W] = read_target.key_width;
         end
         SEL_BASE: read_data[BASE_W-1:0] = read_target.base;

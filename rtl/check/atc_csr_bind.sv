@@ -40,5 +40,6 @@ bind atc_csr atc_csr_chk u_atc_csr_chk (
     .record_push(u_fault.push),
     .record_pop(u_fault.pop),
     .fault_count(u_fault.count),
-    .irq_status(u_ctrl.irq_status)
+    .irq_status(u_ctrl.irq_status),
+    .region_cfg(region.cfg)
 );

@@ -33,7 +33,8 @@ module atc_csr_chk
     input logic                                          record_push,
     input logic                                          record_pop,
     input logic [$clog2(FAULT_DEPTH):0]                  fault_count,
-    input logic [                  1:0]                  irq_status
+    input logic [                  1:0]                  irq_status,
+    input atc_region_cfg_t [REGION_COUNT-1:0]            region_cfg
 );
 
   localparam logic [$clog2(FAULT_DEPTH):0] QUEUE_FULL = ($clog2(FAULT_DEPTH) + 1)'(FAULT_DEPTH);
@@ -145,6 +146,46 @@ module atc_csr_chk
     )) + $past(
         expected_events_q[i]
     ));
+  end
+
+  // Keep every enabled region legal: a range inside the device, a key width that its type
+  // allows, and a wide region only as ACL on whole aligned pairs
+  function automatic logic region_legal(atc_region_cfg_t r);
+    int limit;
+    if (!r.acl) limit = ROUTE_KEY_MAX;
+    else if (r.wide) limit = WIDE_KEY_WIDTH;
+    else limit = KEY_WIDTH;
+    return (r.size != '0) && (int'(r.base) + int'(r.size) <= SLOT_COUNT) && (r.key_width != '0) &&
+        (int'(r.key_width) <= limit) && (!r.wide || (r.acl && !r.base[0] && !r.size[0]));
+  endfunction
+
+  for (genvar r = 0; r < REGION_COUNT; r++) begin : g_region
+
+    enabled_legal :
+    assert property (@(posedge clk) disable iff (!rst_n) region_cfg[r].enable |-> region_legal(
+        region_cfg[r]
+    ));
+
+    // Change the type, width and range of a region only while it is disabled
+    shape_locked :
+    assert property (@(posedge clk) disable iff (!rst_n || (reset_history_q != 2'b11))
+        $past(region_cfg[r].enable) |-> $stable(
+        {
+          region_cfg[r].acl,
+          region_cfg[r].wide,
+          region_cfg[r].key_width,
+          region_cfg[r].base,
+          region_cfg[r].size
+        }
+    ));
+
+    for (genvar q = r + 1; q < REGION_COUNT; q++) begin : g_other
+      apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          region_cfg[r].enable && region_cfg[q].enable |->
+          (int'(region_cfg[r].base) + int'(region_cfg[r].size) <= int'(region_cfg[q].base)) ||
+          (int'(region_cfg[q].base) + int'(region_cfg[q].size) <= int'(region_cfg[r].base)));
+    end
   end
 
 endmodule

@@ -307,8 +307,74 @@ module tb_atc_csr;
     return CSR_REGION_BASE_ADDR + CSR_REGION_STRIDE * 12'(r) + offset;
   endfunction
 
-  function automatic logic [31:0] region_cfg(input bit enable, input bit acl, input int key_width);
-    return {16'h0, 8'(key_width), 6'h0, acl, enable};
+  function automatic logic [31:0] region_cfg(input bit enable, input bit acl, input int key_width,
+                                             input bit wide = 1'b0);
+    return {15'h0, 9'(key_width), 5'h0, wide, acl, enable};
+  endfunction
+
+  // Reference region registers, written from the register table and its interlock rules
+  typedef struct {
+    bit enable;
+    bit acl;
+    bit wide;
+    int key_width;
+    int base;
+    int size;
+  } region_model_t;
+
+  region_model_t region_model[REGION_COUNT];
+
+  function automatic bit model_overlaps(input int r, input int base, input int size);
+    for (int q = 0; q < REGION_COUNT; q++) begin
+      if (q != r && region_model[q].enable && base < region_model[q].base + region_model[q].size &&
+          region_model[q].base < base + size) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Expected SLVERR of a REGION_CFG write, applying it to the model when it is taken
+  function automatic bit model_cfg_write(input int r, input logic [31:0] data, input int used,
+                                         input bit busy_here);
+    bit enable;
+    bit acl;
+    bit wide;
+    int key_width;
+    int limit;
+    enable = data[0];
+    acl = data[1];
+    wide = data[2];
+    key_width = int'(data[16:8]);
+    if (region_model[r].enable) begin
+      if (acl != region_model[r].acl || wide != region_model[r].wide ||
+          key_width != region_model[r].key_width) begin
+        return 1'b1;
+      end
+      if (!enable) begin
+        if (used != 0 || busy_here) return 1'b1;
+        region_model[r].enable = 1'b0;
+      end
+      return 1'b0;
+    end
+    if (enable) begin
+      limit = !acl ? 128 : (wide ? 280 : 140);
+      if (region_model[r].size == 0 || region_model[r].base + region_model[r].size > 4096) return 1'b1;
+      if (key_width == 0 || key_width > limit) return 1'b1;
+      if (wide && !acl) return 1'b1;
+      if (wide && (region_model[r].base % 2 != 0 || region_model[r].size % 2 != 0)) return 1'b1;
+      if (model_overlaps(r, region_model[r].base, region_model[r].size)) return 1'b1;
+    end
+    region_model[r].enable = enable;
+    region_model[r].acl = acl;
+    region_model[r].wide = wide;
+    region_model[r].key_width = key_width;
+    return 1'b0;
+  endfunction
+
+  function automatic logic [31:0] model_cfg_value(input int r);
+    return region_cfg(region_model[r].enable, region_model[r].acl, region_model[r].key_width,
+                      region_model[r].wide);
   endfunction
 
   // Put every input at rest
@@ -683,6 +749,163 @@ module tb_atc_csr;
     rd_check(region_addr(2, CSR_REGION_STATUS), 32'h0, "recovered");
   endtask
 
+  // Disable every region and put it in a known state for the reference
+  task automatic regions_to_rest();
+    logic [31:0] data;
+    usage.used_count = '0;
+    exec.busy = 1'b0;
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      axil_read(region_addr(r, CSR_REGION_CFG), data);
+      wr(region_addr(r, CSR_REGION_CFG), data & ~32'h1, 0);
+      wr(region_addr(r, CSR_REGION_CFG), 32'h0, 0);
+      wr(region_addr(r, CSR_REGION_BASE), 32'h0, 0);
+      wr(region_addr(r, CSR_REGION_SIZE), 32'h0, 0);
+      region_model[r] = '{0, 0, 0, 0, 0, 0};
+    end
+  endtask
+
+  // One REGION_CFG write scored by the reference
+  task automatic cfg_write(input int r, input logic [31:0] data, input string what);
+    bit expect_error;
+    bit busy_here;
+    busy_here = exec.busy && exec.region == REGION_W'(r);
+    expect_error = model_cfg_write(r, data, int'(usage.used_count[r]), busy_here);
+    wr(region_addr(r, CSR_REGION_CFG), data, expect_error);
+    check_eq(region_cfg(region.cfg[r].enable, region.cfg[r].acl, int'(region.cfg[r].key_width),
+                        region.cfg[r].wide), model_cfg_value(r), {what, ": region cfg to units"});
+  endtask
+
+  task automatic range_write(input int r, input bit size_register, input int value,
+                             input string what);
+    bit expect_error;
+    expect_error = region_model[r].enable;
+    wr(region_addr(r, size_register ? CSR_REGION_SIZE : CSR_REGION_BASE), 32'(value), expect_error);
+    if (!expect_error) begin
+      if (size_register) region_model[r].size = value % 8192;
+      else region_model[r].base = value % 4096;
+    end
+    check(int'(region.cfg[r].base) == region_model[r].base &&
+          int'(region.cfg[r].size) == region_model[r].size, {what, ": range to units"});
+  endtask
+
+  task automatic set_range(input int r, input int base, input int size);
+    range_write(r, 1'b0, base, "set base");
+    range_write(r, 1'b1, size, "set size");
+  endtask
+
+  // Wide regions: every refusal of an enable, the lock while enabled and the 9-bit key width
+  task automatic test_wide_regions();
+    logic [31:0] data;
+    $display("[%0d] wide region interlocks", cycle);
+    regions_to_rest();
+
+    // Refusals of an enable, each leaving the region disabled and unchanged
+    set_range(0, 100, 64);
+    cfg_write(0, region_cfg(1, 0, 64, 1), "WIDE without ACL");
+    check(!region.cfg[0].enable && !region.cfg[0].wide, "refused enable changes nothing");
+    cfg_write(0, region_cfg(1, 1, 0, 1), "wide key width 0");
+    cfg_write(0, region_cfg(1, 1, 281, 1), "wide key width 281");
+    cfg_write(0, region_cfg(1, 1, 511, 1), "wide key width 511");
+    cfg_write(0, region_cfg(1, 1, 141, 0), "narrow ACL key width 141");
+    cfg_write(0, region_cfg(1, 1, 280, 0), "narrow ACL key width 280");
+    cfg_write(0, region_cfg(1, 0, 129, 0), "route key width 129");
+    cfg_write(0, region_cfg(1, 0, 280, 1), "route with WIDE and width 280");
+    set_range(0, 101, 64);
+    cfg_write(0, region_cfg(1, 1, 280, 1), "wide region at an odd base");
+    cfg_write(0, region_cfg(1, 1, 140, 0), "narrow ACL region at an odd base");
+    cfg_write(0, region_cfg(0, 1, 140, 0), "disable of a disabled region");
+    set_range(0, 100, 63);
+    cfg_write(0, region_cfg(1, 1, 200, 1), "wide region of odd size");
+    set_range(0, 4094, 2);
+    cfg_write(0, region_cfg(1, 1, 280, 1), "wide region at the device top");
+    rd_check(region_addr(0, CSR_REGION_CFG), 32'h0001_1807, "REGION_CFG with a 9-bit key width");
+    check(region.cfg[0].wide && region.cfg[0].key_width == 9'd280, "wide bit and width to units");
+
+    // Release 1.0 refusals hold for wide regions too
+    set_range(1, 4094, 2);
+    cfg_write(1, region_cfg(1, 1, 280, 1), "wide region over an enabled one");
+    set_range(1, 4094, 4);
+    cfg_write(1, region_cfg(1, 1, 280, 1), "wide region past the device end");
+    set_range(1, 0, 0);
+    cfg_write(1, region_cfg(1, 1, 280, 1), "wide region of size 0");
+    set_range(1, 0, 4094);
+    cfg_write(1, region_cfg(1, 1, 1, 1), "wide region below an enabled one");
+    set_range(2, 200, 16);
+    cfg_write(2, region_cfg(1, 1, 140, 0), "narrow ACL width 140 overlapping");
+    set_range(2, 4200, 16);
+    check(region.cfg[2].base == 12'(4200 % 4096), "base register keeps 12 bits");
+
+    // Changes while enabled
+    cfg_write(0, region_cfg(1, 1, 280, 0), "clear WIDE while enabled");
+    cfg_write(0, region_cfg(0, 1, 280, 0), "disable and clear WIDE");
+    cfg_write(0, region_cfg(1, 1, 279, 1), "new key width while enabled");
+    cfg_write(0, region_cfg(1, 0, 280, 1), "clear ACL while enabled");
+    cfg_write(0, region_cfg(1, 1, 280, 1), "same value while enabled");
+    cfg_write(0, 32'hFFFE_1807, "reserved bits ignored while enabled");
+    range_write(0, 1'b0, 4094, "base rewritten while enabled");
+    range_write(0, 1'b1, 2, "size rewritten while enabled");
+
+    // Disable waits for USED, counted in slots, and for the execute stage
+    usage.used_count[0] = USED_W'(2);
+    cfg_write(0, region_cfg(0, 1, 280, 1), "disable with one wide rule");
+    rd_check(region_addr(0, CSR_REGION_STATUS), 32'(2) << 16, "USED counts both slots");
+    usage.used_count[0] = '0;
+    exec.busy = 1'b1;
+    exec.region = 3'd0;
+    cfg_write(0, region_cfg(0, 1, 280, 1), "disable while executing for the region");
+    exec.busy = 1'b0;
+    cfg_write(0, region_cfg(0, 1, 280, 1), "disable of an empty wide region");
+
+    // WIDE without ACL may be stored while disabled, but not enabled
+    cfg_write(0, region_cfg(0, 0, 8, 1), "WIDE without ACL, disabled");
+    rd_check(region_addr(0, CSR_REGION_CFG), region_cfg(0, 0, 8, 1), "stored while disabled");
+    cfg_write(0, region_cfg(1, 0, 8, 1), "enable WIDE without ACL");
+    cfg_write(0, region_cfg(1, 0, 8, 0), "enable the route region");
+    cfg_write(0, region_cfg(0, 0, 8, 0), "disable the route region");
+    axil_read(region_addr(0, CSR_REGION_CFG), data);
+    check_eq(data, model_cfg_value(0), "REGION_CFG readback");
+  endtask
+
+  // Random region writes against the reference, with random occupancy and execute region
+  task automatic test_regions_random(input int count);
+    int widths[] = '{0, 1, 8, 32, 127, 128, 129, 139, 140, 141, 200, 279, 280, 281, 300, 511};
+    int bases[] = '{0, 1, 2, 63, 64, 100, 101, 2046, 2047, 4000, 4094, 4095};
+    int sizes[] = '{0, 1, 2, 3, 4, 16, 17, 64, 96, 2048, 4095, 4096, 4097};
+    int r;
+    logic [31:0] data;
+    logic [31:0] value;
+    $display("[%0d] region writes, random, %0d", cycle, count);
+    regions_to_rest();
+    for (int n = 0; n < count; n++) begin
+      r = $urandom_range(0, REGION_COUNT - 1);
+      usage.used_count[r] = ($urandom_range(0, 3) == 0) ? USED_W'($urandom_range(1, 4)) : '0;
+      exec.busy = ($urandom_range(0, 4) == 0);
+      exec.region = REGION_W'($urandom_range(0, REGION_COUNT - 1));
+      unique case ($urandom_range(0, 5))
+        0, 1, 2: begin
+          value = region_cfg($urandom_range(0, 1), $urandom_range(0, 3) != 0,
+                             widths[$urandom_range(0, widths.size() - 1)],
+                             $urandom_range(0, 1));
+          if ($urandom_range(0, 7) == 0) value[31:17] = 15'($urandom());
+          cfg_write(r, value, $sformatf("random cfg %0d", n));
+        end
+        3: range_write(r, 1'b0, bases[$urandom_range(0, bases.size() - 1)],
+                       $sformatf("random base %0d", n));
+        4: range_write(r, 1'b1, sizes[$urandom_range(0, sizes.size() - 1)],
+                       $sformatf("random size %0d", n));
+        default: begin
+          axil_read(region_addr(r, CSR_REGION_CFG), data);
+          check_eq(data, model_cfg_value(r), $sformatf("random cfg readback %0d", n));
+          rd_check(region_addr(r, CSR_REGION_BASE), 32'(region_model[r].base), "base readback");
+          rd_check(region_addr(r, CSR_REGION_SIZE), 32'(region_model[r].size), "size readback");
+        end
+      endcase
+    end
+    usage.used_count = '0;
+    exec.busy = 1'b0;
+    regions_to_rest();
+  endtask
+
   // Fault queue arbitration, overflow and pop
   task automatic test_fault_queue();
     atc_fault_t expected[$];
@@ -780,6 +1003,24 @@ module tb_atc_csr;
     axil_read(CSR_COUNTER_BASE + 12'd4 * 12'(EV_SEARCHES), data);
     check_eq(data, expected[EV_SEARCHES], "other counter kept");
     rd_check(CSR_COUNTER_BASE + 12'd4 * 12'(EVENT_COUNT), 32'h0, "past the last counter");
+
+    // FRAMING and WIDE_SEARCHES at their own addresses, strobed through the lookup channel
+    wr(12'h258, 32'h0, 0);
+    wr(12'h25C, 32'h0, 0);
+    for (int n = 0; n < 40; n++) begin
+      src_events[1] = '0;
+      src_events[1][22] = (n % 3) == 0;
+      src_events[1][23] = (n % 2) == 0;
+      src_events[0][23] = (n % 5) == 0;
+      step(1);
+    end
+    src_events = '0;
+    rd_check(12'h258, 32'd14, "FRAMING at 0x258");
+    rd_check(12'h25C, 32'd28, "WIDE_SEARCHES at 0x25C");
+    rd_check(12'h260, 32'h0, "nothing at 0x260");
+    wr(12'h258, 32'h1, 0);
+    rd_check(12'h258, 32'h0, "FRAMING cleared");
+    rd_check(12'h25C, 32'd28, "WIDE_SEARCHES kept");
   endtask
 
   // Completion interrupt line
@@ -837,6 +1078,8 @@ module tb_atc_csr;
     test_index_random(5);
     test_index_random(12);
     test_regions();
+    test_wide_regions();
+    test_regions_random(1500);
     test_fault_queue();
     test_counters();
     test_irq();
