@@ -21,17 +21,28 @@ module atc_check
   logic        [CMD_INDEX_W-1:0] held_index;
   atc_desc_t                     held_desc;
   atc_reason_e                   held_reason;
+  logic                          held_wide;
+  logic                          held_extended;
+  logic        [CMD_INDEX_W-1:0] held_ext_index;
+  logic        [atc_pkg::KEY_WIDTH-1:0] held_ext_key;
+  logic        [atc_pkg::KEY_WIDTH-1:0] held_ext_mask;
 
   // Syntax checks ahead of execution
   atc_check_syntax u_syntax (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .desc       (desc),
-      .held_valid (held_valid),
-      .held_ready (held_ready),
-      .held_index (held_index),
-      .held_desc  (held_desc),
-      .held_reason(held_reason)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .desc          (desc),
+      .region        (region),
+      .held_valid    (held_valid),
+      .held_ready    (held_ready),
+      .held_index    (held_index),
+      .held_desc     (held_desc),
+      .held_reason   (held_reason),
+      .held_wide     (held_wide),
+      .held_extended (held_extended),
+      .held_ext_index(held_ext_index),
+      .held_ext_key  (held_ext_key),
+      .held_ext_mask (held_ext_mask)
   );
 
   // State checks in the execute stage
@@ -39,18 +50,23 @@ module atc_check
       .SLOT_COUNT(SLOT_COUNT),
       .KEY_WIDTH (KEY_WIDTH)
   ) u_state (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .held_valid (held_valid),
-      .held_ready (held_ready),
-      .held_index (held_index),
-      .held_desc  (held_desc),
-      .held_reason(held_reason),
-      .cmd        (cmd),
-      .region     (region),
-      .shadow     (shadow),
-      .usage      (usage),
-      .exec       (exec)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .held_valid    (held_valid),
+      .held_ready    (held_ready),
+      .held_index    (held_index),
+      .held_desc     (held_desc),
+      .held_reason   (held_reason),
+      .held_wide     (held_wide),
+      .held_extended (held_extended),
+      .held_ext_index(held_ext_index),
+      .held_ext_key  (held_ext_key),
+      .held_ext_mask (held_ext_mask),
+      .cmd           (cmd),
+      .region        (region),
+      .shadow        (shadow),
+      .usage         (usage),
+      .exec          (exec)
   );
 
 endmodule

@@ -15,6 +15,11 @@ module atc_check_state
     input  logic                [CMD_INDEX_W-1:0] held_index,
     input  atc_desc_t                             held_desc,
     input  atc_reason_e                           held_reason,
+    input  logic                                  held_wide,
+    input  logic                                  held_extended,
+    input  logic                [CMD_INDEX_W-1:0] held_ext_index,
+    input  logic          [atc_pkg::KEY_WIDTH-1:0] held_ext_key,
+    input  logic          [atc_pkg::KEY_WIDTH-1:0] held_ext_mask,
            atc_cmd_if.source                      cmd,
            atc_region_if.unit                     region,
            atc_shadow_if.client                   shadow,
@@ -69,7 +74,13 @@ module atc_check_state
   logic        [      ACTION_W-1:0] cur_action_q;
   logic        [     KEY_WIDTH-1:0] cur_key_q;
   logic        [     KEY_WIDTH-1:0] cur_mask_q;
-  logic                             entry_wide;
+  logic                             cur_wide_q;
+  logic                             cur_extended_q;
+  logic        [   CMD_INDEX_W-1:0] cur_ext_index_q;
+  logic        [     KEY_WIDTH-1:0] cur_tail_key_q;
+  logic        [     KEY_WIDTH-1:0] cur_tail_mask_q;
+  logic                             entry_past_build;
+  logic                             entry_wide_changed;
   logic                             entry_reads_handle;
   logic                             entry_early_reject;
 
@@ -78,6 +89,7 @@ module atc_check_state
   logic        [        BASE_W-1:0] decode_base_q;
   logic        [        SIZE_W-1:0] decode_size_q;
   logic        [     KEY_WIDTH-1:0] below_width_q;
+  logic        [     KEY_WIDTH-1:0] below_high_q;
   logic        [        SIZE_W-1:0] decode_end_q;
   logic        [       SHIFT_W-1:0] shift_q;
 
@@ -94,9 +106,17 @@ module atc_check_state
   logic        [    TRAILING_W-1:0] trailing;
   logic        [      PREFIX_W-1:0] prefix_source;
   logic        [     KEY_WIDTH-1:0] below_width;
+  logic        [     KEY_WIDTH-1:0] below_high;
+
+  // Halves of the key under decode: a pair's tail is the low half, its command the high one
+  logic        [     KEY_WIDTH-1:0] low_key;
+  logic        [     KEY_WIDTH-1:0] low_mask;
+  logic        [     KEY_WIDTH-1:0] high_key;
+  logic        [     KEY_WIDTH-1:0] high_mask;
 
   // Region registers at entry, and the decode of the command in execute
   logic                             enable_q;
+  logic                             wide_changed_q;
   logic                             acl_q;
   logic        [        BASE_W-1:0] base_q;
   logic        [        SIZE_W-1:0] size_q;
@@ -122,6 +142,7 @@ module atc_check_state
   logic                             names_rule;
   logic                             slot_in_region;
   logic                             region_full;
+  logic        [        SIZE_W:0] used_after;
   logic                             trie_full;
   logic                             decide;
   atc_reason_e                      decision;
@@ -144,16 +165,29 @@ module atc_check_state
   };
 
   // Flag descriptor key or mask bits above this build's key width
-  if (KEY_WIDTH < DESC_KEY_W) begin : g_wide
-    assign entry_wide = (held_desc.key[DESC_KEY_W-1:KEY_WIDTH] != '0) ||
-        (held_desc.mask[DESC_KEY_W-1:KEY_WIDTH] != '0);
-  end else begin : g_narrow
-    assign entry_wide = 1'b0;
+  if (KEY_WIDTH < DESC_KEY_W) begin : g_past_build
+    assign entry_past_build = (held_desc.key[DESC_KEY_W-1:KEY_WIDTH] != '0) ||
+        (held_desc.mask[DESC_KEY_W-1:KEY_WIDTH] != '0) ||
+        (held_ext_key[DESC_KEY_W-1:KEY_WIDTH] != '0) ||
+        (held_ext_mask[DESC_KEY_W-1:KEY_WIDTH] != '0);
+  end else begin : g_full_build
+    assign entry_past_build = 1'b0;
   end
+
+  // Split a pair into its halves, the EXTENSION holding the low one
+  assign low_key = held_extended ? held_ext_key[KEY_WIDTH-1:0] : held_desc.key[KEY_WIDTH-1:0];
+  assign low_mask = held_extended ? held_ext_mask[KEY_WIDTH-1:0] : held_desc.mask[KEY_WIDTH-1:0];
+  assign high_key = held_extended ? held_desc.key[KEY_WIDTH-1:0] : '0;
+  assign high_mask = held_extended ? held_desc.mask[KEY_WIDTH-1:0] : '0;
+
+  // A region whose wide bit no longer matches the command refuses it like a disabled one,
+  // since a pair cannot go into a narrow region nor a single entry into a wide one
+  assign entry_wide_changed = ((held_desc.opcode == OPC_INSERT) || (held_desc.opcode == OPC_READ)) &&
+      (held_wide != (region.cfg[held_region].acl && region.cfg[held_region].wide));
 
   // Find a refusal that ranks ahead of the handle map word. A command refused there must not
   // read the map, since an uncorrectable word it met would degrade every region.
-  assign entry_early_reject = !region.cfg[held_region].enable ||
+  assign entry_early_reject = !region.cfg[held_region].enable || entry_wide_changed ||
       (region.degraded[held_region] && (held_desc.opcode != OPC_READ)) ||
       ((held_desc.opcode == OPC_INSERT) &&
        (decode_too_long_q || decode_outside_q ||
@@ -211,12 +245,14 @@ module atc_check_state
   always_comb begin
     for (int position = 0; position < KEY_WIDTH; position++) begin
       below_width[position] = KEY_WIDTH_W'(position) < decode_key_width_q;
+      below_high[position] = KEY_WIDTH_W'(position + DESC_KEY_W) < decode_key_width_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (decode_q == DECODE_DERIVE) begin
       below_width_q <= below_width;
+      below_high_q  <= below_high;
       decode_end_q  <= SIZE_W'(decode_base_q) + decode_size_q;
       if (32'(decode_key_width_q) <= PREFIX_W) begin
         shift_q <= SHIFT_W'(PREFIX_W - 32'(decode_key_width_q));
@@ -244,9 +280,9 @@ module atc_check_state
   // Check the key and mask, and shift the prefix by the low shift bits
   always_ff @(posedge clk) begin
     if (decode_q == DECODE_MASK) begin
-      decode_too_long_q <= entry_wide ||
-          (((held_desc.key[KEY_WIDTH-1:0] | held_desc.mask[KEY_WIDTH-1:0]) & ~below_width_q) != '0);
-      decode_outside_q <= (held_desc.key[KEY_WIDTH-1:0] & ~held_desc.mask[KEY_WIDTH-1:0]) != '0;
+      decode_too_long_q <= entry_past_build || (((low_key | low_mask) & ~below_width_q) != '0) ||
+          (((high_key | high_mask) & ~below_high_q) != '0);
+      decode_outside_q <= ((low_key & ~low_mask) != '0) || ((high_key & ~high_mask) != '0);
       decode_noncontig_q <= (mask_filled[KEY_WIDTH-2:0] & ~mask_filled[KEY_WIDTH-1:1]) != '0;
       trailing_q <= trailing;
       prefix_low_q <= prefix_source << shift_q[SHIFT_LOW_W-1:0];
@@ -323,7 +359,13 @@ module atc_check_state
       cur_action_q <= held_desc.action;
       cur_key_q <= held_desc.key[KEY_WIDTH-1:0];
       cur_mask_q <= held_desc.mask[KEY_WIDTH-1:0];
+      cur_wide_q <= held_wide;
+      cur_extended_q <= held_extended;
+      cur_ext_index_q <= held_ext_index;
+      cur_tail_key_q <= held_ext_key[KEY_WIDTH-1:0];
+      cur_tail_mask_q <= held_ext_mask[KEY_WIDTH-1:0];
       enable_q <= region.cfg[held_region].enable;
+      wide_changed_q <= entry_wide_changed;
       acl_q <= region.cfg[held_region].acl;
       base_q <= decode_base_q;
       size_q <= decode_size_q;
@@ -388,7 +430,9 @@ module atc_check_state
   // Compare the slot and the occupancy
   assign slot_in_region = (SIZE_W'(handle_slot) >= SIZE_W'(base_q)) &&
       (SIZE_W'(handle_slot) < region_end_q);
-  assign region_full = SIZE_W'(usage.used_count[cur_region_q]) >= size_q;
+  // A wide rule takes two slots
+  assign used_after = (SIZE_W + 1)'(usage.used_count[cur_region_q]) + (cur_wide_q ? 2 : 1);
+  assign region_full = used_after > {1'b0, size_q};
   assign trie_full = usage.free_nodes < FREE_NODES_W'(INSERT_NODES);
 
   always_comb begin
@@ -396,7 +440,7 @@ module atc_check_state
       decision = cur_reason_q;
     end else if (cur_opcode_q == OPC_FENCE) begin
       decision = RSN_OK;
-    end else if (!enable_q) begin
+    end else if (!enable_q || wide_changed_q) begin
       decision = RSN_TABLE_INVALID;
     end else if (degraded_q && (cur_opcode_q != OPC_READ) && (cur_opcode_q != OPC_FLUSH_REGION)) begin
       decision = RSN_REGION_DEGRADED;
@@ -445,11 +489,11 @@ module atc_check_state
   assign cmd.handle        = cur_handle_q[HANDLE_W-1:0];
   assign cmd.rule_priority = cur_priority_q;
   assign cmd.action        = cur_action_q;
-  assign cmd.wide          = 1'b0;
-  assign cmd.extended      = 1'b0;
-  assign cmd.ext_index     = '0;
-  assign cmd.tail_key      = '0;
-  assign cmd.tail_mask     = '0;
+  assign cmd.wide          = cur_wide_q;
+  assign cmd.extended      = cur_extended_q;
+  assign cmd.ext_index     = cur_ext_index_q;
+  assign cmd.tail_key      = cur_tail_key_q;
+  assign cmd.tail_mask     = cur_tail_mask_q;
   assign cmd.key           = cur_key_q;
   assign cmd.mask          = cur_mask_q;
   assign cmd.prefix        = out_prefix_q;

@@ -19,6 +19,7 @@ module tb_atc_check;
     string       name;
     bit          has_reason;
     atc_reason_e reason;
+    bit          wide;
   } item_t;
 
   typedef struct {
@@ -40,6 +41,9 @@ module tb_atc_check;
   int checks;
   int errors;
   int commands_seen;
+  int entries_added;
+  int index_span;
+  bit last_fetch_error;
 
   atc_desc_if desc ();
   atc_cmd_if #(
@@ -193,7 +197,7 @@ module tb_atc_check;
     return 1'b0;
   endfunction
 
-  function automatic expect_t reference(item_t item);
+  function automatic expect_t reference(item_t item, bit after_fetch_error);
     expect_t result;
     atc_desc_t d;
     atc_region_cfg_t config_now;
@@ -219,6 +223,14 @@ module tb_atc_check;
       result.reason = RSN_FETCH_ERROR;
       return result;
     end
+    if (d.opcode == OPC_EXTENSION) begin
+      result.reason = after_fetch_error ? RSN_FETCH_ERROR : RSN_ORPHAN_EXTENSION;
+      return result;
+    end
+    if (item.wide) begin
+      result.reason = RSN_MISSING_EXTENSION;
+      return result;
+    end
     if (!(d.opcode inside {[OPC_INSERT : OPC_FENCE]})) begin
       result.reason = RSN_UNKNOWN_OPCODE;
       return result;
@@ -240,6 +252,10 @@ module tb_atc_check;
 
     // State rules
     if (!config_now.enable) begin
+      result.reason = RSN_TABLE_INVALID;
+      return result;
+    end
+    if (d.opcode inside {OPC_INSERT, OPC_READ} && config_now.acl && config_now.wide) begin
       result.reason = RSN_TABLE_INVALID;
       return result;
     end
@@ -322,6 +338,99 @@ module tb_atc_check;
     return result;
   endfunction
 
+  // Reference of a wide command and the entry behind it that it consumes
+  function automatic bit extension_reserved(atc_desc_t d, atc_opcode_e command);
+    if (d.word0_reserved != 0 || d.action_reserved != 0 || d.key_reserved != 0 ||
+        d.mask_reserved != 0 || d.rule_priority != 0 || d.action != 0) begin
+      return 1'b1;
+    end
+    return command == OPC_READ && (d.key != 0 || d.mask != 0);
+  endfunction
+
+  function automatic expect_t reference_pair(item_t item, item_t next);
+    expect_t result;
+    atc_desc_t d;
+    atc_region_cfg_t config_now;
+    logic [2*KW_MAX-1:0] key;
+    logic [2*KW_MAX-1:0] mask;
+    int width;
+    int table_id;
+    map_t map;
+    d = item.desc;
+    result = '{RSN_OK, '0, '0, '0};
+    table_id = int'(d.table_id[2:0]);
+    config_now = cfg[table_id];
+    width = int'(config_now.key_width);
+    map = map_model[d.handle[HANDLE_W-1:0]];
+    key = {d.key, next.desc.key};
+    mask = {d.mask, next.desc.mask};
+
+    if (next.fetch_error) begin
+      result.reason = RSN_FETCH_ERROR;
+      return result;
+    end
+    if (next.desc.table_id != d.table_id || next.desc.handle != d.handle) begin
+      result.reason = RSN_EXTENSION_MISMATCH;
+      return result;
+    end
+    if (reserved_broken(d) || extension_reserved(next.desc, atc_opcode_e'(d.opcode))) begin
+      result.reason = RSN_RESERVED_BITS;
+      return result;
+    end
+    if (d.handle >= HANDLE_COUNT) begin
+      result.reason = RSN_HANDLE_RANGE;
+      return result;
+    end
+    if (!config_now.enable || !(config_now.acl && config_now.wide)) begin
+      result.reason = RSN_TABLE_INVALID;
+      return result;
+    end
+    if (degraded[table_id] && d.opcode != OPC_READ) begin
+      result.reason = RSN_REGION_DEGRADED;
+      return result;
+    end
+    if (d.opcode == OPC_INSERT) begin
+      for (int position = 0; position < 2 * KW_MAX; position++) begin
+        if (position >= width && (key[position] || mask[position])) begin
+          result.reason = RSN_PREFIX_TOO_LONG;
+          return result;
+        end
+      end
+      if ((key & ~mask) != 0) begin
+        result.reason = RSN_KEY_OUTSIDE_MASK;
+        return result;
+      end
+      if (map.poisoned) begin
+        result.reason = RSN_ECC_ERROR;
+        return result;
+      end
+      if (map.mapped) begin
+        result.reason = RSN_DUPLICATE_HANDLE;
+        return result;
+      end
+      if (int'(used_count[table_id]) + 2 > int'(config_now.size)) begin
+        result.reason = RSN_REGION_FULL;
+        return result;
+      end
+      return result;
+    end
+    if (map.poisoned) begin
+      result.reason = RSN_ECC_ERROR;
+      return result;
+    end
+    if (!map.mapped) begin
+      result.reason = RSN_UNKNOWN_HANDLE;
+      return result;
+    end
+    if (int'(map.slot) < int'(config_now.base) ||
+        int'(map.slot) >= int'(config_now.base) + int'(config_now.size)) begin
+      result.reason = RSN_HANDLE_REGION;
+      return result;
+    end
+    result.slot = map.slot;
+    return result;
+  endfunction
+
   // Descriptor builders
   function automatic atc_desc_t blank();
     return '0;
@@ -368,10 +477,12 @@ module tb_atc_check;
     item_t item;
     item.fetch_error = fetch_error;
     item.desc = d;
-    item.index = 16'(pending_q.size() + sent_q.size() + commands_seen);
+    item.index = 16'(entries_added % index_span);
     item.name = name;
     item.has_reason = 1'b1;
     item.reason = reason;
+    item.wide = 1'b0;
+    entries_added++;
     pending_q.push_back(item);
   endtask
 
@@ -387,7 +498,12 @@ module tb_atc_check;
       if (!rst_n) begin
         #1 desc.valid = 1'b0;
       end else if (!desc.valid || desc.ready) begin
-        if (desc.valid) sent_q.push_back(item);
+        if (desc.valid) begin
+          item.wide = !item.fetch_error && item.desc.opcode inside {OPC_INSERT, OPC_READ} &&
+              item.desc.table_id < REGION_COUNT && cfg[item.desc.table_id[2:0]].acl &&
+              cfg[item.desc.table_id[2:0]].wide;
+          sent_q.push_back(item);
+        end
         #1;
         if (pending_q.size() != 0 && $urandom_range(0, 3) != 0) begin
           item = pending_q.pop_front();
@@ -432,15 +548,33 @@ module tb_atc_check;
     end
   end
 
-  // Score every command handed on
+  // Score every command handed on, pairing a wide command with the entry behind it
   always @(posedge clk) begin
     item_t   item;
+    item_t   next;
+    bit      paired;
     expect_t expected;
     if (rst_n && cmd.valid && cmd.ready) begin
       check_true(sent_q.size() != 0, "command with no descriptor sent");
       if (sent_q.size() != 0) begin
         item = sent_q.pop_front();
-        expected = reference(item);
+        paired = 1'b0;
+        if (item.wide) begin
+          check_true(sent_q.size() != 0, $sformatf(
+                     "%s: wide command handed on before the entry behind it", item.name));
+          if (sent_q.size() != 0) begin
+            next = sent_q[0];
+            paired = next.fetch_error || next.desc.opcode == OPC_EXTENSION;
+          end
+        end
+        if (paired) begin
+          void'(sent_q.pop_front());
+          expected = reference_pair(item, next);
+          last_fetch_error = next.fetch_error;
+        end else begin
+          expected = reference(item, last_fetch_error);
+          last_fetch_error = item.fetch_error;
+        end
         commands_seen++;
         check_true(exec.busy && exec.region == item.desc.table_id[2:0], $sformatf(
                    "%s: execute stage not held for region", item.name));
@@ -448,6 +582,33 @@ module tb_atc_check;
                    "%s: index %0d, expected %0d", item.name, cmd.index, item.index));
         check_true(cmd.opcode == atc_opcode_e'(item.desc.opcode), $sformatf("%s: opcode", item.name
                    ));
+        check_true(cmd.wide == item.wide && cmd.extended == paired, $sformatf(
+                   "%s: wide %b extended %b, expected %b %b",
+                   item.name,
+                   cmd.wide,
+                   cmd.extended,
+                   item.wide,
+                   paired
+                   ));
+        if (paired) begin
+          check_true(cmd.ext_index == next.index, $sformatf(
+                     "%s: EXTENSION index %0d, expected %0d", item.name, cmd.ext_index, next.index));
+          if (next.has_reason) begin
+            check_true(expected.reason == next.reason, $sformatf(
+                       "%s: reference gives %s, table says %s for the EXTENSION",
+                       next.name,
+                       expected.reason.name(),
+                       next.reason.name()
+                       ));
+          end
+          if (!next.fetch_error) begin
+            check_true(cmd.tail_key == next.desc.key && cmd.tail_mask == next.desc.mask,
+                       $sformatf("%s: tail key or mask", item.name));
+          end
+        end else begin
+          check_true(cmd.tail_key == '0 && cmd.tail_mask == '0, $sformatf(
+                     "%s: tail key or mask of a single entry", item.name));
+        end
         if (item.has_reason) begin
           check_true(expected.reason == item.reason, $sformatf(
                      "%s: reference gives %s, table says %s",
@@ -601,6 +762,7 @@ module tb_atc_check;
     #1 rst_n = 1'b1;
     pending_q.delete();
     sent_q.delete();
+    last_fetch_error = 1'b0;
     while (!init.all_done) @(posedge clk);
   endtask
 
@@ -613,8 +775,10 @@ module tb_atc_check;
     add("fetch error", insert(0, 40, 32'h0A00_0000, top_mask(32, 8)), RSN_FETCH_ERROR, 1'b1);
     d = blank();
     add("opcode 0", d, RSN_UNKNOWN_OPCODE);
-    d.opcode = 8'h07;
-    add("opcode 7", d, RSN_UNKNOWN_OPCODE);
+    d.opcode = 8'h08;
+    add("opcode 8", d, RSN_UNKNOWN_OPCODE);
+    d.opcode = OPC_EXTENSION;
+    add("EXTENSION after no wide command", d, RSN_ORPHAN_EXTENSION);
     d.opcode = 8'hFF;
     d.word0_reserved = 1;
     add("opcode 0xFF with reserved bits", d, RSN_UNKNOWN_OPCODE);
@@ -814,10 +978,12 @@ module tb_atc_check;
       if ($urandom_range(0, 29) == 0) d.action = $urandom();
       item.fetch_error = ($urandom_range(0, 39) == 0);
       item.desc = d;
-      item.index = 16'(pending_q.size() + sent_q.size() + commands_seen);
+      item.index = 16'(entries_added % index_span);
       item.name = $sformatf("random %0d", index);
       item.has_reason = 1'b0;
       item.reason = RSN_OK;
+      item.wide = 1'b0;
+      entries_added++;
       pending_q.push_back(item);
     end
   endtask
@@ -826,6 +992,9 @@ module tb_atc_check;
     checks = 0;
     errors = 0;
     commands_seen = 0;
+    entries_added = 0;
+    index_span = 1 << CMD_INDEX_W;
+    last_fetch_error = 1'b0;
     cmd_ready_percent = 100;
     done_delay_max = 0;
     hold_done = 1'b0;
@@ -863,6 +1032,7 @@ module tb_atc_check;
     wait_cycles(300);
     reset_unit(5);
     commands_seen = 0;
+    entries_added = 0;
     set_up();
     cmd_ready_percent = 100;
     done_delay_max = 0;
