@@ -7,5 +7,8 @@ bind atc_check atc_check_chk u_check_chk (
     .cmd      (cmd),
     .shadow   (shadow),
     .exec     (exec),
-    .held_take(held_valid && held_ready)
+    .held_take(held_valid && held_ready),
+    .raw_waiting(u_syntax.raw_valid_q && u_syntax.raw_wide_q),
+    .raw_move(u_syntax.raw_move),
+    .raw_index(u_syntax.raw_index_q)
 );

@@ -9,10 +9,31 @@ module atc_check_chk
           atc_cmd_if.source    cmd,
           atc_shadow_if.client shadow,
           atc_exec_if.check    exec,
-    input logic                held_take
+    input logic                held_take,
+    input logic                raw_waiting,
+    input logic                raw_move,
+    input logic [CMD_INDEX_W-1:0] raw_index
 );
 
   localparam int HANDLE_RSP_LATENCY = 2;
+  localparam int ENTRY_DEPTH = 8;
+  localparam int ENTRY_PTR_W = $clog2(ENTRY_DEPTH);
+  localparam int ENTRY_COUNT_W = ENTRY_PTR_W + 1;
+  // Raw stage, a held pair and a pair in execute
+  localparam int ENTRIES_IN_FLIGHT = 5;
+  localparam int CMD_KEY_W = $bits(cmd.tail_key);
+
+  // Ring entries taken and not yet handed on as a command or its EXTENSION
+  typedef struct packed {
+    logic [CMD_INDEX_W-1:0] index;
+    logic                   fetch_error;
+    logic [OPCODE_W-1:0]    opcode;
+    logic [7:0]             table_id;
+    logic [15:0]            handle;
+    logic [KEY_WIDTH-1:0]   key;
+    logic [KEY_WIDTH-1:0]   mask;
+    logic                   extension_clean;
+  } entry_t;
 
   // Hold the checks off for two edges after a reset, since the disable condition
   // can be judged after the edge that ends a one-cycle reset
@@ -27,6 +48,86 @@ module atc_check_chk
 
   logic issued_q;
   logic handle_outstanding_q;
+  logic handle_read_q;
+
+  entry_t [ENTRY_DEPTH-1:0] entry_q;
+  logic [ENTRY_PTR_W-1:0] entry_head_q;
+  logic [ENTRY_PTR_W-1:0] entry_tail_q;
+  logic [ENTRY_COUNT_W-1:0] entry_count_q;
+  logic desc_taken;
+  logic cmd_taken;
+  entry_t first;
+  entry_t second;
+  entry_t newest;
+  logic pair_clean;
+  logic early_reason;
+  logic map_reason;
+
+  // Queue each entry taken, and remove one per command and one per EXTENSION it consumed
+  assign desc_taken = desc.valid && desc.ready;
+  assign cmd_taken = cmd.valid && cmd.ready;
+  assign first = entry_q[entry_head_q];
+  assign second = entry_q[entry_head_q+ENTRY_PTR_W'(1)];
+  assign newest = entry_q[entry_tail_q-ENTRY_PTR_W'(1)];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_head_q  <= '0;
+      entry_tail_q  <= '0;
+      entry_count_q <= '0;
+    end else begin
+      if (desc_taken) begin
+        entry_q[entry_tail_q] <= '{
+            index: desc.index,
+            fetch_error: desc.fetch_error,
+            opcode: desc.desc.opcode,
+            table_id: desc.desc.table_id,
+            handle: desc.desc.handle,
+            key: desc.desc.key,
+            mask: desc.desc.mask,
+            extension_clean:
+            (desc.desc.word0_reserved == '0) && (desc.desc.action_reserved == '0) &&
+            (desc.desc.key_reserved == '0) && (desc.desc.mask_reserved == '0) &&
+            (desc.desc.rule_priority == '0) && (desc.desc.action == '0)
+        };
+        entry_tail_q <= entry_tail_q + ENTRY_PTR_W'(1);
+      end
+      if (cmd_taken) begin
+        entry_head_q <= entry_head_q + ENTRY_PTR_W'(1) + ENTRY_PTR_W'(cmd.extended);
+      end
+      entry_count_q <= entry_count_q + ENTRY_COUNT_W'(desc_taken) -
+          (cmd_taken ? ENTRY_COUNT_W'(1) + ENTRY_COUNT_W'(cmd.extended) : '0);
+    end
+  end
+
+  // Note a handle map read in this execute period. The read of a new command comes in its
+  // entry cycle, before busy rises, so it wins over the clear.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handle_read_q <= 1'b0;
+    end else if (shadow.handle_req_valid && shadow.handle_req_ready) begin
+      handle_read_q <= 1'b1;
+    end else if (!exec.busy) begin
+      handle_read_q <= 1'b0;
+    end
+  end
+
+  // The pair behind an OK wide command: an EXTENSION of the same rule with its reserved
+  // fields clear, whose halves are the tail
+  assign pair_clean = !first.fetch_error && !second.fetch_error &&
+      (second.opcode == OPC_EXTENSION) && (second.table_id == first.table_id) &&
+      (second.handle == first.handle) && second.extension_clean &&
+      ((first.opcode != OPC_READ) || ((second.key == '0) && (second.mask == '0))) &&
+      (cmd.tail_key == second.key[CMD_KEY_W-1:0]) && (cmd.tail_mask == second.mask[CMD_KEY_W-1:0]);
+
+  // Reasons ranked ahead of the handle map read, and those that need it
+  assign early_reason = cmd.reason inside {RSN_FETCH_ERROR, RSN_UNKNOWN_OPCODE, RSN_RESERVED_BITS,
+      RSN_TABLE_INVALID, RSN_HANDLE_RANGE, RSN_REGION_DEGRADED, RSN_PREFIX_TOO_LONG,
+      RSN_MASK_NONCONTIG, RSN_KEY_OUTSIDE_MASK, RSN_MISSING_EXTENSION, RSN_ORPHAN_EXTENSION,
+      RSN_EXTENSION_MISMATCH};
+  assign map_reason = (cmd.reason inside {RSN_UNKNOWN_HANDLE, RSN_DUPLICATE_HANDLE,
+      RSN_HANDLE_REGION}) || ((cmd.reason == RSN_OK) && (cmd.opcode inside {OPC_INSERT,
+      OPC_DELETE, OPC_MODIFY_ACTION, OPC_READ}));
 
   // Track the command handed on in this execute period
   always_ff @(posedge clk) begin
@@ -75,9 +176,87 @@ module atc_check_chk
         cmd.mask,
         cmd.prefix,
         cmd.prefix_len,
-        cmd.slot
+        cmd.slot,
+        cmd.wide,
+        cmd.extended,
+        cmd.ext_index,
+        cmd.tail_key,
+        cmd.tail_mask
       }
   ));
+
+  // Every entry leaves as one command, or as the EXTENSION of the command before it, in ring order
+  a_entry_bound :
+  assert property (@(posedge clk) disable iff (checks_off)
+      entry_count_q <= ENTRY_COUNT_W'(ENTRIES_IN_FLIGHT));
+  a_cmd_from_entry :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid |-> entry_count_q >= ENTRY_COUNT_W'(1) + ENTRY_COUNT_W'(cmd.extended));
+  a_cmd_in_order :
+  assert property (@(posedge clk) disable iff (checks_off) cmd.valid |-> cmd.index == first.index);
+  a_extension_in_order :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && cmd.extended |-> cmd.ext_index == second.index);
+
+  // Pair only a wide INSERT or READ, with an EXTENSION or an entry whose fetch failed
+  a_pair_of_wide :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && cmd.extended |-> cmd.wide && !first.fetch_error &&
+      (cmd.opcode == OPC_INSERT || cmd.opcode == OPC_READ) &&
+      (second.fetch_error || second.opcode == OPC_EXTENSION));
+  a_wide_sees_next :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && cmd.wide |-> entry_count_q >= ENTRY_COUNT_W'(2));
+  a_missing_alone :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && cmd.wide && !cmd.extended |-> cmd.reason == RSN_MISSING_EXTENSION &&
+      !second.fetch_error && second.opcode != OPC_EXTENSION);
+  a_missing_only_unpaired :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && cmd.reason == RSN_MISSING_EXTENSION |-> cmd.wide && !cmd.extended);
+
+  // A rejected pair never reaches the update engine as OK, and takes the pair's first reason
+  a_pair_ok_clean :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && cmd.extended && cmd.reason == RSN_OK |-> pair_clean);
+  a_pair_fetch_error :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && cmd.extended && second.fetch_error |-> cmd.reason == RSN_FETCH_ERROR);
+  a_pair_mismatch :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && cmd.extended && !second.fetch_error &&
+      (second.table_id != first.table_id || second.handle != first.handle) |->
+      cmd.reason == RSN_EXTENSION_MISMATCH);
+  a_single_no_tail :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && !cmd.extended |-> cmd.tail_key == '0 && cmd.tail_mask == '0);
+
+  // An EXTENSION left alone is an orphan, or a fetch error after a failed fetch
+  a_extension_alone :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && !first.fetch_error && first.opcode == OPC_EXTENSION |->
+      !cmd.extended && !cmd.wide &&
+      (cmd.reason == RSN_ORPHAN_EXTENSION || cmd.reason == RSN_FETCH_ERROR));
+  a_orphan_is_extension :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && cmd.reason == RSN_ORPHAN_EXTENSION |-> cmd.opcode == OPC_EXTENSION &&
+      !first.fetch_error);
+
+  // A waiting wide command is the newest entry taken, and leaves with the next one taken
+  a_wait_newest :
+  assert property (@(posedge clk) disable iff (checks_off)
+      raw_waiting |-> entry_count_q != '0 && newest.index == raw_index);
+  a_wait_moves :
+  assert property (@(posedge clk) disable iff (checks_off)
+      raw_waiting && desc_taken |-> raw_move);
+
+  // Read the handle map only for a command that passed every check ranked ahead of it
+  a_early_no_map :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && early_reason |-> !handle_read_q);
+  a_map_read :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && map_reason |-> handle_read_q);
 
   // Execute stage occupancy
   a_busy_until_done :

@@ -460,6 +460,18 @@ module tb_atc_check;
     return d;
   endfunction
 
+  function automatic atc_desc_t extension(int table_id, int handle, logic [KW_MAX-1:0] key = '0,
+                                          logic [KW_MAX-1:0] mask = '0);
+    atc_desc_t d;
+    d = '0;
+    d.opcode = OPC_EXTENSION;
+    d.table_id = 8'(table_id);
+    d.handle = 16'(handle);
+    d.key = key;
+    d.mask = mask;
+    return d;
+  endfunction
+
   function automatic logic [KW_MAX-1:0] top_mask(int width, int length);
     logic [KW_MAX-1:0] mask;
     mask = '0;
@@ -484,6 +496,23 @@ module tb_atc_check;
     item.wide = 1'b0;
     entries_added++;
     pending_q.push_back(item);
+  endtask
+
+  // A wide command and its EXTENSION, both expecting the one reason
+  task automatic add_pair(string name, atc_desc_t command, atc_desc_t tail, atc_reason_e reason);
+    add(name, command, reason);
+    add({name, ", EXTENSION"}, tail, reason);
+  endtask
+
+  task automatic add_wide_insert(string name, int table_id, int handle,
+                                 logic [2*KW_MAX-1:0] key, logic [2*KW_MAX-1:0] mask,
+                                 atc_reason_e reason);
+    add_pair(name, insert(table_id, handle, key[2*KW_MAX-1:KW_MAX], mask[2*KW_MAX-1:KW_MAX]),
+             extension(table_id, handle, key[KW_MAX-1:0], mask[KW_MAX-1:0]), reason);
+  endtask
+
+  task automatic add_wide_read(string name, int table_id, int handle, atc_reason_e reason);
+    add_pair(name, by_handle(OPC_READ, table_id, handle), extension(table_id, handle), reason);
   endtask
 
   // Feed descriptors with random gaps, holding each until taken
@@ -665,8 +694,8 @@ module tb_atc_check;
         last_progress = cycle;
       end
       if (cycle - last_progress > 2000) begin
-        $fatal(1, "no command for 2000 cycles: pending %0d sent %0d busy %b", pending_q.size(),
-               sent_q.size(), exec.busy);
+        $fatal(1, "no command for 2000 cycles: pending %0d sent %0d busy %b, first sent: %s",
+               pending_q.size(), sent_q.size(), exec.busy, sent_q.size() != 0 ? sent_q[0].name : "none");
       end
     end
     wait_cycles(4);
@@ -730,6 +759,377 @@ module tb_atc_check;
     map_handle(17, 1, 350);
     map_handle(14, 1, 6);
     poison_handle(14);
+  endtask
+
+  // Regions and handles of the wide cases
+  task automatic set_up_wide();
+    atc_region_cfg_t value;
+    cfg[0] = region_of(1, 0, 32, 0, 64);
+    cfg[1] = region_of(1, 1, 140, 64, 32);
+    for (int r = 2; r < REGION_COUNT; r++) begin
+      value = region_of(1, 1, 280, 0, 0);
+      value.wide = 1'b1;
+      cfg[r] = value;
+    end
+    cfg[2].base = 12'(96);
+    cfg[2].size = 13'(16);
+    cfg[3].base = 12'(112);
+    cfg[3].size = 13'(16);
+    cfg[3].enable = 1'b0;
+    cfg[4].base = 12'(200);
+    cfg[4].size = 13'(4);
+    cfg[4].key_width = KEY_WIDTH_W'(150);
+    cfg[5].base = 12'(300);
+    cfg[5].size = 13'(100);
+    cfg[6].base = 12'(400);
+    cfg[6].size = 13'(50);
+    cfg[6].key_width = KEY_WIDTH_W'(100);
+    cfg[7].base = 12'(500);
+    cfg[7].size = 13'(8);
+    cfg[7].key_width = KEY_WIDTH_W'(141);
+    degraded = 8'b0000_0100;
+    used_count = '0;
+    used_count[4] = 3;
+    used_count[5] = 10;
+    used_count[7] = 6;
+    free_nodes = FREE_NODES_PLENTY;
+    for (int handle = 0; handle < HANDLE_COUNT; handle++) map_model[handle] = '{0, '0, 0};
+    map_handle(10, 1, 5);
+    map_handle(11, 1, 70);
+    map_handle(12, 1, 100);
+    map_handle(13, 1, 400);
+    map_handle(17, 1, 350);
+    map_handle(19, 1, 302);
+    map_handle(14, 1, 6);
+    poison_handle(14);
+  endtask
+
+  function automatic logic [2*KW_MAX-1:0] wide_bit(int position);
+    return (2 * KW_MAX)'(1) << position;
+  endfunction
+
+  // Wide commands, one rule broken each, and every EXTENSION case
+  task automatic wide_directed();
+    atc_desc_t d;
+    atc_desc_t tail;
+    logic [2*KW_MAX-1:0] key;
+    logic [2*KW_MAX-1:0] mask;
+
+    // Accepted pairs and the one-entry commands of a wide region
+    key = wide_bit(279) | wide_bit(200) | wide_bit(3);
+    add_wide_insert("wide INSERT", 5, 60, key, key | wide_bit(0) | wide_bit(150), RSN_OK);
+    add_wide_insert("wide INSERT of all ones", 5, 61, '1, '1, RSN_OK);
+    add_wide_insert("wide INSERT of all don't-cares", 5, 61, '0, '0, RSN_OK);
+    add_wide_read("wide READ", 5, 17, RSN_OK);
+    add_wide_read("wide READ in a degraded region", 2, 12, RSN_OK);
+    add("DELETE in a wide region", by_handle(OPC_DELETE, 5, 17), RSN_OK);
+    add("MODIFY_ACTION in a wide region", by_handle(OPC_MODIFY_ACTION, 5, 17), RSN_OK);
+    add("FLUSH_REGION of a wide region", by_handle(OPC_FLUSH_REGION, 5, 0), RSN_OK);
+    add("narrow ACL READ", by_handle(OPC_READ, 1, 11), RSN_OK);
+    add("narrow ACL INSERT", insert(1, 62, 140'h5, 140'hF), RSN_OK);
+
+    // Region state
+    add_wide_insert("wide INSERT in a degraded region", 2, 62, '0, '0, RSN_REGION_DEGRADED);
+    add_wide_insert("wide INSERT in a disabled region", 3, 63, '0, '0, RSN_TABLE_INVALID);
+    add_wide_read("wide READ in a disabled region", 3, 17, RSN_TABLE_INVALID);
+
+    // Key width of the 280-bit key, and key bits outside the mask in either half
+    add_wide_insert("head bit at key width 150", 4, 64, '0, wide_bit(150), RSN_PREFIX_TOO_LONG);
+    add_wide_insert("head bit below key width 150 in a full region", 4, 64, wide_bit(149),
+                    wide_bit(149), RSN_REGION_FULL);
+    add_wide_insert("tail bit at key width 100", 6, 65, wide_bit(100), wide_bit(100),
+                    RSN_PREFIX_TOO_LONG);
+    add_wide_insert("lowest head bit over key width 100", 6, 65, '0, wide_bit(140),
+                    RSN_PREFIX_TOO_LONG);
+    add_wide_insert("tail bit below key width 100", 6, 65, wide_bit(99), wide_bit(99), RSN_OK);
+    add_wide_insert("lowest head bit under key width 141", 7, 66, wide_bit(140), wide_bit(140),
+                    RSN_OK);
+    add_wide_insert("head bit at key width 141", 7, 66, '0, wide_bit(141), RSN_PREFIX_TOO_LONG);
+    add_wide_insert("head key outside mask", 5, 67, wide_bit(250), wide_bit(251),
+                    RSN_KEY_OUTSIDE_MASK);
+    add_wide_insert("tail key outside mask", 5, 67, wide_bit(5), wide_bit(6), RSN_KEY_OUTSIDE_MASK);
+    add_wide_insert("too long before key outside mask", 6, 67, wide_bit(200), '0,
+                    RSN_PREFIX_TOO_LONG);
+
+    // Handles and room
+    add_wide_insert("wide INSERT, uncorrectable handle word", 5, 14, '0, '0, RSN_ECC_ERROR);
+    add_wide_read("wide READ, uncorrectable handle word", 5, 14, RSN_ECC_ERROR);
+    add_wide_insert("wide INSERT, duplicate handle", 5, 17, '0, '0, RSN_DUPLICATE_HANDLE);
+    add_wide_read("wide READ, unknown handle", 5, 90, RSN_UNKNOWN_HANDLE);
+    add_wide_read("wide READ, handle of another region", 5, 13, RSN_HANDLE_REGION);
+    add_wide_insert("wide INSERT, one slot left", 4, 68, '0, '0, RSN_REGION_FULL);
+    add_wide_insert("wide INSERT, handle 5000", 5, 5000, '0, '0, RSN_HANDLE_RANGE);
+    add_wide_read("wide READ, handle 4096", 5, 4096, RSN_HANDLE_RANGE);
+
+    // Reserved bits in either entry
+    d = insert(5, 69, '0, '0);
+    d.word0_reserved[50] = 1'b1;
+    add_pair("command reserved bits", d, extension(5, 69), RSN_RESERVED_BITS);
+    tail = extension(5, 69);
+    tail.rule_priority = 8'd1;
+    add_pair("EXTENSION priority", insert(5, 69, '0, '0), tail, RSN_RESERVED_BITS);
+    tail = extension(5, 69);
+    tail.action = 32'h8000_0000;
+    add_pair("EXTENSION action", insert(5, 69, '0, '0), tail, RSN_RESERVED_BITS);
+    tail = extension(5, 69);
+    tail.mask_reserved[63] = 1'b1;
+    add_pair("EXTENSION word7 reserved", insert(5, 69, '0, '0), tail, RSN_RESERVED_BITS);
+    tail = extension(5, 17, 140'h1 << 139);
+    add_pair("READ EXTENSION with key", by_handle(OPC_READ, 5, 17), tail, RSN_RESERVED_BITS);
+    tail = extension(5, 17, '0, 140'h1);
+    add_pair("READ EXTENSION with mask", by_handle(OPC_READ, 5, 17), tail, RSN_RESERVED_BITS);
+    d = by_handle(OPC_READ, 5, 17);
+    d.action = 32'h1;
+    add_pair("wide READ with action", d, extension(5, 17), RSN_RESERVED_BITS);
+    tail = extension(5, 5000);
+    tail.action = 32'h1;
+    add_pair("reserved bits before handle range", insert(5, 5000, '0, '0), tail,
+             RSN_RESERVED_BITS);
+
+    // EXTENSION naming another rule
+    add_pair("EXTENSION of another table", insert(5, 70, '0, '0), extension(6, 70),
+             RSN_EXTENSION_MISMATCH);
+    add_pair("EXTENSION of another handle", insert(5, 70, '0, '0), extension(5, 71),
+             RSN_EXTENSION_MISMATCH);
+    add_pair("EXTENSION of table 13", by_handle(OPC_READ, 5, 17), extension(13, 17),
+             RSN_EXTENSION_MISMATCH);
+    add_pair("EXTENSION of handle 17 + 65536 - 4096", by_handle(OPC_READ, 5, 17),
+             extension(5, 17 + 61440), RSN_EXTENSION_MISMATCH);
+    tail = extension(6, 70);
+    tail.rule_priority = 8'd9;
+    add_pair("mismatch before reserved bits", insert(5, 70, '0, '0), tail,
+             RSN_EXTENSION_MISMATCH);
+
+    // Missing EXTENSION: the entry behind is checked on its own
+    add("wide INSERT before a FENCE", insert(5, 72, '0, '0), RSN_MISSING_EXTENSION);
+    add("FENCE behind a wide INSERT", blank() | OPC_FENCE, RSN_OK);
+    add("wide INSERT before a DELETE", insert(5, 72, '0, '0), RSN_MISSING_EXTENSION);
+    add("DELETE behind a wide INSERT", by_handle(OPC_DELETE, 5, 17), RSN_OK);
+    add("wide READ before a wide INSERT", by_handle(OPC_READ, 5, 17), RSN_MISSING_EXTENSION);
+    add_wide_insert("wide INSERT behind a wide READ", 5, 73, '0, '0, RSN_OK);
+    d = insert(5, 74, '0, '0);
+    d.word0_reserved[63] = 1'b1;
+    add("missing EXTENSION before reserved bits", d, RSN_MISSING_EXTENSION);
+    add("narrow INSERT behind a wide INSERT", insert(1, 75, '0, '0), RSN_OK);
+    add("wide INSERT before an unknown opcode", insert(5, 76, '0, '0), RSN_MISSING_EXTENSION);
+    d = blank();
+    d.opcode = 8'h09;
+    add("unknown opcode behind a wide INSERT", d, RSN_UNKNOWN_OPCODE);
+    add("wide INSERT before a narrow-region READ", insert(5, 77, '0, '0), RSN_MISSING_EXTENSION);
+    add("wide READ behind a wide INSERT, missing too", by_handle(OPC_READ, 5, 17),
+        RSN_MISSING_EXTENSION);
+    add("FENCE ends the chain", blank() | OPC_FENCE, RSN_OK);
+
+    // Fetch errors on either entry
+    add("wide INSERT before a failed fetch", insert(5, 78, '0, '0), RSN_FETCH_ERROR);
+    add("failed fetch behind a wide INSERT", extension(5, 78), RSN_FETCH_ERROR, 1'b1);
+    add("wide READ before a failed fetch", by_handle(OPC_READ, 5, 17), RSN_FETCH_ERROR);
+    add("failed fetch behind a wide READ", by_handle(OPC_READ, 5, 17), RSN_FETCH_ERROR, 1'b1);
+    add("EXTENSION after a consumed failed fetch", extension(5, 78), RSN_FETCH_ERROR);
+    add("failed fetch of a wide INSERT", insert(5, 79, '0, '0), RSN_FETCH_ERROR, 1'b1);
+    add("EXTENSION after a failed fetch", extension(5, 79), RSN_FETCH_ERROR);
+    add("EXTENSION after that EXTENSION", extension(5, 79), RSN_ORPHAN_EXTENSION);
+    add("failed fetch of a command", insert(5, 80, '0, '0), RSN_FETCH_ERROR, 1'b1);
+    add("failed fetch of its EXTENSION", extension(5, 80), RSN_FETCH_ERROR, 1'b1);
+    add("narrow failed fetch", insert(1, 81, '0, '0), RSN_FETCH_ERROR, 1'b1);
+    add("FENCE after a failed fetch", blank() | OPC_FENCE, RSN_OK);
+
+    // Orphans
+    add("EXTENSION after a FENCE", extension(5, 82), RSN_ORPHAN_EXTENSION);
+    add("EXTENSION after an EXTENSION", extension(5, 82), RSN_ORPHAN_EXTENSION);
+    add("narrow ACL INSERT before an EXTENSION", insert(1, 83, '0, '0), RSN_OK);
+    add("EXTENSION after a narrow INSERT", extension(1, 83), RSN_ORPHAN_EXTENSION);
+    add_wide_insert("pair before an EXTENSION", 5, 84, '0, '0, RSN_OK);
+    add("EXTENSION after a pair", extension(5, 84), RSN_ORPHAN_EXTENSION);
+    add("DELETE in a wide region before an EXTENSION", by_handle(OPC_DELETE, 5, 17), RSN_OK);
+    add("EXTENSION after a DELETE", extension(5, 17), RSN_ORPHAN_EXTENSION);
+    tail = extension(9, 70000 % 65536);
+    tail.rule_priority = 8'hFF;
+    tail.word0_reserved = '1;
+    add("EXTENSION with every field set", tail, RSN_ORPHAN_EXTENSION);
+    add("wide INSERT before a FENCE and an EXTENSION", insert(5, 85, '0, '0), RSN_MISSING_EXTENSION);
+    add("FENCE between", blank() | OPC_FENCE, RSN_OK);
+    add("EXTENSION after the FENCE", extension(5, 85), RSN_ORPHAN_EXTENSION);
+    add("route INSERT before an EXTENSION", insert(0, 86, 32'h0A00_0000, top_mask(32, 8)), RSN_OK);
+    add("EXTENSION after a route INSERT", extension(0, 86), RSN_ORPHAN_EXTENSION);
+  endtask
+
+  // Wait until the check stage has taken every entry queued so far
+  task automatic wait_taken();
+    while (pending_q.size() != 0 || desc.valid) @(posedge clk);
+    wait_cycles(3);
+  endtask
+
+  // A wide command waits for its EXTENSION without a limit, across a ring wrap, and a reset
+  // drops it
+  task automatic wide_waits();
+    int seen_before;
+    while ((entries_added % index_span) != index_span - 1) begin
+      add("FENCE to the ring end", blank() | OPC_FENCE, RSN_OK);
+    end
+    drain();
+    add("wide INSERT at the last ring index", insert(5, 90, 140'h3, 140'h7), RSN_OK);
+    wait_taken();
+    seen_before = commands_seen;
+    wait_cycles(5000);
+    check_true(commands_seen == seen_before && !cmd.valid,
+               "a wide command must wait for the entry behind it");
+    check_true(dut.u_syntax.raw_valid_q && !dut.held_valid && !exec.busy,
+               "the wide command waits alone in the syntax stage");
+    add("EXTENSION at ring index 0", extension(5, 90, 140'h1, 140'h1), RSN_OK);
+    drain();
+
+    // A failed fetch behind a long wait, then a missing one
+    add("wide READ waiting for a failed fetch", by_handle(OPC_READ, 5, 17), RSN_FETCH_ERROR);
+    wait_taken();
+    wait_cycles(700);
+    add("failed fetch after the wait", extension(5, 17), RSN_FETCH_ERROR, 1'b1);
+    add("wide READ waiting for a FENCE", by_handle(OPC_READ, 5, 17), RSN_MISSING_EXTENSION);
+    wait_taken();
+    wait_cycles(700);
+    add("FENCE after the wait", blank() | OPC_FENCE, RSN_OK);
+    drain();
+
+    // Reset while a wide command waits: the EXTENSION after it is an orphan
+    add("wide INSERT lost to a reset", insert(5, 91, '0, '0), RSN_OK);
+    wait_taken();
+    wait_cycles(50);
+    reset_unit(2);
+    add("EXTENSION after the reset", extension(5, 91), RSN_ORPHAN_EXTENSION);
+    drain();
+
+    // Reset also forgets a failed fetch before it
+    add("failed fetch before a reset", insert(1, 92, '0, '0), RSN_FETCH_ERROR, 1'b1);
+    drain();
+    reset_unit(1);
+    add("EXTENSION after a failed fetch and a reset", extension(5, 92), RSN_ORPHAN_EXTENSION);
+    drain();
+  endtask
+
+  // The execute stage refuses a command whose region changed type since the syntax check
+  task automatic wide_reread();
+    atc_region_cfg_t narrow_three;
+    atc_region_cfg_t wide_three;
+    wide_three = cfg[3];
+    narrow_three = cfg[3];
+    narrow_three.wide = 1'b0;
+    narrow_three.key_width = KEY_WIDTH_W'(140);
+
+    // Taken as a pair, entered into a narrow region
+    hold_done = 1'b1;
+    add("blocker before a narrowed region", by_handle(OPC_READ, 0, 10), RSN_OK);
+    add_wide_insert("pair entered into a narrowed region", 3, 93, '0, '0, RSN_TABLE_INVALID);
+    while (!(dut.held_valid && dut.held_extended && exec.busy)) @(posedge clk);
+    wait_cycles(10);
+    cfg[3] = narrow_three;
+    cfg[3].enable = 1'b1;
+    wait_cycles(2);
+    hold_done = 1'b0;
+    drain();
+
+    // Taken alone, entered into a region made wide
+    hold_done = 1'b1;
+    cfg[3] = narrow_three;
+    add("blocker before a widened region", by_handle(OPC_READ, 0, 10), RSN_OK);
+    add("narrow INSERT entered into a wide region", insert(3, 94, '0, '0), RSN_TABLE_INVALID);
+    add("narrow READ entered into a wide region", by_handle(OPC_READ, 3, 17), RSN_TABLE_INVALID);
+    add("FENCE behind", blank() | OPC_FENCE, RSN_OK);
+    while (!(dut.held_valid && !dut.held_extended && exec.busy && sent_q.size() >= 2)) begin
+      @(posedge clk);
+    end
+    wait_cycles(10);
+    cfg[3] = wide_three;
+    cfg[3].enable = 1'b1;
+    wait_cycles(2);
+    hold_done = 1'b0;
+    drain();
+
+    // Taken as a pair while the wide region was disabled, entered once it is enabled
+    hold_done = 1'b1;
+    cfg[3] = wide_three;
+    add("blocker before an enabled wide region", by_handle(OPC_READ, 0, 10), RSN_OK);
+    add_wide_insert("pair entered into a region enabled meanwhile", 3, 95, '0, '0, RSN_OK);
+    while (!(dut.held_valid && dut.held_extended && exec.busy)) @(posedge clk);
+    wait_cycles(10);
+    cfg[3].enable = 1'b1;
+    wait_cycles(2);
+    hold_done = 1'b0;
+    drain();
+    cfg[3] = wide_three;
+  endtask
+
+  // Random streams of pairs, broken pairs, orphans and narrow commands, scored by the reference
+  task automatic random_wide(int count);
+    atc_desc_t d;
+    atc_desc_t tail;
+    logic [2*KW_MAX-1:0] key;
+    logic [2*KW_MAX-1:0] mask;
+    int table_id;
+    int handle;
+    int width;
+    int flip_position;
+    bit fetch_error;
+    item_t item;
+    for (int index = 0; index < count; index++) begin
+      table_id = ($urandom_range(0, 4) == 0) ? $urandom_range(0, 1) : $urandom_range(2, 7);
+      handle = ($urandom_range(0, 19) == 0) ? $urandom_range(4090, 4100) : $urandom_range(10, 40);
+      width = int'(cfg[table_id].key_width);
+      for (int part = 0; part < 2 * KW_MAX; part += 32) begin
+        mask[part+:32] = $urandom() | $urandom();
+        key[part+:32] = $urandom();
+      end
+      mask &= ~((2 * KW_MAX)'('1) << width);
+      key &= mask;
+      flip_position = $urandom_range(0, 2 * KW_MAX - 1);
+      if ($urandom_range(0, 5) == 0) key[flip_position] = !key[flip_position];
+      flip_position = $urandom_range(0, 2 * KW_MAX - 1);
+      if ($urandom_range(0, 5) == 0) mask[flip_position] = !mask[flip_position];
+      unique case ($urandom_range(0, 9))
+        0, 1, 2: begin
+          d = insert(table_id, handle, key[2*KW_MAX-1:KW_MAX], mask[2*KW_MAX-1:KW_MAX]);
+          tail = extension(table_id, handle, key[KW_MAX-1:0], mask[KW_MAX-1:0]);
+        end
+        3, 4: begin
+          d = by_handle(OPC_READ, table_id, handle);
+          tail = extension(table_id, handle);
+        end
+        5: begin
+          d = by_handle($urandom_range(0, 1) ? OPC_DELETE : OPC_MODIFY_ACTION, table_id, handle);
+          tail = extension(table_id, handle);
+        end
+        6: begin
+          d = extension(table_id, handle, key[KW_MAX-1:0], mask[KW_MAX-1:0]);
+          tail = blank() | OPC_FENCE;
+        end
+        7: begin
+          d = blank() | OPC_FENCE;
+          tail = extension(table_id, handle);
+        end
+        default: begin
+          d = insert(table_id, handle, key[2*KW_MAX-1:KW_MAX], mask[2*KW_MAX-1:KW_MAX]);
+          tail = by_handle(OPC_READ, table_id, handle);
+        end
+      endcase
+
+      // Break the pair now and then
+      if ($urandom_range(0, 15) == 0) tail.table_id = 8'($urandom_range(0, 9));
+      if ($urandom_range(0, 15) == 0) tail.handle = 16'(handle + 1);
+      if ($urandom_range(0, 15) == 0) tail.rule_priority = 8'($urandom());
+      if ($urandom_range(0, 15) == 0) tail.action = $urandom();
+      if ($urandom_range(0, 19) == 0) d.word0_reserved[$urandom_range(40, 63)] = 1'b1;
+      for (int entry = 0; entry < (($urandom_range(0, 7) == 0) ? 1 : 2); entry++) begin
+        fetch_error = ($urandom_range(0, 24) == 0);
+        item.fetch_error = fetch_error;
+        item.desc = (entry == 0) ? d : tail;
+        item.index = 16'(entries_added % index_span);
+        item.name = $sformatf("random wide %0d.%0d", index, entry);
+        item.has_reason = 1'b0;
+        item.reason = RSN_OK;
+        item.wide = 1'b0;
+        entries_added++;
+        pending_q.push_back(item);
+      end
+    end
   endtask
 
   task automatic idle_shuf_port();
@@ -1041,6 +1441,34 @@ module tb_atc_check;
     drain();
 
     check_true(commands_seen > 0, "no command seen after reset");
+
+    $display("check: wide commands and EXTENSION entries, no backpressure");
+    index_span = 32;
+    set_up_wide();
+    cmd_ready_percent = 100;
+    done_delay_max = 0;
+    wide_directed();
+    drain();
+
+    $display("check: wide commands with backpressure and slow completion");
+    cmd_ready_percent = 30;
+    done_delay_max = 12;
+    wide_directed();
+    drain();
+
+    $display("check: wide commands waiting for their EXTENSION");
+    wide_waits();
+    set_up_wide();
+
+    $display("check: region type changed between the syntax check and entry");
+    wide_reread();
+
+    $display("check: random wide streams");
+    cmd_ready_percent = 60;
+    done_delay_max = 6;
+    random_wide(2000);
+    drain();
+    check_true(commands_seen > 0, "no command seen in the wide streams");
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
     end else begin
