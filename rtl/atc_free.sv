@@ -38,6 +38,7 @@ module atc_free
   logic            [       SLOT_W-1:0]           sel_slot;
   logic            [     REGION_W-1:0]           sel_region;
   logic            [   PRIORITY_W-1:0]           sel_priority;
+  logic                                          sel_pair;
   logic                                          plan_ready;
   logic                                          shuf_ready;
   logic                                          accept;
@@ -53,6 +54,7 @@ module atc_free
   logic                                          s1_used;
   logic            [       SLOT_W-1:0]           s1_slot;
   logic            [     REGION_W-1:0]           s1_region;
+  logic                                          s1_pair;
   logic                                          s2_valid;
   atc_free_op_e                                  s2_op;
   owner_e                                        s2_owner;
@@ -71,9 +73,10 @@ module atc_free
   logic            [   SLOT_COUNT-1:0]           used_map;
   logic            [ REGION_COUNT-1:0][SLOT_W:0] used_count;
   logic                                          s1_slot_used;
-  logic                                          map_alloc;
-  logic                                          map_release;
-  logic                                          map_flip;
+  logic            [                1:0]           s1_pair_used;
+  logic            [                1:0]           s1_cover;
+  logic            [                1:0]           map_flip;
+  logic            [                1:0]           used_delta;
 
   // Search
   logic                                          find_out_valid;
@@ -87,6 +90,7 @@ module atc_free
   logic            [       SLOT_W-1:0]           band_find_lo;
   logic            [       SLOT_W-1:0]           band_find_hi;
   logic                                          band_find_first;
+  logic                                          band_find_pair;
   logic                                          band_done;
   logic                                          band_lo_valid;
   logic            [       SLOT_W-1:0]           band_lo;
@@ -117,9 +121,8 @@ module atc_free
   logic                                          rsp_uncorrectable_q;
   logic            [   PRIORITY_W-1:0]           rsp_priority_q;
 
-  // Region configuration is not needed here, because every request names its region
-  atc_region_cfg_t [ REGION_COUNT-1:0]           unused_region_cfg;
-  assign unused_region_cfg = region.cfg;
+  // Band rows of a wide ACL region hold head slots, so the band engine searches it by pairs
+  logic                                          band_pair;
 
   function automatic logic is_band_op(atc_free_op_e op);
     return (op == FREE_BAND_WINDOW) || (op == FREE_BAND_ADD) || (op == FREE_BAND_REMOVE) ||
@@ -128,6 +131,11 @@ module atc_free
 
   function automatic logic is_release_op(atc_free_op_e op);
     return (op == FREE_RELEASE) || (op == FREE_FLUSH_SLOT);
+  endfunction
+
+  // Only FIND and ALLOC act on a pair; a release stays one slot
+  function automatic logic is_pair_op(atc_free_op_e op);
+    return (op == FREE_FIND) || (op == FREE_ALLOC);
   endfunction
 
   // Decide whether an operation can be taken this cycle
@@ -161,6 +169,8 @@ module atc_free
   assign sel_slot = shuf_selected ? shuf_port.req_slot : plan_port.req_slot;
   assign sel_region = shuf_selected ? shuf_port.req_region : plan_port.req_region;
   assign sel_priority = shuf_selected ? shuf_port.req_priority : plan_port.req_priority;
+  assign sel_pair = shuf_selected ? shuf_port.req_pair : plan_port.req_pair;
+  assign band_pair = region.cfg[sel_region].acl && region.cfg[sel_region].wide;
 
   assign accept = (plan_port.req_valid && plan_ready) || (shuf_port.req_valid && shuf_ready);
   assign band_start = accept && is_band_op(sel_op);
@@ -177,6 +187,7 @@ module atc_free
       s1_used <= 1'b0;
       s1_slot <= '0;
       s1_region <= '0;
+      s1_pair <= 1'b0;
     end else if (accept && !is_band_op(sel_op)) begin
       s1_valid <= 1'b1;
       s1_op <= sel_op;
@@ -187,6 +198,7 @@ module atc_free
       s1_used <= sel_used;
       s1_slot <= sel_slot;
       s1_region <= sel_region;
+      s1_pair <= sel_pair && is_pair_op(sel_op);
     end else if (band_find_valid) begin
       s1_valid <= 1'b1;
       s1_op <= FREE_FIND;
@@ -197,6 +209,7 @@ module atc_free
       s1_used <= 1'b1;
       s1_slot <= '0;
       s1_region <= '0;
+      s1_pair <= band_find_pair;
     end else begin
       s1_valid <= 1'b0;
     end
@@ -211,22 +224,34 @@ module atc_free
     end
   end
 
-  // Apply allocations, releases and flushes; a repeated one changes nothing
+  // Apply allocations, releases and flushes; a repeated one changes nothing. Bit 0 of a
+  // flip is the even slot of the aligned pair that holds s1_slot, bit 1 the odd one.
   assign s1_slot_used = used_map[s1_slot];
-  assign map_alloc = (s1_op == FREE_ALLOC) && !s1_slot_used;
-  assign map_release = is_release_op(s1_op) && s1_slot_used;
-  assign map_flip = s1_valid && (map_alloc || map_release);
+  assign s1_pair_used = {used_map[{s1_slot[SLOT_W-1:1], 1'b1}], used_map[{s1_slot[SLOT_W-1:1], 1'b0}]};
+  assign s1_cover = s1_pair ? 2'b11 : {s1_slot[0], !s1_slot[0]};
+
+  always_comb begin
+    map_flip = '0;
+    if (s1_valid && (s1_op == FREE_ALLOC)) begin
+      map_flip = s1_cover & ~s1_pair_used;
+    end else if (s1_valid && is_release_op(s1_op)) begin
+      map_flip = s1_cover & s1_pair_used;
+    end
+  end
+
+  assign used_delta = {1'b0, map_flip[0]} + {1'b0, map_flip[1]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       used_map   <= '0;
       used_count <= '0;
-    end else if (map_flip) begin
-      used_map[s1_slot] <= !s1_slot_used;
-      if (s1_slot_used) begin
-        used_count[s1_region] <= used_count[s1_region] - 1'b1;
+    end else if (map_flip != '0) begin
+      used_map[{s1_slot[SLOT_W-1:1], 1'b0}] <= s1_pair_used[0] ^ map_flip[0];
+      used_map[{s1_slot[SLOT_W-1:1], 1'b1}] <= s1_pair_used[1] ^ map_flip[1];
+      if (s1_op == FREE_ALLOC) begin
+        used_count[s1_region] <= used_count[s1_region] + (SLOT_W + 1)'(used_delta);
       end else begin
-        used_count[s1_region] <= used_count[s1_region] + 1'b1;
+        used_count[s1_region] <= used_count[s1_region] - (SLOT_W + 1)'(used_delta);
       end
     end
   end
@@ -247,6 +272,7 @@ module atc_free
       .in_hi        (s1_hi),
       .in_first     (s1_first),
       .in_used      (s1_used),
+      .in_pair      (s1_pair),
       .out_valid    (find_out_valid),
       .out_found    (find_out_found),
       .out_slot     (find_out_slot)
@@ -297,12 +323,14 @@ module atc_free
       .start_priority    (sel_priority),
       .start_slot        (sel_slot),
       .start_first       (sel_first),
+      .start_pair        (band_pair),
       .busy              (band_busy),
       .sweep_done        (sweep_done),
       .find_valid        (band_find_valid),
       .find_lo           (band_find_lo),
       .find_hi           (band_find_hi),
       .find_first        (band_find_first),
+      .find_pair         (band_find_pair),
       .find_rsp_valid    (rsp_valid_q && (rsp_owner_q == OWNER_BAND)),
       .find_rsp_found    (rsp_found_q),
       .find_rsp_slot     (rsp_slot_q),
@@ -332,8 +360,10 @@ module atc_free
       .push     (accept && is_release_op(sel_op)),
       .push_slot(sel_slot),
       .query_a  (plan_port.q_slot),
+      .pair_a   (plan_port.q_pair),
       .busy_a   (plan_port.q_busy),
       .query_b  (shuf_port.q_slot),
+      .pair_b   (shuf_port.q_pair),
       .busy_b   (shuf_port.q_busy),
       .full     (queue_full),
       .pop      (queue_pop),

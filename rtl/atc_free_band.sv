@@ -15,6 +15,7 @@ module atc_free_band
     input  logic         [PRIORITY_W-1:0] start_priority,
     input  logic         [    SLOT_W-1:0] start_slot,
     input  logic                          start_first,
+    input  logic                          start_pair,
     output logic                          busy,
     output logic                          sweep_done,
 
@@ -22,6 +23,7 @@ module atc_free_band
     output logic [SLOT_W-1:0] find_lo,
     output logic [SLOT_W-1:0] find_hi,
     output logic              find_first,
+    output logic              find_pair,
     input  logic              find_rsp_valid,
     input  logic              find_rsp_found,
     input  logic [SLOT_W-1:0] find_rsp_slot,
@@ -81,6 +83,7 @@ module atc_free_band
   logic         [    PRIORITY_W-1:0]                     priority_q;
   logic         [        SLOT_W-1:0]                     slot_q;
   logic                                                  first_q;
+  logic                                                  pair_q;
   logic         [   BAND_ADDR_W-1:0]                     sweep_addr;
   logic                                                  sweep_done_q;
 
@@ -253,6 +256,7 @@ module atc_free_band
   assign find_lo = find_lo_q;
   assign find_hi = find_hi_q;
   assign find_first = find_lowest_q;
+  assign find_pair = pair_q;
 
   // Response
   assign done = (state == B_DONE) && pipe_empty;
@@ -291,6 +295,7 @@ module atc_free_band
       above_bits <= '0;
       slot_q <= '0;
       first_q <= 1'b0;
+      pair_q <= 1'b0;
       sweep_addr <= '0;
       sweep_done_q <= 1'b0;
       nonempty <= '0;
@@ -330,6 +335,7 @@ module atc_free_band
             above_bits <= start_row & ~start_below & ~(PRIORITY_COUNT'(1) << start_priority);
             slot_q <= start_slot;
             first_q <= start_first;
+            pair_q <= start_pair;
             below_valid_q <= 1'b0;
             above_valid_q <= 1'b0;
             uncorrectable_q <= 1'b0;
@@ -344,6 +350,7 @@ module atc_free_band
             op_q <= FREE_FIND;
             {region_q, priority_q} <= BAND_ADDR_W'(walk.req_row);
             slot_q <= '0;
+            pair_q <= 1'b0;
             uncorrectable_q <= 1'b0;
             walk_corrected_q <= 1'b0;
             state <= B_WALK_READ;
@@ -453,7 +460,8 @@ module atc_free_band
           end else begin
             new_q.count <= entry_q.count - 1'b1;
             state <= B_WRITE;
-            // Search the rest of the band for its new first or last used slot
+            // Search the rest of the band for its new first or last used slot, or in a wide
+            // region for the head of its new first or last used pair
             if ((slot_q == entry_q.first) && (slot_q != entry_q.last)) begin
               find_lo_q <= slot_q + 1'b1;
               find_hi_q <= entry_q.last;

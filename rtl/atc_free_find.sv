@@ -8,7 +8,7 @@ module atc_free_find #(
     input logic rst_n,
 
     input logic [SLOT_COUNT-1:0] used_map,
-    input logic                  map_flip,
+    input logic [           1:0] map_flip,
     input logic [    SLOT_W-1:0] map_flip_slot,
 
     input logic              in_valid,
@@ -16,6 +16,7 @@ module atc_free_find #(
     input logic [SLOT_W-1:0] in_hi,
     input logic              in_first,
     input logic              in_used,
+    input logic              in_pair,
 
     output logic              out_valid,
     output logic              out_found,
@@ -37,6 +38,7 @@ module atc_free_find #(
   logic [  INNER_LOG-1:0] summary_hi_inner;
   logic                   summary_first;
   logic                   summary_used;
+  logic                   summary_pair;
 
   // Group stage
   logic                   group_found;
@@ -52,7 +54,8 @@ module atc_free_find #(
   logic [  INNER_LOG-1:0] pick_hi_inner;
   logic                   pick_first;
   logic                   pick_used;
-  logic                   pick_flip;
+  logic                   pick_pair;
+  logic [            1:0] pick_flip;
   logic [     SLOT_W-1:0] pick_flip_slot;
   logic [    INNER_W-1:0] group_word;
   logic                   word_valid;
@@ -74,6 +77,20 @@ module atc_free_find #(
   // Bits at or below a position within one group
   function automatic logic [INNER_W-1:0] mask_upto(logic [INNER_LOG-1:0] position);
     return {INNER_W{1'b1}} >> (INNER_LOG'(INNER_W - 1) - position);
+  endfunction
+
+  // Fold a group word for a pair search: a head bit stays set when its tail bit is set too, and
+  // tail bits are cleared, so the same find-first answers head slots only
+  function automatic logic [INNER_W-1:0] pair_fold(logic [INNER_W-1:0] word, logic pair);
+    logic [INNER_W-1:0] folded;
+    folded = word;
+    if (pair) begin
+      for (int head = 0; head < INNER_W; head += 2) begin
+        folded[head]   = word[head] & word[head+1];
+        folded[head+1] = 1'b0;
+      end
+    end
+    return folded;
   endfunction
 
   // Summarize every group over the requested range
@@ -103,7 +120,7 @@ module atc_free_find #(
       end
       range_mask = low_edge & high_edge;
       match_word = in_used ? used_map[group*INNER_W+:INNER_W] : ~used_map[group*INNER_W+:INNER_W];
-      summary[group] = |(match_word & range_mask);
+      summary[group] = |(pair_fold(match_word, in_pair) & range_mask);
     end
   end
 
@@ -118,6 +135,7 @@ module atc_free_find #(
       summary_hi_inner <= '0;
       summary_first <= 1'b0;
       summary_used <= 1'b0;
+      summary_pair <= 1'b0;
     end else begin
       summary_valid <= in_valid;
       summary_bits <= summary;
@@ -127,6 +145,7 @@ module atc_free_find #(
       summary_hi_inner <= in_hi[INNER_LOG-1:0];
       summary_first <= in_first;
       summary_used <= in_used;
+      summary_pair <= in_pair;
     end
   end
 
@@ -154,7 +173,8 @@ module atc_free_find #(
       pick_hi_inner <= '0;
       pick_first <= 1'b0;
       pick_used <= 1'b0;
-      pick_flip <= 1'b0;
+      pick_pair <= 1'b0;
+      pick_flip <= '0;
       pick_flip_slot <= '0;
     end else begin
       pick_valid <= summary_valid;
@@ -167,14 +187,15 @@ module atc_free_find #(
       pick_hi_inner <= summary_hi_inner;
       pick_first <= summary_first;
       pick_used <= summary_used;
+      pick_pair <= summary_pair;
       pick_flip <= map_flip;
       pick_flip_slot <= map_flip_slot;
     end
   end
 
   // Select the group word as the summary saw it and trim it at the range edges.
-  // The operation behind the search has changed one bit of the map since, so
-  // that bit is turned back.
+  // The operation behind the search has changed up to two bits of one aligned
+  // pair since, so those bits are turned back.
   always_comb begin
     logic [INNER_W-1:0] raw_word;
     logic [INNER_W-1:0] match_word;
@@ -182,10 +203,13 @@ module atc_free_find #(
     for (int group = 0; group < GROUP_COUNT; group++) begin
       raw_word = raw_word | ({INNER_W{pick_onehot[group]}} & used_map[group*INNER_W+:INNER_W]);
     end
-    if (pick_flip && (pick_flip_slot[SLOT_W-1:INNER_LOG] == pick_index)) begin
-      raw_word[pick_flip_slot[INNER_LOG-1:0]] = !raw_word[pick_flip_slot[INNER_LOG-1:0]];
+    if (pick_flip_slot[SLOT_W-1:INNER_LOG] == pick_index) begin
+      raw_word[{pick_flip_slot[INNER_LOG-1:1], 1'b0}] =
+          raw_word[{pick_flip_slot[INNER_LOG-1:1], 1'b0}] ^ pick_flip[0];
+      raw_word[{pick_flip_slot[INNER_LOG-1:1], 1'b1}] =
+          raw_word[{pick_flip_slot[INNER_LOG-1:1], 1'b1}] ^ pick_flip[1];
     end
-    match_word = pick_used ? raw_word : ~raw_word;
+    match_word = pair_fold(pick_used ? raw_word : ~raw_word, pick_pair);
     if (pick_index == pick_lo_group) begin
       match_word = match_word & mask_from(pick_lo_inner);
     end

@@ -15,8 +15,10 @@ module atc_free_quarantine #(
     input logic [SLOT_W-1:0] push_slot,
 
     input  logic [SLOT_W-1:0] query_a,
+    input  logic              pair_a,
     output logic              busy_a,
     input  logic [SLOT_W-1:0] query_b,
+    input  logic              pair_b,
     output logic              busy_b,
 
     output logic               full,
@@ -41,13 +43,18 @@ module atc_free_quarantine #(
   assign pop_slot = entry_slot[read_ptr];
   assign full = (count == COUNT_W'(DEPTH));
 
-  // Match the queried slots against every held entry
+  // Match the queried slots against every held entry, a pair query on both slots of the pair
+  function automatic logic held_match(logic [SLOT_W-1:0] held, logic [SLOT_W-1:0] query,
+                                      logic pair);
+    return (held[SLOT_W-1:1] == query[SLOT_W-1:1]) && (pair || (held[0] == query[0]));
+  endfunction
+
   always_comb begin
     busy_a = 1'b0;
     busy_b = 1'b0;
     for (int entry = 0; entry < DEPTH; entry++) begin
-      busy_a = busy_a | (entry_valid[entry] && (entry_slot[entry] == query_a));
-      busy_b = busy_b | (entry_valid[entry] && (entry_slot[entry] == query_b));
+      busy_a = busy_a | (entry_valid[entry] && held_match(entry_slot[entry], query_a, pair_a));
+      busy_b = busy_b | (entry_valid[entry] && held_match(entry_slot[entry], query_b, pair_b));
     end
   end
 

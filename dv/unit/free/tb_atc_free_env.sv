@@ -42,6 +42,7 @@ module tb_atc_free_env
     int           slot;
     int           region;
     int           prio;
+    bit           pair;
   } tb_op_t;
 
   typedef struct {
@@ -341,6 +342,7 @@ module tb_atc_free_env
     made.slot = slot;
     made.region = region_id;
     made.prio = prio;
+    made.pair = 1'b0;
     return made;
   endfunction
 
@@ -671,6 +673,7 @@ module tb_atc_free_env
       plan_free.req_slot = SLOT_W'(op.slot);
       plan_free.req_region = REGION_W'(op.region);
       plan_free.req_priority = PRIORITY_W'(op.prio);
+      plan_free.req_pair = op.pair;
     end else begin
       shuf_free.req_valid = valid;
       shuf_free.req_op = op.op;
@@ -681,6 +684,7 @@ module tb_atc_free_env
       shuf_free.req_slot = SLOT_W'(op.slot);
       shuf_free.req_region = REGION_W'(op.region);
       shuf_free.req_priority = PRIORITY_W'(op.prio);
+      shuf_free.req_pair = op.pair;
     end
   endfunction
 
@@ -1373,6 +1377,8 @@ module tb_atc_free_env
     drive_request(SHUF, 1'b0, drive_op);
     plan_free.q_slot = '0;
     shuf_free.q_slot = '0;
+    plan_free.q_pair = 1'b0;
+    shuf_free.q_pair = 1'b0;
     fault.rec_ready  = 1'b1;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
