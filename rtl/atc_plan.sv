@@ -61,12 +61,20 @@ module atc_plan
   logic        [    ACTION_W-1:0] action_q;
   logic        [   KEY_WIDTH-1:0] key_q;
   logic        [   KEY_WIDTH-1:0] mask_q;
+  logic                           wide_q;
+  logic                           extended_q;
+  logic        [ CMD_INDEX_W-1:0] ext_index_q;
+  logic        [   KEY_WIDTH-1:0] tail_key_q;
+  logic        [   KEY_WIDTH-1:0] tail_mask_q;
   logic        [    PREFIX_W-1:0] prefix_q;
   logic        [PREFIX_LEN_W-1:0] prefix_len_q;
   logic        [      SLOT_W-1:0] slot_q;
   logic        [      BASE_W-1:0] base_q;
   logic        [      SIZE_W-1:0] size_q;
   logic        [ KEY_WIDTH_W-1:0] key_width_q;
+
+  // A wide ACL rule is placed by aligned pairs, named by their head slots
+  logic                           pair_q;
 
   // Spread target
   logic                           target_ready;
@@ -174,6 +182,7 @@ module atc_plan
       .clear            (cmd.valid && cmd.ready),
       .cancel           (state == P_OUTPUT),
       .walk_wait        (state == P_WALK_WAIT),
+      .pair             (pair_q),
       .clip_step        (state == P_CLIP),
       .split_step       (state == P_SPLIT),
       .find_step        (state == P_FIND),
@@ -235,6 +244,12 @@ module atc_plan
       action_q <= '0;
       key_q <= '0;
       mask_q <= '0;
+      wide_q <= 1'b0;
+      extended_q <= 1'b0;
+      ext_index_q <= '0;
+      tail_key_q <= '0;
+      tail_mask_q <= '0;
+      pair_q <= 1'b0;
       prefix_q <= '0;
       prefix_len_q <= '0;
       slot_q <= '0;
@@ -281,6 +296,12 @@ module atc_plan
             action_q <= cmd.action;
             key_q <= cmd.key;
             mask_q <= cmd.mask;
+            wide_q <= cmd.wide;
+            extended_q <= cmd.extended;
+            ext_index_q <= cmd.ext_index;
+            tail_key_q <= cmd.tail_key;
+            tail_mask_q <= cmd.tail_mask;
+            pair_q <= cmd.wide && cmd.acl;
             prefix_q <= cmd.prefix;
             prefix_len_q <= cmd.prefix_len;
             slot_q <= cmd.slot;
@@ -643,10 +664,10 @@ module atc_plan
     endcase
   end
 
-  // Quarantine state is not needed for planning
+  // Every search of a wide insert asks for pairs; quarantine state is not needed for planning
+  assign free.req_pair = pair_q;
   assign free.q_slot = '0;
   assign free.q_pair = 1'b0;
-  assign free.req_pair = 1'b0;
 
   // Offer the plan once the cancelled searches have answered, so that no request of this
   // command reaches the free map after its plan
@@ -660,11 +681,11 @@ module atc_plan
   assign plan.handle = handle_q;
   assign plan.rule_priority = priority_q;
   assign plan.action = action_q;
-  assign plan.wide = 1'b0;
-  assign plan.extended = 1'b0;
-  assign plan.ext_index = '0;
-  assign plan.tail_key = '0;
-  assign plan.tail_mask = '0;
+  assign plan.wide = wide_q;
+  assign plan.extended = extended_q;
+  assign plan.ext_index = ext_index_q;
+  assign plan.tail_key = tail_key_q;
+  assign plan.tail_mask = tail_mask_q;
   assign plan.key = key_q;
   assign plan.mask = mask_q;
   assign plan.prefix = prefix_q;

@@ -17,6 +17,7 @@ module atc_plan_window
     input logic clip_step,
     input logic split_step,
     input logic find_step,
+    input logic pair,
 
     // Region, spread target and the exclusive window of the command
     input logic [BOUND_W-1:0] region_first,
@@ -65,7 +66,9 @@ module atc_plan_window
   logic [BOUND_W-1:0] find_start_base;
   logic [BOUND_W-1:0] find_base;
 
-  // Clip the exclusive window to the region, as a first slot and an end
+  // Clip the exclusive window to the region, as a first slot and an end. A pair search
+  // answers head slots, so the end is taken down to even and a head below it has its tail
+  // inside the window too.
   always_comb begin
     logic [BOUND_W-1:0] window_first;
     logic [BOUND_W-1:0] window_end;
@@ -73,6 +76,9 @@ module atc_plan_window
     window_end = window_hi_valid ? BOUND_W'(window_hi) : region_end;
     clip_lo = (window_first > region_first) ? window_first : region_first;
     clip_end = (window_end < region_end) ? window_end : region_end;
+    if (pair) begin
+      clip_end[0] = 1'b0;
+    end
     if (clip_end < clip_lo) begin
       clip_end = clip_lo;
     end
