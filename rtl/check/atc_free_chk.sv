@@ -25,6 +25,7 @@ module atc_free_chk
     input logic         [    SLOT_W-1:0] plan_req_slot,
     input logic         [  REGION_W-1:0] plan_req_region,
     input logic         [PRIORITY_W-1:0] plan_req_priority,
+    input logic                          plan_req_pair,
     input logic                          plan_rsp_valid,
     input logic                          plan_rsp_found,
     input logic         [    SLOT_W-1:0] plan_rsp_slot,
@@ -39,13 +40,16 @@ module atc_free_chk
     input logic         [    SLOT_W-1:0] shuf_req_slot,
     input logic         [  REGION_W-1:0] shuf_req_region,
     input logic         [PRIORITY_W-1:0] shuf_req_priority,
+    input logic                          shuf_req_pair,
     input logic                          shuf_rsp_valid,
     input logic                          shuf_rsp_found,
     input logic         [    SLOT_W-1:0] shuf_rsp_slot,
 
     input logic [SLOT_W-1:0] plan_q_slot,
+    input logic              plan_q_pair,
     input logic              plan_q_busy,
     input logic [SLOT_W-1:0] shuf_q_slot,
+    input logic              shuf_q_pair,
     input logic              shuf_q_busy,
 
     input logic                                      q_full,
@@ -57,7 +61,10 @@ module atc_free_chk
     input logic         [    REGION_W-1:0]           stage_region,
     input logic         [      SLOT_W-1:0]           stage_slot,
     input logic                                      stage_slot_used,
+    input logic                                      stage_pair,
+    input logic         [           1:0]             stage_pair_used,
     input logic         [REGION_COUNT-1:0][SLOT_W:0] used_count,
+    input atc_region_cfg_t [REGION_COUNT-1:0]        region_cfg,
 
     input logic                           walk_req_valid,
     input logic                           walk_req_ready,
@@ -95,6 +102,7 @@ module atc_free_chk
     input logic [SLOT_W-1:0] band_search_lo,
     input logic [SLOT_W-1:0] band_search_hi,
     input logic              band_search_first,
+    input logic              band_search_pair,
     input logic              band_search_rsp_valid,
     input logic              band_search_rsp_found,
     input logic [SLOT_W-1:0] band_search_rsp_slot
@@ -190,6 +198,8 @@ module atc_free_chk
       plan_req_region
   ) && $stable(
       plan_req_priority
+  ) && $stable(
+      plan_req_pair
   ))
   else $error("free: plan request changed while waiting");
 
@@ -211,6 +221,8 @@ module atc_free_chk
       shuf_req_region
   ) && $stable(
       shuf_req_priority
+  ) && $stable(
+      shuf_req_pair
   ))
   else $error("free: shuf request changed while waiting");
 
@@ -254,13 +266,34 @@ module atc_free_chk
   // Map and counts
   a_alloc_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid && (stage_op == FREE_ALLOC) |-> !stage_slot_used)
+      stage_valid && (stage_op == FREE_ALLOC) && !stage_pair |-> !stage_slot_used)
   else $error("free: allocation of a used slot");
+
+  // A pair ALLOC names the head of an aligned pair whose two slots are free
+  a_alloc_free_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (stage_op == FREE_ALLOC) && stage_pair |->
+      !stage_slot[0] && (stage_pair_used == 2'b00))
+  else $error("free: pair allocation of a tail slot or of a pair with a used slot");
+
+  // A pair ALLOC leaves both slots used
+  a_alloc_pair_marks_both :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (stage_op == FREE_ALLOC) && stage_pair |=>
+      used_map[{$past(stage_slot[SLOT_W-1:1]), 1'b0}] &&
+      used_map[{$past(stage_slot[SLOT_W-1:1]), 1'b1}])
+  else $error("free: pair allocation left a slot of the pair free");
 
   a_release_used_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid && (stage_op == FREE_RELEASE) |-> stage_slot_used)
   else $error("free: release of a free slot");
+
+  a_release_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && ((stage_op == FREE_RELEASE) || (stage_op == FREE_FLUSH_SLOT)) |->
+      !stage_pair)
+  else $error("free: release applied to a pair");
 
   a_count_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -281,7 +314,18 @@ module atc_free_chk
       model_owner <= '0;
       model_count <= '0;
     end else if (stage_valid) begin
-      if ((stage_op == FREE_ALLOC) && !model_used[stage_slot]) begin
+      if ((stage_op == FREE_ALLOC) && stage_pair) begin
+        logic [SLOT_W:0] added;
+        added = '0;
+        for (int half = 0; half < 2; half++) begin
+          if (!model_used[{stage_slot[SLOT_W-1:1], half[0]}]) begin
+            model_used[{stage_slot[SLOT_W-1:1], half[0]}] <= 1'b1;
+            model_owner[{stage_slot[SLOT_W-1:1], half[0]}] <= stage_region;
+            added = added + 1'b1;
+          end
+        end
+        model_count[stage_region] <= model_count[stage_region] + added;
+      end else if ((stage_op == FREE_ALLOC) && !model_used[stage_slot]) begin
         model_used[stage_slot] <= 1'b1;
         model_owner[stage_slot] <= stage_region;
         model_count[stage_region] <= model_count[stage_region] + 1'b1;
@@ -298,14 +342,18 @@ module atc_free_chk
     model_busy_plan = 1'b0;
     model_busy_shuf = 1'b0;
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      model_busy_plan |= model_valid[entry] && (model_slot[entry] == plan_q_slot);
-      model_busy_shuf |= model_valid[entry] && (model_slot[entry] == shuf_q_slot);
+      model_busy_plan |= model_valid[entry] && ((model_slot[entry] == plan_q_slot) ||
+          (plan_q_pair && (model_slot[entry] == (plan_q_slot ^ SLOT_W'(1)))));
+      model_busy_shuf |= model_valid[entry] && ((model_slot[entry] == shuf_q_slot) ||
+          (shuf_q_pair && (model_slot[entry] == (shuf_q_slot ^ SLOT_W'(1)))));
     end
   end
 
   a_map_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid |-> stage_slot_used == model_used[stage_slot])
+      stage_valid |-> (stage_slot_used == model_used[stage_slot]) &&
+      (stage_pair_used == {model_used[{stage_slot[SLOT_W-1:1], 1'b1}],
+                           model_used[{stage_slot[SLOT_W-1:1], 1'b0}]}))
   else $error("free: map differs from the allocations and releases");
 
   a_release_own_region :
@@ -340,6 +388,7 @@ module atc_free_chk
   logic [    SLOT_W-1:0]             find_hi_q;
   logic                              find_first_q;
   logic                              find_used_q;
+  logic                              find_pair_q;
   logic                              find_expect_found;
   logic [    SLOT_W-1:0]             find_expect_slot;
   logic [FIND_DELAY-1:0]             find_due_q;
@@ -361,18 +410,29 @@ module atc_free_chk
     find_hi_q <= plan_accept ? plan_req_hi : shuf_req_hi;
     find_first_q <= plan_accept ? plan_req_first : shuf_req_first;
     find_used_q <= plan_accept ? plan_req_used : shuf_req_used;
+    find_pair_q <= plan_accept ? plan_req_pair : shuf_req_pair;
     find_due_plan_q <= {find_due_plan_q[FIND_DELAY-2:0], find_plan_q};
     find_due_found_q <= {find_due_found_q[FIND_DELAY-2:0], find_expect_found};
     find_due_slot_q <= {find_due_slot_q[FIND_DELAY-2:0], find_expect_slot};
   end
 
-  // Scan the bounds for the nearest matching slot, from the low end or the high end
+  // Scan the bounds for the nearest matching slot, from the low end or the high end. A pair
+  // search takes only head slots whose two slots both match.
+  function automatic logic slot_matches(logic [SLOT_COUNT-1:0] map, int slot, logic used,
+                                        logic pair);
+    if (!pair) begin
+      return map[slot] == used;
+    end
+    return ((slot % 2) == 0) && (map[slot] == used) && (map[slot+1] == used);
+  endfunction
+
   always_comb begin
     find_expect_found = 1'b0;
     find_expect_slot  = '0;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       if ((slot >= 32'(find_lo_q)) && (slot <= 32'(find_hi_q)) &&
-          (model_used[slot] == find_used_q) && (!find_expect_found || !find_first_q)) begin
+          slot_matches(model_used, slot, find_used_q, find_pair_q) &&
+          (!find_expect_found || !find_first_q)) begin
         find_expect_found = 1'b1;
         find_expect_slot  = SLOT_W'(slot);
       end
@@ -394,6 +454,28 @@ module atc_free_chk
       (!shuf_rsp_found || (shuf_rsp_slot == find_due_slot_q[FIND_DELAY-1])))
   else $error("free: shuf FIND result is not the nearest matching slot");
 
+  // A pair FIND answers a head slot inside its bounds
+  logic [FIND_DELAY-1:0]             find_due_pair_q;
+  logic [FIND_DELAY-1:0][SLOT_W-1:0] find_due_lo_q;
+  logic [FIND_DELAY-1:0][SLOT_W-1:0] find_due_hi_q;
+
+  always_ff @(posedge clk) begin
+    find_due_pair_q <= {find_due_pair_q[FIND_DELAY-2:0], find_pair_q};
+    find_due_lo_q <= {find_due_lo_q[FIND_DELAY-2:0], find_lo_q};
+    find_due_hi_q <= {find_due_hi_q[FIND_DELAY-2:0], find_hi_q};
+  end
+
+  a_pair_find_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      find_due_q[FIND_DELAY-1] && find_due_pair_q[FIND_DELAY-1] &&
+      (find_due_plan_q[FIND_DELAY-1] ? plan_rsp_found : shuf_rsp_found) |->
+      !(find_due_plan_q[FIND_DELAY-1] ? plan_rsp_slot[0] : shuf_rsp_slot[0]) &&
+      ((find_due_plan_q[FIND_DELAY-1] ? plan_rsp_slot : shuf_rsp_slot) >=
+       find_due_lo_q[FIND_DELAY-1]) &&
+      ((find_due_plan_q[FIND_DELAY-1] ? plan_rsp_slot : shuf_rsp_slot) <=
+       find_due_hi_q[FIND_DELAY-1]))
+  else $error("free: pair FIND answered a tail slot or a slot outside its bounds");
+
   // A released slot is busy from the cycle after its release until it is due
   a_plan_busy_window :
   assert property (@(posedge clk) disable iff (!rst_n) plan_q_busy == model_busy_plan)
@@ -405,8 +487,9 @@ module atc_free_chk
 
   a_count_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid && (stage_op == FREE_ALLOC) && !stage_slot_used |->
-      used_count[stage_region] != (SLOT_W + 1)'(SLOT_COUNT))
+      stage_valid && (stage_op == FREE_ALLOC) && (stage_pair ? (stage_pair_used != 2'b11) :
+      !stage_slot_used) |->
+      used_count[stage_region] <= (SLOT_W + 1)'(SLOT_COUNT - (stage_pair ? 2 : 1)))
   else $error("free: used count overflow");
 
   // Band table: members of each band as added and removed, and the newest word of each row
@@ -425,6 +508,7 @@ module atc_free_chk
   logic                        op_update_q;
   logic                        op_window_q;
   logic                        op_next_q;
+  logic                        op_pair_q;
   logic                        row_check_q;
   logic                        row_written_q;
   logic      [BAND_CODE_W-1:0] row_newest_q;
@@ -468,20 +552,38 @@ module atc_free_chk
     return row;
   endfunction
 
-  // Slots from the lowest to the highest member, less the one being removed
+  // Slots from the lowest to the highest member, less the one being removed. In a wide region
+  // the members are head slots, and the span and the removed rule take in their tails.
   function automatic logic [SLOT_COUNT-1:0] span_mask(logic [SLOT_COUNT-1:0] members,
-                                                      logic [SLOT_W-1:0] removed);
+                                                      logic [SLOT_W-1:0] removed, logic pair);
     band_row_t                  row;
     logic      [SLOT_COUNT-1:0] mask;
+    int                         top;
     row  = row_of(members);
     mask = '0;
+    top  = int'(row.last) + (pair ? 1 : 0);
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      if ((row.count != '0) && (slot >= int'(row.first)) && (slot <= int'(row.last)) &&
-          (slot != int'(removed))) begin
+      if ((row.count != '0) && (slot >= int'(row.first)) && (slot <= top) &&
+          (slot != int'(removed)) && !(pair && (slot == int'(removed) + 1))) begin
         mask[slot] = 1'b1;
       end
     end
     return mask;
+  endfunction
+
+  // Slots held by a set of members, both slots of each pair in a wide region
+  function automatic logic [SLOT_COUNT-1:0] member_slots(logic [SLOT_COUNT-1:0] members,
+                                                         logic pair);
+    return pair ? (members | (members << 1)) : members;
+  endfunction
+
+  // Head bits of a slot set
+  function automatic logic [SLOT_COUNT-1:0] heads_of(logic [SLOT_COUNT-1:0] slots);
+    logic [SLOT_COUNT-1:0] heads;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      heads[slot] = ((slot % 2) == 0) && slots[slot];
+    end
+    return heads;
   endfunction
 
   // Track band operations from their start to the engine's result. The arrays take blocking
@@ -524,6 +626,7 @@ module atc_free_chk
         op_update_q <= (band_op == FREE_BAND_ADD) || (band_op == FREE_BAND_REMOVE);
         op_window_q <= (band_op == FREE_BAND_WINDOW);
         op_next_q <= (band_op == FREE_BAND_NEXT);
+        op_pair_q <= region_cfg[band_region].acl && region_cfg[band_region].wide;
 
         // Find the nearest non-empty bands on each side
         lower_found = 1'b0;
@@ -609,27 +712,37 @@ module atc_free_chk
       row_check_q |-> row_written_q && (row_newest_q == row_expect_code))
   else $error("free: band row differs from the band's members");
 
-  // Used slots of a band's span that are not its members
+  // Used slots of a band's span that are not its members, and in a wide region their heads
+  logic [SLOT_COUNT-1:0] span_extra_heads;
+
   always_comb begin
-    span_slots = span_mask(members_before_q, band_slot_q);
-    span_extra = used_map & span_slots & ~members_after_q;
+    span_slots = span_mask(members_before_q, band_slot_q, op_pair_q);
+    span_extra = used_map & span_slots & ~member_slots(members_after_q, op_pair_q);
+    span_extra_heads = op_pair_q ? heads_of(span_extra) : span_extra;
     extra_slot = '0;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      if (span_extra[slot]) begin
+      if (span_extra_heads[slot]) begin
         extra_slot = SLOT_W'(slot);
       end
     end
   end
 
   // When the engine searches a band, the used slots inside its span are its other members and at
-  // most one move target, which the next band operation adds to the band
+  // most one move target, which the next band operation adds to the band. In a wide region the
+  // move target is a whole pair.
   a_band_span_members :
   assert property (@(posedge clk) disable iff (!rst_n)
       band_search && (band_search_row == op_row_q) |->
-      ((members_after_q & span_slots & ~used_map) == '0) && $onehot0(
-      span_extra
-  ))
+      ((member_slots(members_after_q, op_pair_q) & span_slots & ~used_map) == '0) && $onehot0(
+      span_extra_heads
+  ) && (span_extra == member_slots(span_extra_heads, op_pair_q)))
   else $error("free: used slots inside a band's span are not its members");
+
+  // The band engine searches a wide region's band by pairs, and a narrow one by slots
+  a_band_search_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_search |-> band_search_pair == op_pair_q)
+  else $error("free: band search of the wrong kind for its region");
 
   a_band_move_target :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -708,8 +821,8 @@ module atc_free_chk
       found = 1'b0;
       slot_found = '0;
       for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-        if ((slot >= int'(band_search_lo)) && (slot <= int'(band_search_hi)) && used_map[slot] &&
-            (!found || !band_search_first)) begin
+        if ((slot >= int'(band_search_lo)) && (slot <= int'(band_search_hi)) &&
+            slot_matches(used_map, slot, 1'b1, op_pair_q) && (!found || !band_search_first)) begin
           found = 1'b1;
           slot_found = SLOT_W'(slot);
         end
@@ -728,7 +841,8 @@ module atc_free_chk
   assert property (@(posedge clk) disable iff (!rst_n) band_search |-> pipe_empty)
   else $error("free: band search issued behind other map operations");
 
-  // The band engine's search answers the nearest used slot inside its bounds
+  // The band engine's search answers the nearest used slot inside its bounds, or the nearest
+  // used pair's head in a wide region
   a_band_search_result :
   assert property (@(posedge clk) disable iff (!rst_n)
       band_search_rsp_valid |-> band_search_pending_q &&

@@ -1,7 +1,8 @@
 // Placement checker binding
 
 bind atc_plan atc_plan_chk #(
-    .SLOT_COUNT(SLOT_COUNT)
+    .SLOT_COUNT(SLOT_COUNT),
+    .KEY_WIDTH (KEY_WIDTH)
 ) u_atc_plan_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -13,11 +14,21 @@ bind atc_plan atc_plan_chk #(
     .cmd_region       (cmd.region),
     .cmd_acl          (cmd.acl),
     .cmd_slot         (cmd.slot),
+    .cmd_wide         (cmd.wide),
+    .cmd_extended     (cmd.extended),
+    .cmd_ext_index    (cmd.ext_index),
+    .cmd_tail_key     (cmd.tail_key),
+    .cmd_tail_mask    (cmd.tail_mask),
     .plan_valid       (plan.valid),
     .plan_ready       (plan.ready),
     .plan_index       (plan.index),
     .plan_opcode      (plan.opcode),
     .plan_reason      (plan.reason),
+    .plan_wide        (plan.wide),
+    .plan_extended    (plan.extended),
+    .plan_ext_index   (plan.ext_index),
+    .plan_tail_key    (plan.tail_key),
+    .plan_tail_mask   (plan.tail_mask),
     .plan_target      (plan.target),
     .plan_move_count  (plan.move_count),
     .plan_first_dst   (plan.first_dst),
@@ -38,6 +49,7 @@ bind atc_plan atc_plan_chk #(
     .free_req_hi      (free.req_hi),
     .free_req_used    (free.req_used),
     .free_req_first   (free.req_first),
+    .free_req_pair    (free.req_pair),
     .free_rsp_valid   (free.rsp_valid),
     .free_rsp_found   (free.rsp_found),
     .free_rsp_slot    (free.rsp_slot),
@@ -45,5 +57,6 @@ bind atc_plan atc_plan_chk #(
     .free_rsp_lo      (free.rsp_lo),
     .free_rsp_hi_valid(free.rsp_hi_valid),
     .free_rsp_hi      (free.rsp_hi),
+    .free_rsp_priority(free.rsp_priority),
     .region_cfg       (region.cfg)
 );

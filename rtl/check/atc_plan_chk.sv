@@ -4,6 +4,7 @@ module atc_plan_chk
   import atc_pkg::*;
 #(
     parameter  int SLOT_COUNT   = atc_pkg::SLOT_COUNT,
+    parameter  int KEY_WIDTH    = atc_pkg::KEY_WIDTH,
     localparam int SLOT_W       = $clog2(SLOT_COUNT),
     localparam int MOVE_INDEX_W = $clog2(MOVE_MAX)
 ) (
@@ -18,12 +19,22 @@ module atc_plan_chk
     input logic        [   REGION_W-1:0] cmd_region,
     input logic                          cmd_acl,
     input logic        [     SLOT_W-1:0] cmd_slot,
+    input logic                          cmd_wide,
+    input logic                          cmd_extended,
+    input logic        [CMD_INDEX_W-1:0] cmd_ext_index,
+    input logic        [  KEY_WIDTH-1:0] cmd_tail_key,
+    input logic        [  KEY_WIDTH-1:0] cmd_tail_mask,
 
     input logic                           plan_valid,
     input logic                           plan_ready,
     input logic        [ CMD_INDEX_W-1:0] plan_index,
     input atc_opcode_e                    plan_opcode,
     input atc_reason_e                    plan_reason,
+    input logic                           plan_wide,
+    input logic                           plan_extended,
+    input logic        [ CMD_INDEX_W-1:0] plan_ext_index,
+    input logic        [   KEY_WIDTH-1:0] plan_tail_key,
+    input logic        [   KEY_WIDTH-1:0] plan_tail_mask,
     input logic        [      SLOT_W-1:0] plan_target,
     input logic        [MOVE_COUNT_W-1:0] plan_move_count,
     input logic        [      SLOT_W-1:0] plan_first_dst,
@@ -45,6 +56,7 @@ module atc_plan_chk
     input logic         [SLOT_W-1:0] free_req_hi,
     input logic                      free_req_used,
     input logic                      free_req_first,
+    input logic                      free_req_pair,
     input logic                      free_rsp_valid,
     input logic                      free_rsp_found,
     input logic         [SLOT_W-1:0] free_rsp_slot,
@@ -52,6 +64,7 @@ module atc_plan_chk
     input logic         [SLOT_W-1:0] free_rsp_lo,
     input logic                      free_rsp_hi_valid,
     input logic         [SLOT_W-1:0] free_rsp_hi,
+    input logic     [PRIORITY_W-1:0] free_rsp_priority,
 
     input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg
 );
@@ -64,6 +77,12 @@ module atc_plan_chk
   atc_reason_e                    held_reason;
   logic        [    REGION_W-1:0] held_region;
   logic                           held_acl;
+  logic                           held_wide;
+  logic                           held_extended;
+  logic        [ CMD_INDEX_W-1:0] held_ext_index;
+  logic        [   KEY_WIDTH-1:0] held_tail_key;
+  logic        [   KEY_WIDTH-1:0] held_tail_mask;
+  logic                           held_pair;
   logic        [     BOUND_W-1:0] region_first;
   logic        [     BOUND_W-1:0] region_last;
   logic                           trie_pending;
@@ -72,6 +91,8 @@ module atc_plan_chk
   logic        [             1:0] free_band;
   logic        [             1:0] free_search;
   logic        [             1:0] free_first;
+  logic        [             1:0] free_next;
+  logic        [             1:0] free_rule;
   logic                           free_take;
   logic                           free_pop;
   logic                           push_index;
@@ -98,6 +119,7 @@ module atc_plan_chk
   assign band_pending = free_band[0] && (free_count != '0);
   assign search_pending = free_search[0] && (free_count != '0);
   assign search_first = free_first[0];
+  assign held_pair = held_wide && held_acl;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,16 +127,22 @@ module atc_plan_chk
       free_band   <= '0;
       free_search <= '0;
       free_first  <= '0;
+      free_next   <= '0;
+      free_rule   <= '0;
     end else begin
       if (free_pop) begin
         free_band[0]   <= free_band[1];
         free_search[0] <= free_search[1];
         free_first[0]  <= free_first[1];
+        free_next[0]   <= free_next[1];
+        free_rule[0]   <= free_rule[1];
       end
       if (free_take) begin
         free_band[push_index]   <= free_req_op != FREE_FIND;
         free_search[push_index] <= (free_req_op == FREE_FIND) && !free_req_used;
         free_first[push_index]  <= free_req_first;
+        free_next[push_index]   <= free_req_op == FREE_BAND_NEXT;
+        free_rule[push_index]   <= (free_req_op == FREE_FIND) && free_req_used;
       end
       free_count <= free_count + 2'(free_take) - 2'(free_pop);
     end
@@ -129,6 +157,11 @@ module atc_plan_chk
       held_reason <= RSN_OK;
       held_region <= '0;
       held_acl <= 1'b0;
+      held_wide <= 1'b0;
+      held_extended <= 1'b0;
+      held_ext_index <= '0;
+      held_tail_key <= '0;
+      held_tail_mask <= '0;
       trie_pending <= 1'b0;
       walk_pending <= 1'b0;
       window_lo_valid <= 1'b0;
@@ -148,6 +181,11 @@ module atc_plan_chk
         held_reason <= cmd_reason;
         held_region <= cmd_region;
         held_acl <= cmd_acl;
+        held_wide <= cmd_wide;
+        held_extended <= cmd_extended;
+        held_ext_index <= cmd_ext_index;
+        held_tail_key <= cmd_tail_key;
+        held_tail_mask <= cmd_tail_mask;
         free_seen <= 1'b0;
         free_seen_up <= 1'b0;
         free_seen_down <= 1'b0;
@@ -209,6 +247,8 @@ module atc_plan_chk
       cmd_region
   ) && $stable(
       cmd_slot
+  ) && $stable(
+      cmd_wide
   ))
   else $error("plan: command changed while waiting");
 
@@ -246,6 +286,8 @@ module atc_plan_chk
       free_req_hi
   ) && $stable(
       free_req_used
+  ) && $stable(
+      free_req_pair
   ))
   else $error("plan: free request changed while waiting");
 
@@ -385,5 +427,100 @@ module atc_plan_chk
       ((plan_first_dst < plan_target) && (plan_move_src > plan_first_dst) &&
        (plan_move_src <= plan_target)))
   else $error("plan: move source outside the span from the free slot to the target");
+
+// Wide rules
+  a_wide_fields_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid |-> (plan_wide == held_wide) && (plan_extended == held_extended) &&
+      (plan_ext_index == held_ext_index) && (plan_tail_key == held_tail_key) &&
+      (plan_tail_mask == held_tail_mask))
+  else $error("plan: wide rule fields changed");
+
+  a_wide_insert_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && (cmd_opcode == OPC_INSERT) && (cmd_reason == RSN_OK) && cmd_wide |->
+      cmd_acl && region_cfg[cmd_region].acl && region_cfg[cmd_region].wide)
+  else $error("plan: wide insert into a region that is not wide ACL");
+
+  a_find_pair_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_req_valid && (free_req_op == FREE_FIND) && held |-> free_req_pair == held_pair)
+  else $error("plan: search of the wrong kind for the region");
+
+  a_wide_heads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && placed_ok && held_pair |-> !plan_target[0] && !plan_first_dst[0] &&
+      ((MOVE_COUNT_W'(plan_move_index) >= plan_move_count) || !plan_move_src[0]))
+  else $error("plan: wide plan names a tail slot");
+
+  a_wide_pair_in_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && placed_ok && held_pair |->
+      (BOUND_W'(plan_target) + 1'b1 <= region_last) &&
+      (BOUND_W'(plan_first_dst) + 1'b1 <= region_last))
+  else $error("plan: wide pair runs past the region");
+
+  a_wide_target_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && placed_ok && held_pair && (plan_move_count == '0) |->
+      (!window_lo_valid || (plan_target > window_lo)) &&
+      (!window_hi_valid || (BOUND_W'(plan_target) + 1'b1 < BOUND_W'(window_hi))))
+  else $error("plan: wide target pair outside the placement window");
+
+  // Band of every rule the walk found, from the band search before its rule search
+  logic                                 next_found;
+  logic        [PRIORITY_W-1:0]         next_priority;
+  logic        [  SLOT_COUNT-1:0]       rule_seen;
+  logic        [  SLOT_COUNT-1:0][PRIORITY_W-1:0] rule_band;
+  logic        [    MOVE_MAX-1:0]       move_seen;
+  logic        [    MOVE_MAX-1:0][PRIORITY_W-1:0] move_band;
+  logic                                 move_listed;
+  logic                                 move_band_repeat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (cmd_valid && cmd_ready)) begin
+      next_found <= 1'b0;
+      next_priority <= '0;
+      rule_seen <= '0;
+      move_seen <= '0;
+    end else begin
+      if (free_pop && free_next[0]) begin
+        next_found <= free_rsp_found;
+        next_priority <= free_rsp_priority;
+      end
+      if (free_pop && free_rule[0] && free_rsp_found && next_found) begin
+        rule_seen[free_rsp_slot] <= 1'b1;
+        rule_band[free_rsp_slot] <= next_priority;
+      end
+      if (plan_valid && moving && (MOVE_COUNT_W'(plan_move_index) < plan_move_count)) begin
+        move_seen[plan_move_index] <= 1'b1;
+        move_band[plan_move_index] <= rule_band[plan_move_src];
+      end
+    end
+  end
+
+  always_comb begin
+    move_listed = rule_seen[plan_move_src];
+    move_band_repeat = 1'b0;
+    for (int index = 0; index < MOVE_MAX; index++) begin
+      if (move_seen[index] && (MOVE_INDEX_W'(index) != plan_move_index) &&
+          (move_band[index] == rule_band[plan_move_src])) begin
+        move_band_repeat = 1'b1;
+      end
+    end
+  end
+
+  // An ACL move takes a rule the band walk found, and no two moves take rules of one band
+  a_acl_move_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && moving && held_acl && (MOVE_COUNT_W'(plan_move_index) < plan_move_count) |->
+      move_listed)
+  else $error("plan: ACL move source was not found by the band walk");
+
+  a_acl_move_per_band :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && moving && held_acl && (MOVE_COUNT_W'(plan_move_index) < plan_move_count) |->
+      !move_band_repeat)
+  else $error("plan: two ACL moves from one band");
 
 endmodule

@@ -30,10 +30,14 @@ module tb_atc_plan;
   localparam int R_ROUTE_SMALL = 5;
   localparam int R_ACL_SMALL = 6;
   localparam int R_EMPTY = 7;
-  localparam int REGION_BASE[REGION_COUNT] = '{0, 1024, 1536, 2048, 2304, 2368, 2408, 2456};
-  localparam int REGION_SIZE[REGION_COUNT] = '{1024, 512, 512, 256, 64, 40, 48, 0};
-  localparam int REGION_WIDTH[REGION_COUNT] = '{32, 128, 104, 104, 32, 32, 40, 32};
-  localparam bit REGION_ACL[REGION_COUNT] = '{0, 0, 1, 1, 0, 0, 1, 0};
+  localparam int R_WIDE = 7;
+  localparam int BASE_INIT[REGION_COUNT] = '{0, 1024, 1536, 2048, 2304, 2368, 2408, 2456};
+  localparam int SIZE_INIT[REGION_COUNT] = '{1024, 512, 512, 256, 64, 40, 48, 0};
+  localparam int WIDTH_INIT[REGION_COUNT] = '{32, 128, 104, 104, 32, 32, 40, 32};
+  localparam bit ACL_INIT[REGION_COUNT] = '{0, 0, 1, 1, 0, 0, 1, 0};
+  localparam int WIDE_BASE = 2560;
+  localparam int WIDE_BAND_SIZE = 512;
+  localparam int WIDE_SMALL_SIZE = 64;
 
   typedef logic [PREFIX_W-1:0] prefix_t;
 
@@ -76,6 +80,11 @@ module tb_atc_plan;
     logic [ACTION_W-1:0]     action;
     logic [TB_KEY_WIDTH-1:0] key;
     logic [TB_KEY_WIDTH-1:0] mask;
+    bit                      wide;
+    bit                      extended;
+    logic [CMD_INDEX_W-1:0]  ext_index;
+    logic [TB_KEY_WIDTH-1:0] tail_key;
+    logic [TB_KEY_WIDTH-1:0] tail_mask;
     prefix_t                 prefix;
     int                      prefix_len;
     logic [TB_SLOT_W-1:0]    slot;
@@ -109,6 +118,11 @@ module tb_atc_plan;
     logic [ACTION_W-1:0]     action;
     logic [TB_KEY_WIDTH-1:0] key;
     logic [TB_KEY_WIDTH-1:0] mask;
+    logic                    wide;
+    logic                    extended;
+    logic [CMD_INDEX_W-1:0]  ext_index;
+    logic [TB_KEY_WIDTH-1:0] tail_key;
+    logic [TB_KEY_WIDTH-1:0] tail_mask;
     prefix_t                 prefix;
     logic [PREFIX_LEN_W-1:0] prefix_len;
     logic [TB_SLOT_W-1:0]    slot;
@@ -148,6 +162,13 @@ module tb_atc_plan;
       .trie  (trie),
       .free  (free)
   );
+
+  // Region layout, with the empty region made wide for the pair cases
+  int              region_base        [ REGION_COUNT] = BASE_INIT;
+  int              region_size        [ REGION_COUNT] = SIZE_INIT;
+  int              region_width       [ REGION_COUNT] = WIDTH_INIT;
+  bit              region_acl         [ REGION_COUNT] = ACL_INIT;
+  bit              region_wide        [ REGION_COUNT] = '{default: 1'b0};
 
   // Reference tables: slot use, quarantine, route prefixes and ACL bands
   sync_t           sync_queue         [            $];
@@ -297,10 +318,11 @@ module tb_atc_plan;
   always_comb begin
     for (int index = 0; index < REGION_COUNT; index++) begin
       region.cfg[index].enable = 1'b1;
-      region.cfg[index].acl = REGION_ACL[index];
-      region.cfg[index].key_width = KEY_WIDTH_W'(REGION_WIDTH[index]);
-      region.cfg[index].base = 12'(REGION_BASE[index]);
-      region.cfg[index].size = 13'(REGION_SIZE[index]);
+      region.cfg[index].acl = region_acl[index];
+      region.cfg[index].wide = region_wide[index];
+      region.cfg[index].key_width = KEY_WIDTH_W'(region_width[index]);
+      region.cfg[index].base = 12'(region_base[index]);
+      region.cfg[index].size = 13'(region_size[index]);
       region.cfg[index].default_action = 32'(index);
       region.cfg[index].fail_action = 32'(index + 100);
     end
@@ -338,11 +360,11 @@ module tb_atc_plan;
   endfunction
 
   function automatic int region_first(int region_id);
-    return REGION_BASE[region_id];
+    return region_base[region_id];
   endfunction
 
   function automatic int region_last(int region_id);
-    return REGION_BASE[region_id] + REGION_SIZE[region_id] - 1;
+    return region_base[region_id] + region_size[region_id] - 1;
   endfunction
 
   function automatic int free_in_region(int region_id);
@@ -371,16 +393,16 @@ module tb_atc_plan;
     int width;
     int depth;
     int scale;
-    width = REGION_WIDTH[region_id];
+    width = region_width[region_id];
     depth = (prefix_len > width) ? 0 : width - prefix_len;
     scale = 1;
     while (scale < width) scale = scale * 2;
-    return REGION_BASE[region_id] + ((REGION_SIZE[region_id] - 1) * depth) / scale;
+    return region_base[region_id] + ((region_size[region_id] - 1) * depth) / scale;
   endfunction
 
   // Reference target of an ACL rule
   function automatic int acl_target(int region_id, int rule_priority);
-    return REGION_BASE[region_id] + (((REGION_SIZE[region_id] - 1) * rule_priority) >> PRIORITY_W);
+    return region_base[region_id] + (((region_size[region_id] - 1) * rule_priority) >> PRIORITY_W);
   endfunction
 
   // Free slot in the window: nearest at or above the target, else nearest below
@@ -388,7 +410,7 @@ module tb_atc_plan;
                                int target);
     int first;
     int last;
-    if (REGION_SIZE[region_id] == 0) return NO_SLOT;
+    if (region_size[region_id] == 0) return NO_SLOT;
     first = region_first(region_id);
     last  = region_last(region_id);
     if (lo_valid && (lo + 1 > first)) first = lo + 1;
@@ -1175,6 +1197,11 @@ module tb_atc_plan;
         got.action = plan.action;
         got.key = plan.key;
         got.mask = plan.mask;
+        got.wide = plan.wide;
+        got.extended = plan.extended;
+        got.ext_index = plan.ext_index;
+        got.tail_key = plan.tail_key;
+        got.tail_mask = plan.tail_mask;
         got.prefix = plan.prefix;
         got.prefix_len = plan.prefix_len;
         got.slot = plan.slot;
@@ -1209,6 +1236,11 @@ module tb_atc_plan;
     cmd.action = command.action;
     cmd.key = command.key;
     cmd.mask = command.mask;
+    cmd.wide = command.wide;
+    cmd.extended = command.extended;
+    cmd.ext_index = command.ext_index;
+    cmd.tail_key = command.tail_key;
+    cmd.tail_mask = command.tail_mask;
     cmd.prefix = command.prefix;
     cmd.prefix_len = PREFIX_LEN_W'(command.prefix_len);
     cmd.slot = command.slot;
@@ -1232,14 +1264,19 @@ module tb_atc_plan;
     command.opcode = opcode;
     command.reason = RSN_OK;
     command.region = region_id;
-    command.acl = REGION_ACL[region_id];
+    command.acl = region_acl[region_id];
     command.handle_field = 16'(draw(65536));
     command.handle = HANDLE_W'(draw(HANDLE_COUNT));
     command.rule_priority = PRIORITY_W'(draw(PRIORITY_COUNT));
     command.action = step(main_random);
     command.key = draw_wide();
     command.mask = draw_wide();
-    command.prefix_len = draw(REGION_WIDTH[region_id] + 1);
+    command.wide = region_wide[region_id];
+    command.extended = region_wide[region_id] && (opcode inside {OPC_INSERT, OPC_READ});
+    command.ext_index = CMD_INDEX_W'(draw(65536));
+    command.tail_key = draw_wide();
+    command.tail_mask = draw_wide();
+    command.prefix_len = draw(region_width[region_id] + 1);
     command.prefix = cut(prefix_t'(draw_wide()), command.prefix_len);
     command.slot = TB_SLOT_W'(draw(TB_SLOT_COUNT));
     return command;
@@ -1277,6 +1314,11 @@ module tb_atc_plan;
     check(got.action == command.action, {tag, ": action differs"});
     check(got.key == command.key, {tag, ": key differs"});
     check(got.mask == command.mask, {tag, ": mask differs"});
+    check(got.wide == command.wide, {tag, ": wide flag differs"});
+    check(got.extended == command.extended, {tag, ": extended flag differs"});
+    check(got.ext_index == command.ext_index, {tag, ": EXTENSION index differs"});
+    check(got.tail_key == command.tail_key, {tag, ": tail key differs"});
+    check(got.tail_mask == command.tail_mask, {tag, ": tail mask differs"});
     check(got.prefix == command.prefix, {tag, ": prefix differs"});
     check(got.prefix_len == PREFIX_LEN_W'(command.prefix_len), {tag, ": prefix length differs"});
     check(got.slot == command.slot, {tag, ": slot differs"});
@@ -1457,10 +1499,10 @@ module tb_atc_plan;
     prefix_t root      [            8];
     int      slot;
     int      placed;
-    width = REGION_WIDTH[region_id];
+    width = region_width[region_id];
     for (int index = 0; index < roots; index++) root[index] = prefix_t'(draw_wide());
     count = 0;
-    while (count < (REGION_SIZE[region_id] * percent) / 100) begin
+    while (count < (region_size[region_id] * percent) / 100) begin
       prefix_t candidate;
       int      candidate_len;
       bit      seen;
@@ -1524,7 +1566,7 @@ module tb_atc_plan;
   function automatic int pick_used(int region_id);
     int start;
     int size;
-    size  = REGION_SIZE[region_id];
+    size  = region_size[region_id];
     start = draw(size);
     for (int offset = 0; offset < size; offset++) begin
       if (used[region_first(region_id)+((start+offset)%size)]) begin
@@ -1882,8 +1924,8 @@ module tb_atc_plan;
         if (slot != NO_SLOT) take_away(region_id, slot, draw(2) == 0);
       end else begin
         int length;
-        length  = draw(REGION_WIDTH[region_id] + 1);
-        command = route_insert(region_id, branch(root[draw(4)], REGION_WIDTH[region_id]), length);
+        length  = draw(region_width[region_id] + 1);
+        command = route_insert(region_id, branch(root[draw(4)], region_width[region_id]), length);
         run(command, expected);
       end
       if ((count % 500) == 499) begin
@@ -1998,6 +2040,11 @@ module tb_atc_plan;
     cmd.valid = 1'b0;
     plan.ready = 1'b0;
     plan.move_index = '0;
+    cmd.wide = 1'b0;
+    cmd.extended = 1'b0;
+    cmd.ext_index = '0;
+    cmd.tail_key = '0;
+    cmd.tail_mask = '0;
 `ifndef PLAN_REAL_UNITS
     trie.req_ready = 1'b0;
     trie.chain_valid = 1'b0;
