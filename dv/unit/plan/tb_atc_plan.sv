@@ -16,6 +16,7 @@ module tb_atc_plan;
   localparam int NO_BAND = -1;
   localparam int RANDOM_ROUTE_COMMANDS = 1500;
   localparam int RANDOM_ACL_COMMANDS = 1500;
+  localparam int RANDOM_WIDE_COMMANDS = 1500;
   localparam logic [31:0] MAIN_SEED = 32'h5EED_0001;
   localparam logic [31:0] SINK_SEED = 32'h5EED_0002;
   localparam logic [31:0] TRIE_SEED = 32'h5EED_0003;
@@ -38,12 +39,14 @@ module tb_atc_plan;
   localparam int WIDE_BASE = 2560;
   localparam int WIDE_BAND_SIZE = 512;
   localparam int WIDE_SMALL_SIZE = 64;
+  localparam int WIDE_MID_SIZE = 1024;
 
   typedef logic [PREFIX_W-1:0] prefix_t;
 
   // Changes of the reference tables, replayed into the real free map and trie
   typedef enum {
     SYNC_ALLOC,
+    SYNC_ALLOC_PAIR,
     SYNC_RELEASE,
     SYNC_BAND_ADD,
     SYNC_BAND_REMOVE,
@@ -258,6 +261,12 @@ module tb_atc_plan;
   int              finds_at_target;
   int              finds_shifted;
   int              finds_again;
+  int              narrow_mixed;
+  int              wide_placed;
+  int              wide_up_plans;
+  int              wide_down_plans;
+  int              wide_full;
+  int              wide_tie_plans;
 
   // Free-running clock and watchdog
   initial begin
@@ -371,9 +380,21 @@ module tb_atc_plan;
     int count;
     count = 0;
     for (int slot = region_first(region_id); slot <= region_last(region_id); slot++) begin
-      count += !used[slot];
+      count += slot_free(region_id, slot);
     end
     return count;
+  endfunction
+
+  // Rules of a wide ACL region take aligned pairs, named by the head slot
+  function automatic bit pair_region(int region_id);
+    return region_wide[region_id] && region_acl[region_id];
+  endfunction
+
+  // A free place for one rule: a free slot, or in a wide region the head of a free pair
+  function automatic bit slot_free(int region_id, int slot);
+    if (!pair_region(region_id)) return !used[slot];
+    return ((slot % 2) == 0) && (slot + 1 <= region_last(region_id)) && !used[slot] &&
+        !used[slot+1];
   endfunction
 
   // Prefix bits are kept at the top of the field, the rest zero
@@ -416,10 +437,14 @@ module tb_atc_plan;
     if (lo_valid && (lo + 1 > first)) first = lo + 1;
     if (hi_valid && (hi - 1 < last)) last = hi - 1;
     for (int slot = (target > first) ? target : first; slot <= last; slot++) begin
-      if (!used[slot]) return slot;
+      if (slot_free(region_id, slot) && (!pair_region(region_id) || (slot + 1 <= last))) begin
+        return slot;
+      end
     end
     for (int slot = (target - 1 < last) ? target - 1 : last; slot >= first; slot--) begin
-      if (!used[slot]) return slot;
+      if (slot_free(region_id, slot) && (!pair_region(region_id) || (slot + 1 <= last))) begin
+        return slot;
+      end
     end
     return NO_SLOT;
   endfunction
@@ -639,6 +664,51 @@ module tb_atc_plan;
     end
   endfunction
 
+  function automatic void put_pair(int region_id, int slot, int rule_priority);
+    push(SYNC_ALLOC_PAIR, region_id, slot, 0, 0, '0, 0);
+    push(SYNC_BAND_ADD, region_id, slot, 0, rule_priority, '0, 0);
+    check(((slot % 2) == 0) && !used[slot] && !used[slot+1], $sformatf(
+          "wide rule put on tail or used slot %0d", slot));
+    used[slot] = 1'b1;
+    used[slot+1] = 1'b1;
+    quarantined[slot] = 1'b0;
+    quarantined[slot+1] = 1'b0;
+    band[slot] = rule_priority;
+    band_add(region_id, rule_priority, slot);
+  endfunction
+
+  // Take a wide rule away slot by slot, as each slot is released on its own
+  function automatic void take_pair(int region_id, int slot, bit quarantine);
+    push(SYNC_RELEASE, region_id, slot, 0, 0, '0, 0);
+    push(SYNC_RELEASE, region_id, slot + 1, 0, 0, '0, 0);
+    if (band[slot] != NO_BAND) push(SYNC_BAND_REMOVE, region_id, slot, 0, band[slot], '0, 0);
+    clear_slot(region_id, slot, quarantine);
+    used[slot+1] = 1'b0;
+    quarantined[slot+1] = quarantine;
+  endfunction
+
+  // Put or take one rule of either kind
+  function automatic void put_rule(int region_id, int slot, int rule_priority);
+    if (pair_region(region_id)) put_pair(region_id, slot, rule_priority);
+    else put_acl(region_id, slot, rule_priority);
+  endfunction
+
+  function automatic void take_rule(int region_id, int slot, bit quarantine);
+    if (pair_region(region_id) && ((slot % 2) == 0) && (band[slot] != NO_BAND)) begin
+      take_pair(region_id, slot, quarantine);
+    end else begin
+      take_away(region_id, slot, quarantine);
+    end
+  endfunction
+
+  // Mark one slot used with no rule, as a slot stuck after a failed release would be
+  function automatic void stick(int region_id, int slot);
+    push(SYNC_ALLOC, region_id, slot, 0, 0, '0, 0);
+    check(!used[slot], $sformatf("stuck slot %0d already used", slot));
+    used[slot] = 1'b1;
+    quarantined[slot] = 1'b0;
+  endfunction
+
   // Work out the plan from the reference tables
   function automatic expect_t predict(command_t command);
     expect_t result;
@@ -699,7 +769,7 @@ module tb_atc_plan;
         slot <= region_last(region_id);
         slot++
     ) begin
-      if (!used[slot]) begin
+      if (slot_free(region_id, slot)) begin
         up_free = slot;
         break;
       end
@@ -709,7 +779,7 @@ module tb_atc_plan;
         slot >= region_first(region_id);
         slot--
     ) begin
-      if (!used[slot]) begin
+      if (slot_free(region_id, slot)) begin
         down_free = slot;
         break;
       end
@@ -924,11 +994,21 @@ module tb_atc_plan;
             check(lo <= hi, $sformatf("search range %0d..%0d is empty", lo, hi));
             check((lo >= region_first(region_id)) && (hi <= region_last(region_id)), $sformatf(
                   "search range %0d..%0d leaves the region", lo, hi));
-            // Slots in quarantine are not used, so they are found as free
+            // Slots in quarantine are not used, so they are found as free. A pair search
+            // takes head slots whose two slots match.
+            check(free.req_pair == (current.acl && current.wide), $sformatf(
+                  "search pair flag %0d for a %s insert", free.req_pair,
+                  current.wide ? "wide" : "narrow"));
             for (int offset = 0; offset <= hi - lo; offset++) begin
               int slot;
               slot = free.req_first ? lo + offset : hi - offset;
-              if (used[slot] == free.req_used) begin
+              if (!free.req_pair && (used[slot] == free.req_used)) begin
+                free_found = 1'b1;
+                free_slot  = slot;
+                break;
+              end
+              if (free.req_pair && ((slot % 2) == 0) && (used[slot] == free.req_used) &&
+                  (used[slot+1] == free.req_used)) begin
                 free_found = 1'b1;
                 free_slot  = slot;
                 break;
@@ -1013,6 +1093,7 @@ module tb_atc_plan;
   assign free_fault.rec_ready = 1'b1;
   assign trie_fault.rec_ready = 1'b1;
   assign shuf_free.q_slot = '0;
+  assign shuf_free.q_pair = 1'b0;
   assign walk_free.req_valid = 1'b0;
   assign walk_free.req_ram = WALK_BAND;
   assign walk_free.req_row = '0;
@@ -1068,7 +1149,8 @@ module tb_atc_plan;
   endtask
 
   // Run one request on the free map's update port
-  task automatic free_request(atc_free_op_e op, int region_id, int slot, int rule_priority);
+  task automatic free_request(atc_free_op_e op, int region_id, int slot, int rule_priority,
+                              bit pair = 1'b0);
     int waited;
     @(negedge clk);
     shuf_free.req_valid = 1'b1;
@@ -1080,6 +1162,7 @@ module tb_atc_plan;
     shuf_free.req_hi = '0;
     shuf_free.req_first = 1'b1;
     shuf_free.req_used = 1'b0;
+    shuf_free.req_pair = pair;
     #1;
     while (!shuf_free.req_ready) begin
       @(negedge clk);
@@ -1135,6 +1218,7 @@ module tb_atc_plan;
       change = sync_queue.pop_front();
       case (change.kind)
         SYNC_ALLOC: free_request(FREE_ALLOC, change.region, change.slot, 0);
+        SYNC_ALLOC_PAIR: free_request(FREE_ALLOC, change.region, change.slot, 0, 1'b1);
         SYNC_RELEASE: free_request(FREE_RELEASE, change.region, change.slot, 0);
         SYNC_BAND_ADD:
         free_request(FREE_BAND_ADD, change.region, change.slot, change.rule_priority);
@@ -1387,7 +1471,11 @@ module tb_atc_plan;
     int highest;
     highest = 0;
     for (int slot = region_first(region_id); slot <= region_last(region_id); slot++) begin
-      if (used[slot]) begin
+      if (pair_region(region_id) && (band[slot] != NO_BAND)) begin
+        check(((slot % 2) == 0) && used[slot] && used[slot+1], $sformatf(
+              "wide rule at %0d is not a whole aligned pair", slot));
+      end
+      if (used[slot] && (!pair_region(region_id) || (band[slot] != NO_BAND))) begin
         check(band[slot] >= highest, $sformatf(
               "priority %0d at %0d after priority %0d", band[slot], slot, highest));
         if (band[slot] > highest) highest = band[slot];
@@ -1405,13 +1493,15 @@ module tb_atc_plan;
     for (int index = 0; index < got.move_count; index++) begin
       int source;
       source = got.source[index];
-      check(!used[destination], $sformatf("move %0d into used slot %0d", index, destination));
-      check(used[source], $sformatf("move %0d from free slot %0d", index, source));
+      check(slot_free(region_id, destination), $sformatf(
+            "move %0d into used slot %0d", index, destination));
+      check(used[source] && (band[source] != NO_BAND || !command.acl), $sformatf(
+            "move %0d from free slot %0d", index, source));
       if (command.acl) begin
         int rule_priority;
         rule_priority = band[source];
-        take_away(region_id, source, 1'b1);
-        put_acl(region_id, destination, rule_priority);
+        take_rule(region_id, source, 1'b1);
+        put_rule(region_id, destination, rule_priority);
       end else begin
         prefix_t prefix;
         int      prefix_len;
@@ -1428,7 +1518,7 @@ module tb_atc_plan;
     end
     check(int'(got.target) == destination, "target is not the slot the last move left");
     if (command.acl) begin
-      put_acl(region_id, int'(got.target), int'(command.rule_priority));
+      put_rule(region_id, int'(got.target), int'(command.rule_priority));
       check_acl_order(region_id);
     end else begin
       put_route(int'(got.target), command.prefix, command.prefix_len);
@@ -1464,6 +1554,7 @@ module tb_atc_plan;
       if (expected.reason == RSN_REGION_FULL) begin
         check(free_in_region(command.region) == 0, "REGION_FULL with a free slot in the region");
         full_count++;
+        if (command.wide) wide_full++;
       end
       if ((expected.reason == RSN_OK) && (got.reason == RSN_OK)) begin
         placed_count++;
@@ -1473,6 +1564,14 @@ module tb_atc_plan;
         if (got.move_count > 0) begin
           if (got.first_dst > got.target) up_plans++;
           else down_plans++;
+        end
+        if (command.wide) begin
+          wide_placed++;
+          if (got.move_count > 0 && got.first_dst > got.target) wide_up_plans++;
+          if (got.move_count > 0 && got.first_dst < got.target) wide_down_plans++;
+          if (expected.up && expected.down && (expected.up_cost == expected.down_cost)) begin
+            wide_tie_plans++;
+          end
         end
         if (expected.desc_expected && expected.up && (expected.down_cost > expected.up_cost)) begin
           capped_plans++;
@@ -1542,11 +1641,15 @@ module tb_atc_plan;
   task automatic fill_acl(int region_id, int percent);
     int rule_priority;
     rule_priority = 0;
-    for (int slot = region_first(region_id); slot <= region_last(region_id); slot++) begin
+    for (
+        int slot = region_first(region_id);
+        slot <= region_last(region_id);
+        slot += pair_region(region_id) ? 2 : 1
+    ) begin
       if (draw(100) < percent) begin
         if (draw(3) == 0) rule_priority += draw(6);
         if (rule_priority > PRIORITY_COUNT - 1) rule_priority = PRIORITY_COUNT - 1;
-        put_acl(region_id, slot, rule_priority);
+        put_rule(region_id, slot, rule_priority);
       end
     end
   endtask
@@ -1554,7 +1657,7 @@ module tb_atc_plan;
   // Empty one region of the reference tables
   function automatic void clear_region(int region_id);
     for (int slot = region_first(region_id); slot <= region_last(region_id); slot++) begin
-      if (used[slot]) take_away(region_id, slot, 1'b0);
+      if (used[slot]) take_rule(region_id, slot, 1'b0);
       quarantined[slot] = 1'b0;
     end
     for (int rule_priority = 0; rule_priority < PRIORITY_COUNT; rule_priority++) begin
@@ -1569,9 +1672,9 @@ module tb_atc_plan;
     size  = region_size[region_id];
     start = draw(size);
     for (int offset = 0; offset < size; offset++) begin
-      if (used[region_first(region_id)+((start+offset)%size)]) begin
-        return region_first(region_id) + ((start + offset) % size);
-      end
+      int slot;
+      slot = region_first(region_id) + ((start + offset) % size);
+      if (used[slot] && (!pair_region(region_id) || (band[slot] != NO_BAND))) return slot;
     end
     return NO_SLOT;
   endfunction
@@ -1936,6 +2039,22 @@ module tb_atc_plan;
     end
   endtask
 
+  // Between wide commands, now and then run a narrow ACL insert or delete in a region beside it
+  task automatic mix_narrow(int region_id);
+    command_t command;
+    expect_t  expected;
+    int       slot;
+    if (!pair_region(region_id) || (draw(2) == 0)) return;
+    if ((draw(3) == 0) || (free_in_region(R_ACL_SMALL) == 0)) begin
+      slot = pick_used(R_ACL_SMALL);
+      if (slot != NO_SLOT) take_rule(R_ACL_SMALL, slot, draw(2) == 0);
+    end else begin
+      command = acl_insert(R_ACL_SMALL, draw(64) * 4);
+      run(command, expected);
+      narrow_mixed++;
+    end
+  endtask
+
   task automatic random_acl(int region_id, int commands);
     command_t command;
     expect_t  expected;
@@ -1946,10 +2065,11 @@ module tb_atc_plan;
     for (int count = 0; count < commands; count++) begin
       if ((draw(3) == 0) || (free_in_region(region_id) == 0 && draw(2) == 0)) begin
         slot = pick_used(region_id);
-        if (slot != NO_SLOT) take_away(region_id, slot, draw(2) == 0);
+        if (slot != NO_SLOT) take_rule(region_id, slot, draw(2) == 0);
       end else begin
         command = acl_insert(region_id, draw(64) * 4);
         run(command, expected);
+        mix_narrow(region_id);
       end
       if ((count % 500) == 499) begin
         $display(
@@ -1997,6 +2117,188 @@ module tb_atc_plan;
     check(got.reason == RSN_OK, "ACL insert into an empty region refused");
   endtask
 
+  // Make the last region a wide ACL region of the given size, emptied first
+  task automatic configure_wide(int size);
+    clear_region(R_WIDE);
+    region_base[R_WIDE] = WIDE_BASE;
+    region_size[R_WIDE] = size;
+    region_width[R_WIDE] = WIDE_KEY_WIDTH;
+    region_acl[R_WIDE] = 1'b1;
+    region_wide[R_WIDE] = 1'b1;
+    @(negedge clk);
+  endtask
+
+  // Head slot of pair number index of the wide region
+  function automatic int pair_head(int index);
+    return region_first(R_WIDE) + 2 * index;
+  endfunction
+
+  // Wide region around an insert of priority 128: bands below it and a free pair under them,
+  // bands above it and a free pair over them, everything else full
+  function automatic void wide_direction_setup(int up_cost, int down_cost);
+    int middle;
+    int pairs;
+    middle = 100;
+    pairs  = region_size[R_WIDE] / 2;
+    clear_region(R_WIDE);
+    for (int index = 0; index < middle - down_cost - 1; index++) put_pair(R_WIDE, pair_head(index), 0);
+    for (int index = 0; index < down_cost; index++) begin
+      put_pair(R_WIDE, pair_head(middle - down_cost + index), 128 - down_cost + index);
+    end
+    for (int index = 0; index < up_cost; index++) begin
+      put_pair(R_WIDE, pair_head(middle + index), 129 + index);
+    end
+    for (int index = middle + up_cost + 1; index < pairs; index++) begin
+      put_pair(R_WIDE, pair_head(index), 255);
+    end
+  endfunction
+
+  // Wide ACL moves: one pair per band through every band, both directions, ties and full
+  task automatic wide_band_cases();
+    command_t command;
+    expect_t  expected;
+    int       first;
+    int       last;
+    $display("plan: wide ACL moves through 255 bands");
+    configure_wide(WIDE_BAND_SIZE);
+    first = region_first(R_WIDE);
+    last  = region_last(R_WIDE);
+
+    // Up: bands 1..255 in the low 255 pairs, the top pair free, insert priority 0
+    for (int rule_priority = 1; rule_priority < PRIORITY_COUNT; rule_priority++) begin
+      put_pair(R_WIDE, pair_head(rule_priority - 1), rule_priority);
+    end
+    command = acl_insert(R_WIDE, 0);
+    run(command, expected);
+    check(got.reason == RSN_OK && got.move_count == 255, $sformatf(
+          "wide up through every band: %0d moves, expected 255", got.move_count));
+    check(got.first_dst == TB_SLOT_W'(last - 1), "wide up does not open the top pair");
+    check(got.target == TB_SLOT_W'(first), "wide up target is not the bottom pair");
+    $display("plan: wide up through every band planned %0d moves in %0d cycles", got.move_count,
+             plan_cycles);
+
+    // Down: bands 0..254 in the high 255 pairs, the bottom pair free, insert priority 255
+    clear_region(R_WIDE);
+    for (int rule_priority = 0; rule_priority < PRIORITY_COUNT - 1; rule_priority++) begin
+      put_pair(R_WIDE, pair_head(rule_priority + 1), rule_priority);
+    end
+    command = acl_insert(R_WIDE, 255);
+    run(command, expected);
+    check(got.reason == RSN_OK && got.move_count == 255, $sformatf(
+          "wide down through every band: %0d moves, expected 255", got.move_count));
+    check(got.first_dst == TB_SLOT_W'(first), "wide down does not open the bottom pair");
+    $display("plan: wide down through every band planned %0d moves in %0d cycles",
+             got.move_count, plan_cycles);
+
+    // Full: nothing places
+    command = acl_insert(R_WIDE, 100);
+    run(command, expected);
+    check(got.reason == RSN_REGION_FULL, "full wide region did not report REGION_FULL");
+
+    // Two free slots in different pairs, each beside a stuck slot: no free pair
+    take_pair(R_WIDE, pair_head(50), 1'b1);
+    stick(R_WIDE, pair_head(50) + 1);
+    take_pair(R_WIDE, pair_head(150), 1'b0);
+    stick(R_WIDE, pair_head(150));
+    command = acl_insert(R_WIDE, 100);
+    run(command, expected);
+    check(got.reason == RSN_REGION_FULL, "wide region with no free pair did not report REGION_FULL");
+
+    // One free pair far from the window: placed with moves into the pair
+    take_pair(R_WIDE, pair_head(200), 1'b1);
+    command = acl_insert(R_WIDE, 40);
+    run(command, expected);
+    check(got.reason == RSN_OK && got.move_count > 0, "wide insert beside the free pair refused");
+    check(got.first_dst == TB_SLOT_W'(pair_head(200)), "wide insert did not open the free pair");
+
+    // Cheaper direction and ties
+    $display("plan: wide cheaper direction and ties");
+    for (int up_cost = 1; up_cost <= 4; up_cost++) begin
+      for (int down_cost = 1; down_cost <= 4; down_cost++) begin
+        wide_direction_setup(up_cost, down_cost);
+        command = acl_insert(R_WIDE, 128);
+        run(command, expected);
+        check(got.reason == RSN_OK, "wide direction case refused");
+        check(got.move_count == ((up_cost <= down_cost) ? up_cost : down_cost), $sformatf(
+              "wide up %0d down %0d: %0d moves", up_cost, down_cost, got.move_count));
+        check((got.first_dst > got.target) == (up_cost <= down_cost), $sformatf(
+              "wide up %0d down %0d: wrong direction", up_cost, down_cost));
+      end
+    end
+
+    // Bands of several pairs, a free pair a few bands up and another many bands down
+    clear_region(R_WIDE);
+    for (int index = 0; index < region_size[R_WIDE] / 2; index++) begin
+      put_pair(R_WIDE, pair_head(index), index / 4);
+    end
+    take_pair(R_WIDE, pair_head(2), 1'b1);
+    take_pair(R_WIDE, pair_head(200), 1'b1);
+    for (int rule_priority = 1; rule_priority < 64; rule_priority += 7) begin
+      command = acl_insert(R_WIDE, rule_priority);
+      run(command, expected);
+      check(got.reason == RSN_OK, $sformatf("wide priority %0d refused", rule_priority));
+      if (free_in_region(R_WIDE) == 0) break;
+    end
+
+    // An open window places in a free pair with no move, and a tail slot left free is not one
+    clear_region(R_WIDE);
+    put_pair(R_WIDE, pair_head(10), 20);
+    put_pair(R_WIDE, pair_head(12), 30);
+    stick(R_WIDE, pair_head(11));
+    command = acl_insert(R_WIDE, 25);
+    run(command, expected);
+    check(got.reason == RSN_OK && got.move_count == 1, $sformatf(
+          "wide insert between bands with a half-used pair: %0d moves, expected 1", got.move_count));
+    clear_region(R_WIDE);
+    command = acl_insert(R_WIDE, 77);
+    run(command, expected);
+    check(got.reason == RSN_OK && got.move_count == 0, "wide insert into an empty region moved");
+    clear_region(R_WIDE);
+  endtask
+
+  // Reset during a wide band walk, then a wide insert in the first cycle after it
+  task automatic wide_reset_case();
+    command_t command;
+    int       count_before;
+    int       waited;
+    $display("plan: reset in a wide band walk");
+    configure_wide(WIDE_BAND_SIZE);
+    for (int rule_priority = 1; rule_priority < PRIORITY_COUNT; rule_priority++) begin
+      put_pair(R_WIDE, pair_head(rule_priority - 1), rule_priority);
+    end
+    command = acl_insert(R_WIDE, 0);
+    current = command;
+    count_before = got_count;
+    offer(command, 1'b0, waited);
+    repeat (300) @(negedge clk);
+    reset_begin();
+    reset_end_with(acl_insert(R_WIDE, 0));
+    check(got_count == count_before + 1, "command cut in the wide band walk produced a plan");
+    check(got.move_count == 255, "wide insert after reset did not plan 255 moves");
+    clear_region(R_WIDE);
+  endtask
+
+  // Pass-through of wide commands and of commands with the wide fields set
+  task automatic wide_pass_through_cases();
+    command_t command;
+    expect_t  expected;
+    $display("plan: wide pass-through");
+    for (int opcode = int'(OPC_NONE); opcode <= int'(OPC_EXTENSION); opcode++) begin
+      command = new_command(R_WIDE, atc_opcode_e'(opcode));
+      if (opcode == int'(OPC_INSERT)) command.reason = RSN_REGION_FULL;
+      run(command, expected);
+      command = new_command(R_WIDE, atc_opcode_e'(opcode));
+      command.reason = (opcode == int'(OPC_EXTENSION)) ? RSN_ORPHAN_EXTENSION :
+          RSN_MISSING_EXTENSION;
+      run(command, expected);
+      command = new_command(R_ACL, atc_opcode_e'(opcode));
+      command.reason = RSN_EXTENSION_MISMATCH;
+      command.wide = 1'b1;
+      command.extended = draw(2) == 1;
+      run(command, expected);
+    end
+  endtask
+
   // Main sequence
   initial begin
     main_random = MAIN_SEED;
@@ -2024,6 +2326,12 @@ module tb_atc_plan;
     finds_at_target = 0;
     finds_shifted = 0;
     finds_again = 0;
+    narrow_mixed = 0;
+    wide_placed = 0;
+    wide_up_plans = 0;
+    wide_down_plans = 0;
+    wide_full = 0;
+    wide_tie_plans = 0;
     trie_busy = 1'b0;
     free_busy = 1'b0;
     sink_hold = 1'b0;
@@ -2094,7 +2402,28 @@ module tb_atc_plan;
     if (!REAL_UNITS) begin
       loose_bounds = 1'b1;
       random_acl(R_ACL_SMALL, RANDOM_ACL_COMMANDS);
+      loose_bounds = 1'b0;
     end
+
+    // Wide ACL region, with narrow ACL commands mixed in
+    wide_band_cases();
+    wide_pass_through_cases();
+    if (!REAL_UNITS) wide_reset_case();
+    configure_wide(WIDE_SMALL_SIZE);
+    random_acl(R_WIDE, RANDOM_WIDE_COMMANDS);
+    configure_wide(WIDE_MID_SIZE);
+    random_acl(R_WIDE, RANDOM_WIDE_COMMANDS / 2);
+    if (!REAL_UNITS) begin
+      loose_bounds = 1'b1;
+      configure_wide(WIDE_SMALL_SIZE);
+      random_acl(R_WIDE, RANDOM_WIDE_COMMANDS);
+      loose_bounds = 1'b0;
+    end
+    $display(
+        "plan: wide %0d placed, %0d full, %0d up, %0d down, %0d ties, %0d narrow inserts mixed in",
+        wide_placed, wide_full, wide_up_plans, wide_down_plans, wide_tie_plans, narrow_mixed);
+    check(wide_placed > 0 && wide_full > 0 && wide_up_plans > 0 && wide_down_plans > 0 &&
+          wide_tie_plans > 0 && narrow_mixed > 0, "some wide outcome never seen");
 
     repeat (10) @(negedge clk);
     $display(
