@@ -11,6 +11,12 @@ module tb_atc_free;
   logic slow_finished;
   int   slow_checks;
   int   slow_errors;
+  logic wide_finished;
+  int   wide_checks;
+  int   wide_errors;
+  logic wide_small_finished;
+  int   wide_small_checks;
+  int   wide_small_errors;
 
   // Full size
   tb_atc_free_env #(
@@ -52,14 +58,46 @@ module tb_atc_free;
       .errors  (slow_errors)
   );
 
+  // Full size with a wide ACL region beside the others
+  tb_atc_free_env #(
+      .SLOT_COUNT(4096),
+      .OP_COUNT  (8000),
+      .ACL_SIZE  (256),
+      .WIDE_SIZE (256),
+      .SEED      (32'h3C3C_A5A5),
+      .NAME      ("wide4096")
+  ) u_wide (
+      .finished(wide_finished),
+      .checks  (wide_checks),
+      .errors  (wide_errors)
+  );
+
+  // Formal size with a wide region of two pairs
+  tb_atc_free_env #(
+      .SLOT_COUNT(16),
+      .OP_COUNT  (8000),
+      .ACL_SIZE  (8),
+      .WIDE_SIZE (4),
+      .SEED      (32'h5A5A_0F0F),
+      .NAME      ("wide16")
+  ) u_wide_small (
+      .finished(wide_small_finished),
+      .checks  (wide_small_checks),
+      .errors  (wide_small_errors)
+  );
+
   initial begin
-    wait (full_finished && small_finished && slow_finished);
-    if (full_errors + small_errors + slow_errors == 0) begin
-      $display("PASS: %0d checks", full_checks + small_checks + slow_checks);
+    int checks;
+    int errors;
+    wait (full_finished && small_finished && slow_finished && wide_finished &&
+          wide_small_finished);
+    checks = full_checks + small_checks + slow_checks + wide_checks + wide_small_checks;
+    errors = full_errors + small_errors + slow_errors + wide_errors + wide_small_errors;
+    if (errors == 0) begin
+      $display("PASS: %0d checks", checks);
       $finish;
     end else begin
-      $fatal(1, "FAIL: %0d of %0d checks failed", full_errors + small_errors + slow_errors,
-             full_checks + small_checks + slow_checks);
+      $fatal(1, "FAIL: %0d of %0d checks failed", errors, checks);
     end
   end
 

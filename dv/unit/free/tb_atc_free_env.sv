@@ -8,6 +8,7 @@ module tb_atc_free_env
     parameter int           QUEUE_DEPTH   = atc_pkg::QUARANTINE_DEPTH,
     parameter int           OP_COUNT      = 2000,
     parameter int           ACL_SIZE      = 256,
+    parameter int           WIDE_SIZE     = 0,
     parameter logic  [31:0] SEED          = 32'h1234_5678,
     parameter string        NAME          = "free"
 ) (
@@ -20,9 +21,12 @@ module tb_atc_free_env
   localparam int ROUTE_REGION = 0;
   localparam int ACL_REGION = 1;
   localparam int SPARE_REGION = 2;
-  localparam int ROUTE_SIZE = SLOT_COUNT / 2;
-  localparam int ACL_BASE = ROUTE_SIZE;
+  localparam int ROUTE_SIZE = SLOT_COUNT / 2 - WIDE_SIZE;
+  localparam int ACL_BASE = SLOT_COUNT / 2;
   localparam int SPARE_BASE = ACL_BASE + ACL_SIZE;
+  localparam int WIDE_REGION = 3;
+  localparam int WIDE_BASE = ROUTE_SIZE;
+  localparam int WIDE_END = WIDE_BASE + WIDE_SIZE;
   localparam int RSP_LATENCY = 4;
   localparam int QUEUE_MAX = 1024;
   localparam int WATCHDOG_CYCLES = 400000;
@@ -92,6 +96,7 @@ module tb_atc_free_env
   int                        model_count               [  REGION_COUNT];
   int                        visible_count             [  REGION_COUNT];
   int                        band_count                [PRIORITY_COUNT];
+  int                        wide_count                [PRIORITY_COUNT];
   int                        quarantine_slot           [     QUEUE_MAX];
   int                        quarantine_time           [     QUEUE_MAX];
   int                        quarantine_head;
@@ -122,6 +127,12 @@ module tb_atc_free_env
   int                        flush_slots_used;
   int                        flush_slots_free;
   int                        quarantined_allocs;
+  int                        pair_finds_found;
+  int                        pair_finds_missed;
+  int                        pair_allocs;
+  int                        wide_inserts;
+  int                        wide_edge_removes;
+  int                        pair_queries_busy;
 
   // ECC walk driver
   bit                        walk_enable;
@@ -168,8 +179,17 @@ module tb_atc_free_env
     end
   end
 
-  // Tie off the unused configuration
-  assign region.cfg = '0;
+  // Tie off the unused configuration; only the wide region is configured, since the free map
+  // reads nothing else of it
+  always_comb begin
+    region.cfg = '0;
+    if (WIDE_SIZE > 0) begin
+      region.cfg[WIDE_REGION].acl  = 1'b1;
+      region.cfg[WIDE_REGION].wide = 1'b1;
+      region.cfg[WIDE_REGION].base = 12'(WIDE_BASE);
+      region.cfg[WIDE_REGION].size = 13'(WIDE_SIZE);
+    end
+  end
   assign region.global_fail_action = '0;
   assign region.device_latency = '0;
   assign region.started = 1'b0;
@@ -190,7 +210,8 @@ module tb_atc_free_env
   endfunction
 
   function automatic int region_of(int slot);
-    if (slot < ACL_BASE) return ROUTE_REGION;
+    if (slot < WIDE_BASE) return ROUTE_REGION;
+    if (slot < ACL_BASE) return WIDE_REGION;
     if (slot < SPARE_BASE) return ACL_REGION;
     return SPARE_REGION;
   endfunction
@@ -202,14 +223,20 @@ module tb_atc_free_env
     return draw(ROUTE_SIZE);
   endfunction
 
-  // Reference search over the model map
+  // Reference search over the model map; a pair search takes heads whose two slots match
+  function automatic bit slot_matches(int position, bit used, bit pair);
+    if (!pair) return model_used[position] == used;
+    return ((position % 2) == 0) && (model_used[position] == used) &&
+        (model_used[position+1] == used);
+  endfunction
+
   function automatic void model_find(input int lo, input int hi, input bit first, input bit used,
-                                     output bit found, output int slot);
+                                     input bit pair, output bit found, output int slot);
     found = 1'b0;
     slot  = 0;
     if (first) begin
       for (int position = lo; position <= hi; position++) begin
-        if (model_used[position] == used) begin
+        if (slot_matches(position, used, pair)) begin
           found = 1'b1;
           slot  = position;
           break;
@@ -217,7 +244,7 @@ module tb_atc_free_env
       end
     end else begin
       for (int position = hi; position >= lo; position--) begin
-        if (model_used[position] == used) begin
+        if (slot_matches(position, used, pair)) begin
           found = 1'b1;
           slot  = position;
           break;
@@ -226,51 +253,77 @@ module tb_atc_free_env
     end
   endfunction
 
-  function automatic int band_first(int prio);
-    for (int position = ACL_BASE; position < SPARE_BASE; position++) begin
-      if (model_band[position] == prio) return position;
+  // Slot range and band counts of a banded region: the narrow ACL region or the wide one
+  function automatic int range_first(int region_id);
+    return (region_id == WIDE_REGION) ? WIDE_BASE : ACL_BASE;
+  endfunction
+
+  function automatic int range_last(int region_id);
+    return (region_id == WIDE_REGION) ? WIDE_END - 1 : SPARE_BASE - 1;
+  endfunction
+
+  function automatic int count_of(int region_id, int prio);
+    return (region_id == WIDE_REGION) ? wide_count[prio] : band_count[prio];
+  endfunction
+
+  // First or last member of a band; a wide band's members are head slots
+  function automatic int edge_of(int region_id, int prio, bit first);
+    if (first) begin
+      for (int position = range_first(region_id); position <= range_last(region_id); position++) begin
+        if (model_band[position] == prio) return position;
+      end
+    end else begin
+      for (int position = range_last(region_id); position >= range_first(region_id); position--) begin
+        if (model_band[position] == prio) return position;
+      end
     end
     return -1;
+  endfunction
+
+  function automatic int band_first(int prio);
+    return edge_of(ACL_REGION, prio, 1'b1);
   endfunction
 
   function automatic int band_last(int prio);
-    for (int position = SPARE_BASE - 1; position >= ACL_BASE; position--) begin
-      if (model_band[position] == prio) return position;
-    end
-    return -1;
+    return edge_of(ACL_REGION, prio, 1'b0);
   endfunction
 
   // Reference band window
-  function automatic void model_window(input int prio, output bit lo_valid, output int lo,
-                                       output bit hi_valid, output int hi);
+  function automatic void region_window(input int region_id, input int prio, output bit lo_valid,
+                                        output int lo, output bit hi_valid, output int hi);
     lo_valid = 1'b0;
     lo = 0;
     hi_valid = 1'b0;
     hi = 0;
     for (int other = prio - 1; other >= 0; other--) begin
-      if (band_count[other] != 0) begin
+      if (count_of(region_id, other) != 0) begin
         lo_valid = 1'b1;
-        lo = band_last(other);
+        lo = edge_of(region_id, other, 1'b0);
         break;
       end
     end
     for (int other = prio + 1; other < PRIORITY_COUNT; other++) begin
-      if (band_count[other] != 0) begin
+      if (count_of(region_id, other) != 0) begin
         hi_valid = 1'b1;
-        hi = band_first(other);
+        hi = edge_of(region_id, other, 1'b1);
         break;
       end
     end
   endfunction
 
+  function automatic void model_window(input int prio, output bit lo_valid, output int lo,
+                                       output bit hi_valid, output int hi);
+    region_window(ACL_REGION, prio, lo_valid, lo, hi_valid, hi);
+  endfunction
+
   // Reference search for the nearest non-empty band beyond a priority
-  function automatic void model_next(input int prio, input bit toward_lower, output bit found,
-                                     output int next_prio);
+  function automatic void region_next(input int region_id, input int prio, input bit toward_lower,
+                                      output bit found, output int next_prio);
     found = 1'b0;
     next_prio = 0;
     if (toward_lower) begin
       for (int other = prio + 1; other < PRIORITY_COUNT; other++) begin
-        if (band_count[other] != 0) begin
+        if (count_of(region_id, other) != 0) begin
           found = 1'b1;
           next_prio = other;
           return;
@@ -278,7 +331,7 @@ module tb_atc_free_env
       end
     end else begin
       for (int other = prio - 1; other >= 0; other--) begin
-        if (band_count[other] != 0) begin
+        if (count_of(region_id, other) != 0) begin
           found = 1'b1;
           next_prio = other;
           return;
@@ -287,12 +340,18 @@ module tb_atc_free_env
     end
   endfunction
 
-  // Quarantine as seen in the current cycle
-  function automatic bit model_busy(int slot);
+  function automatic void model_next(input int prio, input bit toward_lower, output bit found,
+                                     output int next_prio);
+    region_next(ACL_REGION, prio, toward_lower, found, next_prio);
+  endfunction
+
+  // Quarantine as seen in the current cycle; a pair query covers both slots of the pair
+  function automatic bit model_busy(int slot, bit pair = 1'b0);
     for (
         int entry = quarantine_head; entry != quarantine_tail; entry = (entry + 1) % QUEUE_MAX
     ) begin
-      if ((quarantine_slot[entry] == slot) && (cycle <= quarantine_time[entry] + RELEASE_DELAY - 1)) begin
+      if (((quarantine_slot[entry] == slot) || (pair && (quarantine_slot[entry] == (slot ^ 1)))) &&
+          (cycle <= quarantine_time[entry] + RELEASE_DELAY - 1)) begin
         return 1'b1;
       end
     end
@@ -473,7 +532,8 @@ module tb_atc_free_env
     int queued;
     queued = 0;
     for (int position = 0; (position < SLOT_COUNT) && (queued < QUEUE_DEPTH + 2); position++) begin
-      if (model_used[position] && (region_of(position) != ACL_REGION)) begin
+      if (model_used[position] && (region_of(position) != ACL_REGION) &&
+          (region_of(position) != WIDE_REGION)) begin
         push_program(make_op(FREE_RELEASE, position, region_of(position), 0));
         queued++;
       end
@@ -520,10 +580,150 @@ module tb_atc_free_env
     return between[draw(between.size())];
   endfunction
 
+  // Queue a wide insert into a free pair of its window, optionally without its band update
+  function automatic bit plan_wide_insert_at(int prio, bit with_band);
+    bit lo_valid;
+    int lo;
+    bit hi_valid;
+    int hi;
+    int first;
+    int last;
+    int candidates;
+    int chosen;
+    region_window(WIDE_REGION, prio, lo_valid, lo, hi_valid, hi);
+    first = lo_valid ? lo + 2 : WIDE_BASE;
+    last = hi_valid ? hi - 2 : WIDE_END - 2;
+    candidates = 0;
+    for (int head = first; head <= last; head += 2) begin
+      if (slot_matches(head, 1'b0, 1'b1) && !model_busy(head, 1'b1)) candidates++;
+    end
+    if (candidates == 0) return 1'b0;
+    chosen = draw(candidates);
+    for (int head = first; head <= last; head += 2) begin
+      if (slot_matches(head, 1'b0, 1'b1) && !model_busy(head, 1'b1)) begin
+        if (chosen == 0) begin
+          tb_op_t made;
+          made = make_op(FREE_ALLOC, head, WIDE_REGION, 0);
+          made.pair = 1'b1;
+          push_program(made);
+          if (with_band) push_program(make_op(FREE_BAND_ADD, head, WIDE_REGION, prio));
+          insert_slot = head;
+          wide_inserts++;
+          return 1'b1;
+        end
+        chosen--;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Queue a wide delete: both slots released one at a time, the band update before, between or
+  // after them
+  function automatic void plan_wide_delete();
+    int candidates;
+    int chosen;
+    bit edge_only;
+    edge_only = 1'b0;
+    if (draw(2) == 0) begin
+      for (int head = WIDE_BASE; head < WIDE_END; head += 2) begin
+        if ((model_band[head] != NO_BAND) && (wide_count[model_band[head]] > 1) &&
+            ((edge_of(WIDE_REGION, model_band[head], 1'b1) == head) ||
+             (edge_of(WIDE_REGION, model_band[head], 1'b0) == head))) begin
+          edge_only = 1'b1;
+        end
+      end
+    end
+    candidates = 0;
+    for (int head = WIDE_BASE; head < WIDE_END; head += 2) begin
+      if ((model_band[head] != NO_BAND) && (!edge_only ||
+          ((wide_count[model_band[head]] > 1) &&
+           ((edge_of(WIDE_REGION, model_band[head], 1'b1) == head) ||
+            (edge_of(WIDE_REGION, model_band[head], 1'b0) == head))))) begin
+        candidates++;
+      end
+    end
+    if (candidates == 0) return;
+    chosen = draw(candidates);
+    for (int head = WIDE_BASE; head < WIDE_END; head += 2) begin
+      if ((model_band[head] != NO_BAND) && (!edge_only ||
+          ((wide_count[model_band[head]] > 1) &&
+           ((edge_of(WIDE_REGION, model_band[head], 1'b1) == head) ||
+            (edge_of(WIDE_REGION, model_band[head], 1'b0) == head))))) begin
+        if (chosen == 0) begin
+          int order;
+          order = draw(3);
+          if (order == 0) push_program(make_op(FREE_BAND_REMOVE, head, WIDE_REGION, model_band[head]));
+          push_program(make_op(FREE_RELEASE, head, WIDE_REGION, 0));
+          if (order == 1) push_program(make_op(FREE_BAND_REMOVE, head, WIDE_REGION, model_band[head]));
+          push_program(make_op(FREE_RELEASE, head + 1, WIDE_REGION, 0));
+          if (order == 2) push_program(make_op(FREE_BAND_REMOVE, head, WIDE_REGION, model_band[head]));
+          return;
+        end
+        chosen--;
+      end
+    end
+  endfunction
+
+  // Queue a pair allocation of a free pair outside the banded regions
+  function automatic void plan_pair_alloc();
+    int slot;
+    tb_op_t made;
+    slot = route_slot() & ~1;
+    if (!slot_matches(slot, 1'b0, 1'b1)) return;
+    made = make_op(FREE_ALLOC, slot, region_of(slot), 0);
+    made.pair = 1'b1;
+    push_program(made);
+  endfunction
+
+  // Generate the next random action of the wide and pair traffic
+  function automatic void plan_wide_action();
+    int choice;
+    tb_op_t made;
+    choice = draw(100);
+    if (choice < 25) begin
+      made = make_find();
+      made.pair = 1'b1;
+      if (draw(2) == 0) begin
+        made.lo = WIDE_BASE + draw(WIDE_SIZE);
+        made.hi = made.lo + draw(SLOT_COUNT - made.lo);
+      end
+      push_program(made);
+    end else if (choice < 45) begin
+      void'(plan_wide_insert_at(draw(8) == 0 ? draw(PRIORITY_COUNT) : 100 + draw(12), 1'b1));
+    end else if (choice < 58) begin
+      plan_wide_delete();
+    end else if (choice < 70) begin
+      plan_pair_alloc();
+    end else if (choice < 82) begin
+      made = make_op(FREE_BAND_WINDOW, 0, WIDE_REGION, draw(2) == 0 ? 100 + draw(12) :
+                     draw(PRIORITY_COUNT));
+      push_program(made);
+    end else if (choice < 94) begin
+      made = make_op(FREE_BAND_NEXT, 0, WIDE_REGION, draw(2) == 0 ? 100 + draw(12) :
+                     draw(PRIORITY_COUNT));
+      made.first = draw(2) == 1;
+      push_program(made);
+    end else if (choice < 96) begin
+      for (int position = WIDE_END - 1; position >= WIDE_BASE; position--) begin
+        push_program(make_op(FREE_FLUSH_SLOT, position, WIDE_REGION, 0));
+      end
+      push_program(make_op(FREE_FLUSH_BANDS, 0, WIDE_REGION, 0));
+    end else begin
+      made = make_find();
+      made.pair = 1'b1;
+      made.used = 1'b1;
+      push_program(made);
+    end
+  endfunction
+
   // Generate the next random action
   function automatic void plan_action();
     int slot;
     int choice;
+    if ((WIDE_SIZE > 0) && (draw(3) == 0)) begin
+      plan_wide_action();
+      return;
+    end
     choice = draw(120);
     if (choice >= 100) begin
       if (choice < 110) begin
@@ -542,7 +742,9 @@ module tb_atc_free_env
       slot = route_slot();
       if ((quarantine_head != quarantine_tail) && (draw(3) == 0)) begin
         slot = quarantine_slot[(quarantine_tail+QUEUE_MAX-1)%QUEUE_MAX];
-        if (region_of(slot) == ACL_REGION) slot = route_slot();
+        if ((region_of(slot) == ACL_REGION) || (region_of(slot) == WIDE_REGION)) begin
+          slot = route_slot();
+        end
       end
       if (!model_used[slot] && (!model_busy(slot) || draw(2) == 0)) begin
         if (model_busy(slot)) quarantined_allocs++;
@@ -580,15 +782,24 @@ module tb_atc_free_env
     case (op.op)
       FREE_FIND: begin
         if (op.lo <= op.hi) begin
-          model_find(op.lo, op.hi, op.first, op.used, expected.found, expected.slot);
+          model_find(op.lo, op.hi, op.first, op.used, op.pair, expected.found, expected.slot);
         end
         if (expected.found) finds_found++;
         else finds_missed++;
+        if (op.pair && expected.found) pair_finds_found++;
+        if (op.pair && !expected.found) pair_finds_missed++;
       end
       FREE_ALLOC: begin
         expected.slot = op.slot;
-        model_used[op.slot] = 1'b1;
-        model_count[op.region]++;
+        if (op.pair) begin
+          model_used[op.slot] = 1'b1;
+          model_used[op.slot+1] = 1'b1;
+          model_count[op.region] += 2;
+          pair_allocs++;
+        end else begin
+          model_used[op.slot] = 1'b1;
+          model_count[op.region]++;
+        end
       end
       FREE_RELEASE: begin
         expected.slot = op.slot;
@@ -612,12 +823,12 @@ module tb_atc_free_env
         quarantine_tail = (quarantine_tail + 1) % QUEUE_MAX;
       end
       FREE_BAND_NEXT: begin
-        if (op.region == ACL_REGION) begin
-          model_next(op.prio, op.first, expected.found, expected.prio);
+        if ((op.region == ACL_REGION) || (op.region == WIDE_REGION)) begin
+          region_next(op.region, op.prio, op.first, expected.found, expected.prio);
         end
         if (expected.found) begin
-          expected.lo = band_first(expected.prio);
-          expected.hi = band_last(expected.prio);
+          expected.lo = edge_of(op.region, expected.prio, 1'b1);
+          expected.hi = edge_of(op.region, expected.prio, 1'b0);
           nexts_found++;
         end else begin
           nexts_missed++;
@@ -631,28 +842,38 @@ module tb_atc_free_env
           end
           for (int prio = 0; prio < PRIORITY_COUNT; prio++) band_count[prio] = 0;
         end
+        if (op.region == WIDE_REGION) begin
+          for (int position = WIDE_BASE; position < WIDE_END; position++) begin
+            model_band[position] = NO_BAND;
+          end
+          for (int prio = 0; prio < PRIORITY_COUNT; prio++) wide_count[prio] = 0;
+        end
         expected.due = -1;
       end
       FREE_BAND_WINDOW: begin
-        model_window(op.prio, expected.lo_valid, expected.lo, expected.hi_valid, expected.hi);
+        region_window(op.region, op.prio, expected.lo_valid, expected.lo, expected.hi_valid,
+                      expected.hi);
         if (expected.lo_valid && expected.hi_valid) full_windows++;
         expected.due = -1;
       end
       FREE_BAND_ADD: begin
         model_band[op.slot] = op.prio;
-        band_count[op.prio]++;
+        if (op.region == WIDE_REGION) wide_count[op.prio]++;
+        else band_count[op.prio]++;
         expected.due = -1;
       end
       FREE_BAND_REMOVE: begin
-        if ((band_count[op.prio] > 1) && ((band_first(
-                op.prio
-            ) == op.slot) || (band_last(
-                op.prio
+        if ((count_of(op.region, op.prio) > 1) && ((edge_of(
+                op.region, op.prio, 1'b1
+            ) == op.slot) || (edge_of(
+                op.region, op.prio, 1'b0
             ) == op.slot))) begin
           edge_removes++;
+          if (op.region == WIDE_REGION) wide_edge_removes++;
         end
         model_band[op.slot] = NO_BAND;
-        band_count[op.prio]--;
+        if (op.region == WIDE_REGION) wide_count[op.prio]--;
+        else band_count[op.prio]--;
         expected.due = -1;
       end
       default: ;
@@ -779,17 +1000,29 @@ module tb_atc_free_env
   task automatic check_cycle_outputs();
     int plan_query;
     int shuf_query;
+    bit plan_pair;
+    bit shuf_pair;
     plan_query = (quarantine_head != quarantine_tail && draw(2) == 0) ?
         quarantine_slot[(quarantine_tail+QUEUE_MAX-1-draw(2))%QUEUE_MAX] : draw(SLOT_COUNT);
     shuf_query = (quarantine_head != quarantine_tail && draw(2) == 0) ?
         quarantine_slot[quarantine_head] : draw(SLOT_COUNT);
+    plan_pair = 1'b0;
+    shuf_pair = 1'b0;
+    if (WIDE_SIZE > 0) begin
+      plan_pair = draw(2) == 1;
+      shuf_pair = draw(2) == 1;
+      if (draw(2) == 0) plan_query = plan_query ^ 1;
+    end
     plan_free.q_slot = SLOT_W'(plan_query);
     shuf_free.q_slot = SLOT_W'(shuf_query);
+    plan_free.q_pair = plan_pair;
+    shuf_free.q_pair = shuf_pair;
     #1;
-    check(plan_free.q_busy == model_busy(plan_query), $sformatf(
-          "plan q_busy for slot %0d is %0d", plan_query, plan_free.q_busy));
-    check(shuf_free.q_busy == model_busy(shuf_query), $sformatf(
-          "shuf q_busy for slot %0d is %0d", shuf_query, shuf_free.q_busy));
+    check(plan_free.q_busy == model_busy(plan_query, plan_pair), $sformatf(
+          "plan q_busy for slot %0d (pair %0d) is %0d", plan_query, plan_pair, plan_free.q_busy));
+    check(shuf_free.q_busy == model_busy(shuf_query, shuf_pair), $sformatf(
+          "shuf q_busy for slot %0d (pair %0d) is %0d", shuf_query, shuf_pair, shuf_free.q_busy));
+    if (plan_pair && plan_free.q_busy && !model_busy(plan_query, 1'b0)) pair_queries_busy++;
     check(plan_free.q_full == (model_queue_count() == QUEUE_DEPTH), "q_full");
     check(shuf_free.q_full == plan_free.q_full, "q_full on both ports");
     for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
@@ -923,6 +1156,7 @@ module tb_atc_free_env
       visible_count[region_id] = 0;
     end
     for (int prio = 0; prio < PRIORITY_COUNT; prio++) band_count[prio] = 0;
+    for (int prio = 0; prio < PRIORITY_COUNT; prio++) wide_count[prio] = 0;
     quarantine_head = 0;
     quarantine_tail = 0;
     expect_head[PLAN] = 0;
@@ -1114,17 +1348,169 @@ module tb_atc_free_env
   endtask
 
   // Check a stored band row against the model, clean
-  task automatic check_row(int prio, string what);
-    probe_code = dut.u_band.u_ram.backdoor.peek(ACL_REGION * PRIORITY_COUNT + prio);
+  task automatic check_row_in(int region_id, int prio, string what);
+    probe_code = dut.u_band.u_ram.backdoor.peek(region_id * PRIORITY_COUNT + prio);
     #1;
     check(!probe_corrected && !probe_uncorrectable, {what, ": row holds a clean codeword"});
-    check(int'(probe_data[2*SLOT_W+:SLOT_W+1]) == band_count[prio], $sformatf(
-          "%s: row count %0d, expected %0d", what, probe_data[2*SLOT_W+:SLOT_W+1], band_count[prio]
+    check(int'(probe_data[2*SLOT_W+:SLOT_W+1]) == count_of(region_id, prio), $sformatf(
+          "%s: row count %0d, expected %0d",
+          what,
+          probe_data[2*SLOT_W+:SLOT_W+1],
+          count_of(region_id, prio)
           ));
-    if (band_count[prio] != 0) begin
-      check(int'(probe_data[SLOT_W+:SLOT_W]) == band_first(prio
-            ) && int'(probe_data[0+:SLOT_W]) == band_last(prio), {what, ": row first and last"});
+    if (count_of(region_id, prio) != 0) begin
+      check(int'(probe_data[SLOT_W+:SLOT_W]) == edge_of(region_id, prio, 1'b1) &&
+              int'(probe_data[0+:SLOT_W]) == edge_of(region_id, prio, 1'b0), $sformatf(
+            "%s: row first %0d and last %0d, expected %0d and %0d",
+            what,
+            probe_data[SLOT_W+:SLOT_W],
+            probe_data[0+:SLOT_W],
+            edge_of(region_id, prio, 1'b1),
+            edge_of(region_id, prio, 1'b0)
+            ));
     end
+  endtask
+
+  task automatic check_row(int prio, string what);
+    check_row_in(ACL_REGION, prio, what);
+  endtask
+
+  // Queue a search of the whole map
+  function automatic void push_find_all(bit first, bit used, bit pair);
+    tb_op_t made;
+    made = make_op(FREE_FIND, 0, 0, 0);
+    made.hi = SLOT_COUNT - 1;
+    made.first = first;
+    made.used = used;
+    made.pair = pair;
+    push_program(made);
+  endfunction
+
+  // Flush the wide region: every slot from the top down, then its bands
+  function automatic void plan_wide_flush();
+    for (int position = WIDE_END - 1; position >= WIDE_BASE; position--) begin
+      push_program(make_op(FREE_FLUSH_SLOT, position, WIDE_REGION, 0));
+    end
+    push_program(make_op(FREE_FLUSH_BANDS, 0, WIDE_REGION, 0));
+  endfunction
+
+  // Run queued operations until the last is taken, then ask the quarantine about a pair in the
+  // next cycle, with and without the pair flag
+  task automatic pair_query_check(int slot, bit pair_busy, bit slot_busy);
+    while ((program_head != program_tail) || (drive_port != NO_PORT)) step();
+    @(negedge clk);
+    retire_quarantine();
+    observe();
+    drive_request(PLAN, 1'b0, drive_op);
+    drive_request(SHUF, 1'b0, drive_op);
+    plan_free.q_slot = SLOT_W'(slot);
+    plan_free.q_pair = 1'b1;
+    shuf_free.q_slot = SLOT_W'(slot);
+    shuf_free.q_pair = 1'b0;
+    #1;
+    check(model_busy(slot, 1'b1) == pair_busy && model_busy(slot, 1'b0) == slot_busy,
+          "directed quarantine case agrees with the model");
+    check(plan_free.q_busy == pair_busy, $sformatf(
+          "pair query of slot %0d busy %0d, expected %0d", slot, plan_free.q_busy, pair_busy));
+    check(shuf_free.q_busy == slot_busy, $sformatf(
+          "slot query of slot %0d busy %0d, expected %0d", slot, shuf_free.q_busy, slot_busy));
+    if (pair_busy && !slot_busy) pair_queries_busy++;
+    for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
+      visible_count[region_id] = model_count[region_id];
+    end
+    drain();
+  endtask
+
+  // Directed pair cases in the wide region: full, near full, a half-used pair, pair quarantine,
+  // a search with a pair allocation behind it, and band edges
+  task automatic wide_test();
+    tb_op_t made;
+    int pairs;
+    int head;
+    int prio;
+    walk_enable = 1'b0;
+    drain();
+    plan_wide_flush();
+    drain();
+
+    $display("%s: wide region filled pair by pair", NAME);
+    pairs = WIDE_SIZE / 2;
+    for (int index = 0; index < pairs; index++) begin
+      made = make_op(FREE_ALLOC, WIDE_BASE + 2 * index, WIDE_REGION, 0);
+      made.pair = 1'b1;
+      push_program(made);
+      prio = (index / 2) * 2;
+      if (prio > PRIORITY_COUNT - 1) prio = PRIORITY_COUNT - 1;
+      push_program(make_op(FREE_BAND_ADD, WIDE_BASE + 2 * index, WIDE_REGION, prio));
+    end
+    drain();
+    check(model_count[WIDE_REGION] == WIDE_SIZE, "full wide region counts two slots a rule");
+    check(wide_count[0] == ((pairs > 1) ? 2 : 1), "first wide band counts one a rule");
+    check_row_in(WIDE_REGION, 0, "full wide region");
+    made = make_op(FREE_FIND, 0, 0, 0);
+    made.lo = WIDE_BASE;
+    made.hi = WIDE_END - 1;
+    made.pair = 1'b1;
+    made.first = 1'b1;
+    push_program(made);
+    made.used = 1'b1;
+    push_program(made);
+    made.first = 1'b0;
+    push_program(made);
+    drain();
+
+    $display("%s: near-full wide region with a half-used pair", NAME);
+    head = WIDE_BASE + 2 * (pairs / 2);
+    prio = model_band[head];
+    push_program(make_op(FREE_RELEASE, head + 1, WIDE_REGION, 0));
+    pair_query_check(head, 1'b1, 1'b0);
+    made = make_op(FREE_FIND, 0, 0, 0);
+    made.lo = WIDE_BASE;
+    made.hi = WIDE_END - 1;
+    made.pair = 1'b1;
+    made.first = 1'b1;
+    push_program(made);
+    made.used = 1'b1;
+    push_program(made);
+    made.pair = 1'b0;
+    made.used = 1'b0;
+    push_program(made);
+    push_program(make_op(FREE_RELEASE, head, WIDE_REGION, 0));
+    pair_query_check(head + 1, 1'b1, 1'b0);
+    push_program(make_op(FREE_BAND_REMOVE, head, WIDE_REGION, prio));
+    drain();
+    check_row_in(WIDE_REGION, prio, "wide band after a removal");
+
+    $display("%s: pair search with a pair allocation behind it", NAME);
+    made = make_op(FREE_FIND, 0, 0, 0);
+    made.lo = WIDE_BASE;
+    made.hi = WIDE_END - 1;
+    made.pair = 1'b1;
+    made.first = 1'b0;
+    push_program(made);
+    made = make_op(FREE_ALLOC, head, WIDE_REGION, 0);
+    made.pair = 1'b1;
+    push_program(made);
+    push_find_all(1'b1, 1'b0, 1'b1);
+    push_program(make_op(FREE_BAND_ADD, head, WIDE_REGION, prio));
+    drain();
+    check(model_count[WIDE_REGION] == WIDE_SIZE, "wide region full again");
+
+    $display("%s: wide band edges removed", NAME);
+    for (int index = 0; index + 1 < pairs; index += 2) begin
+      head = WIDE_BASE + 2 * index + ((index % 4 == 0) ? 0 : 2);
+      prio = model_band[head];
+      if (count_of(WIDE_REGION, prio) > 1) begin
+        push_program(make_op(FREE_BAND_REMOVE, head, WIDE_REGION, prio));
+        push_program(make_op(FREE_RELEASE, head, WIDE_REGION, 0));
+        push_program(make_op(FREE_RELEASE, head + 1, WIDE_REGION, 0));
+        drain();
+        check_row_in(WIDE_REGION, prio, "wide band edge removed");
+      end
+    end
+    plan_wide_flush();
+    drain();
+    check(model_count[WIDE_REGION] == 0, "wide region empty after its flush");
   endtask
 
   // Present one walk request and wait for its answer
@@ -1356,6 +1742,12 @@ module tb_atc_free_env
     flush_slots_used = 0;
     flush_slots_free = 0;
     quarantined_allocs = 0;
+    pair_finds_found = 0;
+    pair_finds_missed = 0;
+    pair_allocs = 0;
+    wide_inserts = 0;
+    wide_edge_removes = 0;
+    pair_queries_busy = 0;
     walk_enable = 1'b0;
     walk_pending = 1'b0;
     walk_answered = 1'b0;
@@ -1418,6 +1810,10 @@ module tb_atc_free_env
     drain();
     window_neighbour_test();
     drain();
+    if (WIDE_SIZE > 0) begin
+      wide_test();
+      drain();
+    end
     $display(
         "%s: %0d searches found, %0d missed, %0d band edge removes, %0d two-sided windows, %0d release stalls",
         NAME, finds_found, finds_missed, edge_removes, full_windows, release_stalls);
@@ -1434,6 +1830,16 @@ module tb_atc_free_env
     check(full_windows > 0, "window with bands on both sides");
     check((RELEASE_DELAY <= QUEUE_DEPTH) || (release_stalls > 0),
           "release waited on a full quarantine");
+    if (WIDE_SIZE > 0) begin
+      $display(
+          "%s: %0d pair searches found, %0d missed, %0d pair allocations, %0d wide inserts, %0d wide band edge removes, %0d pair-only quarantine hits",
+          NAME, pair_finds_found, pair_finds_missed, pair_allocs, wide_inserts, wide_edge_removes,
+          pair_queries_busy);
+      check(pair_finds_found > 0 && pair_finds_missed > 0, "pair searches both hit and missed");
+      check(pair_allocs > 0 && wide_inserts > 0 && wide_edge_removes > 0,
+            "wide inserts and band edge removes ran");
+      check(pair_queries_busy > 0, "pair quarantine query busy on the other slot only");
+    end
     $display("%s: done, %0d ops, %0d responses, %0d checks", NAME, ops_done, responses_seen,
              checks);
     finished = 1'b1;
