@@ -36,6 +36,7 @@ module atc_shuf
   typedef enum logic [3:0] {
     SHUF_IDLE,
     SHUF_FETCH,
+    SHUF_FETCH_TAIL,
     SHUF_MOVES,
     SHUF_INSTALL,
     SHUF_INVALIDATE,
@@ -68,6 +69,10 @@ module atc_shuf
   logic [KEY_WIDTH-1:0] rule_key_q;
   logic [KEY_WIDTH-1:0] rule_mask_q;
   logic [NODE_W-1:0] rule_node_q;
+  logic wide_q;
+  logic extended_q;
+  logic [KEY_WIDTH-1:0] rule_tail_key_q;
+  logic [KEY_WIDTH-1:0] rule_tail_mask_q;
 
   // Completion registers
   atc_reason_e reason_q;
@@ -78,6 +83,9 @@ module atc_shuf
   logic cpl_rule_d;
   logic moves_valid_q;
   logic moves_valid_d;
+  logic cpl_extension_q;
+  logic cpl_extension_d;
+  logic cpl_last;
 
   logic [WAIT_W-1:0] wait_count_q;
   logic wait_over;
@@ -112,6 +120,7 @@ module atc_shuf
   logic ops_error_missing;
   logic [SLOT_W-1:0] ops_error_slot;
   logic commit_fetch_start;
+  logic commit_fetch_tail;
   logic commit_trie_start;
   logic commit_insert_start;
   logic commit_rollback_start;
@@ -148,6 +157,7 @@ module atc_shuf
   assign plan_start = (state_q == SHUF_IDLE) && plan.valid && rst_n;
   assign plan_moves = (plan.opcode == OPC_INSERT) && (plan.reason == RSN_OK) && (plan.move_count != '0);
   assign cpl_taken = cpl.valid && cpl.ready;
+  assign cpl_last = !extended_q || cpl_extension_q;
   assign repair_taken = repair.req_valid && repair.req_ready;
   assign wait_over = (wait_count_q == WAIT_W'(LOOKUP_WAIT));
 
@@ -162,6 +172,7 @@ module atc_shuf
     cpl_slot_valid_d = cpl_slot_valid_q;
     cpl_rule_d = cpl_rule_q;
     moves_valid_d = moves_valid_q;
+    cpl_extension_d = cpl_extension_q;
     busy_d = busy_q;
     ops_install_start = 1'b0;
     ops_invalidate_start = 1'b0;
@@ -181,6 +192,7 @@ module atc_shuf
         cpl_slot_valid_d = 1'b0;
         cpl_rule_d = 1'b0;
         moves_valid_d = 1'b0;
+        cpl_extension_d = 1'b0;
         busy_d = 1'b0;
         if (repair_taken) begin
           state_d = SHUF_REPAIR;
@@ -235,10 +247,25 @@ module atc_shuf
             state_d = SHUF_INVALIDATE;
           end else if (opcode_q == OPC_MODIFY_ACTION) begin
             state_d = SHUF_MODIFY_WAIT;
+          end else if (wide_q) begin
+            commit_fetch_start = 1'b1;
+            state_d = SHUF_FETCH_TAIL;
           end else begin
             cpl_rule_d = 1'b1;
             state_d = SHUF_COMPLETE;
           end
+        end
+      end
+
+      // Tail entry of a pair READ
+      SHUF_FETCH_TAIL: begin
+        if (commit_done) begin
+          if (commit_uncorrectable) begin
+            reason_d = RSN_ECC_ERROR;
+          end else begin
+            cpl_rule_d = 1'b1;
+          end
+          state_d = SHUF_COMPLETE;
         end
       end
 
@@ -357,10 +384,13 @@ module atc_shuf
         end
       end
 
+      // An extended command completes twice, itself first and then its EXTENSION
       SHUF_COMPLETE: begin
         busy_d = 1'b0;
-        if (cpl_taken) begin
+        if (cpl_taken && cpl_last) begin
           state_d = SHUF_IDLE;
+        end else if (cpl_taken) begin
+          cpl_extension_d = 1'b1;
         end
       end
 
@@ -378,6 +408,7 @@ module atc_shuf
       cpl_slot_valid_q <= 1'b0;
       cpl_rule_q <= 1'b0;
       moves_valid_q <= 1'b0;
+      cpl_extension_q <= 1'b0;
       busy_q <= 1'b0;
       wait_count_q <= '0;
       exec_done_q <= 1'b0;
@@ -387,8 +418,9 @@ module atc_shuf
       cpl_slot_valid_q <= cpl_slot_valid_d;
       cpl_rule_q <= cpl_rule_d;
       moves_valid_q <= moves_valid_d;
+      cpl_extension_q <= cpl_extension_d;
       busy_q <= busy_d;
-      exec_done_q <= cpl_taken;
+      exec_done_q <= cpl_taken && cpl_last;
       if (plan_start) begin
         wait_count_q <= WAIT_W'(1);
       end else if (!wait_over) begin
@@ -420,12 +452,19 @@ module atc_shuf
       .plan_action              (plan.action),
       .plan_key                 (plan.key),
       .plan_mask                (plan.mask),
+      .plan_wide                (plan.wide),
+      .region_wide              (region.cfg[plan.region].acl && region.cfg[plan.region].wide),
+      .plan_extended            (plan.extended),
+      .plan_ext_index           (plan.ext_index),
+      .plan_tail_key            (plan.tail_key),
+      .plan_tail_mask           (plan.tail_mask),
       .entry_capture            (commit_fetch_capture && (state_q == SHUF_FETCH)),
       .entry_priority           (shadow.entry_rsp_priority),
       .entry_action             (shadow.entry_rsp_action),
       .entry_key                (shadow.entry_rsp_key),
       .entry_mask               (shadow.entry_rsp_mask),
       .entry_node               (shadow.entry_rsp_node),
+      .tail_capture             (commit_fetch_capture && (state_q == SHUF_FETCH_TAIL)),
       .trie_start               (commit_trie_start),
       .trie_answer              (commit_trie_answer),
       .trie_answer_full         (commit_trie_full),
@@ -445,13 +484,21 @@ module atc_shuf
       .rule_key                 (rule_key_q),
       .rule_mask                (rule_mask_q),
       .rule_node                (rule_node_q),
+      .wide                     (wide_q),
+      .extended                 (extended_q),
+      .rule_tail_key            (rule_tail_key_q),
+      .rule_tail_mask           (rule_tail_mask_q),
       .reason                   (reason_q),
       .cpl_slot_valid           (cpl_slot_valid_q),
       .cpl_rule                 (cpl_rule_q),
       .moves_valid              (moves_valid_q),
       .moves_done               (moves_done),
+      .cpl_extension            (cpl_extension_q),
       .record                   (cpl.cpl)
   );
+
+  // Read the tail entry of a pair at the odd slot
+  assign commit_fetch_tail = (state_q == SHUF_FETCH_TAIL);
 
   // Gate the install's WRITE_MASK_VALID on the trie answer; other jobs write the mask freely
   assign mask_allow = (state_q != SHUF_INSTALL) || (trie_seen && trie_good);
@@ -500,6 +547,10 @@ module atc_shuf
       .cmd_prefix               (prefix_q),
       .cmd_prefix_len           (prefix_len_q),
       .cmd_node                 (rule_node_q),
+      .cmd_wide                 (wide_q),
+      .cmd_tail_key             (rule_tail_key_q),
+      .cmd_tail_mask            (rule_tail_mask_q),
+      .cmd_fetch_tail           (commit_fetch_tail),
       .ops_install_start        (ops_install_start),
       .ops_invalidate_start     (ops_invalidate_start),
       .ops_action_start         (ops_action_start),

@@ -29,6 +29,12 @@ module atc_shuf_cmd
     input logic        [      ACTION_W-1:0] plan_action,
     input logic        [     KEY_WIDTH-1:0] plan_key,
     input logic        [     KEY_WIDTH-1:0] plan_mask,
+    input logic                             plan_wide,
+    input logic                             region_wide,
+    input logic                             plan_extended,
+    input logic        [   CMD_INDEX_W-1:0] plan_ext_index,
+    input logic        [     KEY_WIDTH-1:0] plan_tail_key,
+    input logic        [     KEY_WIDTH-1:0] plan_tail_mask,
 
     // Shadow entry of the rule named by the handle
     input logic                  entry_capture,
@@ -37,6 +43,7 @@ module atc_shuf_cmd
     input logic [ KEY_WIDTH-1:0] entry_key,
     input logic [ KEY_WIDTH-1:0] entry_mask,
     input logic [    NODE_W-1:0] entry_node,
+    input logic                  tail_capture,
 
     // Answer to the trie insert sent at the command's start
     input  logic trie_start,
@@ -60,6 +67,10 @@ module atc_shuf_cmd
     output logic        [   KEY_WIDTH-1:0] rule_key,
     output logic        [   KEY_WIDTH-1:0] rule_mask,
     output logic        [      NODE_W-1:0] rule_node,
+    output logic                           wide,
+    output logic                           extended,
+    output logic        [   KEY_WIDTH-1:0] rule_tail_key,
+    output logic        [   KEY_WIDTH-1:0] rule_tail_mask,
 
     // Completion record
     input  atc_reason_e                    reason,
@@ -67,6 +78,7 @@ module atc_shuf_cmd
     input  logic                           cpl_rule,
     input  logic                           moves_valid,
     input  logic        [MOVE_COUNT_W-1:0] moves_done,
+    input  logic                           cpl_extension,
     output atc_cpl_t                       record
 );
 
@@ -79,6 +91,7 @@ module atc_shuf_cmd
   logic trie_seen_q;
   logic trie_good_q;
   logic trie_full_q;
+  logic [CMD_INDEX_W-1:0] ext_index_q;
 
   // Command and rule registers
   always_ff @(posedge clk) begin
@@ -124,6 +137,27 @@ module atc_shuf_cmd
     end
   end
 
+  // Pair rule and the EXTENSION entry. A rule of an ACL_WIDE region is a pair whatever the
+  // command, since DELETE and MODIFY_ACTION name it by handle alone.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wide <= 1'b0;
+      extended <= 1'b0;
+      ext_index_q <= '0;
+      rule_tail_key <= '0;
+      rule_tail_mask <= '0;
+    end else if (plan_start) begin
+      wide <= plan_wide || (region_wide && (plan_opcode != OPC_FLUSH_REGION));
+      extended <= plan_extended;
+      ext_index_q <= plan_ext_index;
+      rule_tail_key <= plan_tail_key;
+      rule_tail_mask <= plan_tail_mask;
+    end else if (tail_capture) begin
+      rule_tail_key  <= entry_key;
+      rule_tail_mask <= entry_mask;
+    end
+  end
+
   // Keep the answer to the trie insert sent at the command's start
   assign trie_seen = trie_seen_q || trie_answer;
   assign trie_good = trie_seen_q ? trie_good_q : !(trie_answer_full || trie_answer_uncorrectable);
@@ -161,6 +195,16 @@ module atc_shuf_cmd
       record.action = rule_action;
       record.key = CPL_KEY_W'(rule_key);
       record.mask = CPL_KEY_W'(rule_mask);
+    end
+
+    // The EXTENSION's own completion repeats the command's and carries the tail halves
+    if (cpl_extension) begin
+      record.index = ext_index_q;
+      record.opcode = OPC_EXTENSION;
+      record.rule_priority = '0;
+      record.action = '0;
+      record.key = cpl_rule ? CPL_KEY_W'(rule_tail_key) : '0;
+      record.mask = cpl_rule ? CPL_KEY_W'(rule_tail_mask) : '0;
     end
   end
 

@@ -41,6 +41,10 @@ module atc_shuf_commit
     input logic [ACTION_W-1:0] rule_action,
     input logic [KEY_WIDTH-1:0] key,
     input logic [KEY_WIDTH-1:0] mask,
+    // A pair rule also keeps its tail entry at slot + 1 (source + 1)
+    input logic pair,
+    input logic [KEY_WIDTH-1:0] tail_key,
+    input logic [KEY_WIDTH-1:0] tail_mask,
     input logic [PREFIX_W-1:0] prefix,
     input logic [PREFIX_LEN_W-1:0] prefix_len,
     input logic [NODE_W-1:0] node,
@@ -111,6 +115,10 @@ module atc_shuf_commit
   logic free_taken;
   logic flush_taken;
   logic on_source;
+  logic tail_q;
+  logic tail_d;
+  logic tail_next;
+  logic [SLOT_W-1:0] tail_bit;
   logic trie_owed_q;
   logic trie_request;
 
@@ -135,6 +143,10 @@ module atc_shuf_commit
   assign on_source = (state_q == COMMIT_FETCH_REQ) || (state_q == COMMIT_SOURCE_CLEAR)
       || (state_q == COMMIT_SOURCE_RELEASE) || (state_q == COMMIT_SOURCE_BAND_REMOVE);
 
+  // A pair's entry steps run twice, head then tail; a modify writes the head entry alone
+  assign tail_next = pair && !tail_q && (job_q != JOB_MODIFY);
+  assign tail_bit = SLOT_W'(tail_q);
+
   // Shadow entry request
   always_comb begin
     shadow.entry_req_valid = 1'b0;
@@ -157,12 +169,13 @@ module atc_shuf_commit
         shadow.entry_req_write = 1'b1;
         shadow.entry_wr_valid = 1'b1;
         shadow.entry_wr_region = region;
-        shadow.entry_wr_key = key;
-        shadow.entry_wr_mask = mask;
-        shadow.entry_wr_action = rule_action;
+        shadow.entry_wr_key = tail_q ? tail_key : key;
+        shadow.entry_wr_mask = tail_q ? tail_mask : mask;
+        shadow.entry_wr_action = tail_q ? '0 : rule_action;
         shadow.entry_wr_handle = handle;
         shadow.entry_wr_priority = rule_priority;
-        shadow.entry_wr_node = node_q;
+        shadow.entry_wr_node = tail_q ? '0 : node_q;
+        shadow.entry_wr_tail = tail_q;
       end
       COMMIT_ENTRY_CLEAR, COMMIT_SOURCE_CLEAR: begin
         shadow.entry_req_valid = rst_n;
@@ -174,7 +187,7 @@ module atc_shuf_commit
     endcase
   end
 
-  assign shadow.entry_req_slot = on_source ? source : slot;
+  assign shadow.entry_req_slot = (on_source ? source : slot) | tail_bit;
 
   // Handle map request
   assign shadow.handle_req_valid = rst_n
@@ -284,6 +297,7 @@ module atc_shuf_commit
       COMMIT_ALLOC: begin
         free.req_valid = rst_n;
         free.req_op = FREE_ALLOC;
+        free.req_pair = pair;
       end
       COMMIT_BAND_ADD: begin
         free.req_valid = rst_n;
@@ -317,7 +331,7 @@ module atc_shuf_commit
   assign free.req_hi = '0;
   assign free.req_first = 1'b0;
   assign free.req_used = 1'b0;
-  assign free.req_slot = on_source ? source : slot;
+  assign free.req_slot = (on_source ? source : slot) | tail_bit;
   assign free.req_region = region;
 
   // Step through the job
@@ -325,6 +339,7 @@ module atc_shuf_commit
     state_d = state_q;
     job_d = job_q;
     node_d = node_q;
+    tail_d = tail_q;
     done_d = 1'b0;
     uncorrectable_d = 1'b0;
     unique case (state_q)
@@ -378,6 +393,9 @@ module atc_shuf_commit
 
       COMMIT_ENTRY_WRITE: begin
         if (entry_taken) begin
+          tail_d = tail_next;
+        end
+        if (entry_taken && !tail_next) begin
           unique case (job_q)
             JOB_INSERT: state_d = COMMIT_HANDLE_WRITE;
             JOB_MOVE:   state_d = COMMIT_SOURCE_CLEAR;
@@ -392,6 +410,9 @@ module atc_shuf_commit
 
       COMMIT_SOURCE_CLEAR: begin
         if (entry_taken) begin
+          tail_d = tail_next;
+        end
+        if (entry_taken && !tail_next) begin
           state_d = COMMIT_HANDLE_WRITE;
         end
       end
@@ -425,6 +446,9 @@ module atc_shuf_commit
       // Release the source first: the next move's write into it waits only for this
       COMMIT_SOURCE_RELEASE: begin
         if (free_taken) begin
+          tail_d = tail_next;
+        end
+        if (free_taken && !tail_next) begin
           state_d = COMMIT_ENTRY_WRITE;
         end
       end
@@ -445,6 +469,9 @@ module atc_shuf_commit
       // Quarantine the invalidated slot before its state is cleared
       COMMIT_RELEASE: begin
         if (free_taken) begin
+          tail_d = tail_next;
+        end
+        if (free_taken && !tail_next) begin
           state_d = COMMIT_HANDLE_CLEAR;
         end
       end
@@ -481,6 +508,9 @@ module atc_shuf_commit
 
       COMMIT_ENTRY_CLEAR: begin
         if (entry_taken) begin
+          tail_d = tail_next;
+        end
+        if (entry_taken && !tail_next) begin
           state_d = COMMIT_IDLE;
           done_d  = 1'b1;
         end
@@ -537,6 +567,7 @@ module atc_shuf_commit
       state_q <= COMMIT_IDLE;
       job_q <= JOB_INSERT;
       node_q <= '0;
+      tail_q <= 1'b0;
       done <= 1'b0;
       released <= 1'b0;
       trie_answer <= 1'b0;
@@ -547,8 +578,9 @@ module atc_shuf_commit
       state_q <= state_d;
       job_q <= job_d;
       node_q <= node_d;
+      tail_q <= tail_d;
       done <= done_d;
-      released <= (state_q == COMMIT_SOURCE_RELEASE) && free_taken;
+      released <= (state_q == COMMIT_SOURCE_RELEASE) && free_taken && !tail_next;
       trie_answer <= insert_owed_q && trie.rsp_valid;
       uncorrectable <= uncorrectable_d;
       trie_uncorrectable <= insert_owed_q && trie.rsp_valid && trie.rsp_uncorrectable;

@@ -20,6 +20,8 @@ module atc_shuf_move
     output logic [MOVE_INDEX_W-1:0] move_index,
     input  logic [      SLOT_W-1:0] move_src,
     input  logic [ KEY_WIDTH_W-1:0] key_width,
+    // Move whole aligned pairs, each source read as its head and tail entries
+    input  logic                    pair,
 
     // Shared sequencers
     output logic fetch_start,
@@ -52,6 +54,8 @@ module atc_shuf_move
     output logic [   SLOT_W-1:0] source,
     output logic [KEY_WIDTH-1:0] rule_key,
     output logic [KEY_WIDTH-1:0] rule_mask,
+    output logic [KEY_WIDTH-1:0] rule_tail_key,
+    output logic [KEY_WIDTH-1:0] rule_tail_mask,
     output logic [ ACTION_W-1:0] rule_action,
 
     // Move in the commit sequencer, or the slot a fetch reads
@@ -59,6 +63,8 @@ module atc_shuf_move
     output logic [      SLOT_W-1:0] commit_source,
     output logic [   KEY_WIDTH-1:0] commit_key,
     output logic [   KEY_WIDTH-1:0] commit_mask,
+    output logic [   KEY_WIDTH-1:0] commit_tail_key,
+    output logic [   KEY_WIDTH-1:0] commit_tail_mask,
     output logic [    ACTION_W-1:0] commit_action,
     output logic [    HANDLE_W-1:0] commit_handle,
     output logic [  PRIORITY_W-1:0] commit_priority,
@@ -97,6 +103,8 @@ module atc_shuf_move
     logic [SLOT_W-1:0]     source;
     logic [KEY_WIDTH-1:0]  key;
     logic [KEY_WIDTH-1:0]  mask;
+    logic [KEY_WIDTH-1:0]  tail_key;
+    logic [KEY_WIDTH-1:0]  tail_mask;
     logic [ACTION_W-1:0]   action;
     logic [HANDLE_W-1:0]   handle;
     logic [PRIORITY_W-1:0] rule_priority;
@@ -109,6 +117,7 @@ module atc_shuf_move
   logic [SLOT_W-1:0] source_q;
   logic source_ready_q;
   logic [SLOT_W-1:0] last_source_q;
+  logic fetch_tail_q;
   job_e job_q;
 
   // Fetched move, move in the op sequencer, move being committed
@@ -144,14 +153,19 @@ module atc_shuf_move
   assign source = ops_q.source;
   assign rule_key = ops_q.key;
   assign rule_mask = ops_q.mask;
+  assign rule_tail_key = ops_q.tail_key;
+  assign rule_tail_mask = ops_q.tail_mask;
   assign rule_action = ops_q.action;
 
   // The commit sequencer samples the node as its job starts, before commit_q is loaded
   assign commit_view = (commit_go || end_go) ? ops_q : commit_q;
   assign commit_target = commit_view.target;
-  assign commit_source = (job_q == JOB_FETCH) ? source_q : commit_view.source;
+  assign commit_source = (job_q == JOB_FETCH) ? (source_q | SLOT_W'(fetch_tail_q)) :
+      commit_view.source;
   assign commit_key = commit_view.key;
   assign commit_mask = commit_view.mask;
+  assign commit_tail_key = commit_view.tail_key;
+  assign commit_tail_mask = commit_view.tail_mask;
   assign commit_action = commit_view.action;
   assign commit_handle = commit_view.handle;
   assign commit_priority = commit_view.rule_priority;
@@ -197,6 +211,7 @@ module atc_shuf_move
       source_q <= '0;
       source_ready_q <= 1'b0;
       last_source_q <= '0;
+      fetch_tail_q <= 1'b0;
       job_q <= JOB_NONE;
       next_q <= '0;
       next_valid_q <= 1'b0;
@@ -232,6 +247,7 @@ module atc_shuf_move
         count_q <= move_count;
         fetch_index_q <= '0;
         last_source_q <= first_dst;
+        fetch_tail_q <= 1'b0;
         next_valid_q <= 1'b0;
         next_bad_q <= 1'b0;
         ops_valid_q <= 1'b0;
@@ -240,24 +256,40 @@ module atc_shuf_move
         moves_done <= '0;
       end
 
-      // Fetch the rule at the next source; each move fills the slot that the one before left
+      // Fetch the rule at the next source; each move fills the slot that the one before left.
+      // A pair's head entry is read first and its tail entry by a second fetch.
       if (fetch_go) begin
         job_q <= JOB_FETCH;
       end
-      if ((job_q == JOB_FETCH) && fetch_capture) begin
+      if ((job_q == JOB_FETCH) && fetch_capture && fetch_tail_q) begin
         job_q <= JOB_NONE;
+        fetch_tail_q <= 1'b0;
         next_valid_q <= 1'b1;
+        next_bad_q <= next_bad_q || fetch_uncorrectable;
+        next_q.tail_key <= entry_key;
+        next_q.tail_mask <= entry_mask;
+        last_source_q <= source_q;
+        fetch_index_q <= fetch_index_q + 1'b1;
+      end
+      if ((job_q == JOB_FETCH) && fetch_capture && !fetch_tail_q) begin
+        job_q <= JOB_NONE;
+        fetch_tail_q <= pair;
+        next_valid_q <= !pair;
         next_bad_q <= fetch_uncorrectable;
         next_q.target <= last_source_q;
         next_q.source <= source_q;
         next_q.key <= entry_key;
         next_q.mask <= entry_mask;
+        next_q.tail_key <= '0;
+        next_q.tail_mask <= '0;
         next_q.action <= entry_action;
         next_q.handle <= entry_handle;
         next_q.rule_priority <= entry_priority;
         next_q.node <= entry_node;
-        last_source_q <= source_q;
-        fetch_index_q <= fetch_index_q + 1'b1;
+        if (!pair) begin
+          last_source_q <= source_q;
+          fetch_index_q <= fetch_index_q + 1'b1;
+        end
       end
 
       // Hand the fetched move to the op sequencer

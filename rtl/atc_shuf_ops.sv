@@ -19,6 +19,8 @@ module atc_shuf_ops
     input logic rewrite_start,
     input logic probe_start,
     input logic [SLOT_W-1:0] slot,
+    // A pair job works on the aligned pair whose head slot is slot (and source_slot)
+    input logic pair,
     // An install's WRITE_MASK_VALID waits for mask_allow; mask_abort takes the data word back
     input logic mask_allow,
     input logic mask_abort,
@@ -33,8 +35,11 @@ module atc_shuf_ops
     input logic source_allow,
     input logic [DEV_WORD_W-1:0] data_word,
     input logic [DEV_WORD_W-1:0] mask_word,
+    input logic [DEV_WORD_W-1:0] tail_data_word,
+    input logic [DEV_WORD_W-1:0] tail_mask_word,
     input logic [ACTION_W-1:0] action_value,
     input logic q_busy,
+    output logic q_pair,
 
     // Job outcome, one cycle
     output logic done,
@@ -97,6 +102,15 @@ module atc_shuf_ops
   logic then_install_d;
   logic probe_mask_q;
   logic probe_mask_d;
+  logic pair_q;
+  logic pair_d;
+  logic tail_q;
+  logic tail_d;
+  logic other_owed_q;
+  logic other_owed_d;
+  logic stuck_q;
+  logic stuck_d;
+  logic last_attempt;
   logic [ATTEMPT_W-1:0] attempts_q;
   logic [ATTEMPT_W-1:0] attempts_d;
   logic [HOLD_W-1:0] hold_count_q;
@@ -109,8 +123,10 @@ module atc_shuf_ops
   logic request_taken;
   logic [SLOT_W-1:0] op_slot;
 
-  // The source of a move is touched only by its INVALIDATE
-  assign op_slot = on_source_q ? source_slot : slot;
+  // The source of a move is touched only by its INVALIDATE. The tail of a pair is the odd slot.
+  assign op_slot = (on_source_q ? source_slot : slot) | SLOT_W'(tail_q);
+  assign q_pair = pair_q;
+  assign last_attempt = (attempts_q == ATTEMPT_W'(INVALIDATE_ATTEMPTS));
 
   // Device request from the state
   always_comb begin
@@ -122,12 +138,12 @@ module atc_shuf_ops
       OPS_DATA_REQ: begin
         dev.req_valid = rst_n;
         dev.req_op = TCAM_WRITE_DATA;
-        dev.req_data = data_word;
+        dev.req_data = tail_q ? tail_data_word : data_word;
       end
       OPS_MASK_REQ: begin
         dev.req_valid = rst_n && (move_q || mask_allow);
         dev.req_op = TCAM_WRITE_MASK_VALID;
-        dev.req_data = mask_word;
+        dev.req_data = tail_q ? tail_mask_word : mask_word;
       end
       OPS_READ_REQ: begin
         dev.req_valid = rst_n;
@@ -180,6 +196,10 @@ module atc_shuf_ops
     on_source_d = on_source_q;
     then_install_d = then_install_q;
     probe_mask_d = probe_mask_q;
+    pair_d = pair_q;
+    tail_d = tail_q;
+    other_owed_d = other_owed_q;
+    stuck_d = stuck_q;
     attempts_d = attempts_q;
     hold_count_d = hold_count_q;
     done_d = 1'b0;
@@ -195,11 +215,16 @@ module atc_shuf_ops
         on_source_d = 1'b0;
         then_install_d = 1'b0;
         probe_mask_d = 1'b0;
+        pair_d = 1'b0;
+        tail_d = 1'b0;
+        other_owed_d = 1'b0;
+        stuck_d = 1'b0;
         if (install_start || move_start) begin
           state_d = OPS_QUARANTINE;
           action_only_d = 1'b0;
           hold_d = 1'b1;
           move_d = move_start;
+          pair_d = pair;
         end else if (action_start) begin
           state_d = OPS_QUARANTINE;
           action_only_d = 1'b1;
@@ -207,10 +232,14 @@ module atc_shuf_ops
         end else if (invalidate_start) begin
           state_d = OPS_INVALIDATE_REQ;
           hold_d  = 1'b0;
+          pair_d = pair;
+          other_owed_d = pair;
         end else if (rewrite_start) begin
           state_d = OPS_INVALIDATE_REQ;
           hold_d = 1'b1;
           then_install_d = 1'b1;
+          pair_d = pair;
+          other_owed_d = pair;
         end else if (probe_start) begin
           state_d = OPS_PROBE_REQ;
         end else if (sweep_active) begin
@@ -233,6 +262,7 @@ module atc_shuf_ops
             done_d = 1'b1;
             succeeded_d = 1'b1;
           end else begin
+            tail_d  = pair_q;
             state_d = OPS_DATA_REQ;
           end
         end
@@ -249,6 +279,8 @@ module atc_shuf_ops
           if (dev.rsp_error) begin
             error_d = 1'b1;
             rollback_d = 1'b1;
+            tail_d = pair_q;
+            other_owed_d = pair_q;
             state_d = OPS_INVALIDATE_REQ;
           end else begin
             state_d = OPS_MASK_REQ;
@@ -263,24 +295,33 @@ module atc_shuf_ops
         end else if (!move_q && mask_abort) begin
           rollback_d = 1'b1;
           abort_d = 1'b1;
+          tail_d = pair_q;
+          other_owed_d = pair_q;
           state_d = OPS_INVALIDATE_REQ;
         end
       end
 
-      // A move takes its copy back at once, an insert reads the slot to learn the outcome
+      // A move takes its copy back at once, an insert reads the slot to learn the outcome. Only
+      // the head's mask write commits a pair, so a failed tail is taken back at once too.
       OPS_MASK_RSP: begin
         if (dev.rsp_valid) begin
           if (dev.rsp_error) begin
             error_d = 1'b1;
-            if (move_q) begin
+            if (move_q || tail_q) begin
               rollback_d = 1'b1;
+              tail_d = pair_q;
+              other_owed_d = pair_q;
               state_d = OPS_INVALIDATE_REQ;
             end else begin
               state_d = OPS_READ_REQ;
             end
+          end else if (tail_q) begin
+            tail_d  = 1'b0;
+            state_d = OPS_DATA_REQ;
           end else if (move_q) begin
             on_source_d = 1'b1;
             hold_d = 1'b0;
+            other_owed_d = pair_q;
             state_d = OPS_INVALIDATE_REQ;
           end else begin
             state_d = OPS_IDLE;
@@ -302,16 +343,21 @@ module atc_shuf_ops
           if (dev.rsp_error) begin
             error_d = 1'b1;
             rollback_d = 1'b1;
+            tail_d = pair_q;
+            other_owed_d = pair_q;
             state_d = OPS_INVALIDATE_REQ;
           end else if (mask_matches) begin
             state_d = OPS_IDLE;
             done_d = 1'b1;
             succeeded_d = 1'b1;
-          end else if (!dev.rsp_entry_valid) begin
+          end else if (!dev.rsp_entry_valid && !pair_q) begin
             state_d = OPS_IDLE;
             done_d  = 1'b1;
           end else begin
+            // An invalid head still leaves a valid tail behind it
             rollback_d = 1'b1;
+            tail_d = pair_q;
+            other_owed_d = pair_q;
             state_d = OPS_INVALIDATE_REQ;
           end
         end
@@ -324,18 +370,34 @@ module atc_shuf_ops
         end
       end
 
-      // Reissue a failed invalidate up to the attempt limit
+      // Reissue a failed invalidate up to the attempt limit. A pair goes on to its other slot
+      // after a clean response; a rollback goes on to it even after the last failure.
       OPS_INVALIDATE_RSP: begin
         if (dev.rsp_valid) begin
           if (dev.rsp_error) begin
             error_d = 1'b1;
-            if (attempts_q == ATTEMPT_W'(INVALIDATE_ATTEMPTS)) begin
+            if (last_attempt && other_owed_q && rollback_q) begin
+              stuck_d = 1'b1;
+              other_owed_d = 1'b0;
+              tail_d = !tail_q;
+              attempts_d = '0;
+              state_d = OPS_INVALIDATE_REQ;
+            end else if (last_attempt) begin
               state_d = OPS_IDLE;
               done_d = 1'b1;
               invalidate_failed_d = 1'b1;
             end else begin
               state_d = OPS_INVALIDATE_REQ;
             end
+          end else if (other_owed_q) begin
+            other_owed_d = 1'b0;
+            tail_d = !tail_q;
+            attempts_d = '0;
+            state_d = OPS_INVALIDATE_REQ;
+          end else if (stuck_q) begin
+            state_d = OPS_IDLE;
+            done_d = 1'b1;
+            invalidate_failed_d = 1'b1;
           end else if (hold_q) begin
             state_d = OPS_HOLD;
             hold_count_d = HOLD_W'(QUARANTINE_CYCLES);
@@ -354,6 +416,7 @@ module atc_shuf_ops
           if (then_install_q) begin
             then_install_d = 1'b0;
             action_only_d = 1'b0;
+            tail_d = 1'b0;
             attempts_d = '0;
             state_d = OPS_QUARANTINE;
           end else begin
@@ -405,6 +468,10 @@ module atc_shuf_ops
       on_source_q <= 1'b0;
       then_install_q <= 1'b0;
       probe_mask_q <= 1'b0;
+      pair_q <= 1'b0;
+      tail_q <= 1'b0;
+      other_owed_q <= 1'b0;
+      stuck_q <= 1'b0;
       attempts_q <= '0;
       hold_count_q <= '0;
       done <= 1'b0;
@@ -426,6 +493,10 @@ module atc_shuf_ops
       on_source_q <= on_source_d;
       then_install_q <= then_install_d;
       probe_mask_q <= probe_mask_d;
+      pair_q <= pair_d;
+      tail_q <= tail_d;
+      other_owed_q <= other_owed_d;
+      stuck_q <= stuck_d;
       attempts_q <= attempts_d;
       hold_count_q <= hold_count_d;
       done <= done_d;

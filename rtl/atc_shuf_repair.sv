@@ -43,13 +43,20 @@ module atc_shuf_repair
     input logic [KEY_WIDTH-1:0] entry_key,
     input logic [KEY_WIDTH-1:0] entry_mask,
     input logic [ ACTION_W-1:0] entry_action,
+    input logic                 entry_tail,
 
     // Repair under work
     output logic                    active,
     output logic                    busy,
     output logic [      SLOT_W-1:0] slot,
+    // A live pair is rewritten whole from its head; its other entry is fetched at fetch_slot
+    output logic [      SLOT_W-1:0] work_slot,
+    output logic [      SLOT_W-1:0] fetch_slot,
+    output logic                    pair,
     output logic [  DEV_WORD_W-1:0] data_word,
     output logic [  DEV_WORD_W-1:0] mask_word,
+    output logic [  DEV_WORD_W-1:0] tail_data_word,
+    output logic [  DEV_WORD_W-1:0] tail_mask_word,
     output logic [    ACTION_W-1:0] action_value,
     output logic [REGION_COUNT-1:0] override_repair,
 
@@ -68,6 +75,8 @@ module atc_shuf_repair
     REPAIR_PROBE,
     REPAIR_FETCH,
     REPAIR_DECIDE,
+    REPAIR_PARTNER,
+    REPAIR_PAIR_DECIDE,
     REPAIR_INVALIDATE,
     REPAIR_QUARANTINE,
     REPAIR_REWRITE,
@@ -82,6 +91,13 @@ module atc_shuf_repair
   logic [REGION_W-1:0] shadow_region_q;
   logic [KEY_WIDTH-1:0] key_q;
   logic [KEY_WIDTH-1:0] mask_q;
+  logic tail_q;
+  logic wide_region_q;
+  logic partner_valid_q;
+  logic partner_bad_q;
+  logic [KEY_WIDTH-1:0] partner_key_q;
+  logic [KEY_WIDTH-1:0] partner_mask_q;
+  logic wide_region;
   logic stuck_q;
   logic [ATTEMPT_W-1:0] attempts_q;
   logic start_pending_q;
@@ -109,15 +125,31 @@ module atc_shuf_repair
     end
   end
 
-  // Words the slot should hold
-  assign data_word = {1'b0, TABLE_W'(shadow_region_q), key_q};
-  assign mask_word = {{WORD_FLAG_W{1'b1}}, mask_q};
+  assign wide_region = in_region && cfg[region_of_slot].acl && cfg[region_of_slot].wide;
+
+  // Words the slot should hold: its own for the compare, then by position in a pair
+  logic [DEV_WORD_W-1:0] own_data_word;
+  logic [DEV_WORD_W-1:0] own_mask_word;
+  logic [DEV_WORD_W-1:0] partner_data_word;
+  logic [DEV_WORD_W-1:0] partner_mask_word;
+
+  assign own_data_word = {tail_q, TABLE_W'(shadow_region_q), key_q};
+  assign own_mask_word = {{WORD_FLAG_W{1'b1}}, mask_q};
+  assign partner_data_word = {!slot[0], TABLE_W'(shadow_region_q), partner_key_q};
+  assign partner_mask_word = {{WORD_FLAG_W{1'b1}}, partner_mask_q};
+  assign data_word = (pair && slot[0]) ? partner_data_word : own_data_word;
+  assign mask_word = (pair && slot[0]) ? partner_mask_word : own_mask_word;
+  assign tail_data_word = slot[0] ? own_data_word : partner_data_word;
+  assign tail_mask_word = slot[0] ? own_mask_word : partner_mask_word;
+  assign work_slot = pair ? {slot[SLOT_W-1:1], 1'b0} : slot;
+  assign fetch_slot = (state_q == REPAIR_PARTNER) ? {slot[SLOT_W-1:1], !slot[0]} : slot;
+
   assign agree = !probe_error && (shadow_valid_q ?
-      probe_entry_valid && (probe_data == data_word) && (probe_mask == mask_word) :
+      probe_entry_valid && (probe_data == own_data_word) && (probe_mask == own_mask_word) :
       !probe_entry_valid);
 
   assign probe_start = (state_q == REPAIR_PROBE) && start_pending_q;
-  assign fetch_start = (state_q == REPAIR_FETCH) && start_pending_q;
+  assign fetch_start = ((state_q == REPAIR_FETCH) || (state_q == REPAIR_PARTNER)) && start_pending_q;
 
   // Step through the repair
   always_ff @(posedge clk) begin
@@ -131,6 +163,13 @@ module atc_shuf_repair
       shadow_region_q <= '0;
       key_q <= '0;
       mask_q <= '0;
+      tail_q <= 1'b0;
+      wide_region_q <= 1'b0;
+      partner_valid_q <= 1'b0;
+      partner_bad_q <= 1'b0;
+      partner_key_q <= '0;
+      partner_mask_q <= '0;
+      pair <= 1'b0;
       action_value <= '0;
       stuck_q <= 1'b0;
       attempts_q <= '0;
@@ -150,6 +189,7 @@ module atc_shuf_repair
       unique case (state_q)
         REPAIR_IDLE: begin
           stuck_q <= 1'b0;
+          pair <= 1'b0;
           if (request_taken) begin
             slot <= repair.req_slot;
             state_q <= REPAIR_LOCATE;
@@ -159,6 +199,7 @@ module atc_shuf_repair
         REPAIR_LOCATE: begin
           in_region_q <= in_region;
           region_q <= region_of_slot;
+          wide_region_q <= wide_region;
           start_pending_q <= 1'b1;
           state_q <= REPAIR_PROBE;
         end
@@ -177,6 +218,7 @@ module atc_shuf_repair
             shadow_region_q <= entry_region;
             key_q <= entry_key;
             mask_q <= entry_mask;
+            tail_q <= entry_tail;
             action_value <= entry_action;
           end
           if (fetch_done) begin
@@ -195,6 +237,9 @@ module atc_shuf_repair
             repair.done_result <= REPAIR_AGREED;
             finish <= 1'b1;
             state_q <= REPAIR_IDLE;
+          end else if (shadow_valid_q && wide_region_q) begin
+            start_pending_q <= 1'b1;
+            state_q <= REPAIR_PARTNER;
           end else if (shadow_valid_q) begin
             override_repair[shadow_region_q] <= 1'b1;
             region_q <= shadow_region_q;
@@ -205,6 +250,40 @@ module atc_shuf_repair
           end else begin
             invalidate_start <= 1'b1;
             state_q <= REPAIR_INVALIDATE;
+          end
+        end
+
+        // Read the other entry of the pair; the head holds the action
+        REPAIR_PARTNER: begin
+          if (fetch_capture) begin
+            partner_valid_q <= entry_valid;
+            partner_key_q <= entry_key;
+            partner_mask_q <= entry_mask;
+            if (slot[0]) begin
+              action_value <= entry_action;
+            end
+          end
+          if (fetch_done) begin
+            partner_bad_q <= fetch_uncorrectable;
+            state_q <= REPAIR_PAIR_DECIDE;
+          end
+        end
+
+        // Rewrite a live pair whole, with its region closed. A half whose other entry is free
+        // matches nothing, and it is rewritten alone as the shadow holds it.
+        REPAIR_PAIR_DECIDE: begin
+          if (partner_bad_q) begin
+            repair.done_result <= REPAIR_SKIPPED;
+            finish <= 1'b1;
+            state_q <= REPAIR_IDLE;
+          end else begin
+            override_repair[shadow_region_q] <= 1'b1;
+            region_q <= shadow_region_q;
+            in_region_q <= 1'b1;
+            attempts_q <= ATTEMPT_W'(1);
+            pair <= partner_valid_q;
+            rewrite_start <= 1'b1;
+            state_q <= REPAIR_REWRITE;
           end
         end
 

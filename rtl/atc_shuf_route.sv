@@ -38,6 +38,10 @@ module atc_shuf_route
     input logic [    PREFIX_W-1:0] cmd_prefix,
     input logic [PREFIX_LEN_W-1:0] cmd_prefix_len,
     input logic [      NODE_W-1:0] cmd_node,
+    input logic                    cmd_wide,
+    input logic [   KEY_WIDTH-1:0] cmd_tail_key,
+    input logic [   KEY_WIDTH-1:0] cmd_tail_mask,
+    input logic                    cmd_fetch_tail,
 
     // Command sequencer jobs
     input  logic                            ops_install_start,
@@ -119,6 +123,9 @@ module atc_shuf_route
   logic [SLOT_W-1:0] ops_source;
   logic [DEV_WORD_W-1:0] ops_data_word;
   logic [DEV_WORD_W-1:0] ops_mask_word;
+  logic ops_pair;
+  logic [DEV_WORD_W-1:0] ops_tail_data_word;
+  logic [DEV_WORD_W-1:0] ops_tail_mask_word;
   logic [ACTION_W-1:0] ops_action;
 
   // Commit sequencer
@@ -137,6 +144,9 @@ module atc_shuf_route
   logic [ACTION_W-1:0] commit_action;
   logic [KEY_WIDTH-1:0] commit_key;
   logic [KEY_WIDTH-1:0] commit_mask;
+  logic commit_pair;
+  logic [KEY_WIDTH-1:0] commit_tail_key;
+  logic [KEY_WIDTH-1:0] commit_tail_mask;
   logic [PREFIX_W-1:0] commit_prefix;
   logic [PREFIX_LEN_W-1:0] commit_prefix_len;
   logic [NODE_W-1:0] commit_node;
@@ -154,11 +164,15 @@ module atc_shuf_route
   logic [SLOT_W-1:0] move_source;
   logic [KEY_WIDTH-1:0] move_key;
   logic [KEY_WIDTH-1:0] move_mask;
+  logic [KEY_WIDTH-1:0] move_tail_key;
+  logic [KEY_WIDTH-1:0] move_tail_mask;
   logic [ACTION_W-1:0] move_action;
   logic [SLOT_W-1:0] move_commit_target;
   logic [SLOT_W-1:0] move_commit_source;
   logic [KEY_WIDTH-1:0] move_commit_key;
   logic [KEY_WIDTH-1:0] move_commit_mask;
+  logic [KEY_WIDTH-1:0] move_commit_tail_key;
+  logic [KEY_WIDTH-1:0] move_commit_tail_mask;
   logic [ACTION_W-1:0] move_commit_action;
   logic [HANDLE_W-1:0] move_handle;
   logic [PRIORITY_W-1:0] move_priority;
@@ -184,8 +198,13 @@ module atc_shuf_route
   logic repair_release_start;
   logic repair_busy;
   logic [SLOT_W-1:0] repair_slot;
+  logic [SLOT_W-1:0] repair_work_slot;
+  logic [SLOT_W-1:0] repair_fetch_slot;
+  logic repair_pair;
   logic [DEV_WORD_W-1:0] repair_data_word;
   logic [DEV_WORD_W-1:0] repair_mask_word;
+  logic [DEV_WORD_W-1:0] repair_tail_data_word;
+  logic [DEV_WORD_W-1:0] repair_tail_mask_word;
   logic [ACTION_W-1:0] repair_action;
   logic [REGION_COUNT-1:0] repair_override;
   logic repair_close;
@@ -208,6 +227,7 @@ module atc_shuf_route
       .rewrite_start     (ops_rewrite_start),
       .probe_start       (ops_probe_start),
       .slot              (ops_slot),
+      .pair              (ops_pair),
       .mask_allow        (mask_allow),
       .mask_abort        (mask_abort),
       .sweep_active      (ops_sweep_active),
@@ -219,8 +239,11 @@ module atc_shuf_route
       .source_allow      (ops_source_allow),
       .data_word         (ops_data_word),
       .mask_word         (ops_mask_word),
+      .tail_data_word    (ops_tail_data_word),
+      .tail_mask_word    (ops_tail_mask_word),
       .action_value      (ops_action),
       .q_busy            (free.q_busy),
+      .q_pair            (free.q_pair),
       .done              (ops_done),
       .succeeded         (ops_succeeded),
       .invalidate_failed (ops_invalidate_failed),
@@ -269,6 +292,9 @@ module atc_shuf_route
       .rule_action       (commit_action),
       .key               (commit_key),
       .mask              (commit_mask),
+      .pair              (commit_pair),
+      .tail_key          (commit_tail_key),
+      .tail_mask         (commit_tail_mask),
       .prefix            (commit_prefix),
       .prefix_len        (commit_prefix_len),
       .node              (commit_node),
@@ -286,7 +312,6 @@ module atc_shuf_route
 
   // Ask about quarantine for the slot the op sequencer writes
   assign free.q_slot = ops_slot;
-  assign free.q_pair = 1'b0;
 
   // A repaired slot that should be free may already be free in the map, so it is released the way
   // a flush releases its slots
@@ -305,6 +330,7 @@ module atc_shuf_route
       .move_index           (move_index),
       .move_src             (move_src),
       .key_width            (region.cfg[cmd_region].key_width),
+      .pair                 (cmd_wide),
       .fetch_start          (move_fetch_start),
       .fetch_capture        (commit_fetch_capture),
       .fetch_uncorrectable  (shadow.entry_rsp_uncorrectable),
@@ -331,11 +357,15 @@ module atc_shuf_route
       .source               (move_source),
       .rule_key             (move_key),
       .rule_mask            (move_mask),
+      .rule_tail_key        (move_tail_key),
+      .rule_tail_mask       (move_tail_mask),
       .rule_action          (move_action),
       .commit_target        (move_commit_target),
       .commit_source        (move_commit_source),
       .commit_key           (move_commit_key),
       .commit_mask          (move_commit_mask),
+      .commit_tail_key      (move_commit_tail_key),
+      .commit_tail_mask     (move_commit_tail_mask),
       .commit_action        (move_commit_action),
       .commit_handle        (move_handle),
       .commit_priority      (move_priority),
@@ -413,11 +443,17 @@ module atc_shuf_route
       .entry_key            (shadow.entry_rsp_key),
       .entry_mask           (shadow.entry_rsp_mask),
       .entry_action         (shadow.entry_rsp_action),
+      .entry_tail           (shadow.entry_rsp_tail),
       .active               (repair_active),
       .busy                 (repair_busy),
       .slot                 (repair_slot),
+      .work_slot            (repair_work_slot),
+      .fetch_slot           (repair_fetch_slot),
+      .pair                 (repair_pair),
       .data_word            (repair_data_word),
       .mask_word            (repair_mask_word),
+      .tail_data_word       (repair_tail_data_word),
+      .tail_mask_word       (repair_tail_mask_word),
       .action_value         (repair_action),
       .override_repair      (repair_override),
       .post_request         (repair_close),
@@ -442,11 +478,17 @@ module atc_shuf_route
   always_comb begin
     ops_slot = work_slot;
     ops_source = work_slot;
-    ops_data_word = {1'b0, TABLE_W'(cmd_region), cmd_key};
+    ops_data_word = {WORD_HEAD, TABLE_W'(cmd_region), cmd_key};
     ops_mask_word = {{WORD_FLAG_W{1'b1}}, cmd_mask};
+    ops_pair = cmd_wide;
+    ops_tail_data_word = {WORD_TAIL, TABLE_W'(cmd_region), cmd_tail_key};
+    ops_tail_mask_word = {{WORD_FLAG_W{1'b1}}, cmd_tail_mask};
     ops_action = cmd_action;
     commit_slot = work_slot;
-    commit_source = work_slot;
+    commit_source = work_slot | SLOT_W'(cmd_fetch_tail);
+    commit_pair = cmd_wide;
+    commit_tail_key = cmd_tail_key;
+    commit_tail_mask = cmd_tail_mask;
     commit_region = cmd_region;
     commit_acl = cmd_acl;
     commit_handle = cmd_handle;
@@ -460,8 +502,10 @@ module atc_shuf_route
     if (move_running) begin
       ops_slot = move_target;
       ops_source = move_source;
-      ops_data_word = {1'b0, TABLE_W'(cmd_region), move_key};
+      ops_data_word = {WORD_HEAD, TABLE_W'(cmd_region), move_key};
       ops_mask_word = {{WORD_FLAG_W{1'b1}}, move_mask};
+      ops_tail_data_word = {WORD_TAIL, TABLE_W'(cmd_region), move_tail_key};
+      ops_tail_mask_word = {{WORD_FLAG_W{1'b1}}, move_tail_mask};
       ops_action = move_action;
       commit_slot = move_commit_target;
       commit_source = move_commit_source;
@@ -470,21 +514,29 @@ module atc_shuf_route
       commit_action = move_commit_action;
       commit_key = move_commit_key;
       commit_mask = move_commit_mask;
+      commit_tail_key = move_commit_tail_key;
+      commit_tail_mask = move_commit_tail_mask;
       commit_prefix = move_prefix;
       commit_prefix_len = move_prefix_len;
       commit_node = move_node;
     end else if (flush_active) begin
       ops_slot = flush_issue_slot;
       ops_source = flush_answer_slot;
+      ops_pair = 1'b0;
       commit_slot = flush_release_slot;
+      commit_pair = 1'b0;
     end else if (repair_active) begin
-      ops_slot = repair_slot;
+      ops_slot = repair_work_slot;
       ops_data_word = repair_data_word;
       ops_mask_word = repair_mask_word;
+      ops_pair = repair_pair;
+      ops_tail_data_word = repair_tail_data_word;
+      ops_tail_mask_word = repair_tail_mask_word;
       ops_action = repair_action;
       commit_slot = repair_slot;
-      commit_source = repair_slot;
+      commit_source = repair_fetch_slot;
       commit_region = repair_region;
+      commit_pair = 1'b0;
     end
   end
 
@@ -522,7 +574,7 @@ module atc_shuf_route
     end
   end
 
-  // Publish the slots with ops in flight or state not yet committed
+  // Publish the slots with ops in flight or state not yet committed, a pair as its head
   always_comb begin
     override.busy_valid = '0;
     override.busy_slot  = '0;
@@ -530,15 +582,18 @@ module atc_shuf_route
     if (move_running) begin
       override.busy_valid = move_busy;
       override.busy_slot  = {BUSY_SLOT_W'(move_busy_slot[1]), BUSY_SLOT_W'(move_busy_slot[0])};
+      override.busy_pair  = {cmd_wide, cmd_wide};
     end else if (flush_active) begin
       override.busy_valid = flush_busy;
       override.busy_slot  = {BUSY_SLOT_W'(flush_busy_slot[1]), BUSY_SLOT_W'(flush_busy_slot[0])};
     end else if (repair_active) begin
       override.busy_valid = {1'b0, repair_busy};
       override.busy_slot  = {BUSY_SLOT_W'(0), BUSY_SLOT_W'(repair_slot)};
+      override.busy_pair  = {1'b0, repair_pair};
     end else begin
       override.busy_valid = {1'b0, cmd_busy};
       override.busy_slot  = {BUSY_SLOT_W'(0), BUSY_SLOT_W'(work_slot)};
+      override.busy_pair  = {1'b0, cmd_wide};
     end
   end
 

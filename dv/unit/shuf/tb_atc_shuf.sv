@@ -45,6 +45,7 @@ module tb_atc_shuf #(
     logic [HANDLE_W-1:0] handle;
     logic [PRIORITY_W-1:0] rule_priority;
     logic [NODE_W-1:0] node;
+    logic tail;
   } entry_t;
 
   typedef struct packed {
@@ -477,6 +478,7 @@ module tb_atc_shuf #(
           shadow.entry_rsp_handle <= e.handle;
           shadow.entry_rsp_priority <= e.rule_priority;
           shadow.entry_rsp_node <= e.node;
+          shadow.entry_rsp_tail <= e.tail;
           sh_pending <= 1'b0;
         end else begin
           sh_delay <= sh_delay - 1;
@@ -494,6 +496,7 @@ module tb_atc_shuf #(
           e.handle = shadow.entry_wr_handle;
           e.rule_priority = shadow.entry_wr_priority;
           e.node = shadow.entry_wr_node;
+          e.tail = shadow.entry_wr_tail;
           sh_entry[s] = e;
           sh_uncorrectable[s] = 1'b0;
           log_q.push_back(mk(LG_ENTRY_WRITE, int'(e.valid), s, WW'(e.action)));
@@ -609,9 +612,12 @@ module tb_atc_shuf #(
   // ------------------------------------------------------------------
   logic used[SC];
 
+  // A pair query is busy while either slot of the aligned pair is
   always_comb begin
     free.q_busy = (q_left[free.q_slot] > 0)
-        || ((force_busy_left > 0) && (int'(free.q_slot) == force_busy_slot));
+        || ((force_busy_left > 0) && (int'(free.q_slot) == force_busy_slot))
+        || (free.q_pair && ((q_left[free.q_slot^1] > 0)
+        || ((force_busy_left > 0) && (int'(free.q_slot ^ 1) == force_busy_slot))));
   end
 
   assign free.q_full = 1'b0;
@@ -641,11 +647,20 @@ module tb_atc_shuf #(
                         int'(free.req_op),
                         int'(free.req_slot),
                         WW'({
-                          free.req_region, free.req_priority
+                          free.req_pair, free.req_region, free.req_priority
                         })
                         ));
         unique case (free.req_op)
-          FREE_ALLOC: used[free.req_slot] = 1'b1;
+          FREE_ALLOC: begin
+            used[free.req_slot] = 1'b1;
+            if (free.req_pair) begin
+              if (free.req_slot[0]) begin
+                $error("pair ALLOC at odd slot %0d", free.req_slot);
+                errors++;
+              end
+              used[free.req_slot^1] = 1'b1;
+            end
+          end
           FREE_RELEASE: begin
             used[free.req_slot] = 1'b0;
             q_left[free.req_slot] <= QUARANTINE_CYCLES + 2;
@@ -886,6 +901,7 @@ module tb_atc_shuf #(
     e.handle = c.handle;
     e.rule_priority = c.rule_priority;
     e.node = NODE_W'(node);
+    e.tail = 1'b0;
     sh_entry[c.slot] = e;
     sh_uncorrectable[c.slot] = 1'b0;
     hm_mapped[c.handle] = 1'b1;
@@ -2661,6 +2677,11 @@ module tb_atc_shuf #(
     plan.target = '0;
     plan.move_count = '0;
     plan.first_dst = '0;
+    plan.wide = 1'b0;
+    plan.extended = 1'b0;
+    plan.ext_index = '0;
+    plan.tail_key = '0;
+    plan.tail_mask = '0;
     plan_moves = 0;
     plan_first_dst = 0;
     move_reads = 0;
