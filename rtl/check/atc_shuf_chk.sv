@@ -22,6 +22,11 @@ module atc_shuf_chk
     input logic        [      SLOT_W-1:0] plan_target,
     input logic        [      SLOT_W-1:0] plan_slot,
     input logic        [MOVE_COUNT_W-1:0] plan_move_count,
+    input logic        [    REGION_W-1:0] plan_region,
+    input logic                           plan_wide,
+    input logic                           plan_extended,
+    input logic        [ CMD_INDEX_W-1:0] plan_ext_index,
+    input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg,
 
     // Completion and execute stage
     input logic     cpl_valid,
@@ -76,11 +81,13 @@ module atc_shuf_chk
     input logic         [  REGION_W-1:0] free_req_region,
     input logic         [PRIORITY_W-1:0] free_req_priority,
     input logic         [    SLOT_W-1:0] free_q_slot,
+    input logic                          free_q_pair,
     input logic                          free_q_busy,
 
     // Overrides
     input logic [             1:0]       busy_valid,
     input logic [             1:0][11:0] busy_slot,
+    input logic [             1:0]       busy_pair,
     input logic [REGION_COUNT-1:0]       override_flush,
     input logic                          flush_active,
 
@@ -88,6 +95,7 @@ module atc_shuf_chk
     input logic repair_req_valid,
     input logic repair_req_ready,
     input logic repair_done_valid,
+    input logic repair_pair,
 
     // Move under work, from the move loop
     input logic              move_active,
@@ -149,19 +157,71 @@ module atc_shuf_chk
   logic dev_hits_released;
 
   // Slots a move left or took back, each held until its quarantine release
-  localparam int MOVED_DEPTH = 4;
+  localparam int MOVED_DEPTH = 8;
   logic [MOVED_DEPTH-1:0] moved_valid_q;
   logic [MOVED_DEPTH-1:0] moved_pushed_q;
   logic [MOVED_DEPTH-1:0][SLOT_W-1:0] moved_slot_q;
   logic [MOVED_DEPTH-1:0][HOLD_W-1:0] moved_hold_q;
   logic [$clog2(MOVED_DEPTH)-1:0] moved_ptr_q;
   logic move_invalidate_clean;
+  logic move_source_hit;
+  logic move_target_hit;
   logic action_hits_moved;
   logic dev_hits_moved;
 
   // Commands and repairs
   logic [MOVE_COUNT_W-1:0] cmd_move_count_q;
   logic repair_open_q;
+
+  // Pair commands and the EXTENSION completion owed after an extended command's own
+  logic plan_pair;
+  logic pair_cmd_q;
+  logic pair_job;
+  logic cmd_ext_q;
+  logic [CMD_INDEX_W-1:0] cmd_ext_index_q;
+  logic ext_owed_q;
+  atc_cpl_t first_cpl_q;
+  logic cpl_last;
+
+  // Slots of one aligned pair
+  function automatic logic same_pair(logic [SLOT_W-1:0] a, logic [SLOT_W-1:0] b);
+    return a[SLOT_W-1:1] == b[SLOT_W-1:1];
+  endfunction
+
+  // The quarantine query covers the slot, alone or as part of its pair
+  function automatic logic queried(logic [SLOT_W-1:0] slot);
+    return (free_q_slot == slot) || (free_q_pair && same_pair(free_q_slot, slot));
+  endfunction
+
+  // A rule of an ACL_WIDE region is a pair, whatever the command but a flush
+  assign plan_pair = plan_wide || (region_cfg[plan_region].acl && region_cfg[plan_region].wide
+      && (plan_opcode != OPC_FLUSH_REGION));
+  assign pair_job = repair_open_q ? repair_pair : pair_cmd_q;
+  assign cpl_last = cpl_taken && (!cmd_ext_q || ext_owed_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_cmd_q <= 1'b0;
+      cmd_ext_q <= 1'b0;
+      cmd_ext_index_q <= '0;
+      ext_owed_q <= 1'b0;
+      first_cpl_q <= '0;
+    end else begin
+      if (plan_valid && !cmd_open_q) begin
+        pair_cmd_q <= plan_pair;
+      end
+      if (plan_taken) begin
+        cmd_ext_q <= plan_extended;
+        cmd_ext_index_q <= plan_ext_index;
+      end
+      if (cpl_taken && !ext_owed_q) begin
+        first_cpl_q <= cpl_record;
+      end
+      if (cpl_taken) begin
+        ext_owed_q <= cmd_ext_q && !ext_owed_q;
+      end
+    end
+  end
 
   assign plan_taken = plan_valid && plan_ready;
   assign cpl_taken = cpl_valid && cpl_ready;
@@ -191,10 +251,10 @@ module atc_shuf_chk
         cmd_index_q <= plan_index;
         cmd_opcode_q <= plan_opcode;
         cmd_move_count_q <= plan_move_count;
-      end else if (cpl_taken) begin
+      end else if (cpl_last) begin
         cmd_open_q <= 1'b0;
       end
-      if (cpl_taken) begin
+      if (cpl_last) begin
         done_owed_q <= 1'b1;
       end else if (exec_done) begin
         done_owed_q <= 1'b0;
@@ -297,8 +357,12 @@ module atc_shuf_chk
   end
 
   // Track move slots: a source waits for its quarantine push, a taken-back target holds at once
+  assign move_source_hit = pair_cmd_q ? same_pair(dev_slot_q, move_source) :
+      (dev_slot_q == move_source);
+  assign move_target_hit = pair_cmd_q ? same_pair(dev_slot_q, move_target) :
+      (dev_slot_q == move_target);
   assign move_invalidate_clean = invalidate_clean && move_active
-      && ((dev_slot_q == move_source) || (dev_slot_q == move_target));
+      && (move_source_hit || move_target_hit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -320,7 +384,7 @@ module atc_shuf_chk
       end
       if (move_invalidate_clean) begin
         moved_valid_q[moved_ptr_q] <= 1'b1;
-        moved_pushed_q[moved_ptr_q] <= (dev_slot_q != move_source);
+        moved_pushed_q[moved_ptr_q] <= !move_source_hit;
         moved_slot_q[moved_ptr_q] <= dev_slot_q;
         moved_hold_q[moved_ptr_q] <= HOLD_W'(QUARANTINE_CYCLES);
         moved_ptr_q <= moved_ptr_q + 1'b1;
@@ -481,7 +545,7 @@ module atc_shuf_chk
   // No write to a quarantined slot
   a_action_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      action_wr_valid |-> (free_q_slot == action_wr_slot) && !free_q_busy)
+      action_wr_valid |-> queried(action_wr_slot) && !free_q_busy)
   else begin
     failures++;
     $error("action bank written at a slot not cleared by quarantine");
@@ -489,7 +553,7 @@ module atc_shuf_chk
 
   a_dev_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dev_write_taken |-> (free_q_slot == dev_req_index) && !free_q_busy)
+      dev_write_taken |-> queried(dev_req_index) && !free_q_busy)
   else begin
     failures++;
     $error("device write at a slot not cleared by quarantine");
@@ -526,10 +590,31 @@ module atc_shuf_chk
 
   a_cpl_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_taken |-> (cpl_record.index == cmd_index_q) && (cpl_record.opcode == cmd_opcode_q))
+      cpl_taken && !ext_owed_q
+      |-> (cpl_record.index == cmd_index_q) && (cpl_record.opcode == cmd_opcode_q))
   else begin
     failures++;
     $error("completion index or opcode differs from its plan");
+  end
+
+  // An extended command's completion is followed by its EXTENSION's, which repeats it
+  a_ext_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_taken && ext_owed_q
+      |-> (cpl_record.index == cmd_ext_index_q) && (cpl_record.opcode == OPC_EXTENSION)
+      && (cpl_record.reason == first_cpl_q.reason) && (cpl_record.handle == first_cpl_q.handle)
+      && (cpl_record.slot == first_cpl_q.slot) && (cpl_record.moves == first_cpl_q.moves)
+      && (cpl_record.rule_priority == '0) && (cpl_record.action == '0))
+  else begin
+    failures++;
+    $error("EXTENSION completion missing or differs from its command's");
+  end
+
+  a_ext_before_done :
+  assert property (@(posedge clk) disable iff (!rst_n) exec_done |-> !ext_owed_q)
+  else begin
+    failures++;
+    $error("exec done before the EXTENSION completion");
   end
 
   a_cpl_rejected_reason :
@@ -548,7 +633,7 @@ module atc_shuf_chk
   end
 
   a_done_follows_cpl :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_taken |=> exec_done)
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_last |=> exec_done)
   else begin
     failures++;
     $error("exec done missing after the completion");
@@ -568,18 +653,22 @@ module atc_shuf_chk
   // Publish the slot of every op in flight or offered. The busy entries are arguments, so the
   // assertion reads their sampled values.
   function automatic logic published(logic [SLOT_W-1:0] slot, logic [1:0] valid,
-                                     logic [1:0][BUSY_SLOT_W-1:0] slots);
-    return (valid[0] && (slots[0] == BUSY_SLOT_W'(slot)))
-        || (valid[1] && (slots[1] == BUSY_SLOT_W'(slot)));
+                                     logic [1:0][BUSY_SLOT_W-1:0] slots, logic [1:0] pairs);
+    logic [BUSY_SLOT_W-1:0] wide_slot;
+    wide_slot = BUSY_SLOT_W'(slot);
+    return (valid[0] && ((slots[0] == wide_slot) || (pairs[0] && (slots[0][BUSY_SLOT_W-1:1]
+        == wide_slot[BUSY_SLOT_W-1:1]))))
+        || (valid[1] && ((slots[1] == wide_slot) || (pairs[1] && (slots[1][BUSY_SLOT_W-1:1]
+        == wide_slot[BUSY_SLOT_W-1:1]))));
   endfunction
 
   a_busy_published :
   assert property (@(posedge clk) disable iff (!rst_n) (!dev_req_valid || published(
-      dev_req_index, busy_valid, busy_slot
+      dev_req_index, busy_valid, busy_slot, busy_pair
   )) && (!dev_outstanding_q || published(
-      dev_slot_q, busy_valid, busy_slot
+      dev_slot_q, busy_valid, busy_slot, busy_pair
   )) && ((dev_count_q != 2'd2) || published(
-      dev_next_slot, busy_valid, busy_slot
+      dev_next_slot, busy_valid, busy_slot, busy_pair
   )))
   else begin
     failures++;
@@ -730,7 +819,8 @@ module atc_shuf_chk
   a_rollback_keeps_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       dev_taken && write_failed_q
-      |-> (dev_req_index == write_failed_slot_q)
+      |-> ((dev_req_index == write_failed_slot_q)
+      || (pair_cmd_q && same_pair(dev_req_index, write_failed_slot_q)))
       && ((dev_req_op == TCAM_INVALIDATE) || (dev_req_op == TCAM_READ)))
   else begin
     failures++;
@@ -781,6 +871,140 @@ module atc_shuf_chk
   else begin
     failures++;
     $error("route insert's WRITE_MASK_VALID offered before a good TRIE_INSERT answer");
+  end
+
+  // Follow a pair's writes: the last clean tail WRITE_MASK_VALID, the last clean head INVALIDATE,
+  // and the target slots invalidated since a failed write
+  logic              tail_valid_q;
+  logic [SLOT_W-1:0] tail_slot_q;
+  logic              head_gone_q;
+  logic [SLOT_W-1:0] head_gone_slot_q;
+  logic [       1:0] rollback_inv_q;
+  logic              partner_write_released;
+  logic              partner_action_released;
+  logic [SLOT_W-1:0] partner_dev_slot;
+  logic [SLOT_W-1:0] partner_action_slot;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_valid_q <= 1'b0;
+      tail_slot_q <= '0;
+      head_gone_q <= 1'b0;
+      head_gone_slot_q <= '0;
+      rollback_inv_q <= '0;
+    end else begin
+      if (plan_taken || (repair_req_valid && repair_req_ready)) begin
+        tail_valid_q <= 1'b0;
+      end else if (dev_rsp_valid && dev_outstanding_q && !dev_rsp_error && dev_slot_q[0]
+                   && (dev_op_q == TCAM_WRITE_MASK_VALID)) begin
+        tail_valid_q <= 1'b1;
+        tail_slot_q  <= dev_slot_q;
+      end else if (dev_taken && (dev_req_index == tail_slot_q)
+                   && ((dev_req_op == TCAM_WRITE_DATA) || (dev_req_op == TCAM_INVALIDATE))) begin
+        tail_valid_q <= 1'b0;
+      end
+      if (invalidate_clean && !dev_slot_q[0]) begin
+        head_gone_q <= 1'b1;
+        head_gone_slot_q <= dev_slot_q;
+      end else if (dev_taken && !((dev_req_op == TCAM_INVALIDATE)
+                   && (dev_req_index == (head_gone_slot_q | SLOT_W'(1))))) begin
+        head_gone_q <= 1'b0;
+      end
+      if (!write_failed_q) begin
+        rollback_inv_q <= '0;
+      end else if (dev_taken && (dev_req_op == TCAM_INVALIDATE)
+                   && same_pair(dev_req_index, write_failed_slot_q)) begin
+        rollback_inv_q[dev_req_index[0]] <= 1'b1;
+      end
+    end
+  end
+
+  assign partner_dev_slot = dev_req_index ^ SLOT_W'(1);
+  assign partner_action_slot = action_wr_slot ^ SLOT_W'(1);
+
+  always_comb begin
+    partner_write_released  = 1'b0;
+    partner_action_released = 1'b0;
+    for (int i = 0; i < QUARANTINE_DEPTH; i++) begin
+      if (released_valid_q[i] && (released_slot_q[i] == partner_dev_slot)) begin
+        partner_write_released = 1'b1;
+      end
+      if (released_valid_q[i] && (released_slot_q[i] == partner_action_slot)) begin
+        partner_action_released = 1'b1;
+      end
+    end
+    for (int i = 0; i < MOVED_DEPTH; i++) begin
+      if (moved_valid_q[i] && (moved_slot_q[i] == partner_dev_slot)) begin
+        partner_write_released = 1'b1;
+      end
+      if (moved_valid_q[i] && (moved_slot_q[i] == partner_action_slot)) begin
+        partner_action_released = 1'b1;
+      end
+    end
+  end
+
+  // A pair is written only while neither of its slots is in quarantine
+  a_pair_quarantine :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_write_taken && pair_job
+      |-> free_q_pair && same_pair(free_q_slot, dev_req_index) && !free_q_busy
+      && !partner_write_released)
+  else begin
+    failures++;
+    $error("pair written while a slot of it is in quarantine");
+  end
+
+  a_pair_action_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      action_wr_valid && pair_job && (cmd_opcode_q != OPC_MODIFY_ACTION)
+      |-> !action_wr_slot[0] && free_q_pair && !partner_action_released)
+  else begin
+    failures++;
+    $error("pair action written off its head or while its tail is in quarantine");
+  end
+
+  // The tail is written and valid before the head is written, so the head's mask write is the
+  // last write of the pair
+  a_pair_tail_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_write_taken && pair_job && !dev_req_index[0]
+      |-> tail_valid_q && (tail_slot_q == (dev_req_index | SLOT_W'(1))))
+  else begin
+    failures++;
+    $error("pair head written before its tail was valid");
+  end
+
+  // A pair move's source goes only after the whole copy is valid, head first
+  a_pair_copy_before_invalidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_taken && (dev_req_op == TCAM_INVALIDATE) && move_active && pair_job
+      && (dev_req_index == move_source) && (move_source != move_target)
+      |-> copy_clean_q && (copy_slot_q == move_target) && tail_valid_q
+      && (tail_slot_q == (move_target | SLOT_W'(1))))
+  else begin
+    failures++;
+    $error("pair source invalidated before the whole copy was valid");
+  end
+
+  a_pair_source_tail_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_taken && (dev_req_op == TCAM_INVALIDATE) && pair_job && dev_req_index[0]
+      && ((move_active && same_pair(dev_req_index, move_source) && (move_source != move_target))
+      || (cmd_open_q && (cmd_opcode_q == OPC_DELETE)))
+      |-> head_gone_q && (head_gone_slot_q == (dev_req_index ^ SLOT_W'(1))))
+  else begin
+    failures++;
+    $error("pair tail invalidated before a clean INVALIDATE of its head");
+  end
+
+  // A failed pair write is taken back on both target slots
+  a_pair_rollback_both :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_taken && !ext_owed_q && write_failed_q && pair_cmd_q && (cpl_record.reason != RSN_OK)
+      |-> rollback_inv_q == 2'b11)
+  else begin
+    failures++;
+    $error("failed pair write not taken back on both slots");
   end
 
   logic unused_inputs;
