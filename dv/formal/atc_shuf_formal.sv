@@ -134,6 +134,17 @@ module atc_shuf_formal
     end
   end
 
+  // Keep to narrow rules: no pair plan, no extended command, no ACL_WIDE region and no tail entry
+  // in the shadow. Pair moves are not yet proved here.
+  always_comb begin
+    if (rst_n) begin
+      assume (!plan.wide && !plan.extended && !shadow.entry_rsp_tail);
+      for (int r = 0; r < REGION_COUNT; r++) begin
+        assume (!region.cfg[r].wide);
+      end
+    end
+  end
+
   // The planner holds its offer until it is taken, and its move list with it
   logic                               plan_wait_q;
   atc_opcode_e                        plan_opcode_q;

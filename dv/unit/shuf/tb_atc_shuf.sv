@@ -5,7 +5,7 @@ module tb_atc_shuf #(
 );
   import atc_pkg::*;
 
-  localparam int SC = 64;
+  localparam int SC = 128;
   localparam int KW = 12;
   localparam int DL = 4;
   localparam int SW = $clog2(SC);
@@ -59,6 +59,10 @@ module tb_atc_shuf #(
     logic [KW-1:0] key;
     logic [KW-1:0] mask;
     logic [SW-1:0] slot;
+    logic wide;
+    logic extended;
+    logic [KW-1:0] tail_key;
+    logic [KW-1:0] tail_mask;
   } cmd_t;
 
   logic clk;
@@ -227,6 +231,8 @@ module tb_atc_shuf #(
   log_t log_q[$];
   int plan_moves;
   int plan_first_dst;
+  atc_cpl_t ext_result;
+  localparam int EXT_INDEX_STEP = 1;
 
   function automatic log_t mk(log_kind_e kind, int op, int slot, logic [WW-1:0] value);
     log_t l;
@@ -346,6 +352,11 @@ module tb_atc_shuf #(
         rsp.missing = err && fail_missing;
         rsp.data = '0;
         rsp.entry_valid = 1'b0;
+        if (((dev.req_op == TCAM_WRITE_DATA) || (dev.req_op == TCAM_WRITE_MASK_VALID))
+            && ((q_left[idx] > 0) || ((force_busy_left > 0) && (idx == force_busy_slot)))) begin
+          $error("device write at quarantined slot %0d", idx);
+          errors++;
+        end
         unique case (dev.req_op)
           TCAM_WRITE_DATA: begin
             if (apply) dv_data[idx] = dev.req_data;
@@ -860,13 +871,20 @@ module tb_atc_shuf #(
     plan.target = (c.opcode == OPC_INSERT) ? c.slot : '0;
     plan.move_count = MOVE_COUNT_W'(plan_moves);
     plan.first_dst = SW'(plan_first_dst);
+    plan.wide = c.wide;
+    plan.extended = c.extended;
+    plan.ext_index = CMD_INDEX_W'(plan_count + 7 + EXT_INDEX_STEP);
+    plan.tail_key = c.tail_key;
+    plan.tail_mask = c.tail_mask;
   endtask
 
-  // Offer one plan and wait for its completion
+  // Offer one plan and wait for its completion, and for an extended command its EXTENSION's
   task automatic run_cmd(input cmd_t c, output atc_cpl_t result, input bit aligned = 1'b0,
                          input int moves = 0);
     int seen;
+    int owed;
     seen = cpl_log.size();
+    owed = c.extended ? 2 : 1;
     log_q.delete();
     if (!aligned) @(negedge clk);
     drive_plan(c);
@@ -877,8 +895,26 @@ module tb_atc_shuf #(
     plan.mask = '1;
     plan.target = '1;
     plan.slot = '1;
-    while (cpl_log.size() == seen) @(posedge clk);
+    plan.tail_key = '1;
+    plan.tail_mask = '1;
+    while (cpl_log.size() < seen + owed) @(posedge clk);
     result = cpl_log[seen];
+    ext_result = '0;
+    if (c.extended) begin
+      ext_result = cpl_log[seen+1];
+      check(ext_result.index == CMD_INDEX_W'(plan_count + 6 + EXT_INDEX_STEP),
+            "EXTENSION completion index");
+      check(ext_result.opcode == OPC_EXTENSION, "EXTENSION completion opcode");
+      check(
+          ext_result.reason == result.reason && ext_result.handle == result.handle
+              && ext_result.slot == result.slot && ext_result.moves == result.moves,
+          "EXTENSION completion repeats the command's reason, handle, slot and moves");
+      check(ext_result.rule_priority == '0 && ext_result.action == '0,
+            "EXTENSION completion carries no priority or action");
+      check(cpl_cycle[seen+1] > cpl_cycle[seen], "EXTENSION completion after the command's");
+    end
+    repeat (3) @(posedge clk);
+    check(cpl_log.size() == seen + owed, "no completion beyond those owed");
 
     // Let a record raised at the end of the command reach the sink
     while (fault.rec_valid) @(posedge clk);
@@ -950,7 +986,7 @@ module tb_atc_shuf #(
   function automatic logic entry_matches(int slot, cmd_t c, int node);
     entry_t e;
     e = sh_entry[slot];
-    return e.valid && (e.region == c.region) && (e.key == c.key) && (e.mask == c.mask)
+    return e.valid && !e.tail && (e.region == c.region) && (e.key == c.key) && (e.mask == c.mask)
         && (e.action == c.action) && (e.handle == c.handle)
         && (e.rule_priority == c.rule_priority) && (e.node == NODE_W'(node));
   endfunction
@@ -2255,10 +2291,15 @@ module tb_atc_shuf #(
     failed_before = event_count[EV_COMMANDS_FAILED];
 
     // Rules inside the region, one outside it, and a stale valid slot the shadow calls free
-    for (int i = 0; i < size; i += 3) begin
-      c = rc.acl ? acl_rule(base + i, 600 + i, i) : route_rule(base + i, 600 + i, 2 + i % 8);
-      c.region = REGION_W'(region_id);
-      place_rule(c, 400 + i);
+    for (int i = 0; i < size; i += (rc.wide ? 4 : 3)) begin
+      if (rc.wide) begin
+        c = wide_rule(base + i, 600 + i, i);
+        place_wide(c);
+      end else begin
+        c = rc.acl ? acl_rule(base + i, 600 + i, i) : route_rule(base + i, 600 + i, 2 + i % 8);
+        c.region = REGION_W'(region_id);
+        place_rule(c, 400 + i);
+      end
     end
     dv_valid[base+size-2] = 1'b1;
     outside = route_rule(2, 690, 5);
@@ -2636,6 +2677,811 @@ module tb_atc_shuf #(
   endtask
 
   // ------------------------------------------------------------------
+  // Double-slot rules
+  // ------------------------------------------------------------------
+  localparam int WIDE_REGION = 6;
+
+  // A wide ACL rule at head slot 2i; its two halves carry keys of their own
+  function automatic cmd_t wide_rule(int slot, int handle, int rule_priority);
+    cmd_t c;
+    c = '0;
+    c.opcode = OPC_INSERT;
+    c.reason = RSN_OK;
+    c.region = REGION_W'(WIDE_REGION);
+    c.acl = 1'b1;
+    c.wide = 1'b1;
+    c.extended = 1'b1;
+    c.handle = HANDLE_W'(handle);
+    c.rule_priority = PRIORITY_W'(rule_priority);
+    c.action = 32'hE000_0000 + 32'(handle);
+    c.mask = KW'(32'h0FF0);
+    c.key = KW'(handle << 4) & c.mask;
+    c.tail_mask = KW'(32'h00FF);
+    c.tail_key = KW'(handle * 3 + 1) & c.tail_mask;
+    c.slot = SW'(slot);
+    return c;
+  endfunction
+
+  function automatic logic [WW-1:0] tail_data_word(cmd_t c);
+    return {WORD_TAIL, TABLE_W'(c.region), c.tail_key};
+  endfunction
+
+  function automatic logic [WW-1:0] tail_mask_word(cmd_t c);
+    return {{(WW - KW) {1'b1}}, c.tail_mask};
+  endfunction
+
+  // Free map request value: pair flag, region and band priority
+  function automatic logic [WW-1:0] free_value(cmd_t c, logic pair, logic band);
+    return WW'({pair, c.region, band ? c.rule_priority : 8'h00});
+  endfunction
+
+  // Head entry at the head slot and tail entry at the next, both live in every model
+  task automatic place_wide(input cmd_t c);
+    entry_t e;
+    place_rule(c, 0);
+    e = sh_entry[c.slot];
+    e.key = c.tail_key;
+    e.mask = c.tail_mask;
+    e.action = '0;
+    e.tail = 1'b1;
+    sh_entry[c.slot+1] = e;
+    sh_uncorrectable[c.slot+1] = 1'b0;
+    dv_valid[c.slot+1] = 1'b1;
+    dv_data[c.slot+1] = tail_data_word(c);
+    dv_mask[c.slot+1] = tail_mask_word(c);
+    used[c.slot+1] = 1'b1;
+  endtask
+
+  // Both shadow entries of rule c at head slot s, with the handle mapped to the head
+  function automatic logic wide_shadow_at(int s, cmd_t c);
+    entry_t h;
+    entry_t t;
+    h = sh_entry[s];
+    t = sh_entry[s+1];
+    return h.valid && !h.tail && (h.region == c.region) && (h.key == c.key) && (h.mask == c.mask)
+        && (h.action == c.action) && (h.handle == c.handle) && (h.rule_priority == c.rule_priority)
+        && (h.node == '0) && t.valid && t.tail && (t.region == c.region) && (t.key == c.tail_key)
+        && (t.mask == c.tail_mask) && (t.action == '0) && (t.handle == c.handle)
+        && (t.rule_priority == c.rule_priority) && (t.node == '0) && used[s] && used[s+1];
+  endfunction
+
+  // Rule c whole at head slot s: shadow, handle map, device words and the action at the head
+  function automatic logic wide_at(int s, cmd_t c);
+    return wide_shadow_at(s, c) && hm_mapped[c.handle] && (hm_slot[c.handle] == SW'(s))
+        && dv_valid[s] && (dv_data[s] == data_word(c)) && (dv_mask[s] == mask_word(c))
+        && dv_valid[s+1] && (dv_data[s+1] == tail_data_word(c))
+        && (dv_mask[s+1] == tail_mask_word(c)) && (act_bank[s] == c.action);
+  endfunction
+
+  function automatic logic wide_clear(int s);
+    return !sh_entry[s].valid && !sh_entry[s+1].valid && !dv_valid[s] && !dv_valid[s+1];
+  endfunction
+
+  // Writes of a pair at head slot d, tail first, the head's mask write last
+  task automatic expect_wide_install(inout log_t q[$], input cmd_t c, input int d);
+    q.push_back(mk(LG_ACTION, 0, d, WW'(c.action)));
+    q.push_back(mk(LG_DEV, TCAM_WRITE_DATA, d + 1, tail_data_word(c)));
+    q.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, d + 1, tail_mask_word(c)));
+    q.push_back(mk(LG_DEV, TCAM_WRITE_DATA, d, data_word(c)));
+    q.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, d, mask_word(c)));
+  endtask
+
+  task automatic expect_wide_insert_commit(inout log_t q[$], input cmd_t c, input int d);
+    q.push_back(mk(LG_ENTRY_WRITE, 1, d, WW'(c.action)));
+    q.push_back(mk(LG_ENTRY_WRITE, 1, d + 1, '0));
+    q.push_back(mk(LG_HANDLE_WRITE, 1, d, WW'(c.handle)));
+    q.push_back(mk(LG_FREE, FREE_ALLOC, d, free_value(c, 1'b1, 1'b0)));
+    q.push_back(mk(LG_FREE, FREE_BAND_ADD, d, free_value(c, 1'b0, 1'b1)));
+  endtask
+
+  task automatic expect_wide_delete_commit(inout log_t q[$], input cmd_t c, input int s);
+    q.push_back(mk(LG_FREE, FREE_RELEASE, s, free_value(c, 1'b0, 1'b0)));
+    q.push_back(mk(LG_FREE, FREE_RELEASE, s + 1, free_value(c, 1'b0, 1'b0)));
+    q.push_back(mk(LG_HANDLE_WRITE, 0, 0, WW'(c.handle)));
+    q.push_back(mk(LG_FREE, FREE_BAND_REMOVE, s, free_value(c, 1'b0, 1'b1)));
+    q.push_back(mk(LG_ENTRY_WRITE, 0, s, '0));
+    q.push_back(mk(LG_ENTRY_WRITE, 0, s + 1, '0));
+  endtask
+
+  // Commit of a pair move from head s to head d, both source slots released first
+  task automatic expect_wide_move_commit(inout log_t q[$], input cmd_t c, input int s,
+                                         input int d);
+    q.push_back(mk(LG_FREE, FREE_RELEASE, s, free_value(c, 1'b0, 1'b0)));
+    q.push_back(mk(LG_FREE, FREE_RELEASE, s + 1, free_value(c, 1'b0, 1'b0)));
+    q.push_back(mk(LG_ENTRY_WRITE, 1, d, WW'(c.action)));
+    q.push_back(mk(LG_ENTRY_WRITE, 1, d + 1, '0));
+    q.push_back(mk(LG_ENTRY_WRITE, 0, s, '0));
+    q.push_back(mk(LG_ENTRY_WRITE, 0, s + 1, '0));
+    q.push_back(mk(LG_HANDLE_WRITE, 1, d, WW'(c.handle)));
+    q.push_back(mk(LG_FREE, FREE_ALLOC, d, free_value(c, 1'b1, 1'b0)));
+    q.push_back(mk(LG_FREE, FREE_BAND_REMOVE, s, free_value(c, 1'b0, 1'b1)));
+    q.push_back(mk(LG_FREE, FREE_BAND_ADD, d, free_value(c, 1'b0, 1'b1)));
+  endtask
+
+  task automatic expect_invalidates(inout log_t q[$], input int slot, input int count);
+    for (int i = 0; i < count; i++) q.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
+  endtask
+
+  // Attempts an INVALIDATE takes when the first `failures` of them fail
+  function automatic int attempts_of(int failures);
+    return (failures < INVALIDATE_ATTEMPTS) ? failures + 1 : INVALIDATE_ATTEMPTS;
+  endfunction
+
+  task automatic clear_faults();
+    for (int i = 0; i < 8; i++) begin
+      fail_count[i] = 0;
+      fail_skip[i]  = 0;
+      fail_taken[i] = 1'b0;
+    end
+    fail_missing = 1'b0;
+    fail_slot = -1;
+    readback_corrupt = 1'b0;
+  endtask
+
+  // Rejected pair commands complete twice and touch nothing; a command that lost its
+  // EXTENSION completes once
+  task automatic test_wide_rejected();
+    cmd_t c;
+    atc_cpl_t r;
+    log_t exp[$];
+    $display("[%0d] test: rejected pair commands", cycle);
+    clear_models();
+    c = wide_rule(66, 801, 3);
+    c.reason = RSN_REGION_FULL;
+    run_cmd(c, r);
+    check(r.reason == RSN_REGION_FULL && ext_result.reason == RSN_REGION_FULL,
+          "rejected pair insert and its EXTENSION keep the reason");
+    check(r.slot == 0 && ext_result.slot == 0, "rejected pair insert reports slot 0");
+    check(ext_result.key == '0 && ext_result.mask == '0, "rejected EXTENSION carries no key");
+    check_log(exp, "rejected pair insert");
+    c.opcode = OPC_READ;
+    c.reason = RSN_EXTENSION_MISMATCH;
+    run_cmd(c, r);
+    check(r.reason == RSN_EXTENSION_MISMATCH && ext_result.reason == RSN_EXTENSION_MISMATCH,
+          "mismatched READ and its EXTENSION keep the reason");
+    check_log(exp, "mismatched pair READ");
+    c.opcode = OPC_INSERT;
+    c.reason = RSN_MISSING_EXTENSION;
+    c.extended = 1'b0;
+    run_cmd(c, r);
+    check(r.reason == RSN_MISSING_EXTENSION, "insert without its EXTENSION completes alone");
+    check_log(exp, "pair insert without EXTENSION");
+  endtask
+
+  typedef enum int {
+    WI_CLEAN,
+    WI_TAIL_DATA,
+    WI_TAIL_MASK,
+    WI_HEAD_DATA,
+    WI_HEAD_MASK_TAKEN,
+    WI_HEAD_MASK_LOST,
+    WI_HEAD_MASK_READ_ERROR,
+    WI_HEAD_MASK_WRONG,
+    WI_TAIL_STUCK,
+    WI_HEAD_STUCK
+  } wide_insert_e;
+
+  // Insert of a pair with no move, with a device error on one of its writes
+  task automatic test_wide_insert(input wide_insert_e kind, input logic quarantined_tail);
+    cmd_t c;
+    atc_cpl_t r;
+    log_t exp[$];
+    int d;
+    int err_before;
+    int rec_before;
+    int errors_expected;
+    int fail_point;
+    logic committed;
+    longint unsigned freed;
+    $display("[%0d] test: pair insert, case %0d%s", cycle, kind,
+             quarantined_tail ? ", tail slot in quarantine" : "");
+    clear_models();
+    degraded_seen = '0;
+    fail_closed_seen = '0;
+    err_before = event_count[EV_UPDATE_DEVICE_ERROR];
+    rec_before = rec_log.size() + drop_count;
+    d = 70;
+    c = wide_rule(d, 820 + kind, 9);
+    if (quarantined_tail) begin
+      force_busy_slot = d + 1;
+      force_busy_left = 30;
+      freed = cycle + 30;
+    end
+    // The write that fails: 0 tail data, 1 tail mask, 2 head data, 3 head mask, 4 none
+    unique case (kind)
+      WI_CLEAN: fail_point = 4;
+      WI_TAIL_DATA, WI_TAIL_STUCK: fail_point = 0;
+      WI_TAIL_MASK: fail_point = 1;
+      WI_HEAD_DATA, WI_HEAD_STUCK: fail_point = 2;
+      default: fail_point = 3;
+    endcase
+    unique case (fail_point)
+      0: fail_count[TCAM_WRITE_DATA] = 1;
+      1: begin
+        fail_count[TCAM_WRITE_MASK_VALID] = 1;
+        fail_taken[TCAM_WRITE_MASK_VALID] = 1'b1;
+      end
+      2: begin
+        fail_skip[TCAM_WRITE_DATA]  = 1;
+        fail_count[TCAM_WRITE_DATA] = 1;
+      end
+      3: begin
+        fail_skip[TCAM_WRITE_MASK_VALID]  = 1;
+        fail_count[TCAM_WRITE_MASK_VALID] = 1;
+        fail_taken[TCAM_WRITE_MASK_VALID] = (kind != WI_HEAD_MASK_LOST);
+        fail_count[TCAM_READ] = (kind == WI_HEAD_MASK_READ_ERROR) ? 1 : 0;
+        readback_corrupt = (kind == WI_HEAD_MASK_WRONG);
+      end
+      default: begin
+      end
+    endcase
+
+    // A stuck slot fails its every INVALIDATE; the failed write is its partner's or its own
+    if (kind == WI_TAIL_STUCK || kind == WI_HEAD_STUCK) begin
+      fail_skip[TCAM_WRITE_DATA] = 0;
+      fail_count[TCAM_INVALIDATE] = INVALIDATE_ATTEMPTS;
+      fail_slot = (kind == WI_TAIL_STUCK) ? d + 1 : d;
+    end
+    run_cmd(c, r);
+    clear_faults();
+
+    // Reference: writes in order up to the failed one, the head's read-back, then tail and head
+    // taken back
+    exp.push_back(mk(LG_ACTION, 0, d, WW'(c.action)));
+    exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, d + 1, tail_data_word(c)));
+    if (fail_point >= 1) exp.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, d + 1, tail_mask_word(c)));
+    if (fail_point >= 2) exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, d, data_word(c)));
+    if (fail_point >= 3) exp.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, d, mask_word(c)));
+    if (fail_point == 3) exp.push_back(mk(LG_DEV, TCAM_READ, d, '0));
+    committed = (kind == WI_CLEAN) || (kind == WI_HEAD_MASK_TAKEN);
+    if (!committed) begin
+      expect_invalidates(exp, d + 1, (kind == WI_TAIL_STUCK) ? INVALIDATE_ATTEMPTS : 1);
+      expect_invalidates(exp, d, (kind == WI_HEAD_STUCK) ? INVALIDATE_ATTEMPTS : 1);
+    end else begin
+      expect_wide_insert_commit(exp, c, d);
+    end
+    check_log(exp, $sformatf("pair insert case %0d", kind));
+
+    errors_expected = (kind == WI_CLEAN) ? 0 : (kind == WI_HEAD_MASK_READ_ERROR) ? 2 :
+        (kind == WI_TAIL_STUCK || kind == WI_HEAD_STUCK) ? 1 + INVALIDATE_ATTEMPTS : 1;
+    check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + errors_expected, $sformatf(
+          "pair insert update errors %0d, expected %0d",
+          event_count[EV_UPDATE_DEVICE_ERROR] - err_before, errors_expected));
+    if (quarantined_tail) begin
+      check(action_cycle[d] >= freed, "pair write waits for its tail's quarantine");
+    end
+    if (committed) begin
+      check(r.reason == RSN_OK && r.slot == 16'(d), "pair insert OK at its head slot");
+      check(wide_at(d, c), "pair insert holds head and tail in every model");
+      check(degraded_seen == '0, "pair insert degrades nothing");
+    end else begin
+      check(r.reason == RSN_DEVICE_ERROR && r.slot == 0, "failed pair insert");
+      check(!sh_entry[d].valid && !sh_entry[d+1].valid && !hm_mapped[c.handle],
+            "failed pair insert commits nothing");
+      check(!used[d] && !used[d+1], "failed pair insert allocates nothing");
+      if (kind == WI_TAIL_STUCK || kind == WI_HEAD_STUCK) begin
+        check(
+            degraded_seen == REGION_COUNT'(1 << WIDE_REGION)
+              && fail_closed_seen == REGION_COUNT'(1 << WIDE_REGION),
+            "stuck pair take-back degrades and fails the region closed");
+        check(
+            rec_log.size() > 0 && rec_log[rec_log.size()-1].code == FLT_INVALIDATE_FAILED
+              && rec_log[rec_log.size()-1].slot == 12'((kind == WI_TAIL_STUCK) ? d + 1 : d),
+            "INVALIDATE_FAILED names the stuck slot");
+        check(!dv_valid[(kind == WI_TAIL_STUCK) ? d : d + 1],
+              "the other slot is taken back after a stuck one");
+      end else begin
+        check(!dv_valid[d] && !dv_valid[d+1], "pair taken back on both slots");
+        check(degraded_seen == '0, "rolled-back pair insert degrades nothing");
+        check(rec_log.size() + drop_count == rec_before + errors_expected,
+              "one record per failed op");
+      end
+    end
+  endtask
+
+  // Delete of a pair, with failed INVALIDATEs on its head or its tail
+  task automatic test_wide_delete(input int head_failures, input int tail_failures,
+                                  input logic plan_wide);
+    cmd_t c;
+    atc_cpl_t r;
+    log_t exp[$];
+    int s;
+    int err_before;
+    logic stuck;
+    $display("[%0d] test: pair delete, %0d head and %0d tail INVALIDATE failures%s", cycle,
+             head_failures, tail_failures, plan_wide ? "" : ", pair from the region");
+    clear_models();
+    degraded_seen = '0;
+    fail_closed_seen = '0;
+    err_before = event_count[EV_UPDATE_DEVICE_ERROR];
+    s = 74;
+    c = wide_rule(s, 840 + head_failures + 8 * tail_failures, 6);
+    place_wide(c);
+    c.opcode = OPC_DELETE;
+    c.extended = 1'b0;
+    c.wide = plan_wide;
+    if (head_failures > 0) begin
+      fail_count[TCAM_INVALIDATE] = head_failures;
+      fail_slot = s;
+    end else begin
+      fail_count[TCAM_INVALIDATE] = tail_failures;
+      fail_slot = s + 1;
+    end
+    run_cmd(c, r);
+    clear_faults();
+    exp.push_back(mk(LG_ENTRY_READ, 0, s, '0));
+    expect_invalidates(exp, s, attempts_of(head_failures));
+    if (head_failures < INVALIDATE_ATTEMPTS) begin
+      expect_invalidates(exp, s + 1, attempts_of(tail_failures));
+    end
+    stuck = (head_failures >= INVALIDATE_ATTEMPTS) || (tail_failures >= INVALIDATE_ATTEMPTS);
+    if (!stuck) expect_wide_delete_commit(exp, c, s);
+    check_log(exp, "pair delete");
+    check(r.slot == 16'(s), "pair delete reports its head slot");
+    check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + head_failures + tail_failures,
+          "pair delete update errors counted");
+    if (!stuck) begin
+      check(r.reason == RSN_OK, "pair delete OK");
+      check(wide_clear(s) && !hm_mapped[c.handle] && !used[s] && !used[s+1],
+            "pair delete clears both slots");
+      check(degraded_seen == '0, "pair delete degrades nothing");
+    end else begin
+      c.opcode = OPC_INSERT;
+      check(r.reason == RSN_DEVICE_ERROR, "stuck pair delete fails");
+      check(wide_shadow_at(s, c) && hm_mapped[c.handle], "stuck pair delete keeps the shadow");
+      check(degraded_seen == REGION_COUNT'(1 << WIDE_REGION), "stuck pair delete degrades");
+      check(
+          rec_log.size() > 0 && rec_log[rec_log.size()-1].code == FLT_INVALIDATE_FAILED
+            && rec_log[rec_log.size()-1].slot == 12'((head_failures > 0) ? s : s + 1),
+          "INVALIDATE_FAILED names the stuck slot");
+      check(dv_valid[s+1] && (dv_valid[s] == (head_failures > 0)),
+            "a stuck head leaves the tail alone");
+    end
+  endtask
+
+  // MODIFY_ACTION of a pair writes the head's action after the release 1.0 hold
+  task automatic test_wide_modify();
+    cmd_t c;
+    cmd_t m;
+    atc_cpl_t r;
+    log_t exp[$];
+    longint unsigned accepted;
+    $display("[%0d] test: pair modify action", cycle);
+    clear_models();
+    c = wide_rule(76, 860, 12);
+    place_wide(c);
+    m = c;
+    m.opcode = OPC_MODIFY_ACTION;
+    m.extended = 1'b0;
+    m.wide = 1'b0;
+    m.action = 32'h5A5A_0F0F;
+    m.key = '0;
+    m.mask = '0;
+    m.tail_key = '0;
+    m.tail_mask = '0;
+    m.rule_priority = '0;
+    run_cmd(m, r);
+    accepted = accept_cycle;
+    exp.push_back(mk(LG_ENTRY_READ, 0, 76, '0));
+    exp.push_back(mk(LG_ACTION, 0, 76, WW'(m.action)));
+    exp.push_back(mk(LG_ENTRY_WRITE, 1, 76, WW'(m.action)));
+    check_log(exp, "pair modify");
+    check(r.reason == RSN_OK && r.slot == 16'(76), "pair modify OK at its head");
+    check(last_action_cycle >= accepted + LOOKUP_WAIT, "pair action written after the hold");
+    c.action = m.action;
+    check(wide_at(76, c), "pair keeps both halves with the new action at its head");
+  endtask
+
+  // READ of a pair reads both entries, and the EXTENSION's completion carries the tail halves
+  task automatic test_wide_read(input logic head_bad, input logic tail_bad);
+    cmd_t c;
+    cmd_t q;
+    atc_cpl_t r;
+    log_t exp[$];
+    $display("[%0d] test: pair read%s%s", cycle, head_bad ? ", head unreadable" : "",
+             tail_bad ? ", tail unreadable" : "");
+    clear_models();
+    c = wide_rule(78, 870, 33);
+    place_wide(c);
+    sh_uncorrectable[78] = head_bad;
+    sh_uncorrectable[79] = tail_bad;
+    q = '0;
+    q.opcode = OPC_READ;
+    q.region = c.region;
+    q.acl = 1'b1;
+    q.wide = 1'b1;
+    q.extended = 1'b1;
+    q.handle = c.handle;
+    q.slot = c.slot;
+    run_cmd(q, r);
+    exp.push_back(mk(LG_ENTRY_READ, 0, 78, '0));
+    if (!head_bad) exp.push_back(mk(LG_ENTRY_READ, 0, 79, '0));
+    check_log(exp, "pair read");
+    check(r.slot == 16'(78), "pair read reports its head slot");
+    if (head_bad || tail_bad) begin
+      check(r.reason == RSN_ECC_ERROR, "pair read of an unreadable entry");
+      check(r.key == '0 && r.mask == '0 && r.action == '0 && ext_result.key == '0
+              && ext_result.mask == '0, "no halves returned");
+    end else begin
+      check(r.reason == RSN_OK, "pair read OK");
+      check(
+          r.key == 140'(c.key) && r.mask == 140'(c.mask) && r.action == c.action
+            && r.rule_priority == c.rule_priority,
+          "command completion carries the head halves, action and priority");
+      check(ext_result.key == 140'(c.tail_key) && ext_result.mask == 140'(c.tail_mask),
+            "EXTENSION completion carries the tail halves");
+    end
+  endtask
+
+  typedef enum int {
+    WM_CLEAN,
+    WM_TAIL_DATA,
+    WM_TAIL_MASK,
+    WM_HEAD_DATA,
+    WM_HEAD_MASK,
+    WM_SOURCE_HEAD_RETRY,
+    WM_SOURCE_HEAD_STUCK,
+    WM_SOURCE_TAIL_RETRY,
+    WM_SOURCE_TAIL_STUCK,
+    WM_TARGET_STUCK
+  } wide_move_e;
+
+  // Shift a chain of m pairs one pair toward first_dst, then insert the new pair where the last
+  // one left; fault names what goes wrong on move fail_at
+  task automatic test_wide_moves(input int m, input int first_dst, input int step,
+                                 input wide_move_e fault, input int fail_at, input logic missing,
+                                 input int hold_first);
+    cmd_t rules[$];
+    int src[$];
+    int dst[$];
+    cmd_t n;
+    cmd_t at;
+    atc_cpl_t r;
+    log_t exp_device[$];
+    log_t exp_state[$];
+    log_t logged_state[$];
+    log_t all[$];
+    log_t reads[$];
+    int done_moves;
+    int moves_before;
+    int err_before;
+    int rec_before;
+    int handle_base;
+    int reads_min;
+    int reads_max;
+    int errors_expected;
+    logic write_fault;
+    logic source_stuck;
+    logic ok;
+    longint unsigned freed;
+    string name;
+    name = $sformatf("%0d pair moves from slot %0d, fault %0d at move %0d%s", m, first_dst, fault,
+                     fail_at, missing ? " (missing response)" : "");
+    $display("[%0d] test: %s", cycle, name);
+    clear_models();
+    degraded_seen = '0;
+    fail_closed_seen = '0;
+    moves_before = event_count[EV_MOVES];
+    err_before = event_count[EV_UPDATE_DEVICE_ERROR];
+    rec_before = rec_log.size() + drop_count;
+    handle_base = 1200 + 16 * m + fail_at + 64 * int'(fault);
+
+    // Build the chain: move i takes pair src[i] into pair dst[i], and dst[i] = src[i-1]
+    for (int i = 0; i < m; i++) begin
+      int slot;
+      slot = first_dst - step * (i + 1);
+      src.push_back(slot);
+      dst.push_back((i == 0) ? first_dst : src[i-1]);
+      rules.push_back(wide_rule(slot, handle_base + i, (step > 0) ? 40 - i : 40 + i));
+      place_wide(rules[i]);
+      move_list[i] = SW'(slot);
+    end
+    n = wide_rule(src[m-1], handle_base + m, (step > 0) ? 40 - m : 40 + m);
+    plan_moves = m;
+    plan_first_dst = first_dst;
+    if (hold_first > 0) begin
+      force_busy_slot = first_dst + 1;
+      force_busy_left = hold_first;
+      freed = cycle + hold_first;
+    end
+
+    // Each move writes data twice (tail, head), masks twice and invalidates twice (head, tail)
+    fail_missing = missing;
+    unique case (fault)
+      WM_TAIL_DATA, WM_HEAD_DATA, WM_TARGET_STUCK: begin
+        fail_skip[TCAM_WRITE_DATA]  = 2 * fail_at + ((fault == WM_HEAD_DATA) ? 1 : 0);
+        fail_count[TCAM_WRITE_DATA] = 1;
+      end
+      WM_TAIL_MASK, WM_HEAD_MASK: begin
+        fail_skip[TCAM_WRITE_MASK_VALID]  = 2 * fail_at + ((fault == WM_HEAD_MASK) ? 1 : 0);
+        fail_count[TCAM_WRITE_MASK_VALID] = 1;
+        fail_taken[TCAM_WRITE_MASK_VALID] = 1'b1;
+      end
+      WM_SOURCE_HEAD_RETRY, WM_SOURCE_HEAD_STUCK, WM_SOURCE_TAIL_RETRY, WM_SOURCE_TAIL_STUCK: begin
+        fail_skip[TCAM_INVALIDATE] = 2 * fail_at
+            + ((fault == WM_SOURCE_TAIL_RETRY || fault == WM_SOURCE_TAIL_STUCK) ? 1 : 0);
+        fail_count[TCAM_INVALIDATE] =
+            (fault == WM_SOURCE_HEAD_STUCK || fault == WM_SOURCE_TAIL_STUCK) ?
+            INVALIDATE_ATTEMPTS : INVALIDATE_ATTEMPTS - 1;
+      end
+      default: begin
+      end
+    endcase
+    if (fault == WM_TARGET_STUCK) begin
+      fail_skip[TCAM_INVALIDATE]  = 2 * fail_at;
+      fail_count[TCAM_INVALIDATE] = INVALIDATE_ATTEMPTS;
+    end
+    write_fault = (fault >= WM_TAIL_DATA && fault <= WM_HEAD_MASK) || (fault == WM_TARGET_STUCK);
+    source_stuck = (fault == WM_SOURCE_HEAD_STUCK) || (fault == WM_SOURCE_TAIL_STUCK);
+    done_moves = (fault == WM_CLEAN || fault == WM_SOURCE_HEAD_RETRY
+        || fault == WM_SOURCE_TAIL_RETRY) ? m : fail_at;
+    run_cmd(n, r, 1'b0, done_moves);
+    clear_faults();
+    plan_moves = 0;
+    plan_first_dst = 0;
+
+    // Reference device ops: each move's pair writes, then its source head and tail
+    for (int i = 0; i < done_moves; i++) begin
+      expect_wide_install(exp_device, rules[i], dst[i]);
+      expect_invalidates(exp_device, src[i],
+                         (fault == WM_SOURCE_HEAD_RETRY && i == fail_at) ? INVALIDATE_ATTEMPTS : 1);
+      expect_invalidates(exp_device, src[i] + 1,
+                         (fault == WM_SOURCE_TAIL_RETRY && i == fail_at) ? INVALIDATE_ATTEMPTS : 1);
+    end
+    if (done_moves == m) begin
+      expect_wide_install(exp_device, n, n.slot);
+    end else begin
+      cmd_t c;
+      int s;
+      int t;
+      c = rules[fail_at];
+      s = src[fail_at];
+      t = dst[fail_at];
+      exp_device.push_back(mk(LG_ACTION, 0, t, WW'(c.action)));
+      exp_device.push_back(mk(LG_DEV, TCAM_WRITE_DATA, t + 1, tail_data_word(c)));
+      if (fault != WM_TAIL_DATA && fault != WM_TARGET_STUCK) begin
+        exp_device.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, t + 1, tail_mask_word(c)));
+      end
+      if (fault != WM_TAIL_DATA && fault != WM_TARGET_STUCK && fault != WM_TAIL_MASK) begin
+        exp_device.push_back(mk(LG_DEV, TCAM_WRITE_DATA, t, data_word(c)));
+      end
+      if (fault == WM_HEAD_MASK || source_stuck) begin
+        exp_device.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, t, mask_word(c)));
+      end
+      if (source_stuck) begin
+        expect_invalidates(exp_device, s,
+                           (fault == WM_SOURCE_HEAD_STUCK) ? INVALIDATE_ATTEMPTS : 1);
+        if (fault == WM_SOURCE_TAIL_STUCK) expect_invalidates(exp_device, s + 1, INVALIDATE_ATTEMPTS);
+      end else begin
+        expect_invalidates(exp_device, t + 1,
+                           (fault == WM_TARGET_STUCK) ? INVALIDATE_ATTEMPTS : 1);
+        expect_invalidates(exp_device, t, 1);
+      end
+    end
+
+    // Reference state requests, the source reads aside: each move's commit, then the new pair's,
+    // or what a stuck move keeps accounted
+    for (int i = 0; i < done_moves; i++) begin
+      expect_wide_move_commit(exp_state, rules[i], src[i], dst[i]);
+    end
+    if (done_moves == m) begin
+      expect_wide_insert_commit(exp_state, n, n.slot);
+    end else if (source_stuck) begin
+      exp_state.push_back(mk(LG_ENTRY_WRITE, 1, dst[fail_at], WW'(rules[fail_at].action)));
+      exp_state.push_back(mk(LG_ENTRY_WRITE, 1, dst[fail_at] + 1, '0));
+      exp_state.push_back(mk(LG_FREE, FREE_ALLOC, dst[fail_at],
+                             free_value(rules[fail_at], 1'b1, 1'b0)));
+    end else if (fault == WM_TARGET_STUCK) begin
+      exp_state.push_back(mk(LG_FREE, FREE_ALLOC, dst[fail_at],
+                             free_value(rules[fail_at], 1'b1, 1'b0)));
+    end
+
+    // Source reads: head then tail of each source in list order, at most one move ahead
+    all = log_q;
+    logged_state.delete();
+    foreach (all[i]) begin
+      if (all[i].kind == LG_ENTRY_READ) reads.push_back(all[i]);
+      else if (all[i].kind != LG_ACTION && all[i].kind != LG_DEV) logged_state.push_back(all[i]);
+    end
+    reads_min = (done_moves == m) ? 2 * m : 2 * (fail_at + 1);
+    reads_max = (done_moves == m) ? 2 * m : ((2 * (fail_at + 2) < 2 * m) ? 2 * (fail_at + 2) : 2 * m);
+    ok = (reads.size() >= reads_min) && (reads.size() <= reads_max);
+    foreach (reads[i]) begin
+      ok &= (reads[i] == mk(LG_ENTRY_READ, 0, src[i/2] + (i % 2), '0));
+    end
+    check(ok, $sformatf("%s: %0d source reads, head then tail, expected %0d to %0d", name,
+                        reads.size(), reads_min, reads_max));
+    log_side(all, 1'b1, log_q);
+    check_log(exp_device, {name, ", device side"});
+    log_q = logged_state;
+    check_log(exp_state, {name, ", state side"});
+    log_q = all;
+
+    // Completion, counters and the tables after the command
+    check(r.reason == ((done_moves == m) ? RSN_OK : RSN_DEVICE_ERROR), "pair move command reason");
+    check(r.slot == ((done_moves == m) ? 16'(n.slot) : 16'(0)), "pair move command slot");
+    check(event_count[EV_MOVES] == moves_before + done_moves, "MOVES counts each pair move");
+    errors_expected = (fault == WM_CLEAN) ? 0 : (fault == WM_SOURCE_HEAD_RETRY
+        || fault == WM_SOURCE_TAIL_RETRY) ? INVALIDATE_ATTEMPTS - 1 : source_stuck ?
+        INVALIDATE_ATTEMPTS : (fault == WM_TARGET_STUCK) ? 1 + INVALIDATE_ATTEMPTS : 1;
+    check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + errors_expected, $sformatf(
+          "pair move update errors %0d, expected %0d",
+          event_count[EV_UPDATE_DEVICE_ERROR] - err_before, errors_expected));
+    if (hold_first > 0) begin
+      check(action_cycle[first_dst] >= freed, "first pair move waits for its tail's quarantine");
+    end
+    for (int i = 0; i < done_moves; i++) begin
+      at = rules[i];
+      at.slot = SW'(dst[i]);
+      check(wide_at(dst[i], at), $sformatf("pair of move %0d at its new slots", i));
+    end
+    if (done_moves == m) begin
+      check(wide_at(n.slot, n), "new pair where the last move left");
+      check(degraded_seen == '0, "clean pair moves degrade nothing");
+    end else begin
+      int s;
+      int t;
+      s = src[fail_at];
+      t = dst[fail_at];
+      at = rules[fail_at];
+      check(wide_shadow_at(s, at) && hm_slot[at.handle] == SW'(s), "source pair keeps its rule");
+      check(dv_valid[s+1] && (dv_valid[s] == (fault != WM_SOURCE_TAIL_STUCK)),
+            "source pair left valid in the device");
+      check(!hm_mapped[n.handle], "new pair not mapped");
+      if (source_stuck) begin
+        check(wide_shadow_at(t, at) && dv_valid[t] && dv_valid[t+1],
+              "both copies kept and accounted used");
+      end else if (fault == WM_TARGET_STUCK) begin
+        check(!sh_entry[t].valid && !sh_entry[t+1].valid && used[t] && used[t+1],
+              "stuck target pair accounted used, its entries clear");
+        check(!dv_valid[t], "target head taken back after its stuck tail");
+      end else begin
+        check(wide_clear(t) && !used[t] && !used[t+1], "target pair taken back on both slots");
+      end
+      if (source_stuck || fault == WM_TARGET_STUCK) begin
+        check(
+            degraded_seen == REGION_COUNT'(1 << WIDE_REGION)
+              && fail_closed_seen == REGION_COUNT'(1 << WIDE_REGION),
+            "stuck pair move degrades and fails its region closed");
+        check(
+            rec_log.size() > 0 && rec_log[rec_log.size()-1].code == FLT_INVALIDATE_FAILED
+              && rec_log[rec_log.size()-1].slot == 12'((fault == WM_SOURCE_HEAD_STUCK) ? s :
+                (fault == WM_SOURCE_TAIL_STUCK) ? s + 1 : t + 1),
+            "INVALIDATE_FAILED names the stuck slot");
+      end else begin
+        atc_fault_t f;
+        check(degraded_seen == '0, "rolled-back pair move degrades nothing");
+        check(rec_log.size() + drop_count == rec_before + 1, "one record for the failed write");
+        f = (rec_log.size() > 0) ? rec_log[rec_log.size()-1] : '0;
+        check(
+            f.code == FLT_UPDATE_DEVICE_ERROR && f.detail[8] == missing
+              && f.slot == 12'((fault == WM_TAIL_DATA || fault == WM_TAIL_MASK) ? t + 1 : t)
+              && f.detail[2:0] == ((fault == WM_TAIL_DATA || fault == WM_HEAD_DATA) ?
+                TCAM_WRITE_DATA : TCAM_WRITE_MASK_VALID),
+            "record names the failed write's slot and op");
+      end
+    end
+  endtask
+
+  typedef enum int {
+    WR_HEAD_DATA,
+    WR_TAIL_MASK,
+    WR_TAIL_INVALID,
+    WR_FREE_VALID,
+    WR_AGREED,
+    WR_RETRY,
+    WR_HALF_ALONE
+  } wide_repair_e;
+
+  // Scrub repair in a wide region: a bad half rewrites the whole pair with the region closed
+  task automatic test_wide_repair(input wide_repair_e kind);
+    cmd_t c;
+    log_t exp[$];
+    atc_repair_e expected;
+    int h;
+    int slot;
+    int seen;
+    int err_before;
+    $display("[%0d] test: pair repair case %0d", cycle, kind);
+    clear_models();
+    degraded_seen = '0;
+    fail_closed_seen = '0;
+    err_before = event_count[EV_UPDATE_DEVICE_ERROR];
+    h = 84;
+    c = wide_rule(h, 880 + kind, 7);
+    slot = h;
+    expected = REPAIR_REWRITTEN;
+    if (kind != WR_FREE_VALID) place_wide(c);
+    unique case (kind)
+      WR_HEAD_DATA: dv_data[h] = dv_data[h] ^ WW'(2);
+      WR_TAIL_MASK: begin
+        dv_mask[h+1] = dv_mask[h+1] ^ WW'(4);
+        slot = h + 1;
+      end
+      WR_TAIL_INVALID: begin
+        dv_valid[h+1] = 1'b0;
+        slot = h + 1;
+      end
+      WR_FREE_VALID: begin
+        dv_valid[h+1] = 1'b1;
+        slot = h + 1;
+        expected = REPAIR_INVALIDATED;
+      end
+      WR_AGREED: begin
+        slot = h + 1;
+        expected = REPAIR_AGREED;
+      end
+      WR_RETRY: begin
+        dv_data[h+1] = dv_data[h+1] ^ WW'(1);
+        slot = h + 1;
+        fail_skip[TCAM_WRITE_DATA]  = 1;
+        fail_count[TCAM_WRITE_DATA] = 1;
+      end
+      default: begin
+        // The tail's entry is free in the shadow, so the head is rewritten alone
+        sh_entry[h+1] = '0;
+        dv_data[h] = dv_data[h] ^ WW'(8);
+      end
+    endcase
+    seen = repair_results.size();
+    log_q.delete();
+    watch_repair = WIDE_REGION;
+    @(negedge clk);
+    repair_slot  = SW'(slot);
+    repair_valid = 1'b1;
+    while (repair_results.size() == seen) @(posedge clk);
+    watch_repair = -1;
+    repeat (4) @(posedge clk);
+    clear_faults();
+    check(repair_results[seen] == expected, $sformatf(
+          "pair repair result %0d, expected %0d", repair_results[seen], expected));
+
+    // Reference: the slot read again and its entry read, the other entry of a live pair, then
+    // the pair taken down head first and rewritten tail first
+    exp.push_back(mk(LG_DEV, TCAM_READ, slot, '0));
+    exp.push_back(mk(LG_DEV, TCAM_READ, slot, '0));
+    exp.push_back(mk(LG_ENTRY_READ, 0, slot, '0));
+    if (kind == WR_FREE_VALID) begin
+      exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
+      exp.push_back(mk(LG_FREE, FREE_FLUSH_SLOT, slot, free_value(c, 1'b0, 1'b0)));
+    end else if (kind == WR_HALF_ALONE) begin
+      exp.push_back(mk(LG_ENTRY_READ, 0, h + 1, '0));
+      exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, h, '0));
+      exp.push_back(mk(LG_ACTION, 0, h, WW'(c.action)));
+      exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, h, data_word(c)));
+      exp.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, h, mask_word(c)));
+    end else if (kind != WR_AGREED) begin
+      exp.push_back(mk(LG_ENTRY_READ, 0, slot ^ 1, '0));
+      if (kind == WR_RETRY) begin
+        exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, h, '0));
+        exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, h + 1, '0));
+        exp.push_back(mk(LG_ACTION, 0, h, WW'(c.action)));
+        exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, h + 1, tail_data_word(c)));
+        exp.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, h + 1, tail_mask_word(c)));
+        exp.push_back(mk(LG_DEV, TCAM_WRITE_DATA, h, data_word(c)));
+        exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, h + 1, '0));
+        exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, h, '0));
+      end
+      exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, h, '0));
+      exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, h + 1, '0));
+      expect_wide_install(exp, c, h);
+    end
+    check_log(exp, $sformatf("pair repair case %0d", kind));
+    check(override.repair == '0, "pair repair override dropped");
+    check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + ((kind == WR_RETRY) ? 1 : 0),
+          "pair repair update errors");
+    check(degraded_seen == '0, "pair repair degrades nothing");
+    if (kind == WR_FREE_VALID) begin
+      check(!dv_valid[h+1] && !used[h+1], "free slot of a wide region invalidated");
+    end else if (kind == WR_HALF_ALONE) begin
+      check(dv_valid[h] && dv_data[h] == data_word(c) && act_bank[h] == c.action,
+            "half whose partner is free rewritten alone");
+    end else begin
+      check(wide_at(h, c), "pair holds the shadow's rule after the repair");
+    end
+  endtask
+
+  // ------------------------------------------------------------------
   // Sequence
   // ------------------------------------------------------------------
   initial begin
@@ -2700,6 +3546,8 @@ module tb_atc_shuf #(
     cfg[2] = region_cfg(1'b0, 0, 40);
     cfg[3] = region_cfg(1'b0, 40, 8);
     cfg[5] = region_cfg(1'b1, 48, 16);
+    cfg[WIDE_REGION] = region_cfg(1'b1, 64, 32);
+    cfg[WIDE_REGION].wide = 1'b1;
     for (int i = 0; i < MOVE_MAX; i++) move_list[i] = '0;
     clear_models();
     rst_n = 1'b0;
@@ -2775,6 +3623,38 @@ module tb_atc_shuf #(
     check(cpl_log.size() == plan_count, "one completion per command");
     test_reset();
     test_reset_move();
+
+    // Double-slot rules: rejects, inserts with each write failing, deletes, modify and read
+    test_wide_rejected();
+    for (int k = 0; k <= WI_HEAD_STUCK; k++) test_wide_insert(wide_insert_e'(k), 1'b0);
+    test_wide_insert(WI_CLEAN, 1'b1);
+    test_wide_delete(0, 0, 1'b1);
+    test_wide_delete(0, 0, 1'b0);
+    test_wide_delete(2, 0, 1'b0);
+    test_wide_delete(0, 3, 1'b0);
+    test_wide_delete(INVALIDATE_ATTEMPTS, 0, 1'b0);
+    test_wide_delete(0, INVALIDATE_ATTEMPTS, 1'b1);
+    test_wide_modify();
+    test_wide_read(1'b0, 1'b0);
+    test_wide_read(1'b1, 1'b0);
+    test_wide_read(1'b0, 1'b1);
+
+    // Pair moves up and down, then a device error on every op of a pair move
+    test_wide_moves(3, 90, 2, WM_CLEAN, 0, 1'b0, 0);
+    test_wide_moves(4, 66, -2, WM_CLEAN, 0, 1'b0, 0);
+    test_wide_moves(1, 80, 6, WM_CLEAN, 0, 1'b0, 0);
+    test_wide_moves(2, 76, 4, WM_CLEAN, 0, 1'b0, 30);
+    for (int f = WM_TAIL_DATA; f <= WM_TARGET_STUCK; f++) begin
+      for (int at = 0; at < 3; at++) begin
+        test_wide_moves(3, (at == 1) ? 70 : 90, (at == 1) ? -2 : 2, wide_move_e'(f), at, at[0], 0);
+      end
+    end
+
+    // Flush of a wide region, and repairs of each half
+    test_flush(WIDE_REGION, 0);
+    test_flush(WIDE_REGION, INVALIDATE_ATTEMPTS);
+    test_flush(WIDE_REGION, 0);
+    for (int k = 0; k <= WR_HALF_ALONE; k++) test_wide_repair(wide_repair_e'(k));
 
     check(dut.u_atc_shuf_chk.failures == 0, "no assertion failed");
     if (errors == 0) begin
