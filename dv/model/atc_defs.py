@@ -5,7 +5,9 @@ from enum import IntEnum
 
 SLOT_COUNT = 4096
 KEY_WIDTH = 140
+WIDE_KEY_WIDTH = 2 * KEY_WIDTH
 WORD_W = KEY_WIDTH + 4
+WORD_RESERVED_BIT = WORD_W - 1
 TABLE_COUNT = 8
 REGION_COUNT = 8
 HANDLE_COUNT = 4096
@@ -22,6 +24,8 @@ RING_LOG2_MAX = 12
 DESC_BYTES = 64
 ACTION_MASK = (1 << 32) - 1
 KEY_MASK = (1 << KEY_WIDTH) - 1
+WIDE_KEY_MASK = (1 << WIDE_KEY_WIDTH) - 1
+KEY_WIDTH_FIELD_MASK = 0x1FF
 WORD64 = (1 << 64) - 1
 
 
@@ -32,6 +36,7 @@ class Opcode(IntEnum):
     READ = 0x04
     FLUSH_REGION = 0x05
     FENCE = 0x06
+    EXTENSION = 0x07
 
 
 class Reason(IntEnum):
@@ -51,6 +56,9 @@ class Reason(IntEnum):
     REGION_DEGRADED = 0x0D
     FETCH_ERROR = 0x0E
     HANDLE_REGION = 0x0F
+    MISSING_EXTENSION = 0x10
+    ORPHAN_EXTENSION = 0x11
+    EXTENSION_MISMATCH = 0x12
     DEVICE_ERROR = 0x20
     ECC_ERROR = 0x21
 
@@ -62,6 +70,7 @@ class Status(IntEnum):
     NO_TABLE = 3
     ECC = 4
     FAIL_CLOSED = 5
+    FRAMING = 6
 
 
 class Csr(IntEnum):
@@ -109,6 +118,11 @@ def region_csr(region, reg):
     return REGION_CSR_BASE + REGION_CSR_STRIDE * region + int(reg)
 
 
+REGION_CFG_ENABLE = 1 << 0
+REGION_CFG_ACL = 1 << 1
+REGION_CFG_WIDE = 1 << 2
+REGION_CFG_KEY_WIDTH_SHIFT = 8
+
 CTRL_START = 1 << 0
 CTRL_CMD_ENABLE = 1 << 1
 CTRL_CPL_ENABLE = 1 << 2
@@ -134,11 +148,36 @@ FAULT_CMD_PROD_ILLEGAL = 0x0D
 FAULT_CPL_CONS_ILLEGAL = 0x0E
 FAULT_FETCH_ERROR = 0x0F
 FAULT_INVALIDATE_FAILED = 0x0B
+FAULT_KEY_PARITY = 0x01
+FAULT_SEARCH_DEVICE_ERROR = 0x02
+FAULT_MISSING_RSP = 0x03
+FAULT_WRONG_TAG = 0x05
+FAULT_FRAMING = 0x15
 
 COUNTER_COMMANDS_OK = 11
 COUNTER_COMMANDS_REJECTED = 12
 COUNTER_INDEX_ILLEGAL = 18
 COUNTER_FETCH_ERRORS = 19
+COUNTER_FRAMING = 22
+COUNTER_WIDE_SEARCHES = 23
+COUNTER_COUNT = 24
+
+
+class DeviceOp(IntEnum):
+    """TCAM bus op codes."""
+
+    SEARCH = 0
+    WRITE_DATA = 1
+    WRITE_MASK_VALID = 2
+    READ = 3
+    INVALIDATE = 4
+    LOAD_KEY = 5
+    SEARCH_WIDE = 6
+
+
+# Reserved word bit of a wide rule's two device slots
+WORD_HEAD = 0
+WORD_TAIL = 1
 
 RESP_OKAY = 0
 RESP_SLVERR = 2
@@ -152,11 +191,33 @@ OPCODE_FIELDS = {
     Opcode.READ: {"table", "handle"},
     Opcode.FLUSH_REGION: {"table"},
     Opcode.FENCE: set(),
+    Opcode.EXTENSION: {"table", "handle", "key", "mask"},
+}
+
+# Fields an EXTENSION entry uses, by the opcode of its command
+EXTENSION_FIELDS = {
+    Opcode.INSERT: {"table", "handle", "key", "mask"},
+    Opcode.READ: {"table", "handle"},
 }
 
 
-def region_cfg_word(enable, acl, key_width):
-    return (int(bool(enable)) << 0) | (int(bool(acl)) << 1) | ((key_width & 0xFF) << 8)
+def region_cfg_word(enable, acl, key_width, wide=False):
+    return (
+        (int(bool(enable)) << 0)
+        | (int(bool(acl)) << 1)
+        | (int(bool(wide)) << 2)
+        | ((key_width & KEY_WIDTH_FIELD_MASK) << REGION_CFG_KEY_WIDTH_SHIFT)
+    )
+
+
+def split_wide(value):
+    """(bits 279:140, bits 139:0) of a wide key or mask."""
+    return (value >> KEY_WIDTH) & KEY_MASK, value & KEY_MASK
+
+
+def join_wide(head, tail):
+    """A wide key or mask from its head half (bits 279:140) and tail half."""
+    return ((head & KEY_MASK) << KEY_WIDTH) | (tail & KEY_MASK)
 
 
 def key_parity(key, table):
@@ -220,6 +281,26 @@ class Descriptor:
         return cls.build(Opcode.FENCE)
 
     @classmethod
+    def extension(cls, table, handle, key=0, mask=0):
+        return cls.build(Opcode.EXTENSION, table, handle, key=key, mask=mask)
+
+    @classmethod
+    def wide_insert(cls, table, handle, key, mask, action, priority=0):
+        """A wide INSERT as its two ring entries: the command with key and mask
+        bits 279:140, then its EXTENSION with bits 139:0."""
+        key_head, key_tail = split_wide(key)
+        mask_head, mask_tail = split_wide(mask)
+        return [
+            cls.build(Opcode.INSERT, table, handle, priority, action, key_head, mask_head),
+            cls.extension(table, handle, key_tail, mask_tail),
+        ]
+
+    @classmethod
+    def wide_read(cls, table, handle):
+        """A wide READ as its two ring entries."""
+        return [cls.read(table, handle), cls.extension(table, handle)]
+
+    @classmethod
     def from_bytes(cls, data):
         return cls([int.from_bytes(data[8 * i:8 * i + 8], "little") for i in range(8)])
 
@@ -273,8 +354,9 @@ class Descriptor:
             or (self.words[7] >> 12)
         )
 
-    def unused_fields_set(self, opcode):
-        used = OPCODE_FIELDS[Opcode(opcode)]
+    def unused_fields_set(self, opcode, used=None):
+        if used is None:
+            used = OPCODE_FIELDS[Opcode(opcode)]
         values = {
             "table": self.table,
             "handle": self.handle,
@@ -293,6 +375,8 @@ class Descriptor:
         text = f"{name} table {self.table} handle {self.handle}"
         if self.opcode == Opcode.INSERT:
             text += f" prio {self.priority} key 0x{self.key:x} mask 0x{self.mask:x}"
+        if self.opcode == Opcode.EXTENSION and (self.key or self.mask):
+            text += f" key 0x{self.key:x} mask 0x{self.mask:x}"
         if self.opcode in (Opcode.INSERT, Opcode.MODIFY_ACTION):
             text += f" action 0x{self.action:08x}"
         return text

@@ -5,6 +5,10 @@ from dataclasses import dataclass, replace
 
 from atc_defs import (
     ACTION_MASK,
+    EXTENSION_FIELDS,
+    KEY_WIDTH_FIELD_MASK,
+    REGION_CFG_KEY_WIDTH_SHIFT,
+    WIDE_KEY_WIDTH,
     DEVICE_LATENCY_MAX,
     DEVICE_LATENCY_MIN,
     HANDLE_COUNT,
@@ -28,7 +32,10 @@ from atc_defs import (
     CTRL_CPL_ENABLE,
     RING_LOG2_MIN,
     RING_LOG2_MAX,
+    join_wide,
+    split_wide,
 )
+from atc_pairing import BeatPairer, pair_beats  # noqa: F401
 
 # Ring registers that can only be written while their ring is disabled
 CMD_RING_SETUP = (Csr.CMD_BASE_LO, Csr.CMD_BASE_HI, Csr.CMD_LOG2_SIZE)
@@ -58,10 +65,18 @@ class ModelError(Exception):
     pass
 
 
+def reason_name(code):
+    try:
+        return Reason(code).name
+    except ValueError:
+        return f"0x{code:02x}"
+
+
 @dataclass(frozen=True)
 class RegionConfig:
     enable: bool = False
     acl: bool = False
+    wide: bool = False
     key_width: int = 0
     base: int = 0
     size: int = 0
@@ -73,6 +88,56 @@ class RegionConfig:
 
     def holds_slot(self, slot):
         return self.base <= slot < self.base + self.size
+
+    @property
+    def acl_wide(self):
+        return self.acl and self.wide
+
+    @property
+    def unit(self):
+        """Slots a rule takes: two in a wide ACL region, else one."""
+        return 2 if self.acl and self.wide else 1
+
+
+@dataclass(frozen=True)
+class WideCommand:
+    """A wide INSERT or READ with its EXTENSION, as one command of 280-bit
+    key and mask."""
+
+    opcode: int
+    table: int
+    handle: int
+    priority: int
+    action: int
+    key: int
+    mask: int
+
+    @classmethod
+    def join(cls, command, extension):
+        return cls(command.opcode, command.table, command.handle, command.priority,
+                   command.action, join_wide(command.key, extension.key),
+                   join_wide(command.mask, extension.mask))
+
+    def __str__(self):
+        name = Opcode(self.opcode).name
+        text = f"wide {name} table {self.table} handle {self.handle}"
+        if self.opcode == Opcode.INSERT:
+            text += (f" prio {self.priority} key 0x{self.key:x} mask 0x{self.mask:x}"
+                     f" action 0x{self.action:08x}")
+        return text
+
+
+@dataclass(frozen=True)
+class RingEntry:
+    """One ring entry as step() saw it, kept while its command waits for the
+    next entry."""
+
+    desc: object
+    cpl: object
+    index: int
+    start: float
+    end: float
+    fetch_error: bool
 
 
 @dataclass(frozen=True)
@@ -146,6 +211,10 @@ class AtcModel:
         # Free trie nodes, as (fewest, most), while the free list is set aside
         # after an uncorrectable free-list word; None while the list is whole
         self.trie_aside = None
+        # A wide INSERT or READ waiting for the next ring entry, and whether
+        # the last entry's fetch failed
+        self.held = None
+        self.last_fetch_error = False
 
     # Snapshots and answer cache
 
@@ -211,15 +280,35 @@ class AtcModel:
     def normal_answer(self, version, table, key):
         return self.lookup_options(version, table, key)
 
+    @staticmethod
+    def framing_answer(version, table):
+        """The one answer of a FRAMING result: the fail action of its table when
+        that table is enabled, else the global fail action."""
+        cfg = version.regions[table]
+        action = cfg.fail_action if cfg.enable else version.global_fail_action
+        return Answer(0, action, Status.FRAMING, 0)
+
     def lookup_options(
-        self, version, table, key, parity_ok=True, device_error=False, ecc=False
+        self, version, table, key, parity_ok=True, device_error=False, ecc=False, framing=False
     ):
-        """Every acceptable answer of one search under one table version."""
+        """Every acceptable answer of one search under one table version.
+
+        A request on an enabled wide ACL region is a wide pair (a narrow beat
+        on such a table is a FRAMING result), and key is its 280-bit key.
+        """
+        if framing:
+            return frozenset({self.framing_answer(version, table)})
         cfg = version.regions[table]
         if not cfg.enable:
             return frozenset({Answer(0, version.global_fail_action, Status.NO_TABLE, 0)})
         if not parity_ok:
             return frozenset({Answer(0, cfg.fail_action, Status.KEY_PARITY, 0)})
+        if cfg.fail_closed and device_error and cfg.acl_wide:
+            # The double-slot rules list device error ahead of fail-closed for a
+            # wide pair, and also call the order that of a narrow search, which
+            # puts fail-closed first; both are accepted
+            return frozenset({Answer(0, cfg.fail_action, Status.FAIL_CLOSED, 0),
+                              Answer(0, cfg.fail_action, Status.DEVICE_ERROR, 0)})
         if cfg.fail_closed:
             return frozenset({Answer(0, cfg.fail_action, Status.FAIL_CLOSED, 0)})
         if device_error:
@@ -234,7 +323,10 @@ class AtcModel:
             )
         return options
 
-    def answer(self, version_index, table, key, parity_ok=True, device_error=False, ecc=False):
+    def answer(self, version_index, table, key, parity_ok=True, device_error=False, ecc=False,
+               framing=False):
+        if framing:
+            return frozenset({self.framing_answer(self.versions[version_index], table)})
         if parity_ok and not device_error and not ecc:
             cached = self.answers[version_index].get((table, key))
             if cached is not None:
@@ -249,9 +341,34 @@ class AtcModel:
                                  if option.hit and option.slot in aliases}
         return options
 
-    def expect_lookup(self, table, key, parity_ok=True, device_error=False, ecc=False):
-        """Acceptable answers under the current table."""
-        return self.answer(len(self.versions) - 1, table, key, parity_ok, device_error, ecc)
+    def expect_lookup(self, table, key, parity_ok=True, device_error=False, ecc=False,
+                      framing=False):
+        """Acceptable answers under the current table. key is 280 bits for a
+        wide ACL region; framing asks for the answer of a FRAMING result."""
+        return self.answer(len(self.versions) - 1, table, key, parity_ok, device_error, ecc,
+                           framing)
+
+    def expect_request(self, request, device_error=False, ecc=False):
+        """Acceptable answers of a request from pair_beats under the current table."""
+        return self.expect_lookup(request.table, request.key, request.parity_ok, device_error,
+                                  ecc, request.framing)
+
+    def config_at(self, cycle, table):
+        """Region configuration in force for a search issued at `cycle`.
+
+        Raises ModelError when a change of the region's enable, ACL or WIDE bit
+        has a window that holds the cycle, since the block may then use either.
+        """
+        found = self.versions[0].regions[table]
+        for version in self.versions[1:]:
+            cfg = version.regions[table]
+            if version.end < cycle:
+                found = cfg
+                continue
+            if version.start <= cycle:
+                if (cfg.enable, cfg.acl, cfg.wide) != (found.enable, found.acl, found.wide):
+                    raise ModelError(f"table {table} changes type around cycle {cycle}")
+        return found
 
     @staticmethod
     def answer_matches(option, hit, action, status, slot, check_slot):
@@ -312,23 +429,31 @@ class AtcModel:
             return {RESP_OKAY}
         enable = bool(value & 1)
         acl = bool(value & 2)
-        key_width = (value >> 8) & 0xFF
+        wide = bool(value & 4)
+        key_width = (value >> REGION_CFG_KEY_WIDTH_SHIFT) & KEY_WIDTH_FIELD_MASK
         if cfg.enable:
-            if acl != cfg.acl or key_width != cfg.key_width:
+            if acl != cfg.acl or wide != cfg.wide or key_width != cfg.key_width:
                 return {RESP_SLVERR}
             if enable:
                 return {RESP_OKAY}
-            if self.rules[region]:
+            if self.region_used(region):
                 return {RESP_SLVERR}
             return {RESP_OKAY, RESP_SLVERR} if exec_may_hold else {RESP_OKAY}
         if not enable:
             return {RESP_OKAY}
+        if wide:
+            width_max = WIDE_KEY_WIDTH
+        elif acl:
+            width_max = KEY_WIDTH
+        else:
+            width_max = ROUTE_KEY_MAX
         bad = (
             cfg.size == 0
             or cfg.base + cfg.size > SLOT_COUNT
             or key_width == 0
-            or key_width > KEY_WIDTH
-            or (not acl and key_width > ROUTE_KEY_MAX)
+            or key_width > width_max
+            or (wide and not acl)
+            or (wide and (cfg.base % 2 or cfg.size % 2))
         )
         for other, other_cfg in enumerate(self.regions):
             if other == region or not other_cfg.enable:
@@ -363,7 +488,8 @@ class AtcModel:
                 cfg,
                 enable=bool(value & 1),
                 acl=bool(value & 2),
-                key_width=(value >> 8) & 0xFF,
+                wide=bool(value & 4),
+                key_width=(value >> REGION_CFG_KEY_WIDTH_SHIFT) & KEY_WIDTH_FIELD_MASK,
             )
         elif offset == RegionCsr.BASE:
             cfg = replace(cfg, base=value & 0xFFF)
@@ -396,7 +522,9 @@ class AtcModel:
         return version
 
     def region_used(self, region):
-        return len(self.rules[region]) + len(self.stuck[region])
+        """REGION_STATUS.USED: slots, two for each wide rule."""
+        unit = self.regions[region].unit
+        return unit * len(self.rules[region]) + len(self.stuck[region])
 
     # Command path
 
@@ -433,14 +561,42 @@ class AtcModel:
         return self._route_window(region, length, desc.key)
 
     def used_slots(self, region):
-        return {rule.slot for rule in self.rules[region].values()} | self.stuck[region]
+        unit = self.regions[region].unit
+        slots = {rule.slot + half for rule in self.rules[region].values() for half in range(unit)}
+        return slots | self.stuck[region]
+
+    def _unit_free(self, region, slot, used):
+        """True when the placement unit at slot (a slot, or the aligned pair
+        headed by it) is wholly free."""
+        return all(slot + half not in used for half in range(self.regions[region].unit))
+
+    def _unit_heads(self, region, first, last, step=1):
+        """Head slots of the region's placement units in [first, last], in
+        rising order (step 1) or falling order (step -1)."""
+        cfg = self.regions[region]
+        unit = cfg.unit
+        first = max(first, cfg.base)
+        last = min(last, cfg.base + cfg.size - unit)
+        # Pairs are aligned to even slots (a wide region's base is even)
+        first += (first - cfg.base) % unit
+        last -= (last - cfg.base) % unit
+        if first > last:
+            return range(0)
+        if step > 0:
+            return range(first, last + 1, unit)
+        return range(last, first - 1, -unit)
 
     def free_slots_in(self, region, lo, hi):
-        cfg = self.regions[region]
+        """Free head slots of units wholly inside (lo, hi)."""
+        unit = self.regions[region].unit
         used = self.used_slots(region)
-        first = max(lo + 1, cfg.base)
-        last = min(hi - 1, cfg.base + cfg.size - 1)
-        return [slot for slot in range(first, last + 1) if slot not in used]
+        return [slot for slot in self._unit_heads(region, lo + 1, hi - unit)
+                if self._unit_free(region, slot, used)]
+
+    def free_units(self, region):
+        """Wholly free placement units (slots, or pairs in a wide region)."""
+        cfg = self.regions[region]
+        return self.free_slots_in(region, cfg.base - 1, cfg.base + cfg.size)
 
     def trie_full_possible(self):
         """True when the trie may have fewer than two free nodes for one more prefix."""
@@ -478,10 +634,18 @@ class AtcModel:
         elif desc.opcode == Opcode.INSERT:
             self.trie_aside = (max(0, fewest - 2), most)
 
-    def expected_reasons(self, desc, fetch_error=False, device_fault=False, ecc_fault=False):
+    def expected_reasons(self, desc, fetch_error=False, device_fault=False, ecc_fault=False,
+                         extension=None):
         """Acceptable completion reasons of one command under the current state.
-        ecc_fault: an uncorrectable RAM word may be met, so ECC_ERROR is allowed."""
-        reasons = self._precedence(desc, fetch_error)
+        ecc_fault: an uncorrectable RAM word may be met, so ECC_ERROR is allowed.
+        extension: the EXTENSION entry that follows a wide INSERT or READ (both
+        entries then take the reasons returned)."""
+        if extension is not None and not fetch_error:
+            reasons = self._wide_precedence(desc, extension)
+        elif desc.opcode == Opcode.EXTENSION and not fetch_error:
+            return {Reason.ORPHAN_EXTENSION}
+        else:
+            reasons = self._precedence(desc, fetch_error)
         if device_fault and Reason.OK in reasons and desc.opcode in (
             Opcode.INSERT,
             Opcode.DELETE,
@@ -526,6 +690,40 @@ class AtcModel:
             return {Reason.OK}
         return self._insert_precedence(desc, cfg)
 
+    def is_wide_command(self, desc):
+        """True when the check stage takes this entry and the next as one
+        command: an INSERT or READ of a table whose REGION_CFG has ACL and WIDE
+        set (enabled or not)."""
+        if desc.opcode not in (Opcode.INSERT, Opcode.READ) or desc.table >= REGION_COUNT:
+            return False
+        return self.regions[desc.table].acl_wide
+
+    def _wide_precedence(self, command, extension):
+        """Reasons of a wide INSERT or READ and its EXTENSION, whose opcode,
+        table and handle the caller has matched."""
+        opcode = Opcode(command.opcode)
+        if command.fixed_reserved_set() or command.unused_fields_set(opcode):
+            return {Reason.RESERVED_BITS}
+        if extension.fixed_reserved_set() or extension.unused_fields_set(
+                Opcode.EXTENSION, EXTENSION_FIELDS[opcode]):
+            return {Reason.RESERVED_BITS}
+        if command.table >= REGION_COUNT:
+            return {Reason.TABLE_INVALID}
+        if command.handle >= HANDLE_COUNT:
+            return {Reason.HANDLE_RANGE}
+        cfg = self.regions[command.table]
+        if not cfg.enable:
+            return {Reason.TABLE_INVALID}
+        if cfg.degraded and opcode != Opcode.READ:
+            return {Reason.REGION_DEGRADED}
+        if opcode == Opcode.READ:
+            if command.handle not in self.handle_region:
+                return {Reason.UNKNOWN_HANDLE}
+            if not cfg.holds_slot(self._rule_of(command.handle).slot):
+                return {Reason.HANDLE_REGION}
+            return {Reason.OK}
+        return self._insert_precedence(WideCommand.join(command, extension), cfg)
+
     def _insert_precedence(self, desc, cfg):
         key_width = cfg.key_width
         if (desc.key >> key_width) or (desc.mask >> key_width):
@@ -536,7 +734,10 @@ class AtcModel:
             return {Reason.KEY_OUTSIDE_MASK}
         if desc.handle in self.handle_region:
             return {Reason.DUPLICATE_HANDLE}
-        if self.region_used(desc.table) >= cfg.size:
+        if cfg.unit == 2:
+            if not self.free_units(desc.table):
+                return {Reason.REGION_FULL}
+        elif self.region_used(desc.table) >= cfg.size:
             return {Reason.REGION_FULL}
         reasons = set()
         if not cfg.acl:
@@ -560,15 +761,166 @@ class AtcModel:
              moves_seen=None, ecc_fault=False):
         """Check one completion against the model and apply the command.
 
-        start and end bound, in search-issue cycles, where the command may take
-        effect. moves_seen, when given, lists the (source, target) moves the
-        device saw for this command; it picks the direction of a failed INSERT
-        whose two plans cost the same. Returns a list of mismatch messages
-        (empty when all agree).
+        Call it once per ring entry, in ring order. start and end bound, in
+        search-issue cycles, where the command may take effect. moves_seen,
+        when given, lists the (source, target) moves the device saw for this
+        command; it picks the direction of a failed INSERT whose two plans cost
+        the same. A wide INSERT or READ is held until the next entry's call,
+        which checks both completions and applies the pair once (its window
+        runs from the command's start to the later end). Returns a list of
+        mismatch messages (empty when all agree).
         """
         start = float("-inf") if start is None else start
         end = float("inf") if end is None else end
         self.commands += 1
+        self.last_moves = ()
+        entry = RingEntry(desc, cpl, index, start, end, fetch_error)
+        held, self.held = self.held, None
+        after_fetch_error, self.last_fetch_error = self.last_fetch_error, fetch_error
+        if held is not None:
+            return self._step_pair(held, entry, device_fault, moves_seen, ecc_fault)
+        return self._step_entry(entry, after_fetch_error, device_fault, moves_seen, ecc_fault)
+
+    def reset_pairing(self):
+        """Forget a held wide command (the block was reset)."""
+        self.held = None
+        self.last_fetch_error = False
+
+    def _step_entry(self, entry, after_fetch_error, device_fault, moves_seen, ecc_fault):
+        """One ring entry that no held command claims."""
+        desc = entry.desc
+        if not entry.fetch_error and self.is_wide_command(desc):
+            self.held = entry
+            return []
+        if not entry.fetch_error and desc.opcode == Opcode.EXTENSION:
+            # The block cannot tell what an entry whose fetch failed was
+            reason = Reason.FETCH_ERROR if after_fetch_error else Reason.ORPHAN_EXTENSION
+            return self._check_refused(entry, reason, desc.handle)
+        return self._step_single(entry.desc, entry.cpl, entry.index, entry.start, entry.end,
+                                 entry.fetch_error, device_fault, moves_seen, ecc_fault)
+
+    def _step_pair(self, command, entry, device_fault, moves_seen, ecc_fault):
+        """A held wide command and the ring entry after it."""
+        desc = command.desc
+        if entry.fetch_error:
+            # The failed entry is consumed as the EXTENSION
+            return (self._check_refused(command, Reason.FETCH_ERROR, desc.handle, fetch_error=True)
+                    + self._check_refused(entry, Reason.FETCH_ERROR, desc.handle,
+                                          fetch_error=True))
+        if entry.desc.opcode != Opcode.EXTENSION:
+            errors = self._check_refused(command, Reason.MISSING_EXTENSION, desc.handle)
+            return errors + self._step_entry(entry, False, device_fault, moves_seen, ecc_fault)
+        extension = entry.desc
+        if (extension.table, extension.handle) != (desc.table, desc.handle):
+            return (self._check_refused(command, Reason.EXTENSION_MISMATCH, desc.handle)
+                    + self._check_refused(entry, Reason.EXTENSION_MISMATCH, desc.handle,
+                                          opcode=Opcode.EXTENSION))
+        return self._step_wide(command, entry, device_fault, moves_seen, ecc_fault)
+
+    def _check_refused(self, entry, reason, handle, fetch_error=False, opcode=None):
+        """One entry's completion that must carry `reason` and nothing else."""
+        cpl = entry.cpl
+        where = f"command {entry.index} ({entry.desc})"
+        errors = []
+        if cpl.reason != reason:
+            errors.append(f"{where}: reason {reason_name(cpl.reason)}, expected {reason.name}")
+            return errors
+        if cpl.index != entry.index:
+            errors.append(f"{where}: completion index {cpl.index}, expected {entry.index}")
+        if not fetch_error:
+            opcode = entry.desc.opcode if opcode is None else opcode
+            if cpl.opcode != opcode:
+                errors.append(f"{where}: completion opcode 0x{cpl.opcode:02x}, expected "
+                              f"0x{opcode:02x}")
+            if cpl.handle != handle:
+                errors.append(f"{where}: completion handle {cpl.handle}, expected {handle}")
+        if cpl.slot or cpl.moves:
+            errors.append(f"{where}: slot {cpl.slot} moves {cpl.moves} in a refused entry")
+        if (cpl.priority, cpl.action, cpl.key, cpl.mask) != (0, 0, 0, 0):
+            errors.append(f"{where}: READ fields set in a refused entry")
+        if cpl.spare_bits:
+            errors.append(f"{where}: reserved completion bits set")
+        return errors
+
+    def _step_wide(self, command, entry, device_fault, moves_seen, ecc_fault):
+        """A wide INSERT or READ with its EXTENSION: one reason for both, and the
+        command applied once."""
+        desc, extension = command.desc, entry.desc
+        cpl, ext_cpl = command.cpl, entry.cpl
+        start, end = command.start, max(command.end, entry.end)
+        wide = WideCommand.join(desc, extension)
+        where = f"commands {command.index} and {entry.index} ({wide})"
+        reasons = self.expected_reasons(desc, device_fault=device_fault and desc.opcode == Opcode.INSERT,
+                                        ecc_fault=ecc_fault, extension=extension)
+        if cpl.reason not in reasons:
+            names = sorted(Reason(r).name for r in reasons)
+            return [f"{where}: reason {reason_name(cpl.reason)}, expected {names}"]
+        errors = []
+        if ext_cpl.reason != cpl.reason:
+            errors.append(f"{where}: EXTENSION reason {reason_name(ext_cpl.reason)}, its command "
+                          f"{reason_name(cpl.reason)}")
+        errors += [f"{where}: {e}" for e in self._check_wide_fields(command, entry)]
+        rejected = cpl.reason not in (Reason.OK, Reason.DEVICE_ERROR, Reason.ECC_ERROR)
+        if rejected or desc.opcode == Opcode.READ:
+            return errors
+        if cpl.reason != Reason.OK:
+            # Moves finished before the failure stay
+            if cpl.reason == Reason.DEVICE_ERROR or cpl.moves:
+                errors += [f"{where}: {e}" for e in
+                           self._apply_failed_insert(wide, cpl.moves, start, end, moves_seen)]
+            return errors
+        errors += [f"{where}: {e}" for e in
+                   self._apply_insert(wide, cpl.slot, start, end, cpl.moves, moves_seen)]
+        return errors
+
+    def _check_wide_fields(self, command, entry):
+        desc = command.desc
+        cpl, ext_cpl = command.cpl, entry.cpl
+        errors = []
+        for label, seen, index in (("command", cpl, command.index), ("EXTENSION", ext_cpl, entry.index)):
+            if seen.index != index:
+                errors.append(f"{label} completion index {seen.index}, expected {index}")
+            if seen.handle != desc.handle:
+                errors.append(f"{label} completion handle {seen.handle}, expected {desc.handle}")
+            if seen.spare_bits:
+                errors.append(f"{label} completion has reserved bits set")
+        if cpl.opcode != desc.opcode:
+            errors.append(f"command completion opcode 0x{cpl.opcode:02x}, expected 0x{desc.opcode:02x}")
+        if ext_cpl.opcode != Opcode.EXTENSION:
+            errors.append(f"EXTENSION completion opcode 0x{ext_cpl.opcode:02x}, expected 0x07")
+        if (ext_cpl.slot, ext_cpl.moves) != (cpl.slot, cpl.moves):
+            errors.append(f"EXTENSION slot {ext_cpl.slot} moves {ext_cpl.moves}, its command "
+                          f"slot {cpl.slot} moves {cpl.moves}")
+        if ext_cpl.priority or ext_cpl.action:
+            errors.append("EXTENSION completion carries priority or action")
+        read_ok = desc.opcode == Opcode.READ and cpl.reason == Reason.OK
+        if read_ok:
+            rule = self._rule_of(desc.handle)
+            key_head, key_tail = split_wide(rule.key)
+            mask_head, mask_tail = split_wide(rule.mask)
+            expected = (rule.priority, rule.action, key_head, mask_head, key_tail, mask_tail)
+            seen = (cpl.priority, cpl.action, cpl.key, cpl.mask, ext_cpl.key, ext_cpl.mask)
+            if seen != expected:
+                errors.append("wide READ returned prio %d action 0x%x key 0x%x mask 0x%x, "
+                              "tail key 0x%x mask 0x%x, expected prio %d action 0x%x key 0x%x "
+                              "mask 0x%x, tail key 0x%x mask 0x%x" % (seen + expected))
+            if cpl.slot != rule.slot:
+                errors.append(f"slot {cpl.slot}, expected {rule.slot}")
+        else:
+            if (cpl.priority, cpl.action, cpl.key, cpl.mask, ext_cpl.key, ext_cpl.mask) != (0,) * 6:
+                errors.append("READ fields set in a completion that is not a good READ")
+        if cpl.reason == Reason.OK and desc.opcode == Opcode.INSERT and cpl.slot % 2:
+            errors.append(f"wide rule placed at odd slot {cpl.slot}")
+        if cpl.reason not in (Reason.OK, Reason.DEVICE_ERROR, Reason.ECC_ERROR):
+            if cpl.slot or cpl.moves:
+                errors.append(f"slot {cpl.slot} moves {cpl.moves} in a rejected command")
+        elif cpl.reason != Reason.OK and desc.opcode == Opcode.INSERT and cpl.slot:
+            errors.append(f"slot {cpl.slot} in a failed INSERT")
+        return errors
+
+    def _step_single(self, desc, cpl, index, start, end, fetch_error, device_fault, moves_seen,
+                     ecc_fault):
+        """One command that takes one ring entry (release 1.0 rules)."""
         self.last_moves = ()
         errors = []
         where = f"command {index} ({desc})"
@@ -721,16 +1073,16 @@ class AtcModel:
     def _free_above(self, region, lo):
         cfg = self.regions[region]
         used = self.used_slots(region)
-        for slot in range(max(lo + 1, cfg.base), cfg.base + cfg.size):
-            if slot not in used:
+        for slot in self._unit_heads(region, lo + 1, cfg.base + cfg.size):
+            if self._unit_free(region, slot, used):
                 return slot
         return None
 
     def _free_below(self, region, hi):
         cfg = self.regions[region]
         used = self.used_slots(region)
-        for slot in range(min(hi - 1, cfg.base + cfg.size - 1), cfg.base - 1, -1):
-            if slot not in used:
+        for slot in self._unit_heads(region, cfg.base, hi - 1, step=-1):
+            if self._unit_free(region, slot, used):
                 return slot
         return None
 
@@ -957,8 +1309,10 @@ class AtcModel:
 
     def strand_copy(self, region, slot):
         """Account a slot as used with no rule: a move's source that could not be
-        invalidated, or a copy left valid (both may be valid in the device)."""
-        self.stuck[region].add(slot)
+        invalidated, or a copy left valid (both may be valid in the device). In
+        a wide region slot names the head, and both slots of its pair stay used."""
+        for half in range(self.regions[region].unit):
+            self.stuck[region].add(slot + half)
 
     def set_rule_slot(self, handle, slot):
         """Pin the slot of a rule whose move ended in an uncertain state."""

@@ -19,6 +19,7 @@ class SearchRecord:
     device_error: bool = False
     ecc: bool = False
     tag: int = 0
+    framing: bool = False
 
 
 class OrderingChecker:
@@ -52,6 +53,14 @@ class OrderingChecker:
 
     def add_result(self, cycle, table, key, hit, action, status, slot, **flags):
         self.add(SearchRecord(cycle, table, key, hit, action, status, slot, **flags))
+
+    def add_request(self, request, hit, action, status, slot, device_error=False, ecc=False):
+        """Record the result of a request from pair_beats at its issue cycle
+        (a wide search counts as issued at its second beat)."""
+        self.add(SearchRecord(request.issue_cycle, request.table, request.key, hit, action,
+                              status, slot, parity_ok=request.parity_ok,
+                              device_error=device_error, ecc=ecc, tag=request.tag,
+                              framing=request.framing))
 
     def _windows(self):
         versions = self.model.versions[1:]
@@ -103,7 +112,8 @@ class OrderingChecker:
 
     def _explains(self, j, record):
         options = self.model.answer(
-            j, record.table, record.key, record.parity_ok, record.device_error, record.ecc
+            j, record.table, record.key, record.parity_ok, record.device_error, record.ecc,
+            record.framing
         )
         return any(
             self.model.answer_matches(
@@ -122,8 +132,9 @@ class OrderingChecker:
             status = Status(record.status).name
         except ValueError:
             status = str(record.status)
+        key = "framing" if record.key is None else f"key 0x{record.key:x}"
         text = (
-            f"search cycle {record.cycle} table {record.table} key 0x{record.key:x}: seen hit "
+            f"search cycle {record.cycle} table {record.table} {key}: seen hit "
             f"{record.hit} action 0x{record.action:08x} status {status} slot {record.slot}"
         )
         stale = [j for j in range(oldest, self.current) if self._explains(j, record)]
@@ -136,7 +147,8 @@ class OrderingChecker:
         low = max(self.current, oldest)
         for j in range(low, newest + 1):
             options = self.model.answer(
-                j, record.table, record.key, record.parity_ok, record.device_error, record.ecc
+                j, record.table, record.key, record.parity_ok, record.device_error, record.ecc,
+                record.framing
             )
             shown = ", ".join(
                 f"hit {o.hit} action 0x{o.action:08x} status {Status(o.status).name} slot {o.slot}"

@@ -1,6 +1,7 @@
 # Reference model self-tests
 
 from atc_defs import (
+    KEY_MASK,
     RESP_OKAY,
     RESP_SLVERR,
     Completion,
@@ -511,3 +512,488 @@ def test_trie_free_list_set_aside():
     assert model.expected_reasons(acl) == {Reason.OK}
     assert run(model, Descriptor.flush(ROUTE)) == []
     assert model.expected_reasons(probe) == {Reason.OK}
+
+
+# Double-slot (288-bit) entries
+
+WIDE = 2
+WIDE_BASE = 128
+WIDE_SIZE = 16
+WIDE_FULL = (1 << 280) - 1
+
+
+def make_wide_model(key_width=280, size=WIDE_SIZE):
+    model = make_model()
+    for reg, value in (
+        (RegionCsr.BASE, WIDE_BASE),
+        (RegionCsr.SIZE, size),
+        (RegionCsr.DEFAULT_ACTION, 0xD2),
+        (RegionCsr.FAIL_ACTION, 0xF2),
+        (RegionCsr.CFG, region_cfg_word(True, True, key_width, wide=True)),
+    ):
+        assert model.csr_write(region_csr(WIDE, reg), value, RESP_OKAY) == []
+    return model
+
+
+def completion(desc, reason=Reason.OK, index=0, slot=0, handle=None, opcode=None, **fields):
+    cpl = Completion(index=index, opcode=desc.opcode if opcode is None else opcode, reason=reason,
+                     handle=desc.handle if handle is None else handle, slot=slot)
+    for name, value in fields.items():
+        setattr(cpl, name, value)
+    return cpl
+
+
+def run_wide(model, entries, reason=Reason.OK, slot=0, index=0, moves=0, read=None, start=None,
+             end=None, **step_args):
+    """Step a wide command and its EXTENSION; returns the errors of both steps."""
+    command, extension = entries
+    fields = {}
+    tail = {}
+    if read is not None:
+        priority, action, key, mask = read
+        fields = dict(priority=priority, action=action, key=key >> 140, mask=mask >> 140)
+        tail = dict(key=key & KEY_MASK, mask=mask & KEY_MASK)
+    first = model.step(command, completion(command, reason, index, slot, moves=moves, **fields),
+                       index, start=start, end=end, **step_args)
+    assert first == [], "a wide command is held until its EXTENSION"
+    ext_cpl = completion(extension, reason, index + 1, slot, handle=command.handle, moves=moves,
+                         **tail)
+    return model.step(extension, ext_cpl, index + 1, start=start, end=end, **step_args)
+
+
+def wide_rule(handle, key, mask, action, priority):
+    return Descriptor.wide_insert(WIDE, handle, key & mask, mask, action, priority)
+
+
+def test_wide_region_cfg_rules():
+    model = make_wide_model()
+    cfg = region_csr(3, RegionCsr.CFG)
+
+    def enable(base, size, acl, width, wide, want):
+        model.csr_write(region_csr(3, RegionCsr.BASE), base, RESP_OKAY)
+        model.csr_write(region_csr(3, RegionCsr.SIZE), size, RESP_OKAY)
+        assert model.csr_write_responses(cfg, region_cfg_word(True, acl, width, wide)) == {want}, \
+            (base, size, acl, width, wide)
+
+    enable(200, 16, False, 32, True, RESP_SLVERR)
+    enable(201, 16, True, 280, True, RESP_SLVERR)
+    enable(200, 15, True, 280, True, RESP_SLVERR)
+    enable(200, 16, True, 0, True, RESP_SLVERR)
+    enable(200, 16, True, 281, True, RESP_SLVERR)
+    enable(200, 16, True, 280, True, RESP_OKAY)
+    enable(200, 16, True, 141, False, RESP_SLVERR)
+    enable(201, 15, True, 140, False, RESP_OKAY)
+    enable(200, 16, False, 129, False, RESP_SLVERR)
+
+    # KEY_WIDTH is nine bits wide
+    assert region_cfg_word(True, True, 280, True) == 0x11807
+    assert model.csr_write(cfg, region_cfg_word(True, True, 256, True), RESP_OKAY) == []
+    assert model.regions[3].key_width == 256 and model.regions[3].wide
+
+    # While enabled, WIDE, ACL and KEY_WIDTH are fixed
+    assert model.csr_write_responses(cfg, region_cfg_word(True, True, 256, False)) == {RESP_SLVERR}
+    assert model.csr_write_responses(cfg, region_cfg_word(True, True, 255, True)) == {RESP_SLVERR}
+    assert model.csr_write_responses(cfg, region_cfg_word(True, True, 256, True)) == {RESP_OKAY}
+
+    # USED counts two slots for a wide rule, and a disable waits for it to be zero
+    wide_cfg = region_csr(WIDE, RegionCsr.CFG)
+    assert run_wide(model, wide_rule(1, 5, WIDE_FULL, 0x11, 3), slot=WIDE_BASE + 4) == []
+    assert model.region_used(WIDE) == 2
+    assert model.csr_write_responses(wide_cfg, region_cfg_word(False, True, 280, True)) == {
+        RESP_SLVERR}
+    assert model.step(Descriptor.delete(WIDE, 1),
+                      completion(Descriptor.delete(WIDE, 1), index=2, slot=WIDE_BASE + 4), 2) == []
+    assert model.region_used(WIDE) == 0
+    assert model.csr_write(wide_cfg, region_cfg_word(False, True, 280, True), RESP_OKAY) == []
+
+
+def test_wide_rules_first_match_on_280_bit_keys():
+    model = make_wide_model()
+    high = 0xABC << 200
+    # Deny on the head half only, permit on the full key, a catch-all below
+    deny_mask = ((1 << 80) - 1) << 200
+    permit_mask = WIDE_FULL
+    key = high | 0x1234
+    assert run_wide(model, wide_rule(10, key, deny_mask, 0xDE, 2), slot=WIDE_BASE + 2) == []
+    assert run_wide(model, wide_rule(11, key, permit_mask, 0x0C, 5), slot=WIDE_BASE + 8,
+                    index=2) == []
+    assert run_wide(model, wide_rule(12, 0, 0, 0xCA, 9), slot=WIDE_BASE + 14, index=4) == []
+    assert model.region_used(WIDE) == 6
+    assert model.expect_lookup(WIDE, key) == {(1, 0xDE, Status.OK, WIDE_BASE + 2)}
+    assert model.expect_lookup(WIDE, 0x1234) == {(1, 0xCA, Status.OK, WIDE_BASE + 14)}
+
+    # Bits of the tail half decide between rules that share a head
+    assert run_wide(model, wide_rule(13, 0x77, (1 << 140) - 1, 0x13, 1), slot=WIDE_BASE,
+                    index=6) == []
+    assert model.expect_lookup(WIDE, 0x77) == {(1, 0x13, Status.OK, WIDE_BASE)}
+    assert model.expect_lookup(WIDE, 0x77 | (1 << 140)) == {(1, 0x13, Status.OK, WIDE_BASE)}
+    assert model.expect_lookup(WIDE, 0x78) == {(1, 0xCA, Status.OK, WIDE_BASE + 14)}
+
+    # Equal priorities: either rule
+    assert run_wide(model, wide_rule(14, 0x34, (1 << 8) - 1, 0x14, 2), slot=WIDE_BASE + 4,
+                    index=8) == []
+    assert {(o.action, o.slot) for o in model.expect_lookup(WIDE, key)} == {
+        (0xDE, WIDE_BASE + 2), (0x14, WIDE_BASE + 4)}
+
+    # A rule placed at an odd slot, or breaking priority order, is reported
+    bad = make_wide_model()
+    assert run_wide(bad, wide_rule(1, 0, 0, 1, 3), slot=WIDE_BASE + 3)
+    ordered = make_wide_model()
+    assert run_wide(ordered, wide_rule(1, 0, 0, 1, 3), slot=WIDE_BASE + 4) == []
+    assert any("breaks the ordering" in e
+               for e in run_wide(ordered, wide_rule(2, 0, 0, 1, 1), slot=WIDE_BASE + 6))
+
+
+def test_wide_read_fields_and_delete():
+    model = make_wide_model()
+    key = (0x5A << 250) | (0x3C << 10)
+    mask = (0xFF << 250) | (0xFF << 10)
+    assert run_wide(model, wide_rule(7, key, mask, 0x77, 4), slot=WIDE_BASE + 6) == []
+    read = (4, 0x77, key, mask)
+    assert run_wide(model, Descriptor.wide_read(WIDE, 7), slot=WIDE_BASE + 6, index=2,
+                    read=read) == []
+
+    # Halves swapped, or a wrong tail, are caught
+    swapped = (4, 0x77, ((key & KEY_MASK) << 140) | (key >> 140), mask)
+    assert run_wide(model, Descriptor.wide_read(WIDE, 7), slot=WIDE_BASE + 6, index=4,
+                    read=swapped)
+    command, extension = Descriptor.wide_read(WIDE, 7)
+    model.step(command, completion(command, index=6, slot=WIDE_BASE + 6, priority=4, action=0x77,
+                                   key=key >> 140, mask=mask >> 140), 6)
+    errors = model.step(extension, completion(extension, index=7, slot=WIDE_BASE + 6, priority=4,
+                                              key=key & KEY_MASK, mask=mask & KEY_MASK), 7)
+    assert any("priority or action" in e for e in errors)
+
+    # The EXTENSION's completion repeats its command's slot, reason and opcode 7
+    command, extension = Descriptor.wide_read(WIDE, 7)
+    model.step(command, completion(command, index=8, slot=WIDE_BASE + 6, priority=4, action=0x77,
+                                   key=key >> 140, mask=mask >> 140), 8)
+    errors = model.step(extension, completion(extension, index=9, slot=WIDE_BASE, key=key & KEY_MASK,
+                                              mask=mask & KEY_MASK), 9)
+    assert any("EXTENSION slot" in e for e in errors)
+    model.step(command, completion(command, index=10, slot=WIDE_BASE + 6, priority=4, action=0x77,
+                                   key=key >> 140, mask=mask >> 140), 10)
+    errors = model.step(extension, completion(extension, index=11, slot=WIDE_BASE + 6, key=key & KEY_MASK,
+                                              mask=mask & KEY_MASK, opcode=Opcode.READ), 11)
+    assert any("EXTENSION completion opcode" in e for e in errors)
+
+    # DELETE, MODIFY_ACTION and FLUSH_REGION take one entry
+    modify = Descriptor.modify(WIDE, 7, 0x99)
+    assert model.step(modify, completion(modify, index=12, slot=WIDE_BASE + 6), 12) == []
+    assert model.expect_lookup(WIDE, key) == {(1, 0x99, Status.OK, WIDE_BASE + 6)}
+    delete = Descriptor.delete(WIDE, 7)
+    assert model.step(delete, completion(delete, index=13, slot=WIDE_BASE + 6), 13) == []
+    assert model.expect_lookup(WIDE, key) == {(0, 0xD2, Status.OK, 0)}
+    assert model.region_used(WIDE) == 0
+    assert model.expected_reasons(Descriptor.read(WIDE, 7),
+                                  extension=Descriptor.extension(WIDE, 7)) == {
+        Reason.UNKNOWN_HANDLE}
+    assert run_wide(model, wide_rule(8, 1, 1, 8, 0), slot=WIDE_BASE, index=14) == []
+    flush = Descriptor.flush(WIDE)
+    assert model.step(flush, completion(flush, index=16), 16) == []
+    assert model.region_used(WIDE) == 0 and model.rule_by_handle(8) is None
+
+
+def test_extension_rules():
+    model = make_wide_model(key_width=200)
+    insert, extension = wide_rule(20, 0x55, 0xFF, 0x20, 3)
+
+    # The next entry is no EXTENSION: MISSING_EXTENSION, then it runs alone
+    narrow = Descriptor.insert(ACL, 21, 0x5, 0xF, 0x21, priority=1)
+    assert model.step(insert, completion(insert, Reason.MISSING_EXTENSION), 0) == []
+    assert model.step(narrow, completion(narrow, slot=64, index=1), 1) == []
+    assert model.rule_by_handle(21).slot == 64 and model.rule_by_handle(20) is None
+
+    # A wrong reason on the held command is reported at the next entry
+    model.step(insert, completion(insert, Reason.OK, 2, slot=WIDE_BASE), 2)
+    errors = model.step(Descriptor.fence(), completion(Descriptor.fence(), index=3), 3)
+    assert any("MISSING_EXTENSION" in e for e in errors)
+
+    # A wide command followed by another wide command: the first is missing its EXTENSION
+    second, second_ext = wide_rule(22, 0x66, 0xFF, 0x22, 3)
+    assert model.step(insert, completion(insert, Reason.MISSING_EXTENSION, 4), 4) == []
+    assert model.step(second, completion(second, slot=WIDE_BASE, index=5), 5) == []
+    assert model.step(second_ext, completion(second_ext, slot=WIDE_BASE, index=6), 6) == []
+    assert model.rule_by_handle(22).slot == WIDE_BASE
+
+    # An EXTENSION with no wide command before it
+    lone = Descriptor.extension(WIDE, 30, 1, 1)
+    assert model.expected_reasons(lone) == {Reason.ORPHAN_EXTENSION}
+    assert model.step(lone, completion(lone, Reason.ORPHAN_EXTENSION, 7), 7) == []
+    assert model.step(narrow, completion(narrow, Reason.DUPLICATE_HANDLE, 8), 8) == []
+    assert model.step(lone, completion(lone, Reason.ORPHAN_EXTENSION, 9), 9) == []
+
+    # Table or handle differ: both EXTENSION_MISMATCH, the EXTENSION with its command's handle
+    for other in (Descriptor.extension(WIDE, 31, 0x55, 0xFF), Descriptor.extension(ACL, 20, 0x55, 0xFF)):
+        assert model.step(insert, completion(insert, Reason.EXTENSION_MISMATCH, 10), 10) == []
+        assert model.step(other, completion(other, Reason.EXTENSION_MISMATCH, 11, handle=20), 11) == []
+    assert model.rule_by_handle(20) is None
+
+    # Fetch error on the command: its EXTENSION is taken as FETCH_ERROR too
+    assert model.step(insert, completion(insert, Reason.FETCH_ERROR, 12), 12, fetch_error=True) == []
+    assert model.step(extension, completion(extension, Reason.FETCH_ERROR, 13), 13) == []
+    assert model.step(extension, completion(extension, Reason.ORPHAN_EXTENSION, 14), 14) == []
+
+    # Fetch error on the EXTENSION: both FETCH_ERROR
+    assert model.step(insert, completion(insert, Reason.FETCH_ERROR, 15), 15) == []
+    assert model.step(extension, completion(extension, Reason.FETCH_ERROR, 16), 16,
+                      fetch_error=True) == []
+    assert model.rule_by_handle(20) is None
+
+    # The pair is checked as one rule in the release 1.0 order
+    def pair_reasons(command, ext):
+        return model.expected_reasons(command, extension=ext)
+
+    assert pair_reasons(insert, extension) == {Reason.OK}
+    assert pair_reasons(insert, extension.copy().set_bit(0, 32)) == {Reason.RESERVED_BITS}
+    assert pair_reasons(insert, extension.copy().set_bit(1, 0)) == {Reason.RESERVED_BITS}
+    assert pair_reasons(insert, extension.copy().set_bit(7, 40)) == {Reason.RESERVED_BITS}
+    assert pair_reasons(insert.copy().set_bit(0, 45), extension) == {Reason.RESERVED_BITS}
+    read, read_ext = Descriptor.wide_read(WIDE, 22)
+    assert pair_reasons(read, read_ext) == {Reason.OK}
+    assert pair_reasons(read, Descriptor.extension(WIDE, 22, key=1)) == {Reason.RESERVED_BITS}
+    big_handle = Descriptor.wide_insert(WIDE, 5000, 0, 0, 1, 1)
+    assert pair_reasons(*big_handle) == {Reason.HANDLE_RANGE}
+    too_long = wide_rule(23, 1 << 200, 1 << 200, 1, 1)
+    assert pair_reasons(*too_long) == {Reason.PREFIX_TOO_LONG}
+    just_fits = wide_rule(23, 1 << 199, 1 << 199, 1, 1)
+    assert pair_reasons(*just_fits) == {Reason.OK}
+    tail_outside = Descriptor.wide_insert(WIDE, 23, 0x3, 0x1, 1, 1)
+    assert pair_reasons(*tail_outside) == {Reason.KEY_OUTSIDE_MASK}
+    head_outside = Descriptor.wide_insert(WIDE, 23, 0x3 << 140, 0x1 << 140, 1, 1)
+    assert pair_reasons(*head_outside) == {Reason.KEY_OUTSIDE_MASK}
+    assert pair_reasons(*wide_rule(22, 0, 0, 1, 1)) == {Reason.DUPLICATE_HANDLE}
+    assert pair_reasons(*wide_rule(21, 0, 0, 1, 1)) == {Reason.DUPLICATE_HANDLE}
+    model.set_region_flags(WIDE, degraded=True)
+    assert pair_reasons(insert, extension) == {Reason.REGION_DEGRADED}
+    assert pair_reasons(read, read_ext) == {Reason.OK}
+
+    # Rejected pairs change nothing and carry no slot
+    model.set_region_flags(WIDE, degraded=False)
+    versions = len(model.versions)
+    assert run_wide(model, too_long, Reason.PREFIX_TOO_LONG, index=17) == []
+    assert len(model.versions) == versions
+    assert run_wide(model, too_long, Reason.PREFIX_TOO_LONG, slot=WIDE_BASE, index=19)
+
+    # A disabled region whose REGION_CFG has ACL and WIDE set still pairs
+    model.csr_write(region_csr(4, RegionCsr.CFG), region_cfg_word(False, True, 280, True), RESP_OKAY)
+    off_insert, off_ext = Descriptor.wide_insert(4, 40, 0, 0, 1)
+    assert model.is_wide_command(off_insert)
+    assert run_wide(model, (off_insert, off_ext), Reason.TABLE_INVALID, index=21) == []
+    assert not model.is_wide_command(Descriptor.insert(ACL, 1, 0, 0, 1))
+    assert not model.is_wide_command(Descriptor.delete(WIDE, 22))
+
+
+def test_wide_region_full_and_pair_moves():
+    model = make_wide_model(size=12)
+    # Priorities 0, 1, 2 in pairs at 128, 130, 132; a free pair at 134; 3, 4 at 136, 138
+    for n, (priority, slot) in enumerate(((0, 128), (1, 130), (2, 132), (3, 136), (4, 138))):
+        assert run_wide(model, wide_rule(50 + n, 0, 0, 0x50 + n, priority), slot=slot,
+                        index=2 * n) == []
+    late = wide_rule(60, 0, 0, 0x60, 0)
+    free, plans, chain = model.insert_plans(WIDE, model_join(late))
+    assert free == [] and chain == 4
+    assert plans == [Plan(130, ((132, 134), (130, 132)), "up")]
+    assert run_wide(model, late, slot=130, moves=2, index=20) == []
+    assert {r.handle: r.slot for r in model.rules[WIDE].values()} == {
+        50: 128, 51: 132, 52: 134, 53: 136, 54: 138, 60: 130}
+    assert model.ordering_errors(WIDE) == []
+    # The last free pair is taken: REGION_FULL
+    assert model.region_used(WIDE) == 12 and model.free_units(WIDE) == []
+    assert model.expected_reasons(*wide_rule(62, 0, 0, 1, 9)[:1],
+                                  extension=wide_rule(62, 0, 0, 1, 9)[1]) == {Reason.REGION_FULL}
+
+    # A stranded pair stays used: with one slot short of a pair the region is full too
+    spare = make_wide_model(size=6)
+    assert run_wide(spare, wide_rule(70, 0, 0, 1, 1), slot=WIDE_BASE + 2) == []
+    spare.strand_copy(WIDE, WIDE_BASE + 4)
+    assert spare.region_used(WIDE) == 4
+    assert spare.free_units(WIDE) == [WIDE_BASE]
+    spare.stuck[WIDE].discard(WIDE_BASE + 5)
+    spare.stuck[WIDE].add(WIDE_BASE + 1)
+    assert spare.free_units(WIDE) == []
+    assert spare.expected_reasons(*wide_rule(71, 0, 0, 1, 1)[:1],
+                                  extension=wide_rule(71, 0, 0, 1, 1)[1]) == {Reason.REGION_FULL}
+
+
+def model_join(entries):
+    from atc_model import WideCommand
+    return WideCommand.join(*entries)
+
+
+# Lookup beats, pairing and FRAMING
+
+def beat(cycle, more, table, key=0, tag=0, parity_ok=True):
+    return (cycle, more, table, key, parity_ok, tag)
+
+
+def static_cfg(model):
+    return lambda cycle, table: model.regions[table]
+
+
+def kinds(requests):
+    return [(r.kind, r.table, r.tag, r.issue_cycle, r.beat_cycles) for r in requests]
+
+
+def test_pair_beats_good_pairs_and_narrow():
+    from atc_pairing import pair_beats
+
+    model = make_wide_model()
+    head, tail = 0xABC, 0x123
+    requests = pair_beats([
+        beat(10, True, WIDE, head, tag=7),
+        beat(11, False, WIDE, tail, tag=7),
+        beat(12, False, ROUTE, 0x0A000001, tag=8),
+        beat(20, True, WIDE, head, tag=9),
+        beat(25, False, WIDE, tail, tag=9, parity_ok=False),
+        beat(26, False, 6, 0x1, tag=10),
+    ], static_cfg(model))
+    assert kinds(requests) == [
+        ("wide", WIDE, 7, 11, (10, 11)),
+        ("narrow", ROUTE, 8, 12, (12,)),
+        ("wide", WIDE, 9, 25, (20, 25)),
+        ("narrow", 6, 10, 26, (26,)),
+    ]
+    assert requests[0].key == (head << 140) | tail and requests[0].parity_ok
+    assert not requests[2].parity_ok and requests[2].head_parity_ok and not requests[2].tail_parity_ok
+    assert requests[0].result_cycle(7) == 22
+
+
+def test_pair_beats_framing_cases():
+    from atc_pairing import (CAUSE_LONE_SECOND, CAUSE_NOT_WIDE, CAUSE_SECOND_FIRST, CAUSE_TABLE,
+                             CAUSE_TAG, pair_beats)
+
+    model = make_wide_model()
+    cfg = static_cfg(model)
+
+    # Lost first beat: a lone second beat on a wide table
+    lost_first = pair_beats([beat(5, False, WIDE, 1, tag=3)], cfg)
+    assert kinds(lost_first) == [("framing", WIDE, 3, 5, (5,))]
+    assert lost_first[0].cause == CAUSE_LONE_SECOND and lost_first[0].key is None
+
+    # Lost second beat: hiA, hiB, loB ends A alone in B's result cycle and pairs B
+    lost_second = pair_beats([beat(5, True, WIDE, 1, tag=1), beat(9, True, WIDE, 2, tag=2),
+                              beat(10, False, WIDE, 3, tag=2)], cfg)
+    assert kinds(lost_second) == [("framing", WIDE, 1, 9, (5,)), ("wide", WIDE, 2, 10, (9, 10))]
+    assert lost_second[0].cause == CAUSE_SECOND_FIRST
+    assert lost_second[1].key == (2 << 140) | 3
+
+    # Two first beats in a row, the second then left held with no request
+    twice = pair_beats([beat(5, True, WIDE, 1, tag=1), beat(6, True, WIDE, 2, tag=2)], cfg)
+    assert kinds(twice) == [("framing", WIDE, 1, 6, (5,))]
+
+    # The held beat's table is named, whatever the new first beat's
+    other = pair_beats([beat(5, True, ACL, 1, tag=1), beat(6, True, WIDE, 2, tag=2)], cfg)
+    assert kinds(other) == [("framing", ACL, 1, 6, (5,))]
+
+    # Table and tag mismatch: one FRAMING result with the second beat's table and tag
+    table = pair_beats([beat(5, True, WIDE, 1, tag=1), beat(6, False, ACL, 2, tag=1)], cfg)
+    assert kinds(table) == [("framing", ACL, 1, 6, (5, 6))] and table[0].cause == CAUSE_TABLE
+    tag = pair_beats([beat(5, True, WIDE, 1, tag=1), beat(6, False, WIDE, 2, tag=4)], cfg)
+    assert kinds(tag) == [("framing", WIDE, 4, 6, (5, 6))] and tag[0].cause == CAUSE_TAG
+
+    # A narrow table, or one not enabled, sent as a pair
+    for name in (ACL, 6):
+        narrow = pair_beats([beat(5, True, name, 1, tag=1), beat(6, False, name, 2, tag=1)], cfg)
+        assert kinds(narrow) == [("framing", name, 1, 6, (5, 6))]
+        assert narrow[0].cause == CAUSE_NOT_WIDE
+
+    # Reset between the beats drops the held beat, and the next access starts afresh
+    reset = pair_beats([beat(5, True, WIDE, 1, tag=1), ("reset", 7), beat(30, False, WIDE, 2, tag=1),
+                        beat(31, True, WIDE, 1, tag=2), beat(32, False, WIDE, 2, tag=2)], cfg)
+    assert kinds(reset) == [("framing", WIDE, 1, 30, (30,)), ("wide", WIDE, 2, 32, (31, 32))]
+
+    # The configuration is taken at the second beat
+    def changing(cycle, name):
+        return model.regions[name] if cycle < 100 else model.regions[ACL]
+    late = pair_beats([beat(99, True, WIDE, 1, tag=1), beat(100, False, WIDE, 2, tag=1)], changing)
+    assert kinds(late) == [("framing", WIDE, 1, 100, (99, 100))]
+
+
+def test_framing_and_wide_answers():
+    from atc_pairing import pair_beats
+
+    model = make_wide_model()
+    model.csr_write(Csr.GLOBAL_FAIL_ACTION, 0xEE, RESP_OKAY)
+    key = (0x1 << 140) | 0x2
+    assert run_wide(model, wide_rule(1, key, WIDE_FULL, 0xAA, 1), slot=WIDE_BASE) == []
+    cfg = static_cfg(model)
+    framing, on_acl, disabled = (
+        pair_beats([beat(5, False, WIDE, 2, tag=1)], cfg)[0],
+        pair_beats([beat(5, True, ACL, 1), beat(6, False, ACL, 2)], cfg)[0],
+        pair_beats([beat(5, True, 6, 1), beat(6, False, 6, 2)], cfg)[0],
+    )
+    assert model.expect_request(framing) == {(0, 0xF2, Status.FRAMING, 0)}
+    assert model.expect_request(on_acl) == {(0, 0xF1, Status.FRAMING, 0)}
+    assert model.expect_request(disabled) == {(0, 0xEE, Status.FRAMING, 0)}
+    # A FRAMING result is the same whatever the parity or device state
+    assert model.expect_lookup(WIDE, None, parity_ok=False, device_error=True, framing=True) == {
+        (0, 0xF2, Status.FRAMING, 0)}
+
+    good = pair_beats([beat(5, True, WIDE, 1), beat(6, False, WIDE, 2)], cfg)[0]
+    assert model.expect_request(good) == {(1, 0xAA, Status.OK, WIDE_BASE)}
+    bad_head = pair_beats([beat(5, True, WIDE, 1, parity_ok=False), beat(6, False, WIDE, 2)], cfg)[0]
+    assert model.expect_request(bad_head) == {(0, 0xF2, Status.KEY_PARITY, 0)}
+    assert model.expect_request(bad_head, device_error=True) == {(0, 0xF2, Status.KEY_PARITY, 0)}
+    assert model.expect_request(good, device_error=True) == {(0, 0xF2, Status.DEVICE_ERROR, 0)}
+    assert model.expect_request(good, ecc=True) == {(0, 0xF2, Status.ECC, 0)}
+    model.set_region_flags(WIDE, fail_closed=True)
+    assert model.expect_request(good) == {(0, 0xF2, Status.FAIL_CLOSED, 0)}
+    # The two orders the double-slot rules give for these are both accepted
+    assert model.expect_request(good, device_error=True) == {
+        (0, 0xF2, Status.FAIL_CLOSED, 0), (0, 0xF2, Status.DEVICE_ERROR, 0)}
+    model.set_region_flags(WIDE, fail_closed=False, flush_active=True)
+    assert model.expect_request(good) == {(0, 0xD2, Status.OK, 0)}
+
+
+def test_ordering_counts_wide_search_at_second_beat():
+    from atc_pairing import pair_beats
+
+    model = make_wide_model()
+    key = (0x1 << 140) | 0x2
+    model.set_key_pool([(WIDE, key)])
+    # The rule takes effect in cycles [100, 110]
+    assert run_wide(model, wide_rule(1, key, WIDE_FULL, 0xAA, 1), slot=WIDE_BASE, start=100,
+                    end=110) == []
+    cfg = static_cfg(model)
+    hit = (1, 0xAA, Status.OK, WIDE_BASE)
+    miss = (0, 0xD2, Status.OK, 0)
+
+    # First beat before the window, second after it: only the new table
+    split = pair_beats([beat(90, True, WIDE, 1), beat(120, False, WIDE, 2)], cfg)[0]
+    checker = OrderingChecker(model)
+    checker.add_request(split, *hit)
+    assert checker.check() == []
+    checker = OrderingChecker(model)
+    checker.add_request(split, *miss)
+    assert len(checker.check()) == 1
+
+    # Both beats before the window: only the old table
+    early = pair_beats([beat(80, True, WIDE, 1), beat(95, False, WIDE, 2)], cfg)[0]
+    checker = OrderingChecker(model)
+    checker.add_request(early, *hit)
+    assert len(checker.check()) == 1
+
+    # A FRAMING result matches its own answer in every version
+    framing = pair_beats([beat(105, False, WIDE, 2, tag=3)], cfg)[0]
+    checker = OrderingChecker(model)
+    checker.add_request(framing, 0, 0xF2, Status.FRAMING, 0)
+    assert checker.check() == []
+    checker.add_request(framing, 0, 0xD2, Status.OK, 0)
+    assert len(checker.check()) == 1
+
+
+def test_config_at_windows():
+    model = make_model()
+    model.csr_write(region_csr(4, RegionCsr.BASE), 200, RESP_OKAY, start=0, end=1)
+    model.csr_write(region_csr(4, RegionCsr.SIZE), 16, RESP_OKAY, start=2, end=3)
+    model.csr_write(region_csr(4, RegionCsr.CFG), region_cfg_word(True, True, 280, True),
+                    RESP_OKAY, start=50, end=60)
+    assert not model.config_at(40, 4).enable
+    assert model.config_at(61, 4).wide
+    try:
+        model.config_at(55, 4)
+    except Exception as error:
+        assert "changes type" in str(error)
+    else:
+        raise AssertionError("a cycle inside the enable window must be refused")
