@@ -59,6 +59,8 @@ module atc_tcam_model #(
     output logic [31:0] write_mask_valid_count,
     output logic [31:0] read_count,
     output logic [31:0] invalidate_count,
+    output logic [31:0] load_key_count,
+    output logic [31:0] search_wide_count,
     output logic [31:0] parity_discard_count,
     output logic [31:0] fault_fired_count
 );
@@ -67,8 +69,9 @@ module atc_tcam_model #(
 
   localparam int TABLE_COUNT = 8;
   localparam int TABLE_LSB = KEY_WIDTH;
-  localparam int NO_LIST = 15;
-  localparam int WILD_LIST = TABLE_COUNT;
+  localparam int RESERVED_BIT = WORD_W - 1;
+  localparam int WILD_LIST = 2 * TABLE_COUNT;
+  localparam int NO_LIST = WILD_LIST + 1;
 
   localparam logic [2:0] KIND_FLIP = 3'd0;
   localparam logic [2:0] KIND_FORCE_PARITY = 3'd1;
@@ -100,10 +103,15 @@ module atc_tcam_model #(
   logic valid_mem[SLOT_COUNT];
   logic parity_mem[SLOT_COUNT];
 
-  // Valid slots in ascending order, one list per table id plus one for
-  // entries whose mask ignores some table bits (they can match any table)
-  int slot_list[TABLE_COUNT+1][$];
+  // Valid slots in ascending order, one list per table id and reserved bit
+  // (narrow entries and wide heads apart from wide tails), plus one for
+  // entries whose mask ignores the reserved bit or some table bits
+  int slot_list[WILD_LIST+1][$];
   int list_of[SLOT_COUNT];
+
+  // Wide-key register, loaded by LOAD_KEY and consumed by SEARCH_WIDE
+  logic wide_key_valid;
+  logic [WORD_W-1:0] wide_key;
 
   response_t pipe[LATENCY_MAX];
   int op_file;
@@ -148,6 +156,10 @@ module atc_tcam_model #(
     return valid_mem[slot] === 1'b1 && ((word ^ data_mem[slot]) & mask_mem[slot]) === '0;
   endfunction
 
+  function automatic int list_index(logic [WORD_W-1:0] word);
+    return int'(word[TABLE_LSB+:TABLE_W]) + (word[RESERVED_BIT] === 1'b1 ? TABLE_COUNT : 0);
+  endfunction
+
   // Remove a slot from its list and file it again by its current contents
   function automatic void relist(int slot);
     int list;
@@ -165,7 +177,7 @@ module atc_tcam_model #(
       list_of[slot] = NO_LIST;
       return;
     end
-    if (mask_mem[slot][TABLE_LSB+:TABLE_W] === '1) list = int'(data_mem[slot][TABLE_LSB+:TABLE_W]);
+    if (mask_mem[slot][TABLE_LSB+:TABLE_W+1] === '1) list = list_index(data_mem[slot]);
     else list = WILD_LIST;
     position = slot_list[list].size();
     for (int i = 0; i < slot_list[list].size(); i++) begin
@@ -184,7 +196,9 @@ module atc_tcam_model #(
   endfunction
 
   function automatic void scramble();
-    for (int list = 0; list <= TABLE_COUNT; list++) slot_list[list].delete();
+    for (int list = 0; list <= WILD_LIST; list++) slot_list[list].delete();
+    wide_key_valid = 1'($urandom);
+    for (int bit_index = 0; bit_index < WORD_W; bit_index += 32) wide_key[bit_index+:32] = $urandom;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       for (int bit_index = 0; bit_index < WORD_W; bit_index += 32) begin
         data_mem[slot][bit_index+:32] = $urandom;
@@ -200,12 +214,12 @@ module atc_tcam_model #(
   // Lowest valid slot matching the word, or -1
   function automatic int search(logic [WORD_W-1:0] word);
     int best;
-    int table_id;
+    int list;
     int slot;
     best = -1;
-    table_id = int'(word[TABLE_LSB+:TABLE_W]);
-    for (int i = 0; i < slot_list[table_id].size(); i++) begin
-      slot = slot_list[table_id][i];
+    list = list_index(word);
+    for (int i = 0; i < slot_list[list].size(); i++) begin
+      slot = slot_list[list][i];
       if (entry_matches(slot, word)) begin
         best = slot;
         break;
@@ -215,6 +229,39 @@ module atc_tcam_model #(
       slot = slot_list[WILD_LIST][i];
       if (best >= 0 && slot > best) break;
       if (entry_matches(slot, word)) begin
+        best = slot;
+        break;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic bit pair_matches(int head, logic [WORD_W-1:0] head_word,
+                                      logic [WORD_W-1:0] tail_word);
+    return head % 2 == 0 && head + 1 < SLOT_COUNT && entry_matches(head, head_word) &&
+        entry_matches(head + 1, tail_word);
+  endfunction
+
+  // Lowest head slot 2i whose pair matches {head word, tail word}, or -1.
+  // Heads come from the head word's own list and the wild list, so a miss
+  // costs one pass over the valid entries of one table.
+  function automatic int search_pair(logic [WORD_W-1:0] head_word, logic [WORD_W-1:0] tail_word);
+    int best;
+    int list;
+    int slot;
+    best = -1;
+    list = list_index(head_word);
+    for (int i = 0; i < slot_list[list].size(); i++) begin
+      slot = slot_list[list][i];
+      if (pair_matches(slot, head_word, tail_word)) begin
+        best = slot;
+        break;
+      end
+    end
+    for (int i = 0; i < slot_list[WILD_LIST].size(); i++) begin
+      slot = slot_list[WILD_LIST][i];
+      if (best >= 0 && slot > best) break;
+      if (pair_matches(slot, head_word, tail_word)) begin
         best = slot;
         break;
       end
@@ -275,8 +322,8 @@ module atc_tcam_model #(
       log_fault(KIND_FORCE_PARITY, op);
     end
 
-    // Log every op but searches, with the cycle it was on the bus
-    if (op != TCAM_SEARCH && op_file != 0) begin
+    // Log every op but the lookup ops, with the cycle it was on the bus
+    if (op != TCAM_SEARCH && op != TCAM_LOAD_KEY && op != TCAM_SEARCH_WIDE && op_file != 0) begin
       $fdisplay(op_file, "O %0d %0d %0d %0d", cycle_count, op, index, perform);
       $fflush(op_file);
     end
@@ -284,6 +331,11 @@ module atc_tcam_model #(
     if (!perform) begin
       parity_discard_count++;
       response.parity_error = 1'b1;
+
+      // A discarded LOAD_KEY leaves the register empty, and a SEARCH_WIDE
+      // consumes it in every case
+      if (op == TCAM_LOAD_KEY || op == TCAM_SEARCH_WIDE) wide_key_valid = 1'b0;
+      if (op == TCAM_SEARCH_WIDE) response.index = '0;
     end else begin
       case (op)
         TCAM_SEARCH: begin
@@ -318,6 +370,26 @@ module atc_tcam_model #(
           invalidate_count++;
           valid_mem[slot] = 1'b0;
           store(slot);
+        end
+        TCAM_LOAD_KEY: begin
+          load_key_count++;
+          wide_key = word;
+          wide_key_valid = 1'b1;
+        end
+        TCAM_SEARCH_WIDE: begin
+          search_wide_count++;
+          response.index = '0;
+          if (!wide_key_valid) begin
+            response.parity_error = 1'b1;
+          end else begin
+            hit_slot = search_pair(wide_key, word);
+            if (hit_slot >= 0) begin
+              response.hit = 1'b1;
+              response.index = SLOT_W'(hit_slot);
+              response.parity_error = !parity_ok(hit_slot) || !parity_ok(hit_slot + 1);
+            end
+          end
+          wide_key_valid = 1'b0;
         end
         default: begin
           response.parity_error = 1'b1;
@@ -440,6 +512,8 @@ module atc_tcam_model #(
     write_mask_valid_count = 0;
     read_count = 0;
     invalidate_count = 0;
+    load_key_count = 0;
+    search_wide_count = 0;
     parity_discard_count = 0;
     fault_fired_count = 0;
     {rsp_valid, rsp_tag, rsp_hit, rsp_index, rsp_data, rsp_entry_valid, rsp_parity_error} = '0;

@@ -74,6 +74,8 @@ module tb_atc_tcam_model;
   logic [31:0] write_mask_valid_count;
   logic [31:0] read_count;
   logic [31:0] invalidate_count;
+  logic [31:0] load_key_count;
+  logic [31:0] search_wide_count;
   logic [31:0] parity_discard_count;
   logic [31:0] fault_fired_count;
 
@@ -124,6 +126,8 @@ module tb_atc_tcam_model;
       .write_mask_valid_count(write_mask_valid_count),
       .read_count            (read_count),
       .invalidate_count      (invalidate_count),
+      .load_key_count        (load_key_count),
+      .search_wide_count     (search_wide_count),
       .parity_discard_count  (parity_discard_count),
       .fault_fired_count     (fault_fired_count)
   );
@@ -232,6 +236,34 @@ module tb_atc_tcam_model;
 
   task automatic search(int table_id, logic [KEY_WIDTH-1:0] key, expect_t response);
     issue(TCAM_SEARCH, 0, word(table_id, key), 1'b0, 0, response);
+  endtask
+
+  function automatic logic [WORD_W-1:0] half_word(logic tail, int table_id,
+                                                   logic [KEY_WIDTH-1:0] key);
+    return {tail, 3'(table_id), key};
+  endfunction
+
+  // Wide rule at head slot 2i: tail slot written and validated first
+  task automatic write_pair(int head, int table_id, logic [KEY_WIDTH-1:0] head_key,
+                            logic [KEY_WIDTH-1:0] tail_key, logic [KEY_WIDTH-1:0] head_mask,
+                            logic [KEY_WIDTH-1:0] tail_mask);
+    issue(TCAM_WRITE_DATA, head + 1, half_word(WORD_TAIL, table_id, tail_key), 1'b0, 0,
+          at_index(head + 1));
+    issue(TCAM_WRITE_MASK_VALID, head + 1, rule_mask(tail_mask), 1'b0, 0, at_index(head + 1));
+    issue(TCAM_WRITE_DATA, head, half_word(WORD_HEAD, table_id, head_key), 1'b0, 0,
+          at_index(head));
+    issue(TCAM_WRITE_MASK_VALID, head, rule_mask(head_mask), 1'b0, 0, at_index(head));
+  endtask
+
+  task automatic load_key(int table_id, logic [KEY_WIDTH-1:0] key, bit bad_parity = 0,
+                          bit flagged = 0);
+    issue(TCAM_LOAD_KEY, 0, half_word(WORD_HEAD, table_id, key), 1'b0, bad_parity,
+          at_index(0, bad_parity || flagged));
+  endtask
+
+  task automatic search_wide(int table_id, logic [KEY_WIDTH-1:0] key, expect_t response,
+                             bit bad_parity = 0);
+    issue(TCAM_SEARCH_WIDE, 0, half_word(WORD_TAIL, table_id, key), 1'b0, bad_parity, response);
   endtask
 
   task automatic settle();
@@ -443,6 +475,187 @@ module tb_atc_tcam_model;
     settle();
   endtask
 
+  // LOAD_KEY and SEARCH_WIDE over aligned slot pairs
+  task automatic run_wide_scenarios();
+    logic [KEY_WIDTH-1:0] high;
+    logic [KEY_WIDTH-1:0] low;
+    logic [KEY_WIDTH-1:0] low_mask;
+    int fired_before;
+    expect_t response;
+
+    high = KEY_WIDTH'(140'h0F00_0000_2001_0DB8);
+    low = KEY_WIDTH'(140'h0000_1234_5678_9ABC);
+    low_mask = {{(KEY_WIDTH - 32) {1'b1}}, 32'h0000_0000};
+    clear_all();
+
+    // Lowest matching pair, both slots valid, each half under its own mask
+    $display("latency %0d: pair search order", latency);
+    load_key(4, high);
+    search_wide(4, low, plain());
+    write_pair(40, 4, high, low, '1, '1);
+    write_pair(20, 4, high, low & low_mask, '1, low_mask);
+    write_pair(30, 4, high, low, '1, '1);
+    write_pair(10, 5, high, low, '1, '1);
+    load_key(4, high);
+    search_wide(4, low, search_hit(20));
+    load_key(4, high);
+    search_wide(4, low ^ KEY_WIDTH'(16'hFFFF), search_hit(20));
+    load_key(5, high);
+    search_wide(5, low, search_hit(10));
+    load_key(4, high ^ KEY_WIDTH'(1));
+    search_wide(4, low, plain());
+    load_key(4, high);
+    search_wide(4, low ^ {1'b1, {(KEY_WIDTH - 1) {1'b0}}}, plain());
+
+    // A tail invalid or a head invalid takes the pair out
+    issue(TCAM_INVALIDATE, 21, '0, 1'b0, 0, at_index(21));
+    load_key(4, high);
+    search_wide(4, low, search_hit(30));
+    issue(TCAM_INVALIDATE, 30, '0, 1'b0, 0, at_index(30));
+    load_key(4, high);
+    search_wide(4, low, search_hit(40));
+
+    // A narrow SEARCH never matches a tail, a pair never takes a narrow tail
+    search(4, low, plain());
+    search(4, high, search_hit(20));
+    issue(TCAM_WRITE_DATA, 31, word(4, low), 1'b0, 0, at_index(31));
+    issue(TCAM_WRITE_MASK_VALID, 31, rule_mask('1), 1'b0, 0, at_index(31));
+    issue(TCAM_WRITE_MASK_VALID, 30, rule_mask('1), 1'b0, 0, at_index(30));
+    load_key(4, high);
+    search_wide(4, low, search_hit(40));
+    search(4, low, search_hit(31));
+
+    // An odd slot never heads a pair
+    write_rule(11, 4, high, '1);
+    issue(TCAM_WRITE_DATA, 12, half_word(WORD_TAIL, 4, low), 1'b0, 0, at_index(12));
+    issue(TCAM_WRITE_MASK_VALID, 12, rule_mask('1), 1'b0, 0, at_index(12));
+    load_key(4, high);
+    search_wide(4, low, search_hit(40));
+    settle();
+
+    // The register is consumed by every SEARCH_WIDE; other ops leave it alone
+    $display("latency %0d: wide-key register", latency);
+    search_wide(4, low, at_index(0, 1));
+    load_key(4, high);
+    search_wide(4, low, search_hit(40));
+    search_wide(4, low, at_index(0, 1));
+    load_key(4, high);
+    search(4, high, search_hit(11));
+    issue(TCAM_READ, 40, '0, WORD_SEL_DATA, 0, read_back(40, half_word(WORD_HEAD, 4, high), 1'b1));
+    issue(TCAM_WRITE_DATA, 50, word(6, low), 1'b0, 0, at_index(50));
+    issue(TCAM_INVALIDATE, 50, '0, 1'b0, 0, at_index(50));
+    search_wide(4, low, search_hit(40));
+    load_key(4, high ^ KEY_WIDTH'(1));
+    load_key(4, high);
+    search_wide(4, low, search_hit(40));
+
+    // Bad command parity: LOAD_KEY empties the register, SEARCH_WIDE consumes it
+    load_key(4, high);
+    load_key(4, high, 1);
+    search_wide(4, low, at_index(0, 1));
+    load_key(4, high);
+    search_wide(4, low, at_index(0, 1), 1);
+    search_wide(4, low, at_index(0, 1));
+    settle();
+
+    // Array parity error in either slot of the returned pair, not in a lower miss
+    $display("latency %0d: pair array parity", latency);
+    fault(KIND_FLIP, 41, FIELD_PARITY);
+    load_key(4, high);
+    search_wide(4, low, search_hit(40, 1));
+    fault(KIND_FLIP, 41, FIELD_PARITY);
+    fault(KIND_FLIP, 40, FIELD_PARITY);
+    load_key(4, high);
+    search_wide(4, low, search_hit(40, 1));
+    fault(KIND_FLIP, 40, FIELD_PARITY);
+    load_key(4, high);
+    search_wide(4, low, search_hit(40));
+    fault(KIND_FLIP, 30, FIELD_PARITY);
+    load_key(4, high);
+    search_wide(4, low, search_hit(40));
+    fault(KIND_FLIP, 30, FIELD_PARITY);
+    settle();
+
+    // Forced parity flags on both ops, performed or discarded
+    $display("latency %0d: faults on LOAD_KEY and SEARCH_WIDE", latency);
+    fired_before = fault_fired_count;
+    fault(KIND_FORCE_PARITY, 0, 0, 0, TCAM_LOAD_KEY, 0, 1);
+    load_key(4, high, 0, 1);
+    search_wide(4, low, search_hit(40));
+    fault(KIND_FORCE_PARITY, 0, 0, 0, TCAM_LOAD_KEY, 0, 0);
+    load_key(4, high, 0, 1);
+    search_wide(4, low, at_index(0, 1));
+    fault(KIND_FORCE_PARITY, 0, 0, 0, TCAM_SEARCH_WIDE, 0, 1);
+    load_key(4, high);
+    search_wide(4, low, search_hit(40, 1));
+    search_wide(4, low, at_index(0, 1));
+    fault(KIND_FORCE_PARITY, 0, 0, 0, TCAM_SEARCH_WIDE, 0, 0);
+    load_key(4, high);
+    search_wide(4, low, at_index(0, 1));
+    search_wide(4, low, at_index(0, 1));
+
+    // Dropped responses and corrupted tags of both ops
+    fault(KIND_DROP, 0, 0, 0, TCAM_LOAD_KEY, 0);
+    issue(TCAM_LOAD_KEY, 0, half_word(WORD_HEAD, 4, high), 1'b0, 0, plain(0));
+    search_wide(4, low, search_hit(40));
+    fault(KIND_DROP, 0, 0, 0, TCAM_SEARCH_WIDE, 0);
+    load_key(4, high);
+    search_wide(4, low, plain(0));
+    search_wide(4, low, at_index(0, 1));
+    fault(KIND_TAG, 0, 0, 0, TCAM_LOAD_KEY, 0, 1, 5'h03);
+    response = at_index(0);
+    response.tag = 5'h03;
+    issue(TCAM_LOAD_KEY, 0, half_word(WORD_HEAD, 4, high), 1'b0, 0, response);
+    fault(KIND_TAG, 0, 0, 0, TCAM_SEARCH_WIDE, 0, 1, 5'h14);
+    response = search_hit(40);
+    response.tag = 5'h14;
+    search_wide(4, low, response);
+    settle();
+    check(fault_fired_count == fired_before + 8, "wide op faults fired once each");
+    check(fault_pending == 0, "wide op faults all fired");
+
+    // A search fault never fires on the wide ops, nor theirs on a SEARCH
+    fault(KIND_FORCE_PARITY, 0, 0, 0, TCAM_SEARCH, 0, 1);
+    load_key(4, high);
+    search_wide(4, low, search_hit(40));
+    search(4, high, search_hit(11, 1));
+    fault(KIND_DROP, 0, 0, 0, TCAM_SEARCH_WIDE, 0);
+    search(4, high, search_hit(11));
+    issue(TCAM_LOAD_KEY, 0, half_word(WORD_HEAD, 4, high), 1'b0, 0, at_index(0));
+    search_wide(4, low, plain(0));
+    settle();
+
+    // Wide ops back to back with narrow searches between the halves
+    $display("latency %0d: wide ops back to back", latency);
+    fork
+      begin
+        for (int step = 0; step < 12; step++) begin
+          logic [2:0] op;
+          logic [WORD_W-1:0] data;
+          op = (step % 3 == 0) ? TCAM_LOAD_KEY : (step % 3 == 1) ? TCAM_SEARCH : TCAM_SEARCH_WIDE;
+          data = (op == TCAM_LOAD_KEY) ? half_word(WORD_HEAD, 4, high) :
+              (op == TCAM_SEARCH) ? word(4, high) : half_word(WORD_TAIL, 4, low);
+          cmd_valid <= 1'b1;
+          cmd_op <= op;
+          cmd_index <= '0;
+          cmd_tag <= tag_next;
+          cmd_data <= data;
+          cmd_word_sel <= 1'b0;
+          cmd_parity <= ^{op, SLOT_W'(0), data};
+          response = (op == TCAM_LOAD_KEY) ? at_index(0) : (op == TCAM_SEARCH) ? search_hit(11) :
+              search_hit(40);
+          response.due = cycle + 1 + 64'(latency);
+          response.tag = tag_next;
+          expected.push_back(response);
+          tag_next = tag_next + 1;
+          @(posedge clk);
+        end
+        cmd_valid <= 1'b0;
+      end
+    join
+    settle();
+  endtask
+
   logic [63:0] last_drop_cycle;
   function automatic logic [63:0] expected_cycle_of_last_drop();
     return last_drop_cycle;
@@ -469,10 +682,11 @@ module tb_atc_tcam_model;
     foreach (latencies[i]) begin
       latency = 4'(latencies[i]);
       run_scenarios();
+      run_wide_scenarios();
     end
     check(
         search_count > 0 && write_data_count > 0 && write_mask_valid_count > 0 &&
-              read_count > 0 && invalidate_count > 0,
+              read_count > 0 && invalidate_count > 0 && load_key_count > 0 && search_wide_count > 0,
         "op counts");
     if (errors != 0) $fatal(1, "%0d of %0d checks failed", errors, checks);
     $display("PASS: %0d checks", checks);
