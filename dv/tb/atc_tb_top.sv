@@ -5,7 +5,16 @@ module atc_tb;
   import atc_pkg::*;
 
   localparam int POOL_DEPTH = 16384;
-  localparam int POOL_W = WORD_W;
+  localparam int POOL_W = 160;
+  localparam int GAP_W = 8;
+
+  // Pool entry fields above {bad parity, table, key}
+  localparam int POOL_MORE = WORD_W;
+  localparam int POOL_FOLLOW = WORD_W + 1;
+  localparam int POOL_NEW_TAG = WORD_W + 2;
+  localparam int POOL_PAUSE = WORD_W + 3;
+  localparam int POOL_GAP = WORD_W + 4;
+  localparam int FOLLOW_REACH = 16;
   localparam int SLOT_W = $clog2(SLOT_COUNT);
   localparam int WINDOW = SLOT_PERIOD;
   localparam string POOL_FILE = "lookup_pool.hex";
@@ -47,6 +56,8 @@ module atc_tb;
   logic [          31:0] dev_write_mask_valid_count;
   logic [          31:0] dev_read_count;
   logic [          31:0] dev_invalidate_count;
+  logic [          31:0] dev_load_key_count;
+  logic [          31:0] dev_search_wide_count;
   logic [          31:0] dev_parity_discard_count;
   logic [          31:0] dev_fault_fired_count;
 
@@ -72,6 +83,8 @@ module atc_tb;
   logic [          31:0] pool_load_seq;
   logic [          31:0] pool_loaded_size;
   logic [          31:0] log_flush_seq;
+  logic [          31:0] drv_release_seq;
+  logic                  drv_paused;
 
   // Check counters
   logic [          31:0] stat_accepted;
@@ -130,6 +143,8 @@ module atc_tb;
       .write_mask_valid_count(dev_write_mask_valid_count),
       .read_count            (dev_read_count),
       .invalidate_count      (dev_invalidate_count),
+      .load_key_count        (dev_load_key_count),
+      .search_wide_count     (dev_search_wide_count),
       .parity_discard_count  (dev_parity_discard_count),
       .fault_fired_count     (dev_fault_fired_count)
   );
@@ -171,6 +186,7 @@ module atc_tb;
     drv_pool_size = '0;
     pool_load_seq = '0;
     log_flush_seq = '0;
+    drv_release_seq = '0;
   end
 
   // Wake-ups for waits in Python, which then sleep through the cycles between
@@ -196,7 +212,7 @@ module atc_tb;
   // Lookup driver
 
   logic [POOL_W-1:0] pool         [POOL_DEPTH];
-  logic [      31:0] expect_seq   [         $];
+  logic [ TAG_W-1:0] expect_tag   [         $];
   logic [      63:0] expect_cycle [         $];
   logic [      31:0] pool_seen;
   logic [      31:0] pool_cursor;
@@ -205,6 +221,12 @@ module atc_tb;
   logic [      31:0] random_state;
   logic              drv_enable_q;
   logic [      31:0] flush_seen;
+  logic [      31:0] release_seen;
+  logic              chain_next;
+  logic [ GAP_W-1:0] gap_left;
+  logic [ TAG_W-1:0] last_tag;
+  logic              held_valid;
+  logic [ TAG_W-1:0] held_tag;
   int                request_file;
   int                result_file;
 
@@ -220,6 +242,13 @@ module atc_tb;
     drv_enable_q = 1'b0;
     drv_issued = '0;
     flush_seen = '0;
+    release_seen = '0;
+    drv_paused = 1'b0;
+    chain_next = 1'b0;
+    gap_left = '0;
+    last_tag = '0;
+    held_valid = 1'b0;
+    held_tag = '0;
     lookup_valid = 1'b0;
     lookup_more = 1'b0;
     lookup_key = '0;
@@ -237,9 +266,26 @@ module atc_tb;
     return value;
   endfunction
 
+  // First entry of the group that holds a randomly drawn entry
+  function automatic logic [31:0] group_start(logic [31:0] index);
+    logic [31:0] start;
+    start = index;
+    for (int step = 0; step < FOLLOW_REACH; step++) begin
+      if (start == 0 || pool[start][POOL_FOLLOW] !== 1'b1) break;
+      start = start - 1;
+    end
+    return start;
+  endfunction
+
+  // Each pool entry is {gap, pause, new tag, follow, more, bad parity, table,
+  // key}. An entry with follow set goes right after the entry before it, also
+  // in random order, and keeps that entry's tag unless new tag is set. An
+  // entry waits `gap` cycles with valid low before it is presented, and one
+  // with pause set waits further until drv_release_seq changes.
   always @(posedge clk) begin
     logic accepted;
-    logic more;
+    logic offer;
+    logic [31:0] following;
     logic [POOL_W-1:0] entry;
 
     // Load a new pool
@@ -248,6 +294,7 @@ module atc_tb;
       $readmemh(POOL_FILE, pool, 0, int'(drv_pool_size) - 1);
       pool_loaded_size = drv_pool_size;
       pool_cursor = '0;
+      chain_next = 1'b0;
     end
 
     // Flush the logs for a read from Python
@@ -261,42 +308,95 @@ module atc_tb;
     if (drv_enable && !drv_enable_q) begin
       drv_issued   = '0;
       random_state = (drv_seed == 0) ? 32'h1 : drv_seed;
+      chain_next   = 1'b0;
+      gap_left     = '0;
+      drv_paused   = 1'b0;
+      release_seen = drv_release_seq;
     end
     drv_enable_q = drv_enable;
 
-    // Log the request taken in this cycle
+    // Log the beat taken in this cycle
     accepted = lookup_valid && lookup_ready === 1'b1;
     if (accepted) begin
-      $fdisplay(request_file, "Q %0d %0d %0d", seq_next, pool_index, cycle);
+      $fdisplay(request_file, "Q %0d %0d %0d %0d %0d", seq_next, pool_index, cycle, lookup_more,
+                lookup_tag);
       stat_accepted = stat_accepted + 1;
-      expect_seq.push_back(seq_next);
-      expect_cycle.push_back(cycle);
+      last_tag = lookup_tag;
+
+      // Expect one result per request at this beat's result cycle: a first
+      // beat is held, a first beat over a held one ends the held one, and a
+      // last beat ends what is held with itself or goes alone
+      if (lookup_more && !held_valid) begin
+        held_valid = 1'b1;
+        held_tag   = lookup_tag;
+      end else begin
+        expect_tag.push_back((lookup_more && held_valid) ? held_tag : lookup_tag);
+        expect_cycle.push_back(cycle);
+        held_valid = lookup_more;
+        held_tag   = lookup_tag;
+      end
       seq_next   = seq_next + 1;
       drv_issued = drv_issued + 1;
+
+      // Chain the next entry of a group
+      following = (pool_index + 1 >= pool_loaded_size) ? '0 : pool_index + 1;
+      chain_next = pool_index + 1 < pool_loaded_size && pool[following][POOL_FOLLOW] === 1'b1;
+      if (chain_next) begin
+        gap_left = pool[following][POOL_GAP+:GAP_W];
+        drv_paused = pool[following][POOL_PAUSE];
+        release_seen = drv_release_seq;
+      end
     end
 
-    // Present the next request, or hold the one not yet taken
-    more = drv_enable && pool_loaded_size != 0 && (drv_count == 0 || drv_issued < drv_count);
-    if (!more) begin
+    // Present the next beat, or hold the one not yet taken
+    offer = drv_enable && pool_loaded_size != 0 && (drv_count == 0 || drv_issued < drv_count);
+    if (!offer) begin
       lookup_valid <= 1'b0;
     end else if (accepted || !lookup_valid) begin
-      random_state = next_random(random_state);
-      if (drv_rate >= 9'd256 || {1'b0, random_state[7:0]} < drv_rate) begin
-        if (drv_random) begin
-          random_state = next_random(random_state);
-          pool_index   = random_state % pool_loaded_size;
-        end else begin
-          pool_index  = pool_cursor;
-          pool_cursor = (pool_cursor + 1 >= pool_loaded_size) ? '0 : pool_cursor + 1;
-        end
-        entry = pool[pool_index];
-        lookup_valid <= 1'b1;
-        lookup_key <= entry[KEY_WIDTH-1:0];
-        lookup_table <= entry[KEY_WIDTH+:TABLE_W];
-        lookup_parity <= ^{entry[KEY_WIDTH-1:0], entry[KEY_WIDTH+:TABLE_W]} ^ entry[POOL_W-1];
-        lookup_tag <= seq_next[TAG_W-1:0];
-      end else begin
+      if (drv_paused && drv_release_seq !== release_seen) drv_paused = 1'b0;
+      if (gap_left != 0) begin
+        gap_left = gap_left - 1;
         lookup_valid <= 1'b0;
+      end else if (drv_paused) begin
+        lookup_valid <= 1'b0;
+      end else begin
+        random_state = next_random(random_state);
+        if (chain_next || drv_rate >= 9'd256 || {1'b0, random_state[7:0]} < drv_rate) begin
+          if (chain_next) begin
+            pool_index  = (pool_index + 1 >= pool_loaded_size) ? '0 : pool_index + 1;
+            pool_cursor = (pool_index + 1 >= pool_loaded_size) ? '0 : pool_index + 1;
+          end else if (drv_random) begin
+            random_state = next_random(random_state);
+            pool_index   = group_start(random_state % pool_loaded_size);
+          end else begin
+            pool_index  = pool_cursor;
+            pool_cursor = (pool_cursor + 1 >= pool_loaded_size) ? '0 : pool_cursor + 1;
+          end
+          entry = pool[pool_index];
+
+          // A group's first entry may carry a gap or a pause of its own
+          if (!chain_next && (entry[POOL_GAP+:GAP_W] != 0 || entry[POOL_PAUSE])) begin
+            gap_left = entry[POOL_GAP+:GAP_W];
+            if (gap_left != 0) gap_left = gap_left - 1;
+            drv_paused = entry[POOL_PAUSE];
+            release_seen = drv_release_seq;
+            chain_next = 1'b1;
+            pool_index = (pool_index == 0) ? pool_loaded_size - 1 : pool_index - 1;
+            lookup_valid <= 1'b0;
+          end else begin
+            chain_next = 1'b0;
+            lookup_valid <= 1'b1;
+            lookup_more <= entry[POOL_MORE];
+            lookup_key <= entry[KEY_WIDTH-1:0];
+            lookup_table <= entry[KEY_WIDTH+:TABLE_W];
+            lookup_parity <= ^{entry[KEY_WIDTH-1:0], entry[KEY_WIDTH+:TABLE_W]} ^
+                entry[WORD_W-1];
+            lookup_tag <= (entry[POOL_FOLLOW] && !entry[POOL_NEW_TAG]) ? last_tag :
+                seq_next[TAG_W-1:0];
+          end
+        end else begin
+          lookup_valid <= 1'b0;
+        end
       end
     end
   end
@@ -325,7 +425,7 @@ module atc_tb;
   end
 
   always @(posedge clk) begin
-    logic [31:0] seq;
+    logic [TAG_W-1:0] tag;
     logic [63:0] issued;
     logic outputs_idle;
     logic valid_idle;
@@ -361,8 +461,9 @@ module atc_tb;
     if (rst_n !== 1'b1) begin
       // Forget everything in flight at reset
       if (rst_n_q) $fdisplay(request_file, "X %0d", cycle);
-      expect_seq.delete();
+      expect_tag.delete();
       expect_cycle.delete();
+      held_valid = 1'b0;
       eligible_history = '0;
       accept_history = '0;
       init_seen = 1'b0;
@@ -392,16 +493,16 @@ module atc_tb;
         if (result_valid !== 1'b1) begin
           stat_latency_errors = stat_latency_errors + 1;
           $error("cycle %0d: result_valid unknown", cycle);
-        end else if (expect_seq.size() == 0) begin
+        end else if (expect_tag.size() == 0) begin
           stat_latency_errors = stat_latency_errors + 1;
           $error("cycle %0d: result tag %0d with no request outstanding", cycle, result_tag);
         end else begin
-          seq = expect_seq.pop_front();
+          tag = expect_tag.pop_front();
           issued = expect_cycle.pop_front();
-          if (result_tag !== seq[TAG_W-1:0] || cycle - issued != 64'(expected_latency)) begin
+          if (result_tag !== tag || cycle - issued != 64'(expected_latency)) begin
             stat_latency_errors = stat_latency_errors + 1;
             $error("cycle %0d: result tag %0d latency %0d, expected tag %0d latency %0d", cycle,
-                   result_tag, cycle - issued, seq[TAG_W-1:0], expected_latency);
+                   result_tag, cycle - issued, tag, expected_latency);
           end
         end
       end

@@ -29,7 +29,7 @@ from .records import (
     RegionCsr,
     TcamEntry,
     TcamOp,
-    region_cfg_word,
+    region_cfg_value,
     region_csr,
 )
 
@@ -39,6 +39,7 @@ __all__ = [
     "CsrError",
     "LookupTraffic",
     "LookupBatch",
+    "LookupBeat",
     "LookupRequest",
     "LookupResult",
     "RamAccess",
@@ -75,7 +76,7 @@ _LOG_READERS = {}
 _CLOCK = {"task": None}
 
 # Request numbers of the testbench's control ports, kept for the whole run
-_SEQUENCES = {"fault": 0, "pool": 0, "flush": 0, "ram": 0}
+_SEQUENCES = {"fault": 0, "pool": 0, "flush": 0, "ram": 0, "release": 0}
 
 
 def _log_reader(name):
@@ -130,6 +131,8 @@ class DeviceStats:
     invalidate: int
     parity_discards: int
     faults_fired: int
+    load_key: int = 0
+    search_wide: int = 0
 
 
 @dataclass
@@ -321,6 +324,8 @@ class TcamDevice:
             invalidate=int(dut.dev_invalidate_count.value),
             parity_discards=int(dut.dev_parity_discard_count.value),
             faults_fired=int(dut.dev_fault_fired_count.value),
+            load_key=int(dut.dev_load_key_count.value),
+            search_wide=int(dut.dev_search_wide_count.value),
         )
 
 
@@ -416,17 +421,52 @@ class RamAccess:
 
 
 @dataclass
+class LookupBeat:
+    """One beat accepted by the block (valid & ready), as the model's pairing
+    takes it: more is lookup_more, key_half the 140 key bits sent, parity_ok
+    False for a beat sent with bad parity."""
+
+    cycle: int
+    more: bool
+    table: int
+    key_half: int
+    parity_ok: bool
+    tag: int
+    seq: int
+    pool_index: int
+
+    def as_tuple(self):
+        """(cycle, more, table, key_half, parity_ok, tag)."""
+        return (self.cycle, self.more, self.table, self.key_half, self.parity_ok, self.tag)
+
+
+@dataclass
 class LookupRequest:
-    """One request accepted by the block (valid & ready)."""
+    """One request: an accepted narrow beat, or the beats that make one result.
+
+    For a narrow beat seq, pool_index, cycle and entry are the beat's own. A
+    request of several beats (a pair, or a held first beat that a later first
+    beat ended) takes seq, pool_index, cycle and entry from the beat that
+    gives its result cycle, its issue beat; beats lists every beat it used in
+    order and tag is the tag its result carries.
+    """
 
     seq: int
     pool_index: int
     cycle: int
     entry: PoolEntry = None
+    more: bool = False
+    beat_tag: int = None
+    beats: list = None
 
     @property
     def tag(self):
-        return self.seq & 0xFFFF
+        return self.seq & 0xFFFF if self.beat_tag is None else self.beat_tag
+
+    @property
+    def wide(self):
+        """True for a request of more than one beat or with a first beat in it."""
+        return self.beats is not None and (len(self.beats) > 1 or self.beats[0].more)
 
 
 @dataclass
@@ -452,6 +492,8 @@ class LookupBatch:
 
     requests: list = field(default_factory=list)
     results: list = field(default_factory=list)
+    beats: list = field(default_factory=list)
+    events: list = field(default_factory=list)
     resets: list = field(default_factory=list)
     ready_cycles: list = field(default_factory=list)
     matched: list = field(default_factory=list)
@@ -461,6 +503,12 @@ class LookupBatch:
 
     def pairs(self):
         return self.matched
+
+    def beat_stream(self):
+        """Accepted beats and resets in cycle order, for the model's pairing:
+        a beat as its (cycle, more, table, key_half, parity_ok, tag) tuple, a
+        reset as ("reset", cycle)."""
+        return [("reset", item) if isinstance(item, int) else item.as_tuple() for item in self.events]
 
     def latencies(self):
         return sorted({res.cycle - req.cycle for req, res in self.matched})
@@ -476,6 +524,16 @@ class LookupTraffic:
     the request held valid after INIT_DONE accept exactly 15, and that every
     result comes LOOKUP_EXTRA + L cycles after its request; see
     ``AtcEnv.check_errors()``.
+
+    Wide requests are two pool entries (``records.wide_beats``). The entry
+    fields of ``PoolEntry`` give gaps between beats, a pause for a reset or
+    a register write between them (``wait_paused`` and ``release``), beats of
+    another table or tag, and lost beats (leave the entry out). The testbench
+    and ``read()`` pair the beats by lookup_more alone: a first beat is held,
+    a first beat over a held one ends the held one, and any other beat ends
+    what is held with itself or goes alone, each with one result at L + 4
+    after the beat that ends it. Which of these results are FRAMING is the
+    model's to say, from ``LookupBatch.beat_stream()``.
     """
 
     def __init__(self, env):
@@ -484,6 +542,7 @@ class LookupTraffic:
         self.pool = []
         self.pool_depth = POOL_DEPTH
         self._outstanding = []
+        self._held = None
 
     async def load_pool(self, entries):
         """Replace the key pool. Entries are PoolEntry (key, table, bad_parity)."""
@@ -492,7 +551,7 @@ class LookupTraffic:
             raise ValueError(f"pool of {len(entries)} entries (1..{self.pool_depth})")
         with open(os.path.join(os.getcwd(), POOL_FILE), "w") as handle:
             for entry in entries:
-                handle.write(f"{entry.image():036x}\n")
+                handle.write(f"{entry.image():040x}\n")
         self.pool = entries
         dut = self.dut
         dut.drv_pool_size.value = len(entries)
@@ -514,6 +573,24 @@ class LookupTraffic:
         dut.drv_enable.value = 1
         # Two edges, so that the driver has restarted its count before any read
         await ClockCycles(dut.clk, 2)
+
+    def paused(self):
+        """True while the driver holds a beat back at its pause."""
+        return bool(int(self.dut.drv_paused.value))
+
+    async def wait_paused(self, limit=100000):
+        """Wait until the driver stops at an entry with pause set."""
+        deadline = self.env.cycle + limit
+        while not self.paused():
+            if self.env.cycle >= deadline:
+                raise EnvTimeout(f"lookup driver not paused after {limit} cycles")
+            await clock_edges(self.dut.clk, 4)
+
+    async def release(self):
+        """Let the paused driver present its beat."""
+        self.env.sequence["release"] = self.env.sequence.get("release", 0) + 1
+        self.dut.drv_release_seq.value = self.env.sequence["release"]
+        await RisingEdge(self.dut.clk)
 
     async def stop(self):
         """Stop issuing (the request in progress is withdrawn)."""
@@ -556,6 +633,7 @@ class LookupTraffic:
         """Drop everything logged so far (the start of a new test)."""
         await self.read()
         self._outstanding.clear()
+        self._held = None
 
     async def _flush(self):
         dut = self.dut
@@ -573,10 +651,19 @@ class LookupTraffic:
             parts = line.split()
             if parts[0] == "Q":
                 seq, pool_index, cycle = int(parts[1]), int(parts[2]), int(parts[3])
+                more, tag = bool(int(parts[4])), int(parts[5])
                 entry = pool[pool_index] if pool_index < len(pool) else None
-                requests.append(LookupRequest(seq, pool_index, cycle, entry))
+                request = LookupRequest(seq, pool_index, cycle, entry, more, tag)
+                if entry is not None:
+                    beat = LookupBeat(cycle, more, entry.table, entry.key, not entry.bad_parity, tag, seq,
+                                      pool_index)
+                    request.beats = [beat]
+                    batch.beats.append(beat)
+                    batch.events.append(beat)
+                requests.append(request)
             elif parts[0] == "X":
                 batch.resets.append(int(parts[1]))
+                batch.events.append(int(parts[1]))
             elif parts[0] == "I":
                 batch.ready_cycles.append(int(parts[1]))
 
@@ -594,7 +681,8 @@ class LookupTraffic:
 
     def _match(self, batch):
         # Merge requests, results and resets in cycle order; results match the
-        # oldest outstanding request with their tag.
+        # oldest outstanding request with their tag. Beats are grouped into
+        # requests by lookup_more alone, as the testbench's latency check does.
         events = [(req.cycle, 1, req) for req in batch.requests]
         events += [(res.cycle, 2, res) for res in batch.results]
         events += [(cycle, 0, None) for cycle in batch.resets]
@@ -604,8 +692,11 @@ class LookupTraffic:
             if kind == 0:
                 batch.lost.extend(outstanding)
                 outstanding.clear()
+                if self._held is not None:
+                    batch.lost.append(self._held)
+                    self._held = None
             elif kind == 1:
-                outstanding.append(item)
+                outstanding.extend(self._group(item))
             else:
                 for position, req in enumerate(outstanding):
                     if req.tag == item.tag:
@@ -616,6 +707,25 @@ class LookupTraffic:
                 else:
                     batch.orphans.append(item)
         batch.pending = list(outstanding)
+
+    def _group(self, beat):
+        """Requests that end at this beat: none for a first beat with nothing
+        held, the held beat alone for a first beat over it (its result in this
+        beat's result cycle), the pair for a last beat over a held one, or the
+        beat itself."""
+        held = self._held
+        if beat.more:
+            self._held = beat
+            if held is None:
+                return []
+            ended = LookupRequest(held.seq, held.pool_index, beat.cycle, held.entry, True, held.tag,
+                                  list(held.beats or []))
+            return [ended]
+        self._held = None
+        if held is None:
+            return [beat]
+        return [LookupRequest(beat.seq, beat.pool_index, beat.cycle, beat.entry, False, beat.tag,
+                              list(held.beats or []) + list(beat.beats or []))]
 
     def stats(self):
         """Testbench lookup counters since time 0."""
@@ -866,17 +976,19 @@ class AtcEnv:
         return self.cycle
 
     async def configure_region(
-        self, region, base, size, key_width, acl=False, default_action=0, fail_action=0, enable=True, expect=RESP_OKAY
+        self, region, base, size, key_width, acl=False, default_action=0, fail_action=0, enable=True, expect=RESP_OKAY,
+        wide=False,
     ):
         """Program a region with the region disabled, then enable it. expect is
-        the response wanted for the enabling write."""
+        the response wanted for the enabling write. wide sets REGION_CFG.WIDE
+        (an ACL_WIDE region with acl)."""
         await self.csr_write(region_csr(region, RegionCsr.BASE), base)
         await self.csr_write(region_csr(region, RegionCsr.SIZE), size)
         await self.csr_write(region_csr(region, RegionCsr.DEFAULT_ACTION), default_action)
         await self.csr_write(region_csr(region, RegionCsr.FAIL_ACTION), fail_action)
-        await self.csr_write(region_csr(region, RegionCsr.CFG), region_cfg_word(False, acl, key_width))
+        await self.csr_write(region_csr(region, RegionCsr.CFG), region_cfg_value(False, acl, key_width, wide))
         if enable:
-            await self.csr_write(region_csr(region, RegionCsr.CFG), region_cfg_word(True, acl, key_width), expect)
+            await self.csr_write(region_csr(region, RegionCsr.CFG), region_cfg_value(True, acl, key_width, wide), expect)
 
     async def disable_region(self, region, expect=RESP_OKAY):
         cfg = await self.csr_read(region_csr(region, RegionCsr.CFG))

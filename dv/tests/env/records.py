@@ -43,7 +43,22 @@ from atc_defs import (  # noqa: F401
     region_csr,
 )
 
-COUNTER_COUNT = 22
+COUNTER_COUNT = 24
+
+# Wide rules and lookups: a 280-bit key in two 140-bit halves
+WIDE_KEY_WIDTH = 2 * KEY_WIDTH
+WIDE_KEY_MASK = (1 << WIDE_KEY_WIDTH) - 1
+WORD_HEAD = 0
+WORD_TAIL = 1
+STATUS_FRAMING = 6
+REGION_CFG_WIDE = 1 << 2
+
+
+def region_cfg_value(enable, acl, key_width, wide=False):
+    """REGION_CFG: [0] ENABLE, [1] ACL, [2] WIDE, [16:8] KEY_WIDTH."""
+    if not wide:
+        return region_cfg_word(enable, acl, key_width)
+    return int(bool(enable)) | (int(bool(acl)) << 1) | REGION_CFG_WIDE | ((key_width & 0x1FF) << 8)
 
 
 class Counter(IntEnum):
@@ -69,6 +84,8 @@ class Counter(IntEnum):
     FETCH_ERRORS = 19
     SCRUB_MISMATCHES = 20
     SCRUB_PASSES = 21
+    FRAMING = 22
+    WIDE_SEARCHES = 23
 
 
 class FaultCode(IntEnum):
@@ -92,6 +109,7 @@ class FaultCode(IntEnum):
     SCRUB_MISMATCH = 0x12
     INIT_SWEEP_ERROR = 0x13
     SCRUB_UNREADABLE = 0x14
+    FRAMING = 0x15
 
 
 class TcamOp(IntEnum):
@@ -100,6 +118,8 @@ class TcamOp(IntEnum):
     WRITE_MASK_VALID = 2
     READ = 3
     INVALIDATE = 4
+    LOAD_KEY = 5
+    SEARCH_WIDE = 6
 
 
 class ScrubCause(IntEnum):
@@ -159,22 +179,55 @@ class FaultRecord:
 
 @dataclass(frozen=True)
 class PoolEntry:
-    """One lookup request in the driver's key pool.
+    """One lookup beat in the driver's key pool.
 
-    bad_parity sends the request with its parity bit inverted.
+    bad_parity sends the beat with its parity bit inverted. more drives
+    lookup_more (the first beat of a wide request). follow sends the entry
+    right after the one before it in the pool, also in random order, and with
+    that beat's tag unless new_tag is set. gap holds valid low for that many
+    cycles before the beat is presented (0 to 255), and pause holds it further
+    until ``LookupTraffic.release()``. A narrow request is one entry with
+    every new field at its default.
     """
 
     key: int
     table: int
     bad_parity: bool = False
+    more: bool = False
+    follow: bool = False
+    new_tag: bool = False
+    pause: bool = False
+    gap: int = 0
 
     def image(self):
-        """144-bit pool word {bad, table, key} as the driver loads it."""
+        """160-bit pool word {gap, pause, new_tag, follow, more, bad, table, key}
+        as the driver loads it."""
+        if not 0 <= self.gap < 256:
+            raise ValueError(f"gap {self.gap} outside 0..255")
         return (
-            (int(self.bad_parity) << (KEY_WIDTH + 3))
+            (self.gap << (WORD_W + 4))
+            | (int(self.pause) << (WORD_W + 3))
+            | (int(self.new_tag) << (WORD_W + 2))
+            | (int(self.follow) << (WORD_W + 1))
+            | (int(self.more) << WORD_W)
+            | (int(self.bad_parity) << (KEY_WIDTH + 3))
             | ((self.table & 7) << KEY_WIDTH)
             | (self.key & KEY_MASK)
         )
+
+
+def wide_beats(key, table, bad_first=False, bad_second=False, gap=0, second_table=None,
+               new_tag=False, pause=False, follow=False):
+    """The two pool entries of one wide request for a 280-bit key: the first
+    beat (more high) with key[279:140], then key[139:0] sent right after it,
+    `gap` cycles later, on `second_table` when given, and with a tag of its
+    own when new_tag. pause holds the second beat until release(). follow
+    chains the first beat to the entry before it, with a tag of its own."""
+    first = PoolEntry(key >> KEY_WIDTH & KEY_MASK, table, bad_first, more=True, follow=follow,
+                      new_tag=follow)
+    second = PoolEntry(key & KEY_MASK, table if second_table is None else second_table, bad_second,
+                       follow=True, new_tag=new_tag, pause=pause, gap=gap)
+    return [first, second]
 
 
 @dataclass
@@ -209,3 +262,18 @@ def tcam_data_word(key, table):
 def tcam_mask_word(mask):
     """Mask word the block writes for a rule: reserved and table bits compared."""
     return (0xF << KEY_WIDTH) | (mask & KEY_MASK)
+
+
+def wide_head_word(key, table):
+    """Data word of a wide rule's head slot: {WORD_HEAD, table, key[279:140]}."""
+    return (WORD_HEAD << (KEY_WIDTH + 3)) | search_word(key >> KEY_WIDTH, table)
+
+
+def wide_tail_word(key, table):
+    """Data word of a wide rule's tail slot: {WORD_TAIL, table, key[139:0]}."""
+    return (WORD_TAIL << (KEY_WIDTH + 3)) | search_word(key, table)
+
+
+def wide_mask_words(mask):
+    """Mask words of a wide rule's head and tail slots."""
+    return tcam_mask_word(mask >> KEY_WIDTH), tcam_mask_word(mask)
