@@ -5,12 +5,14 @@ import random
 from dataclasses import dataclass
 from pathlib import Path
 
+import cocotb
 from cocotb.triggers import ClockCycles
 
 from atc_defs import (
     CTRL_START,
     DESC_BYTES,
     KEY_MASK,
+    KEY_WIDTH,
     Opcode,
     RESP_DECERR,
     RESP_OKAY,
@@ -19,13 +21,25 @@ from atc_defs import (
     Reason,
     RegionCsr,
     prefix_key_mask,
-    region_cfg_word,
     region_csr,
 )
 from atc_model import AtcModel
 from atc_ordering import OrderingChecker, SearchRecord
 from env import AtcEnv
-from env.records import PoolEntry, TcamOp, search_word, tcam_mask_word
+from env.records import (
+    PoolEntry,
+    TcamOp,
+    region_cfg_value,
+    search_word,
+    tcam_mask_word,
+    wide_beats,
+    wide_head_word,
+    wide_mask_words,
+    wide_tail_word,
+)
+
+# Opcode of the second ring entry of a wide INSERT or READ
+OPCODE_EXTENSION = 0x07
 
 CASES = Path(__file__).resolve().parent / "cases"
 
@@ -45,11 +59,31 @@ class RegionSpec:
     acl: bool = False
     default_action: int = 0
     fail_action: int = 0
+    wide: bool = False
+
+
+def extension(table, handle, key=0, mask=0, priority=0, action=0):
+    """EXTENSION ring entry: the low halves of a wide INSERT's key and mask,
+    or none for a wide READ. priority and action are reserved."""
+    return Descriptor.build(OPCODE_EXTENSION, table, handle, priority, action, key, mask)
+
+
+def wide_insert(table, handle, key, mask, action, priority=0):
+    """The two ring entries of a wide INSERT of a 280-bit key and mask."""
+    return [Descriptor.insert(table, handle, key >> KEY_WIDTH & KEY_MASK, mask >> KEY_WIDTH & KEY_MASK,
+                              action, priority),
+            extension(table, handle, key & KEY_MASK, mask & KEY_MASK)]
+
+
+def wide_read(table, handle):
+    """The two ring entries of a wide READ."""
+    return [Descriptor.read(table, handle), extension(table, handle)]
 
 
 @dataclass
 class RuleSpec:
-    """One rule of a rule set file, with a key that hits it."""
+    """One rule of a rule set file, with a key that hits it. A wide rule has a
+    280-bit key and mask and takes two ring entries for INSERT and READ."""
 
     table: int
     handle: int
@@ -59,6 +93,24 @@ class RuleSpec:
     priority: int = 0
     length: int = -1
     probe_key: int = 0
+    wide: bool = False
+
+    def insert_entries(self, handle=None, action=None):
+        """Ring entries of the rule's INSERT: one, or two for a wide rule."""
+        if self.wide:
+            return wide_insert(self.table, self.handle if handle is None else handle, self.key, self.mask,
+                               self.action if action is None else action, self.priority)
+        return [self.insert(handle, action)]
+
+    def read_entries(self):
+        return wide_read(self.table, self.handle) if self.wide else [self.read()]
+
+    def beats(self, gap=0, bad_first=False, bad_second=False):
+        """Pool entries that search the rule's probe key: one beat, or the two
+        beats of a wide request."""
+        if self.wide:
+            return wide_beats(self.probe_key, self.table, bad_first, bad_second, gap)
+        return [self.entry()]
 
     def insert(self, handle=None, action=None):
         return Descriptor.insert(
@@ -77,6 +129,8 @@ class RuleSpec:
         return Descriptor.read(self.table, self.handle)
 
     def entry(self, bad_parity=False):
+        if self.wide:
+            raise ValueError("a wide rule is searched with beats()")
         return PoolEntry(self.probe_key, self.table, bad_parity)
 
 
@@ -259,6 +313,7 @@ class CommandBench:
         # the files; read them once and forget their unmatched requests.
         await self.env.lookups.read()
         self.env.lookups._outstanding.clear()
+        self.env.lookups._held = None
 
     async def setup_rings(self, cmd_log2=6, cpl_log2=6):
         await self.env.setup_rings(cmd_log2=cmd_log2, cpl_log2=cpl_log2)
@@ -274,12 +329,13 @@ class CommandBench:
         await self.csr_write(region_csr(spec.region, RegionCsr.DEFAULT_ACTION), spec.default_action)
         await self.csr_write(region_csr(spec.region, RegionCsr.FAIL_ACTION), spec.fail_action)
         await self.csr_write(
-            region_csr(spec.region, RegionCsr.CFG), region_cfg_word(False, spec.acl, spec.key_width)
+            region_csr(spec.region, RegionCsr.CFG),
+            region_cfg_value(False, spec.acl, spec.key_width, spec.wide),
         )
         if enable:
             await self.csr_write(
                 region_csr(spec.region, RegionCsr.CFG),
-                region_cfg_word(True, spec.acl, spec.key_width),
+                region_cfg_value(True, spec.acl, spec.key_width, spec.wide),
             )
 
     async def csr_write(self, addr, value, exec_may_hold=False):
@@ -339,7 +395,8 @@ class CommandBench:
                 )
             )
             self.expected_ops += [(op, slot, self.commands_checked) for op, slot in
-                                  command_ops(desc, cpl, self.model.last_moves)]
+                                  command_ops(desc, cpl, self.model.last_moves,
+                                              self.region_is_wide(desc.table))]
             self.commands_checked += 1
             try:
                 name = Reason(cpl.reason).name
@@ -353,8 +410,14 @@ class CommandBench:
         return [(env.cmd_prod + i) % (2 * env.cmd_size) for i in range(count)]
 
     async def run(self, descriptors, pool=None, rate=1.0, random_order=True, fetch_errors=(),
-                  label=None):
-        """Submit commands with optional search traffic, collect and check all."""
+                  label=None, late=None, plant=(), decerr=()):
+        """Submit commands with optional search traffic, collect and check all.
+
+        late maps a position in descriptors to a number of cycles: the entries
+        from that position on are posted (CMD_PROD written) only that many
+        cycles after the entries before them. plant and decerr list positions
+        whose fetch answers SLVERR or DECERR on one beat; they are checked as
+        fetch errors with fetch_errors."""
         env = self.env
         descriptors = list(descriptors)
         if label:
@@ -362,8 +425,10 @@ class CommandBench:
         if pool is not None:
             await self.start_searches(pool, rate, random_order)
         indices = self.next_indices(len(descriptors))
+        self.plant_fetch_errors(indices, plant, decerr)
+        fetch_errors = set(fetch_errors) | set(plant) | set(decerr)
         submit_cycle = env.cycle
-        completions = await env.run_commands(descriptors)
+        completions = await self.post_and_collect(descriptors, late)
         collect_cycle = env.cycle
         if pool is not None:
             await self.stop_searches()
@@ -373,6 +438,37 @@ class CommandBench:
         if self.check_ops:
             self.check_device_ops(label or "batch")
         return completions
+
+    def plant_fetch_errors(self, indices, slverr=(), decerr=()):
+        """Make one beat of the fetch of each listed position answer SLVERR
+        (slverr) or DECERR (decerr); indices are the ring indices of the batch."""
+        env = self.env
+        for position in slverr:
+            env.inject_read_error(env.cmd_entry_address(indices[position]) + 8 * 3, 8)
+        for position in decerr:
+            self.inject_decerr(env.cmd_entry_address(indices[position]) + 8 * 5, 8)
+
+    async def post_and_collect(self, descriptors, late=None):
+        """Post descriptors, holding back the parts that late names, while the
+        completions are collected; returns the completions in order."""
+        env = self.env
+        descriptors = list(descriptors)
+        if not late:
+            return await env.run_commands(descriptors)
+        collector = cocotb.start_soon(env.collect(len(descriptors)))
+        cuts = sorted(position for position in late if 0 < position < len(descriptors))
+        first = 0
+        for cut in cuts + [len(descriptors)]:
+            if first:
+                self.log.info("posting entries %d.. of the batch %d cycles late", first, late[first])
+                await ClockCycles(self.dut.clk, late[first])
+            await env.submit(descriptors[first:cut])
+            first = cut
+        return await collector
+
+    def region_is_wide(self, region):
+        cfg = self.model.regions[region] if 0 <= region < len(self.model.regions) else None
+        return bool(getattr(cfg, "wide", False))
 
     def check_device_ops(self, label, faulted=False):
         """Compare the device's op log since the last batch with the writes the model
@@ -528,16 +624,30 @@ class CommandBench:
         handles = sorted(self.model.handle_region.items())
         if not handles:
             return
-        descriptors = [Descriptor.read(region, handle) for handle, region in handles]
+        descriptors = []
+        for handle, region in handles:
+            if self.region_is_wide(region):
+                descriptors += wide_read(region, handle)
+            else:
+                descriptors.append(Descriptor.read(region, handle))
         await self.run(descriptors, label=label)
 
     async def check_device(self):
         """Compare the device contents with the model's rules slot by slot."""
         entries = await self.env.device.dump()
         by_slot = {}
+        words = {}
         for region in range(len(self.model.rules)):
+            wide = self.region_is_wide(region)
             for rule in self.model.rules[region].values():
                 by_slot[rule.slot] = rule
+                if wide:
+                    head_mask, tail_mask = wide_mask_words(rule.mask)
+                    words[rule.slot] = (wide_head_word(rule.key, rule.table), head_mask)
+                    words[rule.slot + 1] = (wide_tail_word(rule.key, rule.table), tail_mask)
+                    by_slot[rule.slot + 1] = rule
+                else:
+                    words[rule.slot] = (search_word(rule.key, rule.table), tcam_mask_word(rule.mask))
         stranded = set().union(*self.model.stuck)
         mismatches = []
         for entry in entries:
@@ -547,8 +657,7 @@ class CommandBench:
                 if entry.valid and entry.slot not in stranded:
                     mismatches.append(f"device slot {entry.slot} valid with no rule in the model")
                 continue
-            data = search_word(rule.key, rule.table)
-            mask = tcam_mask_word(rule.mask)
+            data, mask = words[entry.slot]
             if not entry.valid or entry.data != data or entry.mask != mask:
                 mismatches.append(
                     f"device slot {entry.slot}: valid {int(entry.valid)} data 0x{entry.data:x} "
@@ -559,7 +668,8 @@ class CommandBench:
         self.fail(self.device_order_errors(entries))
         for region in range(len(self.model.rules)):
             self.fail(self.model.ordering_errors(region))
-        self.log.info("device contents checked, %d rules", len(by_slot))
+        self.log.info("device contents checked, %d rules",
+                      sum(len(rules) for rules in self.model.rules))
 
     async def wait_cycles(self, count):
         await ClockCycles(self.dut.clk, count)
@@ -583,32 +693,50 @@ def rule_pool(rules, key_width, rng, extra_tables=(7,)):
 # Device op checks
 
 
-def command_ops(desc, cpl, moves):
+def command_ops(desc, cpl, moves, wide=False):
     """Device writes the specification gives for one completed command, as (op, slot).
 
     A move from s to t is WRITE_DATA t, WRITE_MASK_VALID t, INVALIDATE s, and an
     INSERT then writes its own rule. Commands that fail or touch no device slot
-    give none (a failed command is checked by its own test).
+    give none (a failed command is checked by its own test). In a wide region
+    slots are head slots: a pair is written tail first and head last, and
+    invalidated head first; the EXTENSION entry has no ops of its own.
     """
     if cpl.reason != Reason.OK:
         return []
+    if wide:
+        def write(head):
+            return [(TcamOp.WRITE_DATA, head + 1), (TcamOp.WRITE_MASK_VALID, head + 1),
+                    (TcamOp.WRITE_DATA, head), (TcamOp.WRITE_MASK_VALID, head)]
+
+        def invalidate(head):
+            return [(TcamOp.INVALIDATE, head), (TcamOp.INVALIDATE, head + 1)]
+    else:
+        def write(slot):
+            return [(TcamOp.WRITE_DATA, slot), (TcamOp.WRITE_MASK_VALID, slot)]
+
+        def invalidate(slot):
+            return [(TcamOp.INVALIDATE, slot)]
     if desc.opcode == Opcode.INSERT:
         ops = []
         for source, target in moves:
-            ops += [(TcamOp.WRITE_DATA, target), (TcamOp.WRITE_MASK_VALID, target),
-                    (TcamOp.INVALIDATE, source)]
-        return ops + [(TcamOp.WRITE_DATA, cpl.slot), (TcamOp.WRITE_MASK_VALID, cpl.slot)]
+            ops += write(target) + invalidate(source)
+        return ops + write(cpl.slot)
     if desc.opcode == Opcode.DELETE:
-        return [(TcamOp.INVALIDATE, cpl.slot)]
+        return invalidate(cpl.slot)
     return []
 
 
-def moves_from_ops(ops):
+def moves_from_ops(ops, wide=False):
     """(source, target) moves seen in a device op log: an INVALIDATE of s after
-    a WRITE_MASK_VALID of another slot t that no INVALIDATE has answered yet."""
+    a WRITE_MASK_VALID of another slot t that no INVALIDATE has answered yet.
+    In a wide region both are head slots: the head's INVALIDATE after the
+    head's WRITE_MASK_VALID, with the tails' ops passed over."""
     moves = []
     pending = None
     for op in ops:
+        if wide and op.index % 2:
+            continue
         if op.op == TcamOp.WRITE_MASK_VALID:
             pending = op.index
         elif op.op == TcamOp.INVALIDATE:
