@@ -997,3 +997,59 @@ def test_config_at_windows():
         assert "changes type" in str(error)
     else:
         raise AssertionError("a cycle inside the enable window must be refused")
+
+
+def test_failed_wide_insert_keeps_finished_pair_moves():
+    model = make_wide_model(size=12)
+    for n, (priority, slot) in enumerate(((0, 128), (1, 130), (2, 132), (3, 136), (4, 138))):
+        assert run_wide(model, wide_rule(50 + n, n + 1, 0xFF, 0x50 + n, priority), slot=slot,
+                        index=2 * n) == []
+    late = wide_rule(60, 0, 0, 0x60, 0)
+    command, extension = late
+    assert model.expected_reasons(command, device_fault=True, extension=extension) == {
+        Reason.OK, Reason.DEVICE_ERROR}
+
+    # The first pair move (132 to 134) finished, the second failed
+    failed = completion(command, Reason.DEVICE_ERROR, 20, moves=1)
+    assert model.step(command, failed, 20, device_fault=True) == []
+    ext_failed = completion(extension, Reason.DEVICE_ERROR, 21, handle=60, moves=1)
+    assert model.step(extension, ext_failed, 21, device_fault=True) == []
+    assert {r.handle: r.slot for r in model.rules[WIDE].values()} == {
+        50: 128, 51: 130, 52: 134, 53: 136, 54: 138}
+    assert model.rule_by_handle(60) is None
+    assert model.failed_move == (130, 132)
+    # The rule of the failed move may be hit at its source or its target copy
+    assert {o.slot for o in model.answer(len(model.versions) - 2, WIDE, 2)} >= {130}
+
+    # A failed command's EXTENSION must repeat its moves
+    other = make_wide_model(size=12)
+    for n, (priority, slot) in enumerate(((0, 128), (1, 130), (2, 132), (3, 136), (4, 138))):
+        run_wide(other, wide_rule(50 + n, n + 1, 0xFF, 0x50 + n, priority), slot=slot, index=2 * n)
+    other.step(command, completion(command, Reason.DEVICE_ERROR, 20, moves=1), 20,
+               device_fault=True)
+    errors = other.step(extension, completion(extension, Reason.DEVICE_ERROR, 21, moves=0), 21,
+                        device_fault=True)
+    assert any("EXTENSION slot" in e for e in errors)
+
+
+def test_fetch_error_rules_across_entries():
+    model = make_wide_model()
+    insert, extension = wide_rule(20, 0x55, 0xFF, 0x20, 3)
+    fence = Descriptor.fence()
+
+    # A failed fetch, then an EXTENSION: FETCH_ERROR; a second EXTENSION after that is an orphan
+    assert model.step(fence, completion(fence, Reason.FETCH_ERROR, 0), 0, fetch_error=True) == []
+    assert model.step(extension, completion(extension, Reason.FETCH_ERROR, 1), 1) == []
+    assert model.step(extension, completion(extension, Reason.ORPHAN_EXTENSION, 2), 2) == []
+    errors = model.step(extension, completion(extension, Reason.FETCH_ERROR, 3), 3)
+    assert any("ORPHAN_EXTENSION" in e for e in errors)
+
+    # A failed fetch, then a narrow command: it runs on its own
+    narrow = Descriptor.insert(ACL, 21, 0x5, 0xF, 0x21, priority=1)
+    assert model.step(fence, completion(fence, Reason.FETCH_ERROR, 4), 4, fetch_error=True) == []
+    assert model.step(narrow, completion(narrow, index=5, slot=64), 5) == []
+
+    # The wide command's reason must repeat on its EXTENSION
+    model.step(insert, completion(insert, index=6, slot=WIDE_BASE), 6)
+    errors = model.step(extension, completion(extension, Reason.REGION_FULL, 7, slot=WIDE_BASE), 7)
+    assert any("EXTENSION reason" in e for e in errors)

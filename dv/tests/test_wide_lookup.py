@@ -32,7 +32,7 @@ from atc_model import AtcModel
 from atc_ordering import OrderingChecker
 from atc_pairing import FRAMING, NARROW, WIDE, Beat, BeatPairer
 from command_bench import RegionSpec
-from env.fault_bench import FaultBench
+from env.fault_bench import FaultBench, corruption_causes
 from env import LookupBeat
 from env.records import (
     Counter,
@@ -290,6 +290,11 @@ class WideBench(FaultBench):
                       self.results_checked, self.wide_checked, self.framing_checked)
 
 
+def expect_ok(bench, label, completions):
+    refused = [str(cpl) for cpl in completions if cpl.reason != Reason.OK]
+    bench.expect(not refused, f"{label}: completions {refused}")
+
+
 def describe(request):
     cycles = ", ".join(str(cycle) for cycle in request.beat_cycles)
     text = f"{request.kind} request table {request.table} tag {request.tag} (beats at {cycles})"
@@ -392,8 +397,9 @@ async def bring_up(bench, latency=None, wide_rules=(), route_rules=True):
     await bench.enable_interrupts()
     if wide_rules:
         completions = await bench.run(insert_descriptors(wide_rules), label="wide rules")
-        refused = [str(cpl) for cpl in completions if cpl.reason != Reason.OK]
-        bench.expect(not refused, f"wide inserts refused: {refused[:4]}")
+        expect_ok(bench, "wide rules", completions)
+        await bench.check_device()
+        await bench.check_usage([WIDE_SPEC.region])
     if route_rules:
         narrow = [Descriptor.insert(ROUTE.region, 1 + n, (0x0A + n) << 24, 0xFF000000, 0x1000 + n)
                   for n in range(8)]
@@ -626,9 +632,10 @@ async def test_reset_between_beats(dut):
     bench.model.set_key_pool([(WIDE_SPEC.region, key)])
 
     # Hold the second beat back, reset, then let it go during start-up
-    await bench.start_traffic(wide_entries(key, WIDE_SPEC.region) + entries[:1]
-                              + wide_entries(key, WIDE_SPEC.region, pause=True)[1:],
-                              count=4)
+    head, tail = split_wide(key)
+    held = [PoolEntry(head, WIDE_SPEC.region, more=True, gap=30),
+            PoolEntry(tail, WIDE_SPEC.region, follow=True, pause=True)]
+    await bench.start_traffic(entries + held, count=4)
     await env.lookups.wait_paused(limit=2000)
     await env.reset(cycles=4, keep_logs=True)
     ident = await env.csr_read(Csr.ID)
@@ -695,8 +702,8 @@ def deny_and_permit(rng):
     head_mask = ((1 << 64) - 1) << (HALF + 40)
     tail_mask = ((1 << 48) - 1) << 16
     key = rng.getrandbits(280) & (head_mask | tail_mask)
-    deny = WideRule(1, key, head_mask | tail_mask, DENY, 1)
-    permit = WideRule(2, key & head_mask, head_mask, PERMIT, 5)
+    deny = WideRule(501, key, head_mask | tail_mask, DENY, 1)
+    permit = WideRule(502, key & head_mask, head_mask, PERMIT, 5)
     deny.probe = key | 0x5
     permit.probe = deny.probe
     return deny, permit
@@ -721,7 +728,9 @@ def r14_units(deny, rng):
 async def r14_setup(bench):
     deny, permit = deny_and_permit(bench.rng)
     await bring_up(bench)
-    await bench.run(permit.insert() + deny.insert(), label="permit and deny rules")
+    completions = await bench.run(permit.insert() + deny.insert(), label="permit and deny rules")
+    expect_ok(bench, "permit and deny rules", completions)
+    await bench.check_device()
     units = r14_units(deny, bench.rng)
     bench.use_keys(units)
     return deny, permit, pool_of(units)
@@ -737,13 +746,16 @@ async def test_deny_above_permit_delete_reinsert(dut):
     deny, permit, pool = await r14_setup(bench)
     for round_index, rate in enumerate((1.0, 0.25, 0.05, 1.0)):
         label = f"round {round_index} rate {rate}"
-        _, log = await bench.run_commands([deny.delete()], traffic=pool, rate=rate,
-                                          label=f"{label}: delete the deny rule")
+        completions, log = await bench.run_commands([deny.delete()], traffic=pool, rate=rate,
+                                                    label=f"{label}: delete the deny rule")
+        expect_ok(bench, f"{label}: delete", completions)
         gaps = [b - a for item in log.of_kind(WIDE) for a, b in [item.request.beat_cycles]]
         bench.log.info("%s: gaps between the beats from %d to %d cycles", label, min(gaps), max(gaps))
         new_action = DENY ^ (round_index + 1) << 8
-        _, log = await bench.run_commands(deny.insert(action=new_action), traffic=pool, rate=rate,
-                                          label=f"{label}: insert the deny rule again")
+        completions, log = await bench.run_commands(deny.insert(action=new_action), traffic=pool,
+                                                    rate=rate,
+                                                    label=f"{label}: insert the deny rule again")
+        expect_ok(bench, f"{label}: re-insert", completions)
         actions = {item.result.action for item in log.of_kind(WIDE)
                    if item.result and item.request.key == deny.probe}
         bench.log.info("%s: actions seen for the deny key %s", label,
@@ -801,11 +813,31 @@ async def wide_repair(bench, deny, half, rate, pool, label):
               (TcamOp.WRITE_DATA.name, head), (TcamOp.WRITE_MASK_VALID.name, head)]
     bench.expect(invalidated == {head, head + 1} and order[2:] == writes,
                  f"{label}: repair ops {order}, expected INVALIDATE of both slots, then {writes}")
-    for record in repair["records"]:
+    # One mismatch and one rewrite of the corrupted slot, FRAMING records for
+    # the FRAMING results, and nothing else
+    await bench.pull_records()
+    records = repair["records"] + bench.take_records()
+    for record in records:
         bench.log.info("%s: %s", label, record)
-    repairs = [r for r in repair["records"] if r.code == FaultCode.SCRUB_REPAIR and r.slot == slot]
-    bench.expect(len(repairs) == 1 and repairs[0].detail == RepairOutcome.REWRITTEN,
-                 f"{label}: SCRUB_REPAIR records {[str(r) for r in repairs]}")
+    required, optional = corruption_causes(True, TcamField.MASK, True)
+    mismatches = [r for r in records if r.code == FaultCode.SCRUB_MISMATCH]
+    bench.expect(len(mismatches) == 1 and mismatches[0].slot == slot
+                 and mismatches[0].detail & required == required
+                 and mismatches[0].detail & ~(required | optional) == 0,
+                 f"{label}: SCRUB_MISMATCH records {[str(r) for r in mismatches]}, expected one "
+                 f"for slot {slot} with cause 0x{int(required):x}")
+    repairs = [r for r in records if r.code == FaultCode.SCRUB_REPAIR]
+    bench.expect(len(repairs) == 1 and repairs[0].slot == slot
+                 and repairs[0].detail == RepairOutcome.REWRITTEN,
+                 f"{label}: SCRUB_REPAIR records {[str(r) for r in repairs]}, expected one "
+                 f"REWRITTEN for slot {slot}")
+    framing = [r for r in records if r.code == FAULT_FRAMING]
+    framing_results = len([item for item in log.of_kind(FRAMING) if item.result])
+    bench.expect(len(framing) == framing_results,
+                 f"{label}: {len(framing)} FRAMING records for {framing_results} FRAMING results")
+    others = [str(r) for r in records
+              if r.code not in (FaultCode.SCRUB_MISMATCH, FaultCode.SCRUB_REPAIR, FAULT_FRAMING)]
+    bench.expect(not others, f"{label}: other fault records {others}")
     await check_pair_clean(bench, label, deny.handle)
     return log
 
