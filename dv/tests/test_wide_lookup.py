@@ -289,6 +289,26 @@ class WideBench(FaultBench):
         self.log.info("%d results checked against the model: %d wide, %d FRAMING",
                       self.results_checked, self.wide_checked, self.framing_checked)
 
+    def finish(self):
+        """Log every mismatch that is not a search result, and the search
+        mismatches grouped by what the model expected, before failing."""
+        self.fail(self.checker.check())
+        searches = [message for message in self.errors if message.startswith("search cycle")]
+        others = [message for message in self.errors if not message.startswith("search cycle")]
+        for message in others[:60]:
+            self.log.info("mismatch: %s", message)
+        groups = {}
+        for message in searches:
+            cycle = int(message.split()[2])
+            expected = message.split("expects", 1)[-1]
+            seen = message.split(": seen ", 1)[-1].split(";", 1)[0]
+            first, last, count = groups.get((seen, expected), (cycle, cycle, 0))
+            groups[(seen, expected)] = (min(first, cycle), max(last, cycle), count + 1)
+        for (seen, expected), (first, last, count) in sorted(groups.items(), key=lambda g: g[1]):
+            self.log.info("%d search mismatches issued in cycles %d to %d: seen %s, expected %s",
+                          count, first, last, seen, expected[:200])
+        super().finish()
+
 
 def expect_ok(bench, label, completions):
     refused = [str(cpl) for cpl in completions if cpl.reason != Reason.OK]
@@ -782,6 +802,8 @@ async def wide_repair(bench, deny, half, rate, pool, label):
 
     # A mask bit cleared widens the match, so searches are unchanged until the
     # repair; the parity bit flipped as well hides it from the array check
+    await bench.pull_records()
+    bench.take_records()
     await bench.set_scrub(True)
     await wait_scrub_near(bench, slot)
     await env.device.flip(slot, TcamField.MASK, bit)
@@ -816,7 +838,7 @@ async def wide_repair(bench, deny, half, rate, pool, label):
     # One mismatch and one rewrite of the corrupted slot, FRAMING records for
     # the FRAMING results, and nothing else
     await bench.pull_records()
-    records = repair["records"] + bench.take_records()
+    records = bench.take_records()
     for record in records:
         bench.log.info("%s: %s", label, record)
     required, optional = corruption_causes(True, TcamField.MASK, True)
@@ -868,10 +890,8 @@ async def follow_pair_repair(bench, head, slot, limit):
                         limit, what=f"the repair's INVALIDATE of pair {head}")
     await bench.wait_op(head_rewrite, limit, what=f"the repair's WRITE_MASK_VALID of slot {head}")
     record = None
-    records = []
     while record is None:
         for new in await bench.pull_records():
-            records.append(new)
             if new.code == FaultCode.SCRUB_REPAIR and new.slot == slot:
                 record = new
         if record is None and env.cycle - start > limit:
@@ -886,7 +906,7 @@ async def follow_pair_repair(bench, head, slot, limit):
     updates = [op for op in seen if op.op != TcamOp.READ and op.cycle >= invalidates[0].cycle]
     return dict(reread=rereads[-1].cycle if rereads else invalidates[0].cycle - 40,
                 invalidate=invalidates[0].cycle, rewrite=rewrites[-1].cycle, finished=finished,
-                ops=updates, records=records)
+                ops=updates)
 
 
 async def check_pair_clean(bench, label, handle):
@@ -988,7 +1008,12 @@ async def device_fault_case(bench, pool, op, kind, label):
         bus = [r for r in records if r.code == code]
         bench.expect(len(bus) == 1 and (bus[0].detail >> 16) & 7 == int(op),
                      f"{label}: {code.name} records {[str(r) for r in bus]}, expected one for op {int(op)}")
-    others = [str(r) for r in records if r.code not in (FaultCode.SEARCH_DEVICE_ERROR, code)]
+    framing = [r for r in records if r.code == FAULT_FRAMING]
+    framing_results = len([item for item in log.of_kind(FRAMING) if item.result])
+    bench.expect(len(framing) == framing_results,
+                 f"{label}: {len(framing)} FRAMING records for {framing_results} FRAMING results")
+    others = [str(r) for r in records
+              if r.code not in (FaultCode.SEARCH_DEVICE_ERROR, code, FAULT_FRAMING)]
     bench.expect(not others, f"{label}: other fault records {others}")
     if victim:
         bench.log.info("%s: %s got %s", label, describe(victim.request),
