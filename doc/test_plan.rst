@@ -1512,6 +1512,12 @@ source INVALIDATE head and then INVALIDATE tail, each op after the response
 of the one before, and no slot written sooner than L + 1 cycles after its
 INVALIDATE.
 
+The message model's other counterexample, a device that compares the head at
+LOAD_KEY rather than at SEARCH_WIDE, belongs to the TCAM device model's unit
+testbench, which must change or invalidate a head between a LOAD_KEY and its
+SEARCH_WIDE and see the SEARCH_WIDE answer from the head as it is then. At the
+top level, test_wide_search_moved_pair covers it.
+
 .. list-table::
    :header-rows: 1
 
@@ -1644,7 +1650,11 @@ INVALIDATE.
        outcome, the rollback of both target slots (in either order), the
        read-back of the head's mask after a failed head WRITE_MASK_VALID,
        the source pair left valid, counters and records. A parity error on
-       the head's and on the tail's WRITE_MASK_VALID of a duplicate pair.
+       the head's and on the tail's WRITE_MASK_VALID of a duplicate pair. The
+       message model's counterexample of a commit read back from the wrong
+       half is covered by the head WRITE_MASK_VALID of an insert discarded
+       with the flag: DEVICE_ERROR, and no search taken after the completion
+       answers the new rule.
      - 1, 3, 5
      -
    * - test_wide_invalidate_failures
@@ -1939,6 +1949,9 @@ These are not covered by a top-level test:
   command reads first.
 - A reset of the block alone after QUIESCE and IDLE, because the testbench
   resets host memory with the block.
+- Cover points for double-slot entries. None is defined yet, so the framing
+  cases, the EXTENSION reasons, pair moves and pair write faults are counted
+  only by the tests that aim at them.
 
 Known weakness
 --------------
