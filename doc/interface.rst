@@ -467,8 +467,8 @@ being held when the beat is taken.
 A pair is good when both beats carry the same table and the same tag, and the
 region of that table is enabled and ACL_WIDE when the second beat is taken. A
 pair that is not good gives one result only, so the first beat's tag gets no
-result of its own. A bus cycle in which the block issues no op is offered to updates and the scrub,
-as any cycle without a search is.
+result of its own. A bus cycle in which the block issues no op is offered to
+updates and the scrub, as any cycle without a search is.
 
 A reset drops a held beat without a result.
 
