@@ -1853,10 +1853,12 @@ counted, queues a fault and marks its region degraded, or every region when
 the word does not tell its region (a handle map word, for example).
 
 While a shadow entry stays uncorrectable, ``ECC_SHADOW`` is queued for it at
-its first uncorrectable read only. Later reads of it count ECC_UNCORRECTABLE
-without a record, as the repeated scrub mismatches of a degraded region do.
-Once the entry has been written again, by FLUSH_REGION for example, it is
-reported afresh.
+its first uncorrectable read only, and later reads of it count
+ECC_UNCORRECTABLE without a record. The block remembers up to eight such
+entries. An entry is reported afresh once it has been written or read clean,
+and every entry is reported afresh after any region leaves degraded, as the
+scrub reports a recovered region's slots afresh. While eight entries are
+remembered, any other unreadable entry is reported at each read.
 
 A shadow entry word tells its region by its slot, through the base and size
 of the enabled region that holds the slot. For a slot that no enabled region
