@@ -209,7 +209,7 @@ Review of double-slot entries
 
 The reviewer worked through ordinary operation, limits, errors and mode
 changes, and the budgets of the plan with its section on double-slot entries.
-The tests named below are those of the double-slot modules ``test_wide_lookup``
+The tests named below are in the double-slot modules ``test_wide_lookup``
 and ``test_wide_commands``.
 
 .. list-table::
@@ -232,11 +232,13 @@ and ``test_wide_commands``.
      - A wide search counts as taken at its second beat for the sampling of
        enable, type and override bits, the quarantine, the MODIFY_ACTION
        hold, FENCE and the ordering rules.
-     - ``test_wide_override_at_second_beat`` in ``test_wide_lookup``: wide
-       searches for a deny rule above a permit rule through a repair of each
-       half, with the reserved cycle and with gaps of several cycles between
-       the beats, checked per command. The message model (``make model``)
-       runs the split search against pair writes.
+     - ``test_deny_above_permit_scrub_repair`` in ``test_wide_lookup``:
+       wide searches for a deny rule above a permit rule through a repair of
+       each half, on every cycle with the reserved cycle between beats and
+       with gaps of several cycles, and
+       ``test_deny_above_permit_delete_reinsert`` in the same module through
+       a delete and re-insert, both checked per command. The message model
+       (``make model``) runs the split search against pair writes.
    * - R15
      - A wide search takes two beats of the 15-in-16 schedule. IPv6 traffic
        with one narrow and one wide search per packet needs three beats a
@@ -247,10 +249,10 @@ and ``test_wide_commands``.
        specification states at most 30 million wide searches per second and
        that line rate for that traffic needs a second device. Latency is
        counted from the second beat.
-     - ``test_wide_rate_mix`` in ``test_wide_lookup``: wide and narrow
-       requests mixed at full rate, 15 beats taken in every 16 cycles, every
-       result ``L + 4`` cycles after its second beat, and the wide search
-       rate reported.
+     - ``test_mixed_full_rate_l2``, ``_l7`` and ``_l12`` in
+       ``test_wide_lookup``: wide and narrow requests mixed at full rate, 15
+       beats taken in every 16 cycles, every result ``L + 4`` cycles after
+       its second beat, and the wide search rate logged.
    * - R16
      - A lost second beat paired two first halves. With A1, B1 and B2 sent
        and A2 lost, the block paired A1 with B1 and could hit a permit rule
@@ -258,10 +260,11 @@ and ``test_wide_commands``.
      - high
      - A first beat taken while another is held ends the held one with a
        FRAMING result and is held in its place.
-     - ``test_wide_framing_cases`` in ``test_wide_lookup``, each against the
+     - ``test_framing_cases`` in ``test_wide_lookup``, each against the
        model: lost first beat, lost second beat, two first beats in a row,
-       table or tag mismatch, a narrow table sent as a pair, and a reset
-       between the beats.
+       table or tag mismatch, narrow and disabled tables sent as a pair. A
+       reset between the beats is ``test_reset_between_beats`` in the same
+       module.
    * - R17
      - A fetch error on a wide INSERT hid what the entry was, so its clean
        EXTENSION could only be taken as an orphan, while the plan asked for
@@ -269,6 +272,6 @@ and ``test_wide_commands``.
      - low
      - An EXTENSION that follows an entry whose fetch failed completes
        FETCH_ERROR.
-     - ``test_extension_fetch_errors`` in ``test_wide_commands``: fetch
-       errors on the command and on the EXTENSION, with a ring wrap between
-       them.
+     - ``test_wide_extension_cases`` in ``test_wide_commands``: fetch
+       errors on the command, on the EXTENSION and on a narrow entry before
+       an EXTENSION, each with the ring wrap between the two entries.

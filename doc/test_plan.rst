@@ -1516,7 +1516,7 @@ The message model's other counterexample, a device that compares the head at
 LOAD_KEY rather than at SEARCH_WIDE, belongs to the TCAM device model's unit
 testbench, which must change or invalidate a head between a LOAD_KEY and its
 SEARCH_WIDE and see the SEARCH_WIDE answer from the head as it is then. At the
-top level, test_wide_search_moved_pair covers it.
+top level, test_wide_moves_every_band covers it.
 
 .. list-table::
    :header-rows: 1
@@ -1525,71 +1525,49 @@ top level, test_wide_search_moved_pair covers it.
      - What it checks
      - Invariants
      - Review cases
-   * - test_wide_hit_miss
-     - Wide rules of several priorities with overlapping masks, including
-       rules whose low or high half is all don't-care: hits with the head
-       slot and the rule's action, misses with the default action, and a
-       narrow search of the same keys in a narrow region that never hits a
-       tail. LOAD_KEY carries bit 143 low and SEARCH_WIDE high in the bus
-       log.
-     - 1
-     -
-   * - test_wide_framing_cases
-     - Each framing case against the model, with the result's tag, table,
-       action, status, cycle, the FRAMING and SEARCHES counters, the fault
-       record and the bus ops issued: a lone second beat to a wide table
-       (first beat lost), A1 B1 B2 (second beat lost, FRAMING for A after
-       B1), two first beats in a row, beats of one pair with different
-       tables and with different tags, a pair sent to a narrow ACL table, a
-       route table and a disabled table, a lone beat to a disabled wide
-       table (NO_TABLE, as a narrow request), and a reset between the beats
-       (no result). No SEARCH_WIDE is issued for any of them.
-     - 1, 6
-     - R16
-   * - test_wide_beat_spacing
-     - At L = 2, 7 and 12, beats back to back, split by the cycle with
-       lookup_ready low, and split by gaps of 1 to 40 cycles with update
-       commands running: every result ``L + 4`` cycles after its second
-       beat.
-     - 1, 6
-     -
-   * - test_wide_lookup_errors
-     - Bad parity on the first beat, the second and both (one KEY_PARITY
-       result and record each), the parity flag, a lost response and a wrong
-       tag on LOAD_KEY and on SEARCH_WIDE, LOAD_KEY with bad command parity
-       (empty register), array parity on the head and on the tail of the hit
-       pair, and the status order between them.
-     - 1, 6
-     -
-   * - test_wide_override_at_second_beat
-     - A wide deny rule above a wide permit rule, with each half corrupted in
-       turn so that a scrub repair rewrites the pair. Searches for the deny
-       key run through each repair with the first beat before the override
-       and the second after it, across the reserved cycle and with gaps of 2
-       to 40 cycles, and every result is checked against the repair's
-       fail-closed window counted from the second beat. None returns the
-       permit action.
-     - 1
-     - R14
-   * - test_wide_search_moved_pair
-     - A wide rule moved up and down by inserts of other priorities, searched
-       on every cycle of each move, with the beats back to back, across the
-       reserved cycle and with gaps, and with the first beat before and the
-       second after each op of the move.
-     - 1, 3, 4, 6
-     - R14
-   * - test_wide_rate_mix
-     - At L = 12, wide and narrow requests mixed at full rate for 100,000
-       cycles with updates running: 15 beats taken in every 16 cycles, every
-       result at ``L + 4`` after its last beat, SEARCHES, WIDE_SEARCHES and
-       FRAMING exact, and the wide search rate logged on a FIGURE line,
-       which must reach 30 million per second for an all-wide stream.
+   * - test_mixed_full_rate_l2, test_mixed_full_rate_l7,
+       test_mixed_full_rate_l12
+     - Wide and narrow requests offered on every cycle at L = 2, 7 and 12,
+       over 1,000 wide requests each with more than ten pairs split by the
+       reserved cycle: 15 beats taken in every 16 cycles, every result
+       ``L + 4`` cycles after its last beat, no FRAMING result, the lookup
+       counters against the requests, and the beat and wide search rates
+       logged.
      - 1, 6
      - R15
-   * - test_wide_and_narrow_regions_full_rate
-     - A wide region, a narrow ACL region and an IPv6 route region loaded
-       and changed together at full search rate, and every search checked.
-     - 1, 2, 3, 6
+   * - test_framing_cases
+     - Each framing case against the model: a lost first beat, a lost second
+       beat, two first beats in a row, table and tag mismatches, narrow and
+       disabled tables sent as pairs, and bad parity on either beat, each
+       counted and reported in the fault queue.
+     - 1, 6
+     - R16
+   * - test_reset_between_beats
+     - A reset while a first beat is held: it is dropped without a result,
+       the second beat, held valid over the reset, is taken in the first
+       ready cycle after start-up as a request of its own, and a CSR read in
+       the first cycle after the reset answers.
+     - 6
+     - R16
+   * - test_deny_above_permit_delete_reinsert
+     - Wide searches for a deny rule above a permit rule while the deny rule
+       is deleted and inserted again, on every cycle with pairs split by the
+       reserved cycle and with gaps of several cycles between the beats,
+       checked per command.
+     - 1
+     - R14
+   * - test_deny_above_permit_scrub_repair
+     - The deny rule's head and then its tail corrupted where no search
+       sees it and repaired by the scrub, with wide searches for its key on
+       every cycle and with gaps between the beats. Each search returns the
+       deny rule or the fail action, never the permit rule.
+     - 1
+     - R14
+   * - test_wide_device_faults
+     - The parity flag, a lost response and a wrong tag on LOAD_KEY and on
+       SEARCH_WIDE: the request fails closed with DEVICE_ERROR, counted and
+       reported, and the requests around it are unharmed.
+     - 1, 6
      -
 
 .. list-table::
@@ -1599,95 +1577,101 @@ top level, test_wide_search_moved_pair covers it.
      - What it checks
      - Invariants
      - Review cases
-   * - test_wide_insert_delete_read
-     - Wide INSERT, READ and DELETE with searches on every cycle: both
-       completions of each wide command (index, opcode, reason, handle, head
-       slot, moves, and the two key and mask halves of READ), the device
-       words of head and tail, USED counting two per rule, and the
-       COMMANDS_OK count of two per wide command.
+   * - test_wide_insert_read_modify_delete_flush
+     - Wide INSERT and READ as two ring entries, MODIFY_ACTION and DELETE as
+       one, and FLUSH_REGION of the wide region, with wide and narrow
+       searches on every cycle. Every completion, the device words of both
+       slots, USED and every search against the model.
      - 1, 2, 3, 5
      -
-   * - test_extension_cases
-     - MISSING_EXTENSION before a narrow INSERT, a FENCE and another wide
-       INSERT (each then executed on its own), ORPHAN_EXTENSION first in the
-       ring, after a narrow INSERT and after a DELETE, EXTENSION_MISMATCH by
-       table and by handle, reserved bits in either entry (priority or action
-       in an EXTENSION, key or mask in a READ's EXTENSION), PREFIX_TOO_LONG
-       in the head half, KEY_OUTSIDE_MASK in either half,
-       DUPLICATE_HANDLE, and REGION_FULL with free slots but no free pair.
-       Both entries carry the one reason where the specification says so,
-       and nothing changes.
-     - 1, 5
-     -
-   * - test_extension_waits
-     - A wide INSERT whose EXTENSION is posted 5,000 cycles later, and one
-       whose EXTENSION is the first entry after a ring wrap: the command
-       waits, then both complete OK.
-     - 1
-     -
-   * - test_extension_fetch_errors
-     - Fetch errors on the command, on the EXTENSION and on both, and on a
-       narrow entry followed by an EXTENSION, with a ring wrap between the
-       two entries: FETCH_ERROR on each entry as the specification gives,
-       the next entries unaffected.
-     - 1, 5
-     - R17
-   * - test_wide_region_type_change
-     - A region disabled and changed between wide and narrow ACL while a
-       wide INSERT and a narrow INSERT for it are queued: both TABLE_INVALID.
+   * - test_wide_region_full
+     - A wide region of eight pairs filled out of priority order to its last
+       free pair: USED counts two slots a rule, the next wide INSERT is
+       REGION_FULL on both entries and changes nothing, and a DELETE makes
+       room again.
      - 5
      -
-   * - test_wide_pair_moves
-     - Inserts that move pairs up and down, one pair per band, with the
-       cheaper direction taken, up to a move in every band of a 512-slot
-       region, checked against the model's plans and the op log.
+   * - test_wide_extension_cases
+     - Every EXTENSION case on a 16-entry ring, each with the command in the
+       last entry and the next entry, posted 300 cycles late, in the first:
+       pairs that complete, MISSING_EXTENSION with the next entry executed
+       alone, ORPHAN_EXTENSION, EXTENSION_MISMATCH of handle and of table,
+       fetch errors (SLVERR and DECERR) on the command, on the EXTENSION and
+       on a narrow entry before an EXTENSION, reserved fields of both kinds
+       of EXTENSION, PREFIX_TOO_LONG and KEY_OUTSIDE_MASK in either half,
+       and DUPLICATE_HANDLE and UNKNOWN_HANDLE on both entries.
+     - 1, 5
+     - R17
+   * - test_wide_moves_every_band
+     - A wide region of eight pairs, one rule in each of eight bands. With
+       the top pair free a priority 0 insert moves one pair of each band up,
+       and with the bottom pair free a lowest-priority insert moves one pair
+       of each band down. Wide searches for a rule being moved run on every
+       cycle, some with gaps between the beats, and every device op and
+       search is checked against the model.
      - 1, 2, 3, 4
-     -
-   * - test_wide_write_errors
-     - In an insert and in a move, each of the four target writes (tail
-       data, tail mask, head data, head mask) with the parity flag and the op
-       discarded, the flag and the op performed, and a lost response: the
-       outcome, the rollback of both target slots (in either order), the
-       read-back of the head's mask after a failed head WRITE_MASK_VALID,
-       the source pair left valid, counters and records. A parity error on
-       the head's and on the tail's WRITE_MASK_VALID of a duplicate pair. The
-       message model's counterexample of a commit read back from the wrong
-       half is covered by the head WRITE_MASK_VALID of an insert discarded
-       with the flag: DEVICE_ERROR, and no search taken after the completion
-       answers the new rule.
+     - R14
+   * - test_wide_device_errors
+     - In a move, the tail's and the head's WRITE_MASK_VALID of the
+       duplicate pair with the parity flag, taken or not: the move is rolled
+       back (both target slots invalidated, in either order) with the source
+       pair valid. A failed first INVALIDATE of the source's head or tail is
+       reissued. The insert's own head WRITE_MASK_VALID with the parity
+       flag completes OK when the read-back shows it took effect, and
+       DEVICE_ERROR with the pair invalidated when it did not, which is the
+       message model's first counterexample.
      - 1, 3, 5
      -
-   * - test_wide_invalidate_failures
-     - The source head INVALIDATE of a move failing four times, the source
-       tail INVALIDATE failing four times after a clean head, a target slot
-       not invalidated in four attempts, and a wide DELETE whose head or
-       tail INVALIDATE fails four times: region degraded and fail-closed,
-       USED as the specification gives, and FLUSH_REGION recovering.
+   * - test_wide_scrub_repairs
+     - Corruptions of the head and of the tail of live pairs and of free
+       pairs, made at once: each found and repaired within one scrub pass,
+       a live half by rewriting its pair, and the device clean afterwards.
      - 1, 3
      -
-   * - test_wide_region_registers
-     - REGION_CFG with WIDE and a 9-bit KEY_WIDTH: enable refused for WIDE
-       without ACL, an odd base, an odd size, key width 0 and 281, and for
-       narrow ACL 141 and route 129, accepted at 280 and at the edges.
-       Changes of ACL, WIDE or KEY_WIDTH refused while enabled, and disable
-       refused while USED is not 0.
-     -
-     -
-   * - test_wide_modify_and_flush
-     - MODIFY_ACTION of a wide rule with wide searches of it on every cycle,
-       old then either then new from the second beat on, and FLUSH_REGION of
-       a wide region under full search traffic, every slot invalidated.
+   * - test_wide_shadow_soft_errors
+     - Single-bit errors in a head and a tail shadow entry corrected and
+       counted, with READ returning both halves. A double-bit error in a
+       tail entry reported as ECC_SHADOW once while it stays unreadable,
+       the region degraded, and FLUSH_REGION recovering it.
      - 1
      -
-   * - test_wide_scrub_repairs
-     - A data, a mask and a valid corruption in the head and in the tail of
-       live wide rules and in free slots of a wide region: one mismatch and
-       one repair each, the whole pair rewritten in the write order with the
-       region fail-closed for the window, and the free slot invalidated.
-       Uncorrectable head and tail shadow entries, each reported once as
-       ECC_SHADOW over three scrub passes.
-     - 1, 3
-     - R14
+   * - test_wide_reset_in_move
+     - A reset on each op of a pair move, with wide searches on every
+       cycle: the CSRs answer in the first cycle after the reset while
+       lookup_ready is low, the held beat is taken in the first ready cycle,
+       and after a new start the same rules go in again and search right.
+     - 1, 6
+     -
+   * - test_wide_and_narrow_side_by_side
+     - A route region, a narrow ACL region and two wide regions searched in
+       random order on every cycle, pairs and narrow beats mixed, while
+       inserts, deletes and modifies run in all four. Every search,
+       completion and device word, and the lookup counters against the
+       requests.
+     - 1, 2, 3, 6
+     -
+   * - test_wide_insert_rate
+     - Wide inserts per second into a region 90% full of wide rules (922 of
+       1,024 pairs) at L = 12 with searches offered on every cycle, as a mix
+       of one insert and one delete, with the scrub off and then on. The
+       rate and the moves per insert are logged. The requirements set no
+       target for wide inserts.
+     -
+     -
+
+These cases of the specification are not yet aimed at by a double-slot test:
+
+- a fault on WRITE_DATA of either half, and on the tail's WRITE_MASK_VALID
+  of an insert,
+- an INVALIDATE that fails four times in a wide move, a wide DELETE or a
+  rollback,
+- the ACL_WIDE enable refusals (WIDE without ACL, an odd base or size, and
+  the key width limits) and the 9-bit KEY_WIDTH field,
+- a region changed between wide and narrow while commands for it wait,
+  which only the check unit testbench reaches,
+- a head changed or invalidated between a LOAD_KEY and its SEARCH_WIDE in
+  the TCAM device model's unit testbench,
+- the limit of eight remembered unreadable shadow entries.
 
 Design review cases
 -------------------
@@ -1751,14 +1735,16 @@ Design review cases
        test_flush_after_uncorrectable_action_word and
        test_flush_spares_other_region_nodes
    * - R14 wide search override sampled at the first beat
-     - test_wide_override_at_second_beat, test_wide_search_moved_pair and
-       test_wide_scrub_repairs, and the message model
+     - test_deny_above_permit_scrub_repair,
+       test_deny_above_permit_delete_reinsert and test_wide_moves_every_band,
+       and the message model
    * - R15 wide search rate
-     - test_wide_rate_mix
+     - test_mixed_full_rate_l2, test_mixed_full_rate_l7 and
+       test_mixed_full_rate_l12
    * - R16 lost second beat pairs two first halves
-     - test_wide_framing_cases
+     - test_framing_cases and test_reset_between_beats
    * - R17 EXTENSION after a failed fetch
-     - test_extension_fetch_errors
+     - test_wide_extension_cases
 
 Lookup-path tests
 -----------------
