@@ -22,7 +22,7 @@ const
   INVALIDATE_ATTEMPTS: 4;
   STEP_MAX: 23;
 
-  -- Narrow steps that end the command
+  -- Narrow steps
   NARROW_DONE: 8;
   NARROW_ROLLBACK: 9;
 
