@@ -545,7 +545,7 @@ compare. SEARCH returns the lowest matching slot.
    * - LOAD_KEY
      - 5
      - first half of a wide search word
-     - parity error
+     - parity error (hit 0)
    * - SEARCH_WIDE
      - 6
      - second half of a wide search word
