@@ -17,6 +17,7 @@ module atc_lkp_chk
     input logic                 lookup_more,
     input logic [KEY_WIDTH-1:0] lookup_key,
     input logic [  TABLE_W-1:0] lookup_table,
+    input logic                 lookup_parity,
     input logic [    TAG_W-1:0] lookup_tag,
 
     input logic                result_valid,
@@ -30,6 +31,8 @@ module atc_lkp_chk
     input logic [TCAM_OP_W-1:0] search_req_op,
     input logic [   WORD_W-1:0] search_req_word,
     input logic                 search_rsp_valid,
+    input logic                 search_rsp_missing,
+    input logic                 search_rsp_parity_error,
 
     input logic action_rd_valid,
     input logic init_done,
@@ -79,6 +82,9 @@ module atc_lkp_chk
       region_cfg[lookup_table].wide;
   assign same_request = held_q && (held_table_q == lookup_table) && (held_tag_q == lookup_tag);
 
+  logic held_parity_error_q;
+  logic pair_parity_error;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_q <= 1'b0;
@@ -86,10 +92,15 @@ module atc_lkp_chk
       held_q <= lookup_more;
     end
     if (accept && lookup_more) begin
-      held_table_q <= lookup_table;
-      held_tag_q   <= lookup_tag;
+      held_table_q        <= lookup_table;
+      held_tag_q          <= lookup_tag;
+      held_parity_error_q <= !atc_key_parity_ok(lookup_key, lookup_table, lookup_parity);
     end
   end
+
+  // A good pair whose first beat had bad parity
+  assign pair_parity_error = accept && !lookup_more && same_request && table_wide &&
+      held_parity_error_q;
 
   // A beat gives a result unless it is a first half with nothing held. FRAMING ends a held
   // half, a pair that is not one request on an enabled wide table, and a wide table's lone beat.
@@ -136,14 +147,18 @@ module atc_lkp_chk
   end
 
   // Track ops, results and their tags
-  logic             request_history_q  [HISTORY_DEPTH];
-  logic             result_history_q   [HISTORY_DEPTH];
-  logic             framing_history_q  [HISTORY_DEPTH];
-  logic [TAG_W-1:0] tag_history_q      [HISTORY_DEPTH];
-  logic             response_due;
-  logic             result_due;
-  logic             result_due_framing;
-  logic [TAG_W-1:0] result_due_tag;
+  logic                 request_history_q       [HISTORY_DEPTH];
+  logic [TCAM_OP_W-1:0] op_history_q            [HISTORY_DEPTH];
+  logic                 result_history_q        [HISTORY_DEPTH];
+  logic                 framing_history_q       [HISTORY_DEPTH];
+  logic                 parity_history_q        [HISTORY_DEPTH];
+  logic [    TAG_W-1:0] tag_history_q           [HISTORY_DEPTH];
+  logic                 response_due;
+  logic [TCAM_OP_W-1:0] response_op;
+  logic                 result_due;
+  logic                 result_due_framing;
+  logic                 result_due_first_parity;
+  logic [    TAG_W-1:0] result_due_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -162,10 +177,14 @@ module atc_lkp_chk
   end
 
   always_ff @(posedge clk) begin
+    op_history_q[0] <= search_req_op;
     framing_history_q[0] <= beat_framing;
+    parity_history_q[0] <= pair_parity_error;
     tag_history_q[0] <= beat_tag;
     for (int k = 1; k < HISTORY_DEPTH; k++) begin
+      op_history_q[k] <= op_history_q[k-1];
       framing_history_q[k] <= framing_history_q[k-1];
+      parity_history_q[k] <= parity_history_q[k-1];
       tag_history_q[k] <= tag_history_q[k-1];
     end
   end
@@ -173,18 +192,43 @@ module atc_lkp_chk
   // Entry k was recorded k+1 cycles ago
   always_comb begin
     response_due = 1'b0;
+    response_op = TCAM_SEARCH;
     result_due = 1'b0;
     result_due_framing = 1'b0;
+    result_due_first_parity = 1'b0;
     result_due_tag = '0;
     for (int k = 0; k < HISTORY_DEPTH; k++) begin
       if (LATENCY_W'(k) == latency + 1'b1) begin
         response_due = request_history_q[k];
+        response_op  = op_history_q[k];
       end
       if ((k >= 3) && (LATENCY_W'(k - 3) == latency)) begin
         result_due = result_history_q[k];
         result_due_framing = framing_history_q[k];
+        result_due_first_parity = parity_history_q[k];
         result_due_tag = tag_history_q[k];
       end
+    end
+  end
+
+  // Keep the outcome of the last LOAD_KEY, and mark a SEARCH_WIDE response whose pair had a
+  // device error on either op; its result leaves two cycles later
+  logic       load_error_q;
+  logic [1:0] pair_device_error_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_error_q        <= 1'b0;
+      pair_device_error_q <= '0;
+    end else begin
+      if (search_rsp_valid && (response_op == TCAM_LOAD_KEY)) begin
+        load_error_q <= search_rsp_missing || search_rsp_parity_error;
+      end
+      pair_device_error_q <= {
+        pair_device_error_q[0],
+        search_rsp_valid && (response_op == TCAM_SEARCH_WIDE) &&
+            (load_error_q || search_rsp_missing || search_rsp_parity_error)
+      };
     end
   end
 
@@ -254,6 +298,15 @@ module atc_lkp_chk
 
   a_error_no_hit :
   assert property (result_valid && (result_status != ST_OK) |-> !result_hit && (result_slot == '0));
+
+  // The first beat's errors reach the pair's result: its key parity, then a LOAD_KEY error
+  a_first_beat_parity :
+  assert property (result_valid && result_due_first_parity |-> result_status == ST_KEY_PARITY);
+
+  a_pair_device_error :
+  assert property (result_valid && pair_device_error_q[1] |-> !result_hit &&
+                   ((result_status == ST_KEY_PARITY) || (result_status == ST_FAIL_CLOSED) ||
+                    (result_status == ST_DEVICE_ERROR)));
 
   a_miss_slot_zero :
   assert property (result_valid && !result_hit |-> result_slot == '0);
