@@ -171,7 +171,6 @@ module tb_atc_lkp;
   logic    [REGION_COUNT-1:0] force_flush;
   int                         force_load;
   int                         force_wide;
-  bit                         force_hit;
 
   // Stimulus and reference model
   beat_t                      beats                 [           $];
@@ -768,7 +767,7 @@ module tb_atc_lkp;
         op.rsp_missing = (forced == FORCE_MISSING);
         op.rsp_parity_error = (forced == FORCE_PARITY);
       end
-      op.rsp_hit   = !op.rsp_missing && (force_hit || chance(hit_percent));
+      op.rsp_hit   = !op.rsp_missing && chance(hit_percent);
       op.rsp_index = SLOT_W'($urandom());
       if (op.op == TCAM_SEARCH_WIDE) begin
         op.rsp_index[0] = 1'b0;
@@ -1080,7 +1079,6 @@ module tb_atc_lkp;
     force_flush = '0;
     force_load = FORCE_NONE;
     force_wide = FORCE_NONE;
-    force_hit = 1'b0;
     region.started = 1'b0;
     region.device_latency = LATENCY_W'(DEVICE_LATENCY_MAX);
     region.scrub_enable = 1'b0;
