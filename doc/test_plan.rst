@@ -74,6 +74,14 @@ While a rule is being moved both copies are valid, so the table before the
 insert answers a moved rule from either slot, and results are compared by hit
 and action.
 
+For an ACL_WIDE region the model answers a good pair with the matching rule
+of best priority on the whole 280-bit key (ties accepted as above) and the
+head slot, and it pairs the beats of the lookup stream by the specification's
+pairing table, so it knows which beats give FRAMING results, with which tag
+and in which cycle. A wide search is placed in issue order at its second
+beat. For a wide INSERT or READ the model checks both completions, the
+command's and the EXTENSION's, and counts two slots in USED.
+
 After each step the tests also dump the device and compare every slot with
 the model: a rule's slot holds exactly its data and mask words and is valid,
 and every other slot is invalid, except a copy left behind by a failed move,
@@ -1488,6 +1496,183 @@ checker like the command-path tests.
      - 1
      -
 
+Double-slot tests
+-----------------
+
+The modules ``dv/tests/test_wide_lookup.py`` and
+``dv/tests/test_wide_commands.py`` (``make top-<module>``) cover double-slot
+entries. They run against the model and the ordering checker like the
+command-path tests, with ACL_WIDE regions next to narrow route and ACL
+regions. Their lookup streams are built from beats, so that a test can drop,
+repeat or split beats, and every framing case is checked by the model's
+pairing. The move and write tests read the device's op log and check the
+pair write order: for a target, the action and then WRITE_DATA tail,
+WRITE_MASK_VALID tail, WRITE_DATA head and WRITE_MASK_VALID head, and for a
+source INVALIDATE head and then INVALIDATE tail, each op after the response
+of the one before, and no slot written sooner than L + 1 cycles after its
+INVALIDATE.
+
+The message model's other counterexample, a device that compares the head at
+LOAD_KEY rather than at SEARCH_WIDE, belongs to the TCAM device model's unit
+testbench, which must change or invalidate a head between a LOAD_KEY and its
+SEARCH_WIDE and see the SEARCH_WIDE answer from the head as it is then. At the
+top level, test_wide_moves_every_band covers it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``test_wide_lookup``)
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_mixed_full_rate_l2, test_mixed_full_rate_l7,
+       test_mixed_full_rate_l12
+     - Wide and narrow requests offered on every cycle at L = 2, 7 and 12,
+       over 1,000 wide requests each with more than ten pairs split by the
+       reserved cycle: 15 beats taken in every 16 cycles, every result
+       ``L + 4`` cycles after its last beat, no FRAMING result, the lookup
+       counters against the requests, and the beat and wide search rates
+       logged.
+     - 1, 6
+     - R15
+   * - test_framing_cases
+     - Each framing case against the model: a lost first beat, a lost second
+       beat, two first beats in a row, table and tag mismatches, narrow and
+       disabled tables sent as pairs, and bad parity on either beat, each
+       counted and reported in the fault queue.
+     - 1, 6
+     - R16
+   * - test_reset_between_beats
+     - A reset while a first beat is held: it is dropped without a result,
+       the second beat, held valid over the reset, is taken in the first
+       ready cycle after start-up as a request of its own, and a CSR read in
+       the first cycle after the reset answers.
+     - 6
+     - R16
+   * - test_deny_above_permit_delete_reinsert
+     - Wide searches for a deny rule above a permit rule while the deny rule
+       is deleted and inserted again, on every cycle with pairs split by the
+       reserved cycle and with gaps of several cycles between the beats,
+       checked per command.
+     - 1
+     - R14
+   * - test_deny_above_permit_scrub_repair
+     - The deny rule's head and then its tail corrupted where no search
+       sees it and repaired by the scrub, with wide searches for its key on
+       every cycle and with gaps between the beats. Each search returns the
+       deny rule or the fail action, never the permit rule.
+     - 1
+     - R14
+   * - test_wide_device_faults
+     - The parity flag, a lost response and a wrong tag on LOAD_KEY and on
+       SEARCH_WIDE: the request fails closed with DEVICE_ERROR, counted and
+       reported, and the requests around it are unharmed.
+     - 1, 6
+     -
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``test_wide_commands``)
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_wide_insert_read_modify_delete_flush
+     - Wide INSERT and READ as two ring entries, MODIFY_ACTION and DELETE as
+       one, and FLUSH_REGION of the wide region, with wide and narrow
+       searches on every cycle. Every completion, the device words of both
+       slots, USED and every search against the model.
+     - 1, 2, 3, 5
+     -
+   * - test_wide_region_full
+     - A wide region of eight pairs filled out of priority order to its last
+       free pair: USED counts two slots a rule, the next wide INSERT is
+       REGION_FULL on both entries and changes nothing, and a DELETE makes
+       room again.
+     - 5
+     -
+   * - test_wide_extension_cases
+     - Every EXTENSION case on a 16-entry ring, each with the command in the
+       last entry and the next entry, posted 300 cycles late, in the first:
+       pairs that complete, MISSING_EXTENSION with the next entry executed
+       alone, ORPHAN_EXTENSION, EXTENSION_MISMATCH of handle and of table,
+       fetch errors (SLVERR and DECERR) on the command, on the EXTENSION and
+       on a narrow entry before an EXTENSION, reserved fields of both kinds
+       of EXTENSION, PREFIX_TOO_LONG and KEY_OUTSIDE_MASK in either half,
+       and DUPLICATE_HANDLE and UNKNOWN_HANDLE on both entries.
+     - 1, 5
+     - R17
+   * - test_wide_moves_every_band
+     - A wide region of eight pairs, one rule in each of eight bands. With
+       the top pair free a priority 0 insert moves one pair of each band up,
+       and with the bottom pair free a lowest-priority insert moves one pair
+       of each band down. Wide searches for a rule being moved run on every
+       cycle, some with gaps between the beats, and every device op and
+       search is checked against the model.
+     - 1, 2, 3, 4
+     - R14
+   * - test_wide_device_errors
+     - In a move, the tail's and the head's WRITE_MASK_VALID of the
+       duplicate pair with the parity flag, taken or not: the move is rolled
+       back (both target slots invalidated, in either order) with the source
+       pair valid. A failed first INVALIDATE of the source's head or tail is
+       reissued. The insert's own head WRITE_MASK_VALID with the parity
+       flag completes OK when the read-back shows it took effect, and
+       DEVICE_ERROR with the pair invalidated when it did not, which is the
+       message model's first counterexample.
+     - 1, 3, 5
+     -
+   * - test_wide_scrub_repairs
+     - Corruptions of the head and of the tail of live pairs and of free
+       pairs, made at once: each found and repaired within one scrub pass,
+       a live half by rewriting its pair, and the device clean afterwards.
+     - 1, 3
+     -
+   * - test_wide_shadow_soft_errors
+     - Single-bit errors in a head and a tail shadow entry corrected and
+       counted, with READ returning both halves. A double-bit error in a
+       tail entry reported as ECC_SHADOW once while it stays unreadable,
+       the region degraded, and FLUSH_REGION recovering it.
+     - 1
+     -
+   * - test_wide_reset_in_move
+     - A reset on each op of a pair move, with wide searches on every
+       cycle: the CSRs answer in the first cycle after the reset while
+       lookup_ready is low, the held beat is taken in the first ready cycle,
+       and after a new start the same rules go in again and search right.
+     - 1, 6
+     -
+   * - test_wide_and_narrow_side_by_side
+     - A route region, a narrow ACL region and two wide regions searched in
+       random order on every cycle, pairs and narrow beats mixed, while
+       inserts, deletes and modifies run in all four. Every search,
+       completion and device word, and the lookup counters against the
+       requests.
+     - 1, 2, 3, 6
+     -
+   * - test_wide_insert_rate
+     - Wide inserts per second into a region 90% full of wide rules (922 of
+       1,024 pairs) at L = 12 with searches offered on every cycle, as a mix
+       of one insert and one delete, with the scrub off and then on. The
+       rate and the moves per insert are logged. The requirements set no
+       target for wide inserts.
+     -
+     -
+
+These cases of the specification are not yet aimed at by a double-slot test:
+
+- a fault on WRITE_DATA of either half, and on the tail's WRITE_MASK_VALID
+  of an insert,
+- an INVALIDATE that fails four times in a wide move, a wide DELETE or a
+  rollback,
+- the ACL_WIDE enable refusals (WIDE without ACL, an odd base or size, and
+  the key width limits) and the 9-bit KEY_WIDTH field,
+- a region changed between wide and narrow while commands for it wait,
+  which only the check unit testbench reaches,
+- a head changed or invalidated between a LOAD_KEY and its SEARCH_WIDE in
+  the TCAM device model's unit testbench,
+- the limit of eight remembered unreadable shadow entries.
+
 Design review cases
 -------------------
 
@@ -1549,6 +1734,17 @@ Design review cases
      - test_flush_after_uncorrectable_words,
        test_flush_after_uncorrectable_action_word and
        test_flush_spares_other_region_nodes
+   * - R14 wide search override sampled at the first beat
+     - test_deny_above_permit_scrub_repair,
+       test_deny_above_permit_delete_reinsert and test_wide_moves_every_band,
+       and the message model
+   * - R15 wide search rate
+     - test_mixed_full_rate_l2, test_mixed_full_rate_l7 and
+       test_mixed_full_rate_l12
+   * - R16 lost second beat pairs two first halves
+     - test_framing_cases and test_reset_between_beats
+   * - R17 EXTENSION after a failed fetch
+     - test_wide_extension_cases
 
 Lookup-path tests
 -----------------
@@ -1739,6 +1935,9 @@ These are not covered by a top-level test:
   command reads first.
 - A reset of the block alone after QUIESCE and IDLE, because the testbench
   resets host memory with the block.
+- Cover points for double-slot entries. None is defined yet, so the framing
+  cases, the EXTENSION reasons, pair moves and pair write faults are counted
+  only by the tests that aim at them.
 
 Known weakness
 --------------
