@@ -206,11 +206,11 @@ module tb_atc_arb
   logic         [WORD_W-1:0] search_word;
   atc_tcam_op_e              search_op;
   bit                        search_pairs;
+  bit                        shuf_hold;
+  bit                        scrub_hold;
 
   // Response kinds seen on each lookup op: SEARCH, LOAD_KEY, SEARCH_WIDE
   int                        search_op_kinds        [           3]               [4];
-  bit                        shuf_hold;
-  bit                        scrub_hold;
 
   function automatic logic [WORD_W-1:0] random_word();
     logic [159:0] bits;
