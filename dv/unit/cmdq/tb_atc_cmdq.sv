@@ -132,6 +132,11 @@ module tb_atc_cmdq;
   int error_pct;
   bit next_b_error;
 
+  // Stand-in for the check stage's pairs: a command's completion waits for the next entry
+  bit pair_mode;
+  bit pair_held;
+  atc_cpl_t pair_first;
+
   // Register file stand-in
   logic cmd_enable;
   logic [3:0] cmd_log2;
@@ -428,7 +433,24 @@ module tb_atc_cmdq;
         rec.action = serial * 32'h0101_0101;
         rec.key = {4'h0, 128'(serial) << 64, 8'(serial)};
         rec.mask = ~rec.key;
-        pending_cpl.push_back(rec);
+        if (pair_mode && !pair_held && serial % 2 == 0) begin
+          pair_first = rec;
+          pair_held  = 1'b1;
+        end else if (pair_mode && pair_held) begin
+          if (pair_first.reason != RSN_OK || rec.reason != RSN_OK) begin
+            pair_first.reason = RSN_FETCH_ERROR;
+          end
+          rec.opcode = OPC_EXTENSION;
+          rec.reason = pair_first.reason;
+          rec.handle = pair_first.handle;
+          rec.slot = pair_first.slot;
+          rec.moves = pair_first.moves;
+          pending_cpl.push_back(pair_first);
+          pending_cpl.push_back(rec);
+          pair_held = 1'b0;
+        end else begin
+          pending_cpl.push_back(rec);
+        end
         expect_serial++;
         expect_desc_index = (expect_desc_index + 1) % ring_span(cmd_log2);
       end
@@ -543,6 +565,7 @@ module tb_atc_cmdq;
     protocol_fault.delete();
     protocol_beat.delete();
     next_b_error = 0;
+    pair_held = 1'b0;
   endtask
 
   initial begin
@@ -561,6 +584,8 @@ module tb_atc_cmdq;
     protocol_pct = 0;
     stray_request = 0;
     stray_records = 0;
+    pair_mode = 1'b0;
+    pair_held = 1'b0;
     cmd_enable = 1'b0;
     cpl_enable = 1'b0;
     cmd_log2 = 4'd4;
@@ -669,6 +694,25 @@ module tb_atc_cmdq;
     fetch_error_pulses = fetch_errors_expected;
     run_commands(40, "after the stray beat");
     check(fetch_error_events == fetch_errors_expected, "no descriptor charged for the stray beat");
+
+    // Pairs of entries, each pair's completions written together once its second entry is
+    // fetched, with the second entry posted long after the first and across ring wraps
+    reset_scoreboard();
+    enable_rings(4, 4);
+    pair_mode = 1'b1;
+    set_speed(80, 80);
+    run_commands(120, "entry pairs");
+    set_speed(80, 80);
+    produce_pct = 2;
+    run_commands(60, "entry pairs posted one at a time, 16-entry ring");
+    set_speed(60, 10);
+    error_pct = 15;
+    run_commands(100, "entry pairs with fetch errors and a full completion ring");
+    error_pct = 0;
+    pair_mode = 1'b0;
+    check(!pair_held, "no pair left half done");
+    reset_scoreboard();
+    enable_rings(4, 4);
 
     // Quiesce in mid-traffic
     $display("[%0d] quiesce", cycle);
