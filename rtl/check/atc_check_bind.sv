@@ -1,6 +1,8 @@
 // Check unit checker binding
 
-bind atc_check atc_check_chk u_check_chk (
+bind atc_check atc_check_chk #(
+    .CMD_KEY_W(KEY_WIDTH)
+) u_check_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .desc     (desc),

@@ -2,7 +2,9 @@
 
 module atc_check_chk
   import atc_pkg::*;
-(
+#(
+    parameter int CMD_KEY_W = atc_pkg::KEY_WIDTH
+) (
     input logic                clk,
     input logic                rst_n,
           atc_desc_if.sink     desc,
@@ -21,7 +23,6 @@ module atc_check_chk
   localparam int ENTRY_COUNT_W = ENTRY_PTR_W + 1;
   // Raw stage, a held pair and a pair in execute
   localparam int ENTRIES_IN_FLIGHT = 5;
-  localparam int CMD_KEY_W = $bits(cmd.tail_key);
 
   // Ring entries taken and not yet handed on as a command or its EXTENSION
   typedef struct packed {
