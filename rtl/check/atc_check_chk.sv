@@ -228,9 +228,10 @@ module atc_check_chk
       cmd.valid && cmd.extended && !second.fetch_error &&
       (second.table_id != first.table_id || second.handle != first.handle) |->
       cmd.reason == RSN_EXTENSION_MISMATCH);
-  a_single_no_tail :
+  a_no_tail :
   assert property (@(posedge clk) disable iff (checks_off)
-      cmd.valid && !cmd.extended |-> cmd.tail_key == '0 && cmd.tail_mask == '0);
+      cmd.valid && (!cmd.extended || second.fetch_error) |-> cmd.tail_key == '0 &&
+      cmd.tail_mask == '0);
 
   // An EXTENSION left alone is an orphan, or a fetch error after a failed fetch
   a_extension_alone :

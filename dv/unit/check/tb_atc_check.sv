@@ -633,6 +633,9 @@ module tb_atc_check;
           if (!next.fetch_error) begin
             check_true(cmd.tail_key == next.desc.key && cmd.tail_mask == next.desc.mask,
                        $sformatf("%s: tail key or mask", item.name));
+          end else begin
+            check_true(cmd.tail_key == '0 && cmd.tail_mask == '0, $sformatf(
+                       "%s: tail key or mask of a failed fetch", item.name));
           end
         end else begin
           check_true(cmd.tail_key == '0 && cmd.tail_mask == '0, $sformatf(
@@ -1004,6 +1007,28 @@ module tb_atc_check;
     reset_unit(1);
     add("EXTENSION after a failed fetch and a reset", extension(5, 92), RSN_ORPHAN_EXTENSION);
     drain();
+  endtask
+
+  // A wide INSERT needs a free pair: USED + 2 at most the region size
+  task automatic wide_room();
+    used_count[7] = 7;
+    add_wide_insert("wide INSERT with one slot free of eight", 7, 96, '0, '0, RSN_REGION_FULL);
+    drain();
+    used_count[7] = 8;
+    add_wide_insert("wide INSERT into a full wide region", 7, 96, '0, '0, RSN_REGION_FULL);
+    add_wide_read("wide READ in a full wide region", 7, 17, RSN_HANDLE_REGION);
+    drain();
+    used_count[7] = 0;
+    add_wide_insert("wide INSERT into an empty wide region", 7, 96, '0, '0, RSN_OK);
+    drain();
+    used_count[5] = 98;
+    add_wide_insert("wide INSERT into the last pair", 5, 97, '0, '0, RSN_OK);
+    drain();
+    used_count[5] = 99;
+    add_wide_insert("wide INSERT with one slot of 100 left", 5, 97, '0, '0, RSN_REGION_FULL);
+    drain();
+    used_count[5] = 10;
+    used_count[7] = 6;
   endtask
 
   // The execute stage refuses a command whose region changed type since the syntax check
@@ -1459,6 +1484,9 @@ module tb_atc_check;
     $display("check: wide commands waiting for their EXTENSION");
     wide_waits();
     set_up_wide();
+
+    $display("check: room for a pair");
+    wide_room();
 
     $display("check: region type changed between the syntax check and entry");
     wide_reread();
