@@ -216,7 +216,7 @@ module atc_check_syntax
       held_reason <= pair_take ? pair_reason : raw_reason;
       held_wide <= raw_wide_q;
       held_extended <= pair_take;
-      held_ext_index <= desc.index;
+      held_ext_index <= pair_take ? desc.index : '0;
       held_ext_key <= pair_take && !desc.fetch_error ? desc.desc.key : '0;
       held_ext_mask <= pair_take && !desc.fetch_error ? desc.desc.mask : '0;
     end

@@ -228,6 +228,9 @@ module atc_check_chk
       cmd.valid && cmd.extended && !second.fetch_error &&
       (second.table_id != first.table_id || second.handle != first.handle) |->
       cmd.reason == RSN_EXTENSION_MISMATCH);
+  a_single_no_extension_index :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && !cmd.extended |-> cmd.ext_index == '0);
   a_no_tail :
   assert property (@(posedge clk) disable iff (checks_off)
       cmd.valid && (!cmd.extended || second.fetch_error) |-> cmd.tail_key == '0 &&

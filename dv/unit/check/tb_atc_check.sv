@@ -543,6 +543,9 @@ module tb_atc_check;
           desc.desc = item.desc;
         end else begin
           desc.valid = 1'b0;
+          desc.index = 'x;
+          desc.fetch_error = 1'bx;
+          desc.desc = 'x;
         end
       end
     end
