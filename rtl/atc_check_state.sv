@@ -108,7 +108,7 @@ module atc_check_state
   logic        [     KEY_WIDTH-1:0] below_width;
   logic        [     KEY_WIDTH-1:0] below_high;
 
-  // Halves of the key under decode: a pair's tail is the low half, its command the high one
+  // Halves of the key under decode, the low one from a pair's EXTENSION
   logic        [     KEY_WIDTH-1:0] low_key;
   logic        [     KEY_WIDTH-1:0] low_mask;
   logic        [     KEY_WIDTH-1:0] high_key;
@@ -180,8 +180,8 @@ module atc_check_state
   assign high_key = held_extended ? held_desc.key[KEY_WIDTH-1:0] : '0;
   assign high_mask = held_extended ? held_desc.mask[KEY_WIDTH-1:0] : '0;
 
-  // A region whose wide bit no longer matches the command refuses it like a disabled one,
-  // since a pair cannot go into a narrow region nor a single entry into a wide one
+  // Refuse a command whose region changed its wide bit since the syntax check, as a disabled
+  // region does, since a pair cannot go into a narrow region nor a single entry into a wide one
   assign entry_wide_changed = ((held_desc.opcode == OPC_INSERT) || (held_desc.opcode == OPC_READ)) &&
       (held_wide != (region.cfg[held_region].acl && region.cfg[held_region].wide));
 
@@ -430,7 +430,7 @@ module atc_check_state
   // Compare the slot and the occupancy
   assign slot_in_region = (SIZE_W'(handle_slot) >= SIZE_W'(base_q)) &&
       (SIZE_W'(handle_slot) < region_end_q);
-  // A wide rule takes two slots
+  // Count two slots for a wide rule
   assign used_after = (SIZE_W + 1)'(usage.used_count[cur_region_q]) + (cur_wide_q ? 2 : 1);
   assign region_full = used_after > {1'b0, size_q};
   assign trie_full = usage.free_nodes < FREE_NODES_W'(INSERT_NODES);

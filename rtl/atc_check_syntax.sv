@@ -164,7 +164,7 @@ module atc_check_syntax
     end
   end
 
-  // An entry that leaves alone: a wide one here found no EXTENSION behind it
+  // Judge an entry that leaves alone, where a wide one found no EXTENSION behind it
   always_comb begin
     if (raw_fetch_error_q) begin
       raw_reason = RSN_FETCH_ERROR;

@@ -132,7 +132,7 @@ module atc_csr_region
     end
   end
 
-  // A wide region is ACL and holds whole aligned pairs
+  // Allow a wide region only as ACL on whole aligned pairs
   assign wide_legal = !new_wide || (new_acl && !target_base[0] && !target_size[0]);
 
   // Judge a configuration write

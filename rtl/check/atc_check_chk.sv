@@ -113,7 +113,7 @@ module atc_check_chk
     end
   end
 
-  // The pair behind an OK wide command: an EXTENSION of the same rule with its reserved
+  // Match the second entry of an OK pair, an EXTENSION of the same rule with its reserved
   // fields clear, whose halves are the tail
   assign pair_clean = !first.fetch_error && !second.fetch_error &&
       (second.opcode == OPC_EXTENSION) && (second.table_id == first.table_id) &&
