@@ -16,14 +16,14 @@ module atc_check
           atc_exec_if.check    exec
 );
 
-  logic                          held_valid;
-  logic                          held_ready;
-  logic        [CMD_INDEX_W-1:0] held_index;
-  atc_desc_t                     held_desc;
-  atc_reason_e                   held_reason;
-  logic                          held_wide;
-  logic                          held_extended;
-  logic        [CMD_INDEX_W-1:0] held_ext_index;
+  logic                                 held_valid;
+  logic                                 held_ready;
+  logic        [       CMD_INDEX_W-1:0] held_index;
+  atc_desc_t                            held_desc;
+  atc_reason_e                          held_reason;
+  logic                                 held_wide;
+  logic                                 held_extended;
+  logic        [       CMD_INDEX_W-1:0] held_ext_index;
   logic        [atc_pkg::KEY_WIDTH-1:0] held_ext_key;
   logic        [atc_pkg::KEY_WIDTH-1:0] held_ext_mask;
 

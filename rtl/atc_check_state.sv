@@ -8,23 +8,23 @@ module atc_check_state
     localparam int SLOT_W     = $clog2(SLOT_COUNT),
     localparam int PREFIX_W   = (KEY_WIDTH < ROUTE_KEY_MAX) ? KEY_WIDTH : ROUTE_KEY_MAX
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  held_valid,
-    output logic                                  held_ready,
-    input  logic                [CMD_INDEX_W-1:0] held_index,
-    input  atc_desc_t                             held_desc,
-    input  atc_reason_e                           held_reason,
-    input  logic                                  held_wide,
-    input  logic                                  held_extended,
-    input  logic                [CMD_INDEX_W-1:0] held_ext_index,
-    input  logic          [atc_pkg::KEY_WIDTH-1:0] held_ext_key,
-    input  logic          [atc_pkg::KEY_WIDTH-1:0] held_ext_mask,
-           atc_cmd_if.source                      cmd,
-           atc_region_if.unit                     region,
-           atc_shadow_if.client                   shadow,
-           atc_usage_if.sink                      usage,
-           atc_exec_if.check                      exec
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         held_valid,
+    output logic                                         held_ready,
+    input  logic                [       CMD_INDEX_W-1:0] held_index,
+    input  atc_desc_t                                    held_desc,
+    input  atc_reason_e                                  held_reason,
+    input  logic                                         held_wide,
+    input  logic                                         held_extended,
+    input  logic                [       CMD_INDEX_W-1:0] held_ext_index,
+    input  logic                [atc_pkg::KEY_WIDTH-1:0] held_ext_key,
+    input  logic                [atc_pkg::KEY_WIDTH-1:0] held_ext_mask,
+           atc_cmd_if.source                             cmd,
+           atc_region_if.unit                            region,
+           atc_shadow_if.client                          shadow,
+           atc_usage_if.sink                             usage,
+           atc_exec_if.check                             exec
 );
 
   localparam int DESC_KEY_W = atc_pkg::KEY_WIDTH;
@@ -142,7 +142,7 @@ module atc_check_state
   logic                             names_rule;
   logic                             slot_in_region;
   logic                             region_full;
-  logic        [        SIZE_W:0] used_after;
+  logic        [          SIZE_W:0] used_after;
   logic                             trie_full;
   logic                             decide;
   atc_reason_e                      decision;
@@ -245,7 +245,7 @@ module atc_check_state
   always_comb begin
     for (int position = 0; position < KEY_WIDTH; position++) begin
       below_width[position] = KEY_WIDTH_W'(position) < decode_key_width_q;
-      below_high[position] = KEY_WIDTH_W'(position + DESC_KEY_W) < decode_key_width_q;
+      below_high[position]  = KEY_WIDTH_W'(position + DESC_KEY_W) < decode_key_width_q;
     end
   end
 

@@ -3,20 +3,20 @@
 module atc_check_syntax
   import atc_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-           atc_desc_if.sink                   desc,
-           atc_region_if.unit                 region,
-    output logic                              held_valid,
-    input  logic                              held_ready,
-    output logic            [CMD_INDEX_W-1:0] held_index,
-    output atc_desc_t                         held_desc,
-    output atc_reason_e                       held_reason,
-    output logic                              held_wide,
-    output logic                              held_extended,
-    output logic            [CMD_INDEX_W-1:0] held_ext_index,
-    output logic            [  KEY_WIDTH-1:0] held_ext_key,
-    output logic            [  KEY_WIDTH-1:0] held_ext_mask
+    input  logic                                clk,
+    input  logic                                rst_n,
+           atc_desc_if.sink                     desc,
+           atc_region_if.unit                   region,
+    output logic                                held_valid,
+    input  logic                                held_ready,
+    output logic              [CMD_INDEX_W-1:0] held_index,
+    output atc_desc_t                           held_desc,
+    output atc_reason_e                         held_reason,
+    output logic                                held_wide,
+    output logic                                held_extended,
+    output logic              [CMD_INDEX_W-1:0] held_ext_index,
+    output logic              [  KEY_WIDTH-1:0] held_ext_key,
+    output logic              [  KEY_WIDTH-1:0] held_ext_mask
 );
 
   localparam int TABLE_FIELD_W = 8;
@@ -211,8 +211,8 @@ module atc_check_syntax
 
   always_ff @(posedge clk) begin
     if (raw_move) begin
-      held_index  <= raw_index_q;
-      held_desc   <= raw_desc_q;
+      held_index <= raw_index_q;
+      held_desc <= raw_desc_q;
       held_reason <= pair_take ? pair_reason : raw_reason;
       held_wide <= raw_wide_q;
       held_extended <= pair_take;

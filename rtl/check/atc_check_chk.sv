@@ -5,16 +5,16 @@ module atc_check_chk
 #(
     parameter int CMD_KEY_W = atc_pkg::KEY_WIDTH
 ) (
-    input logic                clk,
-    input logic                rst_n,
-          atc_desc_if.sink     desc,
-          atc_cmd_if.source    cmd,
-          atc_shadow_if.client shadow,
-          atc_exec_if.check    exec,
-    input logic                held_take,
-    input logic                raw_waiting,
-    input logic                raw_move,
-    input logic [CMD_INDEX_W-1:0] raw_index
+    input logic                                  clk,
+    input logic                                  rst_n,
+          atc_desc_if.sink                       desc,
+          atc_cmd_if.source                      cmd,
+          atc_shadow_if.client                   shadow,
+          atc_exec_if.check                      exec,
+    input logic                                  held_take,
+    input logic                                  raw_waiting,
+    input logic                                  raw_move,
+    input logic                [CMD_INDEX_W-1:0] raw_index
 );
 
   localparam int HANDLE_RSP_LATENCY = 2;
@@ -87,9 +87,19 @@ module atc_check_chk
             key: desc.desc.key,
             mask: desc.desc.mask,
             extension_clean:
-            (desc.desc.word0_reserved == '0) && (desc.desc.action_reserved == '0) &&
-            (desc.desc.key_reserved == '0) && (desc.desc.mask_reserved == '0) &&
-            (desc.desc.rule_priority == '0) && (desc.desc.action == '0)
+            (
+            desc.desc.word0_reserved == '0
+            ) && (
+            desc.desc.action_reserved == '0
+            ) && (
+            desc.desc.key_reserved == '0
+            ) && (
+            desc.desc.mask_reserved == '0
+            ) && (
+            desc.desc.rule_priority == '0
+            ) && (
+            desc.desc.action == '0
+            )
         };
         entry_tail_q <= entry_tail_q + ENTRY_PTR_W'(1);
       end
@@ -252,8 +262,7 @@ module atc_check_chk
   assert property (@(posedge clk) disable iff (checks_off)
       raw_waiting |-> entry_count_q != '0 && newest.index == raw_index);
   a_wait_moves :
-  assert property (@(posedge clk) disable iff (checks_off)
-      raw_waiting && desc_taken |-> raw_move);
+  assert property (@(posedge clk) disable iff (checks_off) raw_waiting && desc_taken |-> raw_move);
 
   // Read the handle map only for a command that passed every check ranked ahead of it
   a_early_no_map :

@@ -3,38 +3,38 @@
 module atc_csr_chk
   import atc_pkg::*;
 (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          s_axil_awready,
-    input logic                                          s_axil_wready,
-    input logic                                          s_axil_bvalid,
-    input logic                                          s_axil_bready,
-    input logic [                  1:0]                  s_axil_bresp,
-    input logic                                          s_axil_arready,
-    input logic                                          s_axil_rvalid,
-    input logic                                          s_axil_rready,
-    input logic [      AXIL_DATA_W-1:0]                  s_axil_rdata,
-    input logic [                  1:0]                  s_axil_rresp,
-    input logic                                          irq_completion,
-    input logic                                          irq_fault,
-    input logic                                          cmd_enable,
-    input logic [                  3:0]                  cmd_log2_size,
-    input logic [     RING_INDEX_W-1:0]                  cmd_prod,
-    input logic [     RING_INDEX_W-1:0]                  cmd_cons,
-    input logic                                          cpl_enable,
-    input logic [                  3:0]                  cpl_log2_size,
-    input logic [     RING_INDEX_W-1:0]                  cpl_prod,
-    input logic [     RING_INDEX_W-1:0]                  cpl_cons,
-    input logic [                  7:0][EVENT_COUNT-1:0] unit_events,
-    input logic                                          index_illegal,
-    input logic [      EVENT_COUNT-1:0][           31:0] counter_value,
-    input logic [      EVENT_COUNT-1:0]                  counter_clear,
-    input logic [                  8:0]                  source_ready,
-    input logic                                          record_push,
-    input logic                                          record_pop,
-    input logic [$clog2(FAULT_DEPTH):0]                  fault_count,
-    input logic [                  1:0]                  irq_status,
-    input atc_region_cfg_t [REGION_COUNT-1:0]            region_cfg
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     s_axil_awready,
+    input logic                                                     s_axil_wready,
+    input logic                                                     s_axil_bvalid,
+    input logic                                                     s_axil_bready,
+    input logic            [                  1:0]                  s_axil_bresp,
+    input logic                                                     s_axil_arready,
+    input logic                                                     s_axil_rvalid,
+    input logic                                                     s_axil_rready,
+    input logic            [      AXIL_DATA_W-1:0]                  s_axil_rdata,
+    input logic            [                  1:0]                  s_axil_rresp,
+    input logic                                                     irq_completion,
+    input logic                                                     irq_fault,
+    input logic                                                     cmd_enable,
+    input logic            [                  3:0]                  cmd_log2_size,
+    input logic            [     RING_INDEX_W-1:0]                  cmd_prod,
+    input logic            [     RING_INDEX_W-1:0]                  cmd_cons,
+    input logic                                                     cpl_enable,
+    input logic            [                  3:0]                  cpl_log2_size,
+    input logic            [     RING_INDEX_W-1:0]                  cpl_prod,
+    input logic            [     RING_INDEX_W-1:0]                  cpl_cons,
+    input logic            [                  7:0][EVENT_COUNT-1:0] unit_events,
+    input logic                                                     index_illegal,
+    input logic            [      EVENT_COUNT-1:0][           31:0] counter_value,
+    input logic            [      EVENT_COUNT-1:0]                  counter_clear,
+    input logic            [                  8:0]                  source_ready,
+    input logic                                                     record_push,
+    input logic                                                     record_pop,
+    input logic            [$clog2(FAULT_DEPTH):0]                  fault_count,
+    input logic            [                  1:0]                  irq_status,
+    input atc_region_cfg_t [     REGION_COUNT-1:0]                  region_cfg
 );
 
   localparam logic [$clog2(FAULT_DEPTH):0] QUEUE_FULL = ($clog2(FAULT_DEPTH) + 1)'(FAULT_DEPTH);
@@ -168,8 +168,9 @@ module atc_csr_chk
 
     // Change the type, width and range of a region only while it is disabled
     shape_locked :
-    assert property (@(posedge clk) disable iff (!rst_n || (reset_history_q != 2'b11))
-        $past(region_cfg[r].enable) |-> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n || (reset_history_q != 2'b11)) $past(
+        region_cfg[r].enable
+    ) |-> $stable(
         {
           region_cfg[r].acl,
           region_cfg[r].wide,

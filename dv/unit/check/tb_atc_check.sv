@@ -82,8 +82,8 @@ module tb_atc_check;
   // The handle map comes from the shadow unit itself
   atc_walk_if walk_shadow ();
   assign walk_shadow.req_valid = 1'b0;
-  assign walk_shadow.req_ram = atc_pkg::WALK_SHADOW;
-  assign walk_shadow.req_row = '0;
+  assign walk_shadow.req_ram   = atc_pkg::WALK_SHADOW;
+  assign walk_shadow.req_row   = '0;
   atc_shadow_if scrub_shadow ();
   assign scrub_shadow.entry_req_valid = 1'b0;
   assign scrub_shadow.entry_req_write = 1'b0;
@@ -116,7 +116,7 @@ module tb_atc_check;
       .region    (region),
       .init      (init),
       .scrub_port(scrub_shadow),
-      .walk(walk_shadow),
+      .walk      (walk_shadow),
       .fault     (fault)
   );
 
@@ -504,9 +504,8 @@ module tb_atc_check;
     add({name, ", EXTENSION"}, tail, reason);
   endtask
 
-  task automatic add_wide_insert(string name, int table_id, int handle,
-                                 logic [2*KW_MAX-1:0] key, logic [2*KW_MAX-1:0] mask,
-                                 atc_reason_e reason);
+  task automatic add_wide_insert(string name, int table_id, int handle, logic [2*KW_MAX-1:0] key,
+                                 logic [2*KW_MAX-1:0] mask, atc_reason_e reason);
     add_pair(name, insert(table_id, handle, key[2*KW_MAX-1:KW_MAX], mask[2*KW_MAX-1:KW_MAX]),
              extension(table_id, handle, key[KW_MAX-1:0], mask[KW_MAX-1:0]), reason);
   endtask
@@ -589,13 +588,13 @@ module tb_atc_check;
     if (rst_n && cmd.valid && cmd.ready) begin
       check_true(sent_q.size() != 0, "command with no descriptor sent");
       if (sent_q.size() != 0) begin
-        item = sent_q.pop_front();
+        item   = sent_q.pop_front();
         paired = 1'b0;
         if (item.wide) begin
           check_true(sent_q.size() != 0, $sformatf(
                      "%s: wide command handed on before the entry behind it", item.name));
           if (sent_q.size() != 0) begin
-            next = sent_q[0];
+            next   = sent_q[0];
             paired = next.fetch_error || next.desc.opcode == OPC_EXTENSION;
           end
         end
@@ -624,7 +623,8 @@ module tb_atc_check;
                    ));
         if (paired) begin
           check_true(cmd.ext_index == next.index, $sformatf(
-                     "%s: EXTENSION index %0d, expected %0d", item.name, cmd.ext_index, next.index));
+                     "%s: EXTENSION index %0d, expected %0d", item.name, cmd.ext_index, next.index
+                     ));
           if (next.has_reason) begin
             check_true(expected.reason == next.reason, $sformatf(
                        "%s: reference gives %s, table says %s for the EXTENSION",
@@ -634,8 +634,8 @@ module tb_atc_check;
                        ));
           end
           if (!next.fetch_error) begin
-            check_true(cmd.tail_key == next.desc.key && cmd.tail_mask == next.desc.mask,
-                       $sformatf("%s: tail key or mask", item.name));
+            check_true(cmd.tail_key == next.desc.key && cmd.tail_mask == next.desc.mask, $sformatf(
+                       "%s: tail key or mask", item.name));
           end else begin
             check_true(cmd.tail_key == '0 && cmd.tail_mask == '0, $sformatf(
                        "%s: tail key or mask of a failed fetch", item.name));
@@ -701,7 +701,8 @@ module tb_atc_check;
       end
       if (cycle - last_progress > 2000) begin
         $fatal(1, "no command for 2000 cycles: pending %0d sent %0d busy %b, first sent: %s",
-               pending_q.size(), sent_q.size(), exec.busy, sent_q.size() != 0 ? sent_q[0].name : "none");
+               pending_q.size(), sent_q.size(), exec.busy,
+               sent_q.size() != 0 ? sent_q[0].name : "none");
       end
     end
     wait_cycles(4);
@@ -841,8 +842,8 @@ module tb_atc_check;
 
     // Key width of the 280-bit key, and key bits outside the mask in either half
     add_wide_insert("head bit at key width 150", 4, 64, '0, wide_bit(150), RSN_PREFIX_TOO_LONG);
-    add_wide_insert("head bit below key width 150 in a full region", 4, 64, wide_bit(149),
-                    wide_bit(149), RSN_REGION_FULL);
+    add_wide_insert("head bit below key width 150 in a full region", 4, 64, wide_bit(149), wide_bit(
+                    149), RSN_REGION_FULL);
     add_wide_insert("tail bit at key width 100", 6, 65, wide_bit(100), wide_bit(100),
                     RSN_PREFIX_TOO_LONG);
     add_wide_insert("lowest head bit over key width 100", 6, 65, '0, wide_bit(140),
@@ -889,8 +890,7 @@ module tb_atc_check;
     add_pair("wide READ with action", d, extension(5, 17), RSN_RESERVED_BITS);
     tail = extension(5, 5000);
     tail.action = 32'h1;
-    add_pair("reserved bits before handle range", insert(5, 5000, '0, '0), tail,
-             RSN_RESERVED_BITS);
+    add_pair("reserved bits before handle range", insert(5, 5000, '0, '0), tail, RSN_RESERVED_BITS);
 
     // EXTENSION naming another rule
     add_pair("EXTENSION of another table", insert(5, 70, '0, '0), extension(6, 70),
@@ -899,12 +899,11 @@ module tb_atc_check;
              RSN_EXTENSION_MISMATCH);
     add_pair("EXTENSION of table 13", by_handle(OPC_READ, 5, 17), extension(13, 17),
              RSN_EXTENSION_MISMATCH);
-    add_pair("EXTENSION of handle 17 + 65536 - 4096", by_handle(OPC_READ, 5, 17),
-             extension(5, 17 + 61440), RSN_EXTENSION_MISMATCH);
+    add_pair("EXTENSION of handle 17 + 65536 - 4096", by_handle(OPC_READ, 5, 17), extension(
+             5, 17 + 61440), RSN_EXTENSION_MISMATCH);
     tail = extension(6, 70);
     tail.rule_priority = 8'd9;
-    add_pair("mismatch before reserved bits", insert(5, 70, '0, '0), tail,
-             RSN_EXTENSION_MISMATCH);
+    add_pair("mismatch before reserved bits", insert(5, 70, '0, '0), tail, RSN_EXTENSION_MISMATCH);
 
     // Missing EXTENSION: the entry behind is checked on its own
     add("wide INSERT before a FENCE", insert(5, 72, '0, '0), RSN_MISSING_EXTENSION);
@@ -953,7 +952,8 @@ module tb_atc_check;
     tail.rule_priority = 8'hFF;
     tail.word0_reserved = '1;
     add("EXTENSION with every field set", tail, RSN_ORPHAN_EXTENSION);
-    add("wide INSERT before a FENCE and an EXTENSION", insert(5, 85, '0, '0), RSN_MISSING_EXTENSION);
+    add("wide INSERT before a FENCE and an EXTENSION", insert(5, 85, '0, '0),
+        RSN_MISSING_EXTENSION);
     add("FENCE between", blank() | OPC_FENCE, RSN_OK);
     add("EXTENSION after the FENCE", extension(5, 85), RSN_ORPHAN_EXTENSION);
     add("route INSERT before an EXTENSION", insert(0, 86, 32'h0A00_0000, top_mask(32, 8)), RSN_OK);
@@ -1104,7 +1104,7 @@ module tb_atc_check;
       width = int'(cfg[table_id].key_width);
       for (int part = 0; part < 2 * KW_MAX; part += 32) begin
         mask[part+:32] = $urandom() | $urandom();
-        key[part+:32] = $urandom();
+        key[part+:32]  = $urandom();
       end
       mask &= ~((2 * KW_MAX)'('1) << width);
       key &= mask;
@@ -1112,7 +1112,9 @@ module tb_atc_check;
       if ($urandom_range(0, 5) == 0) key[flip_position] = !key[flip_position];
       flip_position = $urandom_range(0, 2 * KW_MAX - 1);
       if ($urandom_range(0, 5) == 0) mask[flip_position] = !mask[flip_position];
-      unique case ($urandom_range(0, 9))
+      unique case ($urandom_range(
+          0, 9
+      ))
         0, 1, 2: begin
           d = insert(table_id, handle, key[2*KW_MAX-1:KW_MAX], mask[2*KW_MAX-1:KW_MAX]);
           tail = extension(table_id, handle, key[KW_MAX-1:0], mask[KW_MAX-1:0]);
@@ -1344,8 +1346,8 @@ module tb_atc_check;
     // enabled with a new key width and range before entry must be decoded again
     hold_done = 1'b1;
     add("blocker before a new key width", by_handle(OPC_READ, 0, 15), RSN_OK);
-    add("INSERT decoded under key width 32, entered under 16",
-        insert(3, 72, 140'hAB00, top_mask(16, 8)), RSN_OK);
+    add("INSERT decoded under key width 32, entered under 16", insert(
+        3, 72, 140'hAB00, top_mask(16, 8)), RSN_OK);
     add("FENCE behind the new key width", blank() | OPC_FENCE, RSN_OK);
     while (sent_q.size() != 2 || pending_q.size() != 0 || !desc.valid) @(posedge clk);
     wait_cycles(20);

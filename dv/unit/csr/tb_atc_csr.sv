@@ -359,7 +359,8 @@ module tb_atc_csr;
     end
     if (enable) begin
       limit = !acl ? 128 : (wide ? 280 : 140);
-      if (region_model[r].size == 0 || region_model[r].base + region_model[r].size > 4096) return 1'b1;
+      if (region_model[r].size == 0 || region_model[r].base + region_model[r].size > 4096)
+        return 1'b1;
       if (key_width == 0 || key_width > limit) return 1'b1;
       if (wide && !acl) return 1'b1;
       if (wide && (region_model[r].base % 2 != 0 || region_model[r].size % 2 != 0)) return 1'b1;
@@ -771,8 +772,10 @@ module tb_atc_csr;
     busy_here = exec.busy && exec.region == REGION_W'(r);
     expect_error = model_cfg_write(r, data, int'(usage.used_count[r]), busy_here);
     wr(region_addr(r, CSR_REGION_CFG), data, expect_error);
-    check_eq(region_cfg(region.cfg[r].enable, region.cfg[r].acl, int'(region.cfg[r].key_width),
-                        region.cfg[r].wide), model_cfg_value(r), {what, ": region cfg to units"});
+    check_eq(
+        region_cfg(
+        region.cfg[r].enable, region.cfg[r].acl, int'(region.cfg[r].key_width), region.cfg[r].wide),
+        model_cfg_value(r), {what, ": region cfg to units"});
   endtask
 
   task automatic range_write(input int r, input bit size_register, input int value,
@@ -784,8 +787,10 @@ module tb_atc_csr;
       if (size_register) region_model[r].size = value % 8192;
       else region_model[r].base = value % 4096;
     end
-    check(int'(region.cfg[r].base) == region_model[r].base &&
-          int'(region.cfg[r].size) == region_model[r].size, {what, ": range to units"});
+    check(
+        int'(region.cfg[r].base) == region_model[r].base &&
+          int'(region.cfg[r].size) == region_model[r].size,
+        {what, ": range to units"});
   endtask
 
   task automatic set_range(input int r, input int base, input int size);
@@ -881,18 +886,32 @@ module tb_atc_csr;
       usage.used_count[r] = ($urandom_range(0, 3) == 0) ? USED_W'($urandom_range(1, 4)) : '0;
       exec.busy = ($urandom_range(0, 4) == 0);
       exec.region = REGION_W'($urandom_range(0, REGION_COUNT - 1));
-      unique case ($urandom_range(0, 5))
+      unique case ($urandom_range(
+          0, 5
+      ))
         0, 1, 2: begin
-          value = region_cfg($urandom_range(0, 1), $urandom_range(0, 3) != 0,
-                             widths[$urandom_range(0, widths.size() - 1)],
-                             $urandom_range(0, 1));
+          value = region_cfg(
+              $urandom_range(
+                  0, 1
+              ),
+              $urandom_range(
+                  0, 3
+              ) != 0,
+              widths[$urandom_range(
+                  0, widths.size()-1
+              )],
+              $urandom_range(
+                  0, 1)
+          );
           if ($urandom_range(0, 7) == 0) value[31:17] = 15'($urandom());
           cfg_write(r, value, $sformatf("random cfg %0d", n));
         end
-        3: range_write(r, 1'b0, bases[$urandom_range(0, bases.size() - 1)],
-                       $sformatf("random base %0d", n));
-        4: range_write(r, 1'b1, sizes[$urandom_range(0, sizes.size() - 1)],
-                       $sformatf("random size %0d", n));
+        3:
+        range_write(r, 1'b0, bases[$urandom_range(0, bases.size()-1)], $sformatf(
+                    "random base %0d", n));
+        4:
+        range_write(r, 1'b1, sizes[$urandom_range(0, sizes.size()-1)], $sformatf(
+                    "random size %0d", n));
         default: begin
           axil_read(region_addr(r, CSR_REGION_CFG), data);
           check_eq(data, model_cfg_value(r), $sformatf("random cfg readback %0d", n));
