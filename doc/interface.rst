@@ -467,8 +467,8 @@ being held when the beat is taken.
 A pair is good when both beats carry the same table and the same tag, and the
 region of that table is enabled and ACL_WIDE when the second beat is taken. A
 pair that is not good gives one result only, so the first beat's tag gets no
-result of its own. A bus cycle in which the block issues no op is offered to updates and the scrub,
-as any cycle without a search is.
+result of its own. A bus cycle in which the block issues no op is offered to
+updates and the scrub, as any cycle without a search is.
 
 A reset drops a held beat without a result.
 
@@ -545,7 +545,7 @@ compare. SEARCH returns the lowest matching slot.
    * - LOAD_KEY
      - 5
      - first half of a wide search word
-     - parity error
+     - parity error (hit 0)
    * - SEARCH_WIDE
      - 6
      - second half of a wide search word
@@ -1853,10 +1853,12 @@ counted, queues a fault and marks its region degraded, or every region when
 the word does not tell its region (a handle map word, for example).
 
 While a shadow entry stays uncorrectable, ``ECC_SHADOW`` is queued for it at
-its first uncorrectable read only. Later reads of it count ECC_UNCORRECTABLE
-without a record, as the repeated scrub mismatches of a degraded region do.
-Once the entry has been written again, by FLUSH_REGION for example, it is
-reported afresh.
+its first uncorrectable read only, and later reads of it count
+ECC_UNCORRECTABLE without a record. The block remembers up to eight such
+entries. An entry is reported afresh once it has been written or read clean,
+and every entry is reported afresh after any region leaves degraded, as the
+scrub reports a recovered region's slots afresh. While eight entries are
+remembered, any other unreadable entry is reported at each read.
 
 A shadow entry word tells its region by its slot, through the base and size
 of the enabled region that holds the slot. For a slot that no enabled region
