@@ -41,6 +41,8 @@ module tb_atc_check;
   int checks;
   int errors;
   int commands_seen;
+  int pairs_seen[atc_reason_e];
+  int singles_seen[atc_reason_e];
   int entries_added;
   int index_span;
   bit last_fetch_error;
@@ -602,9 +604,11 @@ module tb_atc_check;
           void'(sent_q.pop_front());
           expected = reference_pair(item, next);
           last_fetch_error = next.fetch_error;
+          pairs_seen[expected.reason]++;
         end else begin
           expected = reference(item, last_fetch_error);
           last_fetch_error = item.fetch_error;
+          singles_seen[expected.reason]++;
         end
         commands_seen++;
         check_true(exec.busy && exec.region == item.desc.table_id[2:0], $sformatf(
@@ -767,6 +771,24 @@ module tb_atc_check;
     map_handle(14, 1, 6);
     poison_handle(14);
   endtask
+
+  // Every outcome of a pair
+  localparam atc_reason_e PAIR_REASONS[14] = '{
+      RSN_OK,
+      RSN_FETCH_ERROR,
+      RSN_EXTENSION_MISMATCH,
+      RSN_RESERVED_BITS,
+      RSN_HANDLE_RANGE,
+      RSN_TABLE_INVALID,
+      RSN_REGION_DEGRADED,
+      RSN_PREFIX_TOO_LONG,
+      RSN_KEY_OUTSIDE_MASK,
+      RSN_ECC_ERROR,
+      RSN_UNKNOWN_HANDLE,
+      RSN_DUPLICATE_HANDLE,
+      RSN_HANDLE_REGION,
+      RSN_REGION_FULL
+  };
 
   // Regions and handles of the wide cases
   task automatic set_up_wide();
@@ -1502,6 +1524,19 @@ module tb_atc_check;
     random_wide(2000);
     drain();
     check_true(commands_seen > 0, "no command seen in the wide streams");
+
+    // Report the pair outcomes, and require every one that a pair can have
+    foreach (pairs_seen[reason])
+    $display("check: pairs with %s: %0d", reason.name(), pairs_seen[reason]);
+    foreach (singles_seen[reason]) begin
+      $display("check: single entries with %s: %0d", reason.name(), singles_seen[reason]);
+    end
+    foreach (PAIR_REASONS[k]) begin
+      check_true(pairs_seen.exists(PAIR_REASONS[k]), $sformatf(
+                 "no pair with %s", PAIR_REASONS[k].name()));
+    end
+    check_true(singles_seen.exists(RSN_MISSING_EXTENSION) && singles_seen.exists(
+               RSN_ORPHAN_EXTENSION), "no missing or orphan EXTENSION");
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
     end else begin
