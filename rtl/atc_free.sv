@@ -72,7 +72,6 @@ module atc_free
   // Free map and counts
   logic            [   SLOT_COUNT-1:0]           used_map;
   logic            [ REGION_COUNT-1:0][SLOT_W:0] used_count;
-  logic                                          s1_slot_used;
   logic            [                1:0]           s1_pair_used;
   logic            [                1:0]           s1_cover;
   logic            [                1:0]           map_flip;
@@ -101,9 +100,11 @@ module atc_free
   logic            [   PRIORITY_W-1:0]           band_priority;
   owner_e                                        band_owner;
 
-  // Quarantine; the pop and count outputs are read only by the bound checker
+  // Quarantine; the pop and count outputs, and the used bit of the staged slot, are read only by
+  // the bound checker
   logic                                          queue_full;
   /* verilator lint_off UNUSEDSIGNAL */
+  logic                                          s1_slot_used;
   logic                                          queue_pop;
   logic            [       SLOT_W-1:0]           queue_pop_slot;
   logic            [QUEUE_COUNT_W-1:0]           queue_count;
@@ -266,7 +267,7 @@ module atc_free
       .rst_n        (rst_n),
       .used_map     (used_map),
       .map_flip     (map_flip),
-      .map_flip_slot(s1_slot),
+      .map_flip_pair(s1_slot[SLOT_W-1:1]),
       .in_valid     (s1_valid && (s1_op == FREE_FIND)),
       .in_lo        (s1_lo),
       .in_hi        (s1_hi),

@@ -9,7 +9,7 @@ module atc_free_find #(
 
     input logic [SLOT_COUNT-1:0] used_map,
     input logic [           1:0] map_flip,
-    input logic [    SLOT_W-1:0] map_flip_slot,
+    input logic [    SLOT_W-2:0] map_flip_pair,
 
     input logic              in_valid,
     input logic [SLOT_W-1:0] in_lo,
@@ -56,7 +56,7 @@ module atc_free_find #(
   logic                   pick_used;
   logic                   pick_pair;
   logic [            1:0] pick_flip;
-  logic [     SLOT_W-1:0] pick_flip_slot;
+  logic [     SLOT_W-2:0] pick_flip_pair;
   logic [    INNER_W-1:0] group_word;
   logic                   word_valid;
   logic                   word_group_found;
@@ -175,7 +175,7 @@ module atc_free_find #(
       pick_used <= 1'b0;
       pick_pair <= 1'b0;
       pick_flip <= '0;
-      pick_flip_slot <= '0;
+      pick_flip_pair <= '0;
     end else begin
       pick_valid <= summary_valid;
       pick_found <= group_found;
@@ -189,7 +189,7 @@ module atc_free_find #(
       pick_used <= summary_used;
       pick_pair <= summary_pair;
       pick_flip <= map_flip;
-      pick_flip_slot <= map_flip_slot;
+      pick_flip_pair <= map_flip_pair;
     end
   end
 
@@ -203,11 +203,11 @@ module atc_free_find #(
     for (int group = 0; group < GROUP_COUNT; group++) begin
       raw_word = raw_word | ({INNER_W{pick_onehot[group]}} & used_map[group*INNER_W+:INNER_W]);
     end
-    if (pick_flip_slot[SLOT_W-1:INNER_LOG] == pick_index) begin
-      raw_word[{pick_flip_slot[INNER_LOG-1:1], 1'b0}] =
-          raw_word[{pick_flip_slot[INNER_LOG-1:1], 1'b0}] ^ pick_flip[0];
-      raw_word[{pick_flip_slot[INNER_LOG-1:1], 1'b1}] =
-          raw_word[{pick_flip_slot[INNER_LOG-1:1], 1'b1}] ^ pick_flip[1];
+    if (pick_flip_pair[SLOT_W-2:INNER_LOG-1] == pick_index) begin
+      raw_word[{pick_flip_pair[INNER_LOG-2:0], 1'b0}] =
+          raw_word[{pick_flip_pair[INNER_LOG-2:0], 1'b0}] ^ pick_flip[0];
+      raw_word[{pick_flip_pair[INNER_LOG-2:0], 1'b1}] =
+          raw_word[{pick_flip_pair[INNER_LOG-2:0], 1'b1}] ^ pick_flip[1];
     end
     match_word = pair_fold(pick_used ? raw_word : ~raw_word, pick_pair);
     if (pick_index == pick_lo_group) begin

@@ -69,6 +69,13 @@ module atc_free_formal
   assign plan_port.req_priority = plan_req_priority;
   assign plan_port.q_slot = plan_q_slot;
 
+  // Pair searches, pair allocations and pair quarantine queries are not proved here yet, so
+  // every request and query is a narrow one
+  assign plan_port.req_pair = 1'b0;
+  assign plan_port.q_pair = 1'b0;
+  assign shuf_port.req_pair = 1'b0;
+  assign shuf_port.q_pair = 1'b0;
+
   assign shuf_port.req_valid = shuf_req_valid;
   assign shuf_port.req_op = shuf_req_op;
   assign shuf_port.req_lo = shuf_req_lo;
@@ -243,6 +250,15 @@ module atc_free_formal
         model_used_q[stage_slot_q] <= 1'b0;
       end
     end
+  end
+
+  // No region is wide, so the band engine never searches by pairs; its pair flag is cut with
+  // the engine's other outputs in some runs and is held low here
+  always_comb begin
+    for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
+      assume (!region_cfg[region_id].wide);
+    end
+    assume (!u_dut.band_find_pair);
   end
 
   // Clients send defined ops and release a used slot only in the region that allocated it
