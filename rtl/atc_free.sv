@@ -29,101 +29,101 @@ module atc_free
   } owner_e;
 
   // Selected request
-  logic                                          shuf_selected;
-  atc_free_op_e                                  sel_op;
-  logic            [       SLOT_W-1:0]           sel_lo;
-  logic            [       SLOT_W-1:0]           sel_hi;
-  logic                                          sel_first;
-  logic                                          sel_used;
-  logic            [       SLOT_W-1:0]           sel_slot;
-  logic            [     REGION_W-1:0]           sel_region;
-  logic            [   PRIORITY_W-1:0]           sel_priority;
-  logic                                          sel_pair;
-  logic                                          plan_ready;
-  logic                                          shuf_ready;
-  logic                                          accept;
-  logic                                          band_start;
+  logic                                       shuf_selected;
+  atc_free_op_e                               sel_op;
+  logic         [       SLOT_W-1:0]           sel_lo;
+  logic         [       SLOT_W-1:0]           sel_hi;
+  logic                                       sel_first;
+  logic                                       sel_used;
+  logic         [       SLOT_W-1:0]           sel_slot;
+  logic         [     REGION_W-1:0]           sel_region;
+  logic         [   PRIORITY_W-1:0]           sel_priority;
+  logic                                       sel_pair;
+  logic                                       plan_ready;
+  logic                                       shuf_ready;
+  logic                                       accept;
+  logic                                       band_start;
 
   // Operation pipeline
-  logic                                          s1_valid;
-  atc_free_op_e                                  s1_op;
-  owner_e                                        s1_owner;
-  logic            [       SLOT_W-1:0]           s1_lo;
-  logic            [       SLOT_W-1:0]           s1_hi;
-  logic                                          s1_first;
-  logic                                          s1_used;
-  logic            [       SLOT_W-1:0]           s1_slot;
-  logic            [     REGION_W-1:0]           s1_region;
-  logic                                          s1_pair;
-  logic                                          s2_valid;
-  atc_free_op_e                                  s2_op;
-  owner_e                                        s2_owner;
-  logic            [       SLOT_W-1:0]           s2_slot;
-  logic                                          s3_valid;
-  atc_free_op_e                                  s3_op;
-  owner_e                                        s3_owner;
-  logic            [       SLOT_W-1:0]           s3_slot;
-  logic                                          s4_valid;
-  atc_free_op_e                                  s4_op;
-  owner_e                                        s4_owner;
-  logic            [       SLOT_W-1:0]           s4_slot;
-  logic                                          pipe_empty;
+  logic                                       s1_valid;
+  atc_free_op_e                               s1_op;
+  owner_e                                     s1_owner;
+  logic         [       SLOT_W-1:0]           s1_lo;
+  logic         [       SLOT_W-1:0]           s1_hi;
+  logic                                       s1_first;
+  logic                                       s1_used;
+  logic         [       SLOT_W-1:0]           s1_slot;
+  logic         [     REGION_W-1:0]           s1_region;
+  logic                                       s1_pair;
+  logic                                       s2_valid;
+  atc_free_op_e                               s2_op;
+  owner_e                                     s2_owner;
+  logic         [       SLOT_W-1:0]           s2_slot;
+  logic                                       s3_valid;
+  atc_free_op_e                               s3_op;
+  owner_e                                     s3_owner;
+  logic         [       SLOT_W-1:0]           s3_slot;
+  logic                                       s4_valid;
+  atc_free_op_e                               s4_op;
+  owner_e                                     s4_owner;
+  logic         [       SLOT_W-1:0]           s4_slot;
+  logic                                       pipe_empty;
 
   // Free map and counts
-  logic            [   SLOT_COUNT-1:0]           used_map;
-  logic            [ REGION_COUNT-1:0][SLOT_W:0] used_count;
-  logic            [                1:0]           s1_pair_used;
-  logic            [                1:0]           s1_cover;
-  logic            [                1:0]           map_flip;
-  logic            [                1:0]           used_delta;
+  logic         [   SLOT_COUNT-1:0]           used_map;
+  logic         [ REGION_COUNT-1:0][SLOT_W:0] used_count;
+  logic         [              1:0]           s1_pair_used;
+  logic         [              1:0]           s1_cover;
+  logic         [              1:0]           map_flip;
+  logic         [              1:0]           used_delta;
 
   // Search
-  logic                                          find_out_valid;
-  logic                                          find_out_found;
-  logic            [       SLOT_W-1:0]           find_out_slot;
+  logic                                       find_out_valid;
+  logic                                       find_out_found;
+  logic         [       SLOT_W-1:0]           find_out_slot;
 
   // Band table
-  logic                                          band_busy;
-  logic                                          sweep_done;
-  logic                                          band_find_valid;
-  logic            [       SLOT_W-1:0]           band_find_lo;
-  logic            [       SLOT_W-1:0]           band_find_hi;
-  logic                                          band_find_first;
-  logic                                          band_find_pair;
-  logic                                          band_done;
-  logic                                          band_lo_valid;
-  logic            [       SLOT_W-1:0]           band_lo;
-  logic                                          band_hi_valid;
-  logic            [       SLOT_W-1:0]           band_hi;
-  logic                                          band_uncorrectable;
-  logic                                          band_found;
-  logic            [   PRIORITY_W-1:0]           band_priority;
-  owner_e                                        band_owner;
+  logic                                       band_busy;
+  logic                                       sweep_done;
+  logic                                       band_find_valid;
+  logic         [       SLOT_W-1:0]           band_find_lo;
+  logic         [       SLOT_W-1:0]           band_find_hi;
+  logic                                       band_find_first;
+  logic                                       band_find_pair;
+  logic                                       band_done;
+  logic                                       band_lo_valid;
+  logic         [       SLOT_W-1:0]           band_lo;
+  logic                                       band_hi_valid;
+  logic         [       SLOT_W-1:0]           band_hi;
+  logic                                       band_uncorrectable;
+  logic                                       band_found;
+  logic         [   PRIORITY_W-1:0]           band_priority;
+  owner_e                                     band_owner;
 
   // Quarantine; the pop and count outputs, and the used bit of the staged slot, are read only by
   // the bound checker
-  logic                                          queue_full;
+  logic                                       queue_full;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                          s1_slot_used;
-  logic                                          queue_pop;
-  logic            [       SLOT_W-1:0]           queue_pop_slot;
-  logic            [QUEUE_COUNT_W-1:0]           queue_count;
+  logic                                       s1_slot_used;
+  logic                                       queue_pop;
+  logic         [       SLOT_W-1:0]           queue_pop_slot;
+  logic         [QUEUE_COUNT_W-1:0]           queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Response
-  logic                                          rsp_valid_q;
-  owner_e                                        rsp_owner_q;
-  logic                                          rsp_found_q;
-  logic            [       SLOT_W-1:0]           rsp_slot_q;
-  logic                                          rsp_lo_valid_q;
-  logic            [       SLOT_W-1:0]           rsp_lo_q;
-  logic                                          rsp_hi_valid_q;
-  logic            [       SLOT_W-1:0]           rsp_hi_q;
-  logic                                          rsp_uncorrectable_q;
-  logic            [   PRIORITY_W-1:0]           rsp_priority_q;
+  logic                                       rsp_valid_q;
+  owner_e                                     rsp_owner_q;
+  logic                                       rsp_found_q;
+  logic         [       SLOT_W-1:0]           rsp_slot_q;
+  logic                                       rsp_lo_valid_q;
+  logic         [       SLOT_W-1:0]           rsp_lo_q;
+  logic                                       rsp_hi_valid_q;
+  logic         [       SLOT_W-1:0]           rsp_hi_q;
+  logic                                       rsp_uncorrectable_q;
+  logic         [   PRIORITY_W-1:0]           rsp_priority_q;
 
   // Band rows of a wide ACL region hold head slots, so the band engine searches it by pairs
-  logic                                          band_pair;
+  logic                                       band_pair;
 
   function automatic logic is_band_op(atc_free_op_e op);
     return (op == FREE_BAND_WINDOW) || (op == FREE_BAND_ADD) || (op == FREE_BAND_REMOVE) ||
@@ -228,7 +228,9 @@ module atc_free
   // Apply allocations, releases and flushes; a repeated one changes nothing. Bit 0 of a
   // flip is the even slot of the aligned pair that holds s1_slot, bit 1 the odd one.
   assign s1_slot_used = used_map[s1_slot];
-  assign s1_pair_used = {used_map[{s1_slot[SLOT_W-1:1], 1'b1}], used_map[{s1_slot[SLOT_W-1:1], 1'b0}]};
+  assign s1_pair_used = {
+    used_map[{s1_slot[SLOT_W-1:1], 1'b1}], used_map[{s1_slot[SLOT_W-1:1], 1'b0}]
+  };
   assign s1_cover = s1_pair ? 2'b11 : {s1_slot[0], !s1_slot[0]};
 
   always_comb begin

@@ -197,17 +197,19 @@ module atc_free_find #(
   // The operation behind the search has changed up to two bits of one aligned
   // pair since, so those bits are turned back.
   always_comb begin
-    logic [INNER_W-1:0] raw_word;
-    logic [INNER_W-1:0] match_word;
+    logic [  INNER_W-1:0] raw_word;
+    logic [  INNER_W-1:0] match_word;
+    logic [INNER_LOG-1:0] flip_head;
+    logic [INNER_LOG-1:0] flip_tail;
     raw_word = '0;
     for (int group = 0; group < GROUP_COUNT; group++) begin
       raw_word = raw_word | ({INNER_W{pick_onehot[group]}} & used_map[group*INNER_W+:INNER_W]);
     end
+    flip_head = {pick_flip_pair[INNER_LOG-2:0], 1'b0};
+    flip_tail = {pick_flip_pair[INNER_LOG-2:0], 1'b1};
     if (pick_flip_pair[SLOT_W-2:INNER_LOG-1] == pick_index) begin
-      raw_word[{pick_flip_pair[INNER_LOG-2:0], 1'b0}] =
-          raw_word[{pick_flip_pair[INNER_LOG-2:0], 1'b0}] ^ pick_flip[0];
-      raw_word[{pick_flip_pair[INNER_LOG-2:0], 1'b1}] =
-          raw_word[{pick_flip_pair[INNER_LOG-2:0], 1'b1}] ^ pick_flip[1];
+      raw_word[flip_head] = raw_word[flip_head] ^ pick_flip[0];
+      raw_word[flip_tail] = raw_word[flip_tail] ^ pick_flip[1];
     end
     match_word = pair_fold(pick_used ? raw_word : ~raw_word, pick_pair);
     if (pick_index == pick_lo_group) begin

@@ -52,19 +52,19 @@ module atc_free_chk
     input logic              shuf_q_pair,
     input logic              shuf_q_busy,
 
-    input logic                                      q_full,
-    input logic                                      queue_pop,
-    input logic         [      SLOT_W-1:0]           queue_pop_slot,
-    input logic         [     COUNT_W-1:0]           queue_count,
-    input logic                                      stage_valid,
-    input atc_free_op_e                              stage_op,
-    input logic         [    REGION_W-1:0]           stage_region,
-    input logic         [      SLOT_W-1:0]           stage_slot,
-    input logic                                      stage_slot_used,
-    input logic                                      stage_pair,
-    input logic         [           1:0]             stage_pair_used,
-    input logic         [REGION_COUNT-1:0][SLOT_W:0] used_count,
-    input atc_region_cfg_t [REGION_COUNT-1:0]        region_cfg,
+    input logic                                         q_full,
+    input logic                                         queue_pop,
+    input logic            [      SLOT_W-1:0]           queue_pop_slot,
+    input logic            [     COUNT_W-1:0]           queue_count,
+    input logic                                         stage_valid,
+    input atc_free_op_e                                 stage_op,
+    input logic            [    REGION_W-1:0]           stage_region,
+    input logic            [      SLOT_W-1:0]           stage_slot,
+    input logic                                         stage_slot_used,
+    input logic                                         stage_pair,
+    input logic            [             1:0]           stage_pair_used,
+    input logic            [REGION_COUNT-1:0][SLOT_W:0] used_count,
+    input atc_region_cfg_t [REGION_COUNT-1:0]           region_cfg,
 
     input logic                           walk_req_valid,
     input logic                           walk_req_ready,
@@ -280,8 +280,11 @@ module atc_free_chk
   a_alloc_pair_marks_both :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid && (stage_op == FREE_ALLOC) && stage_pair |=>
-      used_map[{$past(stage_slot[SLOT_W-1:1]), 1'b0}] &&
-      used_map[{$past(stage_slot[SLOT_W-1:1]), 1'b1}])
+      used_map[{$past(
+      stage_slot[SLOT_W-1:1]
+  ), 1'b0}] && used_map[{$past(
+      stage_slot[SLOT_W-1:1]
+  ), 1'b1}])
   else $error("free: pair allocation left a slot of the pair free");
 
   a_release_used_slot :
@@ -319,7 +322,7 @@ module atc_free_chk
         added = '0;
         for (int half = 0; half < 2; half++) begin
           if (!model_used[{stage_slot[SLOT_W-1:1], half[0]}]) begin
-            model_used[{stage_slot[SLOT_W-1:1], half[0]}] <= 1'b1;
+            model_used[{stage_slot[SLOT_W-1:1], half[0]}]  <= 1'b1;
             model_owner[{stage_slot[SLOT_W-1:1], half[0]}] <= stage_region;
             added = added + 1'b1;
           end
@@ -430,9 +433,9 @@ module atc_free_chk
     find_expect_found = 1'b0;
     find_expect_slot  = '0;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      if ((slot >= 32'(find_lo_q)) && (slot <= 32'(find_hi_q)) &&
-          slot_matches(model_used, slot, find_used_q, find_pair_q) &&
-          (!find_expect_found || !find_first_q)) begin
+      if ((slot >= 32'(find_lo_q)) && (slot <= 32'(find_hi_q)) && slot_matches(
+              model_used, slot, find_used_q, find_pair_q
+          ) && (!find_expect_found || !find_first_q)) begin
         find_expect_found = 1'b1;
         find_expect_slot  = SLOT_W'(slot);
       end
@@ -461,8 +464,8 @@ module atc_free_chk
 
   always_ff @(posedge clk) begin
     find_due_pair_q <= {find_due_pair_q[FIND_DELAY-2:0], find_pair_q};
-    find_due_lo_q <= {find_due_lo_q[FIND_DELAY-2:0], find_lo_q};
-    find_due_hi_q <= {find_due_hi_q[FIND_DELAY-2:0], find_hi_q};
+    find_due_lo_q   <= {find_due_lo_q[FIND_DELAY-2:0], find_lo_q};
+    find_due_hi_q   <= {find_due_hi_q[FIND_DELAY-2:0], find_hi_q};
   end
 
   a_pair_find_head :
@@ -733,9 +736,13 @@ module atc_free_chk
   a_band_span_members :
   assert property (@(posedge clk) disable iff (!rst_n)
       band_search && (band_search_row == op_row_q) |->
-      ((member_slots(members_after_q, op_pair_q) & span_slots & ~used_map) == '0) && $onehot0(
+      ((member_slots(
+      members_after_q, op_pair_q
+  ) & span_slots & ~used_map) == '0) && $onehot0(
       span_extra_heads
-  ) && (span_extra == member_slots(span_extra_heads, op_pair_q)))
+  ) && (span_extra == member_slots(
+      span_extra_heads, op_pair_q
+  )))
   else $error("free: used slots inside a band's span are not its members");
 
   // The band engine searches a wide region's band by pairs, and a narrow one by slots
@@ -821,8 +828,9 @@ module atc_free_chk
       found = 1'b0;
       slot_found = '0;
       for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-        if ((slot >= int'(band_search_lo)) && (slot <= int'(band_search_hi)) &&
-            slot_matches(used_map, slot, 1'b1, op_pair_q) && (!found || !band_search_first)) begin
+        if ((slot >= int'(band_search_lo)) && (slot <= int'(band_search_hi)) && slot_matches(
+                used_map, slot, 1'b1, op_pair_q
+            ) && (!found || !band_search_first)) begin
           found = 1'b1;
           slot_found = SLOT_W'(slot);
         end

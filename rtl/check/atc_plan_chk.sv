@@ -41,30 +41,30 @@ module atc_plan_chk
     input logic        [MOVE_INDEX_W-1:0] plan_move_index,
     input logic        [      SLOT_W-1:0] plan_move_src,
 
-    input logic                      trie_req_valid,
-    input logic                      trie_req_ready,
-    input atc_trie_op_e              trie_req_op,
-    input logic                      trie_rsp_valid,
-    input logic                      trie_rsp_lo_valid,
-    input logic         [SLOT_W-1:0] trie_rsp_lo,
-    input logic                      trie_rsp_hi_valid,
-    input logic         [SLOT_W-1:0] trie_rsp_hi,
-    input logic                      free_req_valid,
-    input logic                      free_req_ready,
-    input atc_free_op_e              free_req_op,
-    input logic         [SLOT_W-1:0] free_req_lo,
-    input logic         [SLOT_W-1:0] free_req_hi,
-    input logic                      free_req_used,
-    input logic                      free_req_first,
-    input logic                      free_req_pair,
-    input logic                      free_rsp_valid,
-    input logic                      free_rsp_found,
-    input logic         [SLOT_W-1:0] free_rsp_slot,
-    input logic                      free_rsp_lo_valid,
-    input logic         [SLOT_W-1:0] free_rsp_lo,
-    input logic                      free_rsp_hi_valid,
-    input logic         [SLOT_W-1:0] free_rsp_hi,
-    input logic     [PRIORITY_W-1:0] free_rsp_priority,
+    input logic                          trie_req_valid,
+    input logic                          trie_req_ready,
+    input atc_trie_op_e                  trie_req_op,
+    input logic                          trie_rsp_valid,
+    input logic                          trie_rsp_lo_valid,
+    input logic         [    SLOT_W-1:0] trie_rsp_lo,
+    input logic                          trie_rsp_hi_valid,
+    input logic         [    SLOT_W-1:0] trie_rsp_hi,
+    input logic                          free_req_valid,
+    input logic                          free_req_ready,
+    input atc_free_op_e                  free_req_op,
+    input logic         [    SLOT_W-1:0] free_req_lo,
+    input logic         [    SLOT_W-1:0] free_req_hi,
+    input logic                          free_req_used,
+    input logic                          free_req_first,
+    input logic                          free_req_pair,
+    input logic                          free_rsp_valid,
+    input logic                          free_rsp_found,
+    input logic         [    SLOT_W-1:0] free_rsp_slot,
+    input logic                          free_rsp_lo_valid,
+    input logic         [    SLOT_W-1:0] free_rsp_lo,
+    input logic                          free_rsp_hi_valid,
+    input logic         [    SLOT_W-1:0] free_rsp_hi,
+    input logic         [PRIORITY_W-1:0] free_rsp_priority,
 
     input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg
 );
@@ -428,7 +428,7 @@ module atc_plan_chk
        (plan_move_src <= plan_target)))
   else $error("plan: move source outside the span from the free slot to the target");
 
-// Wide rules
+  // Wide rules
   a_wide_fields_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
       plan_valid |-> (plan_wide == held_wide) && (plan_extended == held_extended) &&
@@ -468,14 +468,14 @@ module atc_plan_chk
   else $error("plan: wide target pair outside the placement window");
 
   // Band of every rule the walk found, from the band search before its rule search
-  logic                                 next_found;
-  logic        [PRIORITY_W-1:0]         next_priority;
-  logic        [  SLOT_COUNT-1:0]       rule_seen;
-  logic        [  SLOT_COUNT-1:0][PRIORITY_W-1:0] rule_band;
-  logic        [    MOVE_MAX-1:0]       move_seen;
-  logic        [    MOVE_MAX-1:0][PRIORITY_W-1:0] move_band;
-  logic                                 move_listed;
-  logic                                 move_band_repeat;
+  logic                                  next_found;
+  logic [PRIORITY_W-1:0]                 next_priority;
+  logic [SLOT_COUNT-1:0]                 rule_seen;
+  logic [SLOT_COUNT-1:0][PRIORITY_W-1:0] rule_band;
+  logic [  MOVE_MAX-1:0]                 move_seen;
+  logic [  MOVE_MAX-1:0][PRIORITY_W-1:0] move_band;
+  logic                                  move_listed;
+  logic                                  move_band_repeat;
 
   always_ff @(posedge clk) begin
     if (!rst_n || (cmd_valid && cmd_ready)) begin
