@@ -133,6 +133,8 @@ module tb_atc_free_env
   int                        wide_inserts;
   int                        wide_edge_removes;
   int                        pair_queries_busy;
+  int                        wide_moves;
+  int                        wide_moves_inside;
 
   // ECC walk driver
   bit                        walk_enable;
@@ -675,12 +677,59 @@ module tb_atc_free_env
     push_program(made);
   endfunction
 
+  // Queue a wide move in the update engine's order: the target pair allocated, the source's two
+  // slots released, the source taken out of its band and the target put in
+  function automatic void plan_wide_move();
+    int heads[$];
+    int source;
+    int prio;
+    bit lo_valid;
+    int lo;
+    bit hi_valid;
+    int hi;
+    int targets[$];
+    int in_span[$];
+    tb_op_t made;
+    for (int head = WIDE_BASE; head < WIDE_END; head += 2) begin
+      if (model_band[head] != NO_BAND) heads.push_back(head);
+    end
+    if (heads.size() == 0) return;
+    source = heads[draw(heads.size())];
+    prio = model_band[source];
+    region_window(WIDE_REGION, prio, lo_valid, lo, hi_valid, hi);
+    for (int head = lo_valid ? lo + 2 : WIDE_BASE; head <= (hi_valid ? hi - 2 : WIDE_END - 2);
+         head += 2) begin
+      if (slot_matches(head, 1'b0, 1'b1) && !model_busy(head, 1'b1)) begin
+        targets.push_back(head);
+        if ((head > edge_of(WIDE_REGION, prio, 1'b1)) && (head < edge_of(WIDE_REGION, prio, 1'b0))) begin
+          in_span.push_back(head);
+        end
+      end
+    end
+    if (targets.size() == 0) return;
+    made = make_op(FREE_ALLOC, targets[draw(targets.size())], WIDE_REGION, 0);
+    if ((in_span.size() != 0) && (draw(2) == 0)) made.slot = in_span[draw(in_span.size())];
+    made.pair = 1'b1;
+    push_program(made);
+    push_program(make_op(FREE_RELEASE, source, WIDE_REGION, 0));
+    push_program(make_op(FREE_RELEASE, source + 1, WIDE_REGION, 0));
+    push_program(make_op(FREE_BAND_REMOVE, source, WIDE_REGION, prio));
+    push_program(make_op(FREE_BAND_ADD, made.slot, WIDE_REGION, prio));
+    if ((made.slot > edge_of(WIDE_REGION, prio, 1'b1)) &&
+        (made.slot < edge_of(WIDE_REGION, prio, 1'b0))) begin
+      wide_moves_inside++;
+    end
+    wide_moves++;
+  endfunction
+
   // Generate the next random action of the wide and pair traffic
   function automatic void plan_wide_action();
     int choice;
     tb_op_t made;
     choice = draw(100);
-    if (choice < 25) begin
+    if (choice < 6) begin
+      plan_wide_move();
+    end else if (choice < 25) begin
       made = make_find();
       made.pair = 1'b1;
       if (draw(2) == 0) begin
@@ -1510,6 +1559,31 @@ module tb_atc_free_env
     end
     plan_wide_flush();
     drain();
+
+    // Move a band's first pair into a gap inside the band, in the update engine's order, so the
+    // band search meets the target before it joins the band
+    if (WIDE_SIZE >= 8) begin
+      $display("%s: wide move into a gap inside its band", NAME);
+      for (int index = 0; index < 3; index += 2) begin
+        made = make_op(FREE_ALLOC, WIDE_BASE + 2 * index, WIDE_REGION, 0);
+        made.pair = 1'b1;
+        push_program(made);
+        push_program(make_op(FREE_BAND_ADD, WIDE_BASE + 2 * index, WIDE_REGION, 50));
+      end
+      made = make_op(FREE_ALLOC, WIDE_BASE + 2, WIDE_REGION, 0);
+      made.pair = 1'b1;
+      push_program(made);
+      push_program(make_op(FREE_RELEASE, WIDE_BASE, WIDE_REGION, 0));
+      push_program(make_op(FREE_RELEASE, WIDE_BASE + 1, WIDE_REGION, 0));
+      push_program(make_op(FREE_BAND_REMOVE, WIDE_BASE, WIDE_REGION, 50));
+      push_program(make_op(FREE_BAND_ADD, WIDE_BASE + 2, WIDE_REGION, 50));
+      drain();
+      check_row_in(WIDE_REGION, 50, "wide band after a move into its gap");
+      check(edge_of(WIDE_REGION, 50, 1'b1) == WIDE_BASE + 2, "moved pair is the band's first");
+      wide_moves_inside++;
+      plan_wide_flush();
+      drain();
+    end
     check(model_count[WIDE_REGION] == 0, "wide region empty after its flush");
   endtask
 
@@ -1748,6 +1822,8 @@ module tb_atc_free_env
     wide_inserts = 0;
     wide_edge_removes = 0;
     pair_queries_busy = 0;
+    wide_moves = 0;
+    wide_moves_inside = 0;
     walk_enable = 1'b0;
     walk_pending = 1'b0;
     walk_answered = 1'b0;
@@ -1839,6 +1915,10 @@ module tb_atc_free_env
       check(pair_allocs > 0 && wide_inserts > 0 && wide_edge_removes > 0,
             "wide inserts and band edge removes ran");
       check(pair_queries_busy > 0, "pair quarantine query busy on the other slot only");
+      $display("%s: %0d wide moves, %0d of them into a band's span", NAME, wide_moves,
+               wide_moves_inside);
+      check(wide_moves > 0 && (WIDE_SIZE < 16 || wide_moves_inside > 0),
+            "wide moves into and beside a band ran");
     end
     $display("%s: done, %0d ops, %0d responses, %0d checks", NAME, ops_done, responses_seen,
              checks);
