@@ -943,6 +943,39 @@ module atc_shuf_chk
     end
   end
 
+  // Slots of the last clean INVALIDATEs; a slot is released only after its own clean one
+  localparam int CLEANED_DEPTH = 4;
+  logic [CLEANED_DEPTH-1:0][SLOT_W-1:0] cleaned_slot_q;
+  logic [CLEANED_DEPTH-1:0]             cleaned_valid_q;
+  logic                                 release_cleaned;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cleaned_slot_q  <= '0;
+      cleaned_valid_q <= '0;
+    end else if (invalidate_clean) begin
+      cleaned_slot_q  <= {cleaned_slot_q[CLEANED_DEPTH-2:0], dev_slot_q};
+      cleaned_valid_q <= {cleaned_valid_q[CLEANED_DEPTH-2:0], 1'b1};
+    end
+  end
+
+  always_comb begin
+    release_cleaned = 1'b0;
+    for (int i = 0; i < CLEANED_DEPTH; i++) begin
+      if (cleaned_valid_q[i] && (cleaned_slot_q[i] == free_req_slot)) begin
+        release_cleaned = 1'b1;
+      end
+    end
+  end
+
+  a_release_after_invalidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_req_valid && free_req_ready && (free_req_op == FREE_RELEASE) |-> release_cleaned)
+  else begin
+    failures++;
+    $error("slot released without a clean INVALIDATE of its own");
+  end
+
   // A pair is written only while neither of its slots is in quarantine
   a_pair_quarantine :
   assert property (@(posedge clk) disable iff (!rst_n)
