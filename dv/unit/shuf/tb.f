@@ -10,5 +10,6 @@ rtl/atc_shuf_report.sv
 rtl/atc_shuf_route.sv
 rtl/atc_shuf.sv
 rtl/check/atc_shuf_chk.sv
+rtl/check/atc_shuf_order_chk.sv
 rtl/check/atc_shuf_bind.sv
 dv/unit/shuf/tb_atc_shuf.sv

@@ -253,6 +253,11 @@ module tb_atc_shuf #(
   // ------------------------------------------------------------------
   // TCAM device model with error injection
   // ------------------------------------------------------------------
+  // Quarantine left per slot, and a slot held busy by the test
+  int q_left[SC];
+  int force_busy_slot;
+  int force_busy_left;
+
   logic dv_valid[SC];
   logic [WW-1:0] dv_data[SC];
   logic [WW-1:0] dv_mask[SC];
@@ -394,9 +399,6 @@ module tb_atc_shuf #(
   logic [ACTION_W-1:0] act_bank[SC];
   longint unsigned action_cycle[SC];
   longint unsigned last_action_cycle;
-  int q_left[SC];
-  int force_busy_slot;
-  int force_busy_left;
 
   always @(posedge clk) begin
     if (rst_n && action.wr_valid) begin
@@ -3656,7 +3658,8 @@ module tb_atc_shuf #(
     test_flush(WIDE_REGION, 0);
     for (int k = 0; k <= WR_HALF_ALONE; k++) test_wide_repair(wide_repair_e'(k));
 
-    check(dut.u_atc_shuf_chk.failures == 0, "no assertion failed");
+    check(dut.u_atc_shuf_chk.failures == 0 && dut.u_atc_shuf_order_chk.failures == 0,
+          "no assertion failed");
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
     end else begin
