@@ -3483,6 +3483,162 @@ module tb_atc_shuf #(
     end
   endtask
 
+  // Random pair commands against a reference of live pairs, the whole region checked after each
+  task automatic test_wide_random(input int count);
+    cmd_t live[int];
+    cmd_t c;
+    atc_cpl_t r;
+    int handle_next;
+    int outcomes[3];
+    int moves_total;
+    int base;
+    int pairs;
+    $display("[%0d] test: %0d random pair commands", cycle, count);
+    clear_models();
+    handle_next = 2000;
+    moves_total = 0;
+    outcomes = '{0, 0, 0};
+    base = int'(cfg[WIDE_REGION].base);
+    pairs = int'(cfg[WIDE_REGION].size) / 2;
+    for (int n = 0; n < count; n++) begin
+      int choice;
+      int free_heads[$];
+      int live_heads[$];
+      choice = main_rand(100);
+      for (int p = 0; p < pairs; p++) begin
+        int h;
+        h = base + 2 * p;
+        if (live.exists(h)) live_heads.push_back(h);
+        else if (!used[h] && !used[h+1]) free_heads.push_back(h);
+      end
+      if (choice < 45 && free_heads.size() > 0) begin
+        // Insert behind up to three pair moves, maybe with a failed write on one of them
+        int m;
+        int first;
+        int srcs[$];
+        int dsts[$];
+        int fault;
+        int fail_at;
+        int done_moves;
+        int target;
+        m = (live_heads.size() == 0) ? 0 : main_rand((live_heads.size() < 3) ? live_heads.size() + 1 : 4);
+        first = free_heads[main_rand(free_heads.size())];
+        for (int i = 0; i < m; i++) begin
+          int pick;
+          pick = main_rand(live_heads.size());
+          srcs.push_back(live_heads[pick]);
+          live_heads.delete(pick);
+          dsts.push_back((i == 0) ? first : srcs[i-1]);
+          move_list[i] = SW'(srcs[i]);
+        end
+        target = (m == 0) ? first : srcs[m-1];
+        c = wide_rule(target, handle_next, main_rand(256));
+        handle_next++;
+
+        // Writes are numbered across the command, two data and two mask writes a pair
+        fault = main_rand(6);
+        fail_at = main_rand(m + 1);
+        unique case (fault)
+          0: begin
+            fail_skip[TCAM_WRITE_DATA]  = 2 * fail_at + main_rand(2);
+            fail_count[TCAM_WRITE_DATA] = 1;
+          end
+          1: begin
+            fail_skip[TCAM_WRITE_MASK_VALID]  = 2 * fail_at + main_rand(2);
+            fail_count[TCAM_WRITE_MASK_VALID] = 1;
+            fail_taken[TCAM_WRITE_MASK_VALID] = main_rand(2);
+          end
+          default: begin
+          end
+        endcase
+        done_moves = (fault <= 1) ? ((fail_at < m) ? fail_at : m) : m;
+        plan_moves = m;
+        plan_first_dst = first;
+        run_cmd(c, r, 1'b0, done_moves);
+        plan_moves = 0;
+        plan_first_dst = 0;
+        for (int i = 0; i < done_moves; i++) begin
+          cmd_t moved;
+          moved = live[srcs[i]];
+          live.delete(srcs[i]);
+          moved.slot = SW'(dsts[i]);
+          live[dsts[i]] = moved;
+        end
+        moves_total += done_moves;
+
+        // A failed head mask write that took effect commits the new pair after its read-back
+        if (r.reason == RSN_OK) begin
+          check(done_moves == m && (fault > 1 || fail_at == m), "random pair insert OK only when it may be");
+          check(fault != 0, "random pair insert OK despite a failed data write");
+          live[target] = c;
+          outcomes[0]++;
+        end else begin
+          check(r.reason == RSN_DEVICE_ERROR && fault <= 1, "random pair insert fails on its error");
+          outcomes[1]++;
+        end
+      end else if (live_heads.size() > 0) begin
+        int h;
+        h = live_heads[main_rand(live_heads.size())];
+        c = live[h];
+        c.extended = 1'b0;
+        c.wide = main_rand(2);
+        if (choice < 70) begin
+          int failures;
+          failures = (main_rand(4) == 0) ? 1 + main_rand(INVALIDATE_ATTEMPTS - 1) : 0;
+          fail_count[TCAM_INVALIDATE] = failures;
+          c.opcode = OPC_DELETE;
+          run_cmd(c, r);
+          check(r.reason == RSN_OK && r.slot == 16'(h), "random pair delete OK");
+          live.delete(h);
+          outcomes[0]++;
+        end else if (choice < 85) begin
+          c.opcode = OPC_MODIFY_ACTION;
+          c.action = 32'(main_rand(1 << 30));
+          run_cmd(c, r);
+          check(r.reason == RSN_OK, "random pair modify OK");
+          c.opcode = OPC_INSERT;
+          c.extended = 1'b1;
+          c.wide = 1'b1;
+          live[h] = c;
+          outcomes[0]++;
+        end else begin
+          cmd_t q;
+          q = c;
+          q.opcode = OPC_READ;
+          q.wide = 1'b1;
+          q.extended = 1'b1;
+          run_cmd(q, r);
+          check(
+              r.reason == RSN_OK && r.key == 140'(c.key) && r.mask == 140'(c.mask)
+                && r.action == c.action && ext_result.key == 140'(c.tail_key)
+                && ext_result.mask == 140'(c.tail_mask), "random pair read returns both halves");
+          outcomes[0]++;
+        end
+      end else begin
+        c = wide_rule(base, handle_next, 0);
+        c.reason = RSN_REGION_FULL;
+        run_cmd(c, r);
+        check(r.reason == RSN_REGION_FULL, "random reject");
+        outcomes[2]++;
+      end
+      clear_faults();
+
+      // Every live pair whole at its slots, every other pair of the region clear
+      for (int p = 0; p < pairs; p++) begin
+        int h;
+        h = base + 2 * p;
+        if (live.exists(h)) begin
+          check(wide_at(h, live[h]), $sformatf("random: pair at %0d holds its rule", h));
+        end else begin
+          check(wide_clear(h) && !used[h] && !used[h+1], $sformatf("random: pair at %0d clear", h));
+        end
+      end
+    end
+    $display("[%0d]   outcomes: %0d ok, %0d device error, %0d rejected, %0d pair moves", cycle,
+             outcomes[0], outcomes[1], outcomes[2], moves_total);
+    check(moves_total > 0 && outcomes[1] > 0, "random pair mix moved pairs and met errors");
+  endtask
+
   // ------------------------------------------------------------------
   // Sequence
   // ------------------------------------------------------------------
@@ -3657,6 +3813,7 @@ module tb_atc_shuf #(
     test_flush(WIDE_REGION, INVALIDATE_ATTEMPTS);
     test_flush(WIDE_REGION, 0);
     for (int k = 0; k <= WR_HALF_ALONE; k++) test_wide_repair(wide_repair_e'(k));
+    test_wide_random(RANDOM_COMMANDS / 2);
 
     check(dut.u_atc_shuf_chk.failures == 0 && dut.u_atc_shuf_order_chk.failures == 0,
           "no assertion failed");
