@@ -22,6 +22,8 @@ module atc_shuf_commit
     input logic move_start,
     input logic copy_start,
     input logic hold_start,
+    // A move whose source tail could not be invalidated leaves that tail counted used
+    input logic keep_source_tail,
     input logic flush_slot_start,
     input logic flush_tables_start,
 
@@ -144,7 +146,8 @@ module atc_shuf_commit
       || (state_q == COMMIT_SOURCE_RELEASE) || (state_q == COMMIT_SOURCE_BAND_REMOVE);
 
   // A pair's entry steps run twice, head then tail; a modify writes the head entry alone
-  assign tail_next = pair && !tail_q && (job_q != JOB_MODIFY);
+  assign tail_next = pair && !tail_q && (job_q != JOB_MODIFY)
+      && !(keep_source_tail && (state_q == COMMIT_SOURCE_RELEASE));
   assign tail_bit = SLOT_W'(tail_q);
 
   // Shadow entry request

@@ -32,10 +32,12 @@ module atc_shuf_move
     input  logic ops_succeeded,
     input  logic ops_invalidate_failed,
     input  logic ops_failed_on_source,
+    input  logic ops_failed_on_tail,
     output logic ops_source_allow,
     output logic commit_move_start,
     output logic commit_copy_start,
     output logic commit_hold_start,
+    output logic commit_keep_tail,
     input  logic commit_released,
     input  logic commit_done,
 
@@ -130,6 +132,9 @@ module atc_shuf_move
   logic ops_clean_q;
   logic ops_stuck_q;
   logic ops_on_source_q;
+  logic ops_on_tail_q;
+  logic keep_tail_q;
+  logic tail_stuck;
   move_t commit_q;
   logic commit_pending_q;
   logic commit_released_q;
@@ -191,9 +196,13 @@ module atc_shuf_move
 
   assign fetch_start = fetch_go;
   assign ops_start = ops_go;
-  assign commit_move_start = commit_go;
-  assign commit_copy_start = end_go && ops_stuck_q && ops_on_source_q;
+  // A source tail that stays valid after a clean head INVALIDATE still lets the pair move, with
+  // the tail kept out of the free map
+  assign tail_stuck = ops_stuck_q && ops_on_source_q && ops_on_tail_q;
+  assign commit_move_start = commit_go || (end_go && tail_stuck);
+  assign commit_copy_start = end_go && ops_stuck_q && ops_on_source_q && !ops_on_tail_q;
   assign commit_hold_start = end_go && ops_stuck_q && !ops_on_source_q;
+  assign commit_keep_tail = keep_tail_q;
 
   // Publish the committing move's slots while it is pending, else the op sequencer's
   always_comb begin
@@ -222,6 +231,8 @@ module atc_shuf_move
       ops_clean_q <= 1'b0;
       ops_stuck_q <= 1'b0;
       ops_on_source_q <= 1'b0;
+      ops_on_tail_q <= 1'b0;
+      keep_tail_q <= 1'b0;
       commit_q <= '0;
       commit_pending_q <= 1'b0;
       commit_released_q <= 1'b0;
@@ -306,6 +317,7 @@ module atc_shuf_move
         ops_clean_q <= ops_succeeded;
         ops_stuck_q <= ops_invalidate_failed;
         ops_on_source_q <= ops_failed_on_source;
+        ops_on_tail_q <= ops_failed_on_tail;
       end
 
       // Commit the move beside the next one's ops
@@ -350,9 +362,13 @@ module atc_shuf_move
       if (end_go && ops_stuck_q) begin
         commit_q <= ops_q;
         commit_pending_q <= 1'b1;
+        keep_tail_q <= tail_stuck;
       end
       if ((job_q == JOB_END) && commit_done) begin
         job_q <= JOB_NONE;
+        keep_tail_q <= 1'b0;
+        moved <= keep_tail_q;
+        moves_done <= moves_done + MOVE_COUNT_W'(keep_tail_q);
         commit_pending_q <= 1'b0;
         running_q <= 1'b0;
         ops_valid_q <= 1'b0;

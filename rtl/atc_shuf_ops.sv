@@ -46,6 +46,7 @@ module atc_shuf_ops
     output logic succeeded,
     output logic invalidate_failed,
     output logic failed_on_source,
+    output logic failed_on_tail,
     output logic aborted,
 
     // Slot words read by a probe, held until the next probe
@@ -478,6 +479,7 @@ module atc_shuf_ops
       succeeded <= 1'b0;
       invalidate_failed <= 1'b0;
       failed_on_source <= 1'b0;
+      failed_on_tail <= 1'b0;
       aborted <= 1'b0;
       error_valid <= 1'b0;
       error_op <= TCAM_WRITE_DATA;
@@ -503,6 +505,7 @@ module atc_shuf_ops
       succeeded <= succeeded_d;
       invalidate_failed <= invalidate_failed_d;
       failed_on_source <= on_source_q;
+      failed_on_tail <= tail_q;
       aborted <= done_d && abort_q;
       error_valid <= error_d;
       if (error_d) begin

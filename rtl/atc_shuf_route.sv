@@ -132,6 +132,8 @@ module atc_shuf_route
   logic commit_move_start;
   logic commit_copy_start;
   logic commit_hold_start;
+  logic commit_keep_tail;
+  logic ops_failed_on_tail;
   logic commit_released;
   logic commit_flush_slot_start;
   logic commit_flush_tables_start;
@@ -248,6 +250,7 @@ module atc_shuf_route
       .succeeded         (ops_succeeded),
       .invalidate_failed (ops_invalidate_failed),
       .failed_on_source  (ops_failed_on_source),
+      .failed_on_tail    (ops_failed_on_tail),
       .aborted           (ops_aborted),
       .probe_data        (probe_data),
       .probe_mask        (probe_mask),
@@ -281,6 +284,7 @@ module atc_shuf_route
       .move_start        (commit_move_start),
       .copy_start        (commit_copy_start),
       .hold_start        (commit_hold_start),
+      .keep_source_tail  (commit_keep_tail),
       .flush_slot_start  (commit_flush_slot_start),
       .flush_tables_start(commit_flush_tables_start),
       .slot              (commit_slot),
@@ -339,10 +343,12 @@ module atc_shuf_route
       .ops_succeeded        (ops_succeeded),
       .ops_invalidate_failed(ops_invalidate_failed),
       .ops_failed_on_source (ops_failed_on_source),
+      .ops_failed_on_tail   (ops_failed_on_tail),
       .ops_source_allow     (ops_source_allow),
       .commit_move_start    (commit_move_start),
       .commit_copy_start    (commit_copy_start),
       .commit_hold_start    (commit_hold_start),
+      .commit_keep_tail     (commit_keep_tail),
       .commit_released      (commit_released),
       .commit_done          (commit_done),
       .entry_key            (shadow.entry_rsp_key),

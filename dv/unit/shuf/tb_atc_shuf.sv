@@ -3154,6 +3154,7 @@ module tb_atc_shuf #(
     int errors_expected;
     logic write_fault;
     logic source_stuck;
+    logic finished;
     logic ok;
     longint unsigned freed;
     string name;
@@ -3215,8 +3216,9 @@ module tb_atc_shuf #(
     end
     write_fault = (fault >= WM_TAIL_DATA && fault <= WM_HEAD_MASK) || (fault == WM_TARGET_STUCK);
     source_stuck = (fault == WM_SOURCE_HEAD_STUCK) || (fault == WM_SOURCE_TAIL_STUCK);
-    done_moves = (fault == WM_CLEAN || fault == WM_SOURCE_HEAD_RETRY
-        || fault == WM_SOURCE_TAIL_RETRY) ? m : fail_at;
+    // A source tail left valid after a clean head still lets its pair move
+    finished = (fault == WM_CLEAN || fault == WM_SOURCE_HEAD_RETRY || fault == WM_SOURCE_TAIL_RETRY);
+    done_moves = finished ? m : (fault == WM_SOURCE_TAIL_STUCK) ? fail_at + 1 : fail_at;
     run_cmd(n, r, 1'b0, done_moves);
     clear_faults();
     plan_moves = 0;
@@ -3227,12 +3229,12 @@ module tb_atc_shuf #(
       expect_wide_install(exp_device, rules[i], dst[i]);
       expect_invalidates(exp_device, src[i],
                          (fault == WM_SOURCE_HEAD_RETRY && i == fail_at) ? INVALIDATE_ATTEMPTS : 1);
-      expect_invalidates(exp_device, src[i] + 1,
-                         (fault == WM_SOURCE_TAIL_RETRY && i == fail_at) ? INVALIDATE_ATTEMPTS : 1);
+      expect_invalidates(exp_device, src[i] + 1, ((fault == WM_SOURCE_TAIL_RETRY
+                         || fault == WM_SOURCE_TAIL_STUCK) && i == fail_at) ? INVALIDATE_ATTEMPTS : 1);
     end
-    if (done_moves == m) begin
+    if (finished) begin
       expect_wide_install(exp_device, n, n.slot);
-    end else begin
+    end else if (fault != WM_SOURCE_TAIL_STUCK) begin
       cmd_t c;
       int s;
       int t;
@@ -3251,9 +3253,7 @@ module tb_atc_shuf #(
         exp_device.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, t, mask_word(c)));
       end
       if (source_stuck) begin
-        expect_invalidates(exp_device, s,
-                           (fault == WM_SOURCE_HEAD_STUCK) ? INVALIDATE_ATTEMPTS : 1);
-        if (fault == WM_SOURCE_TAIL_STUCK) expect_invalidates(exp_device, s + 1, INVALIDATE_ATTEMPTS);
+        expect_invalidates(exp_device, s, INVALIDATE_ATTEMPTS);
       end else begin
         expect_invalidates(exp_device, t + 1,
                            (fault == WM_TARGET_STUCK) ? INVALIDATE_ATTEMPTS : 1);
@@ -3266,9 +3266,18 @@ module tb_atc_shuf #(
     for (int i = 0; i < done_moves; i++) begin
       expect_wide_move_commit(exp_state, rules[i], src[i], dst[i]);
     end
-    if (done_moves == m) begin
+    if (fault == WM_SOURCE_TAIL_STUCK) begin
+      foreach (exp_state[i]) begin
+        if (exp_state[i] == mk(LG_FREE, FREE_RELEASE, src[fail_at] + 1,
+                               free_value(rules[fail_at], 1'b0, 1'b0))) begin
+          exp_state.delete(i);
+          break;
+        end
+      end
+    end
+    if (finished) begin
       expect_wide_insert_commit(exp_state, n, n.slot);
-    end else if (source_stuck) begin
+    end else if (fault == WM_SOURCE_HEAD_STUCK) begin
       exp_state.push_back(mk(LG_ENTRY_WRITE, 1, dst[fail_at], WW'(rules[fail_at].action)));
       exp_state.push_back(mk(LG_ENTRY_WRITE, 1, dst[fail_at] + 1, '0));
       exp_state.push_back(mk(LG_FREE, FREE_ALLOC, dst[fail_at],
@@ -3285,8 +3294,8 @@ module tb_atc_shuf #(
       if (all[i].kind == LG_ENTRY_READ) reads.push_back(all[i]);
       else if (all[i].kind != LG_ACTION && all[i].kind != LG_DEV) logged_state.push_back(all[i]);
     end
-    reads_min = (done_moves == m) ? 2 * m : 2 * (fail_at + 1);
-    reads_max = (done_moves == m) ? 2 * m : ((2 * (fail_at + 2) < 2 * m) ? 2 * (fail_at + 2) : 2 * m);
+    reads_min = finished ? 2 * m : 2 * (fail_at + 1);
+    reads_max = finished ? 2 * m : ((2 * (fail_at + 2) < 2 * m) ? 2 * (fail_at + 2) : 2 * m);
     ok = (reads.size() >= reads_min) && (reads.size() <= reads_max);
     foreach (reads[i]) begin
       ok &= (reads[i] == mk(LG_ENTRY_READ, 0, src[i/2] + (i % 2), '0));
@@ -3300,8 +3309,8 @@ module tb_atc_shuf #(
     log_q = all;
 
     // Completion, counters and the tables after the command
-    check(r.reason == ((done_moves == m) ? RSN_OK : RSN_DEVICE_ERROR), "pair move command reason");
-    check(r.slot == ((done_moves == m) ? 16'(n.slot) : 16'(0)), "pair move command slot");
+    check(r.reason == (finished ? RSN_OK : RSN_DEVICE_ERROR), "pair move command reason");
+    check(r.slot == (finished ? 16'(n.slot) : 16'(0)), "pair move command slot");
     check(event_count[EV_MOVES] == moves_before + done_moves, "MOVES counts each pair move");
     errors_expected = (fault == WM_CLEAN) ? 0 : (fault == WM_SOURCE_HEAD_RETRY
         || fault == WM_SOURCE_TAIL_RETRY) ? INVALIDATE_ATTEMPTS - 1 : source_stuck ?
@@ -3317,7 +3326,7 @@ module tb_atc_shuf #(
       at.slot = SW'(dst[i]);
       check(wide_at(dst[i], at), $sformatf("pair of move %0d at its new slots", i));
     end
-    if (done_moves == m) begin
+    if (finished) begin
       check(wide_at(n.slot, n), "new pair where the last move left");
       check(degraded_seen == '0, "clean pair moves degrade nothing");
     end else begin
@@ -3326,18 +3335,23 @@ module tb_atc_shuf #(
       s = src[fail_at];
       t = dst[fail_at];
       at = rules[fail_at];
-      check(wide_shadow_at(s, at) && hm_slot[at.handle] == SW'(s), "source pair keeps its rule");
-      check(dv_valid[s+1] && (dv_valid[s] == (fault != WM_SOURCE_TAIL_STUCK)),
-            "source pair left valid in the device");
+      if (fault == WM_SOURCE_TAIL_STUCK) begin
+        check(!sh_entry[s].valid && !sh_entry[s+1].valid && !used[s] && used[s+1],
+              "moved pair's head released, its stuck tail counted used");
+        check(!dv_valid[s] && dv_valid[s+1], "source head invalid, its tail stuck valid");
+      end else begin
+        check(wide_shadow_at(s, at) && hm_slot[at.handle] == SW'(s), "source pair keeps its rule");
+        check(dv_valid[s] && dv_valid[s+1], "source pair left valid in the device");
+      end
       check(!hm_mapped[n.handle], "new pair not mapped");
-      if (source_stuck) begin
+      if (fault == WM_SOURCE_HEAD_STUCK) begin
         check(wide_shadow_at(t, at) && dv_valid[t] && dv_valid[t+1],
               "both copies kept and accounted used");
       end else if (fault == WM_TARGET_STUCK) begin
         check(!sh_entry[t].valid && !sh_entry[t+1].valid && used[t] && used[t+1],
               "stuck target pair accounted used, its entries clear");
         check(!dv_valid[t], "target head taken back after its stuck tail");
-      end else begin
+      end else if (fault != WM_SOURCE_TAIL_STUCK) begin
         check(wide_clear(t) && !used[t] && !used[t+1], "target pair taken back on both slots");
       end
       if (source_stuck || fault == WM_TARGET_STUCK) begin
