@@ -232,7 +232,7 @@ module atc_shuf_ops
           hold_d = 1'b0;
         end else if (invalidate_start) begin
           state_d = OPS_INVALIDATE_REQ;
-          hold_d  = 1'b0;
+          hold_d = 1'b0;
           pair_d = pair;
           other_owed_d = pair;
         end else if (rewrite_start) begin

@@ -257,8 +257,8 @@ module atc_shuf_repair
         REPAIR_PARTNER: begin
           if (fetch_capture) begin
             partner_valid_q <= entry_valid;
-            partner_key_q <= entry_key;
-            partner_mask_q <= entry_mask;
+            partner_key_q   <= entry_key;
+            partner_mask_q  <= entry_mask;
             if (slot[0]) begin
               action_value <= entry_action;
             end

@@ -89,7 +89,7 @@ module atc_shuf_chk
     input logic repair_done_valid,
 
     // Move under work, from the move loop
-    input logic              move_active,
+    input logic move_active,
 
     // Fault source
     input logic       fault_rec_valid,
@@ -163,8 +163,8 @@ module atc_shuf_chk
   end
 
   assign plan_taken = plan_valid && plan_ready;
-  assign cpl_taken = cpl_valid && cpl_ready;
-  assign dev_taken = dev_req_valid && dev_req_ready;
+  assign cpl_taken  = cpl_valid && cpl_ready;
+  assign dev_taken  = dev_req_valid && dev_req_ready;
 
   // Track the open command
   always_ff @(posedge clk) begin

@@ -10,15 +10,15 @@ module atc_shuf_order_chk
     input logic rst_n,
 
     // Plan, region settings and completions
-    input logic                                   plan_valid,
-    input logic                                   plan_ready,
-    input atc_opcode_e                            plan_opcode,
-    input logic            [      REGION_W-1:0]   plan_region,
-    input logic                                   plan_wide,
-    input atc_region_cfg_t [  REGION_COUNT-1:0]   region_cfg,
-    input logic                                   cpl_valid,
-    input logic                                   cpl_ready,
-    input atc_cpl_t                               cpl_record,
+    input logic                               plan_valid,
+    input logic                               plan_ready,
+    input atc_opcode_e                        plan_opcode,
+    input logic            [    REGION_W-1:0] plan_region,
+    input logic                               plan_wide,
+    input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg,
+    input logic                               cpl_valid,
+    input logic                               cpl_ready,
+    input atc_cpl_t                           cpl_record,
 
     // Device ops
     input logic                      dev_req_valid,
@@ -144,7 +144,7 @@ module atc_shuf_order_chk
       repair_open_q <= 1'b0;
     end else begin
       if (plan_taken) begin
-        cmd_open_q <= 1'b1;
+        cmd_open_q   <= 1'b1;
         cmd_opcode_q <= plan_opcode;
       end else if (cpl_taken) begin
         cmd_open_q <= 1'b0;
@@ -241,10 +241,12 @@ module atc_shuf_order_chk
   end
 
   // Track move slots: a source waits for its quarantine push, a taken-back target holds at once
-  assign move_source_hit = pair_cmd_q ? same_pair(dev_slot_q, move_source) :
-      (dev_slot_q == move_source);
-  assign move_target_hit = pair_cmd_q ? same_pair(dev_slot_q, move_target) :
-      (dev_slot_q == move_target);
+  assign move_source_hit = pair_cmd_q ? same_pair(
+      dev_slot_q, move_source
+  ) : (dev_slot_q == move_source);
+  assign move_target_hit = pair_cmd_q ? same_pair(
+      dev_slot_q, move_target
+  ) : (dev_slot_q == move_target);
   assign move_invalidate_clean = invalidate_clean && move_active
       && (move_source_hit || move_target_hit);
 
@@ -302,16 +304,18 @@ module atc_shuf_order_chk
 
   // No write to a quarantined slot
   a_action_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      action_wr_valid |-> queried(action_wr_slot) && !free_q_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) action_wr_valid |-> queried(
+      action_wr_slot
+  ) && !free_q_busy)
   else begin
     failures++;
     $error("action bank written at a slot not cleared by quarantine");
   end
 
   a_dev_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dev_write_taken |-> queried(dev_req_index) && !free_q_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) dev_write_taken |-> queried(
+      dev_req_index
+  ) && !free_q_busy)
   else begin
     failures++;
     $error("device write at a slot not cleared by quarantine");
@@ -410,8 +414,9 @@ module atc_shuf_order_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       dev_taken && write_failed_q
       |-> ((dev_req_index == write_failed_slot_q)
-      || (pair_cmd_q && same_pair(dev_req_index, write_failed_slot_q)))
-      && ((dev_req_op == TCAM_INVALIDATE) || (dev_req_op == TCAM_READ)))
+      || (pair_cmd_q && same_pair(
+      dev_req_index, write_failed_slot_q
+  ))) && ((dev_req_op == TCAM_INVALIDATE) || (dev_req_op == TCAM_READ)))
   else begin
     failures++;
     $error("device op other than the rollback of the failed write");
@@ -457,8 +462,9 @@ module atc_shuf_order_chk
       end
       if (!write_failed_q) begin
         rollback_inv_q <= '0;
-      end else if (dev_taken && (dev_req_op == TCAM_INVALIDATE)
-                   && same_pair(dev_req_index, write_failed_slot_q)) begin
+      end else if (dev_taken && (dev_req_op == TCAM_INVALIDATE) && same_pair(
+              dev_req_index, write_failed_slot_q
+          )) begin
         rollback_inv_q[dev_req_index[0]] <= 1'b1;
       end
     end
@@ -525,8 +531,9 @@ module atc_shuf_order_chk
   a_pair_quarantine :
   assert property (@(posedge clk) disable iff (!rst_n)
       dev_write_taken && pair_job
-      |-> free_q_pair && same_pair(free_q_slot, dev_req_index) && !free_q_busy
-      && !partner_write_released)
+      |-> free_q_pair && same_pair(
+      free_q_slot, dev_req_index
+  ) && !free_q_busy && !partner_write_released)
   else begin
     failures++;
     $error("pair written while a slot of it is in quarantine");
@@ -567,9 +574,10 @@ module atc_shuf_order_chk
   a_pair_source_tail_second :
   assert property (@(posedge clk) disable iff (!rst_n)
       dev_taken && (dev_req_op == TCAM_INVALIDATE) && pair_job && dev_req_index[0]
-      && ((move_active && same_pair(dev_req_index, move_source) && (move_source != move_target))
-      || (cmd_open_q && (cmd_opcode_q == OPC_DELETE)))
-      |-> head_gone_q && (head_gone_slot_q == (dev_req_index ^ SLOT_W'(1))))
+      && ((move_active && same_pair(
+      dev_req_index, move_source
+  ) && (move_source != move_target)) || (cmd_open_q && (cmd_opcode_q == OPC_DELETE))) |->
+      head_gone_q && (head_gone_slot_q == (dev_req_index ^ SLOT_W'(1))))
   else begin
     failures++;
     $error("pair tail invalidated before a clean INVALIDATE of its head");
