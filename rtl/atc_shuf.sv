@@ -70,6 +70,7 @@ module atc_shuf
   logic [KEY_WIDTH-1:0] rule_mask_q;
   logic [NODE_W-1:0] rule_node_q;
   logic wide_q;
+  logic wide_now;
   logic extended_q;
   logic [KEY_WIDTH-1:0] rule_tail_key_q;
   logic [KEY_WIDTH-1:0] rule_tail_mask_q;
@@ -485,6 +486,7 @@ module atc_shuf
       .rule_mask                (rule_mask_q),
       .rule_node                (rule_node_q),
       .wide                     (wide_q),
+      .wide_now                 (wide_now),
       .extended                 (extended_q),
       .rule_tail_key            (rule_tail_key_q),
       .rule_tail_mask           (rule_tail_mask_q),
@@ -547,7 +549,7 @@ module atc_shuf
       .cmd_prefix               (prefix_q),
       .cmd_prefix_len           (prefix_len_q),
       .cmd_node                 (rule_node_q),
-      .cmd_wide                 (wide_q),
+      .cmd_wide                 (wide_now),
       .cmd_tail_key             (rule_tail_key_q),
       .cmd_tail_mask            (rule_tail_mask_q),
       .cmd_fetch_tail           (commit_fetch_tail),

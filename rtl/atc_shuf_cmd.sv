@@ -68,6 +68,7 @@ module atc_shuf_cmd
     output logic        [   KEY_WIDTH-1:0] rule_mask,
     output logic        [      NODE_W-1:0] rule_node,
     output logic                           wide,
+    output logic                           wide_now,
     output logic                           extended,
     output logic        [   KEY_WIDTH-1:0] rule_tail_key,
     output logic        [   KEY_WIDTH-1:0] rule_tail_mask,
@@ -92,6 +93,7 @@ module atc_shuf_cmd
   logic trie_good_q;
   logic trie_full_q;
   logic [CMD_INDEX_W-1:0] ext_index_q;
+  logic plan_pair;
 
   // Command and rule registers
   always_ff @(posedge clk) begin
@@ -139,6 +141,11 @@ module atc_shuf_cmd
 
   // Pair rule and the EXTENSION entry. A rule of an ACL_WIDE region is a pair whatever the
   // command, since DELETE and MODIFY_ACTION name it by handle alone.
+  assign plan_pair = plan_wide || (region_wide && (plan_opcode != OPC_FLUSH_REGION));
+
+  // An insert with no move starts its ops as the plan is taken, before the register holds it
+  assign wide_now = plan_start ? plan_pair : wide;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wide <= 1'b0;
@@ -147,7 +154,7 @@ module atc_shuf_cmd
       rule_tail_key <= '0;
       rule_tail_mask <= '0;
     end else if (plan_start) begin
-      wide <= plan_wide || (region_wide && (plan_opcode != OPC_FLUSH_REGION));
+      wide <= plan_pair;
       extended <= plan_extended;
       ext_index_q <= plan_ext_index;
       rule_tail_key <= plan_tail_key;

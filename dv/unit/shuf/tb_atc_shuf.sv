@@ -2880,6 +2880,11 @@ module tb_atc_shuf #(
     clear_models();
     degraded_seen = '0;
     fail_closed_seen = '0;
+
+    // Run a narrow command first, so that nothing of the pair is left from the one before
+    c = '0;
+    c.opcode = OPC_FENCE;
+    run_cmd(c, r);
     err_before = event_count[EV_UPDATE_DEVICE_ERROR];
     rec_before = rec_log.size() + drop_count;
     d = 70;
