@@ -21,7 +21,7 @@ module atc_shadow
 
   localparam int SWEEP_COUNT = (SLOT_COUNT > HANDLE_COUNT) ? SLOT_COUNT : HANDLE_COUNT;
   localparam int SWEEP_W = $clog2(SWEEP_COUNT);
-  localparam int ENTRY_W = 1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W + 2 * KEY_WIDTH;
+  localparam int ENTRY_W = 1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W + 2 * KEY_WIDTH + 1;
   localparam int WORD_COUNT = (ENTRY_W + 63) / 64;
 
   logic               sweep_active_q;
@@ -40,6 +40,8 @@ module atc_shadow
   logic [    SLOT_W-1:0] entry_ecc_slot;
   logic                  entry_ecc_region_known;
   logic [  REGION_W-1:0] entry_ecc_region;
+  logic                  entry_ecc_written;
+  logic [    SLOT_W-1:0] entry_ecc_written_slot;
   logic                  handle_ecc_valid;
   logic                  handle_ecc_repair;
   logic                  handle_ecc_corrected;
@@ -228,7 +230,9 @@ module atc_shadow
       .ecc_uncorrectable (entry_ecc_uncorrectable),
       .ecc_slot          (entry_ecc_slot),
       .ecc_region_known  (entry_ecc_region_known),
-      .ecc_region        (entry_ecc_region)
+      .ecc_region        (entry_ecc_region),
+      .ecc_written       (entry_ecc_written),
+      .ecc_written_slot  (entry_ecc_written_slot)
   );
 
   // Handle map
@@ -294,6 +298,8 @@ module atc_shadow
       .entry_slot          (entry_ecc_slot),
       .entry_region_known  (entry_ecc_region_known),
       .entry_region        (entry_ecc_region),
+      .entry_written       (entry_ecc_written),
+      .entry_written_slot  (entry_ecc_written_slot),
       .handle_valid        (handle_ecc_valid),
       .handle_repair       (handle_ecc_repair),
       .handle_corrected    (handle_ecc_corrected),

@@ -6,7 +6,7 @@ module atc_shadow_entry
     parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT,
     parameter int KEY_WIDTH = atc_pkg::KEY_WIDTH,
     localparam int SLOT_W = $clog2(SLOT_COUNT),
-    localparam int ENTRY_W     = 1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W + 2 * KEY_WIDTH,
+    localparam int ENTRY_W     = 1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W + 2 * KEY_WIDTH + 1,
     localparam int WORD_DATA_W = 64,
     localparam int WORD_CODE_W = WORD_DATA_W + atc_secded_check_w(WORD_DATA_W) + 1,
     localparam int WORD_COUNT = (ENTRY_W + WORD_DATA_W - 1) / WORD_DATA_W,
@@ -35,13 +35,17 @@ module atc_shadow_entry
     output logic                [WORD_COUNT-1:0] ecc_uncorrectable,
     output logic                [    SLOT_W-1:0] ecc_slot,
     output logic                                 ecc_region_known,
-    output logic                [  REGION_W-1:0] ecc_region
+    output logic                [  REGION_W-1:0] ecc_region,
+    output logic                                 ecc_written,
+    output logic                [    SLOT_W-1:0] ecc_written_slot
 );
 
   localparam int PAD_W = ROW_W - ENTRY_W;
 
-  // Valid and region sit in word 0, so a clean word 0 names the region
+  // Valid and region sit in word 0, so a clean word 0 names the region. The tail bit takes
+  // the first spare bit above the mask.
   typedef struct packed {
+    logic                  tail;
     logic [KEY_WIDTH-1:0]  mask;
     logic [KEY_WIDTH-1:0]  key;
     logic [ACTION_W-1:0]   action;
@@ -87,6 +91,8 @@ module atc_shadow_entry
   logic                                rsp_scrub_valid_q;
   logic                                rsp_uncorrectable_q;
   entry_t                              rsp_entry_q;
+  logic                                write_seen_q;
+  logic   [                SLOT_W-1:0] write_slot_q;
 
   // Grant the shuffler first, then the state checks, then the scrub
   assign port_open = init_done && !hold && !maint_req;
@@ -121,6 +127,7 @@ module atc_shadow_entry
         write_entry.action = shuf_port.entry_wr_action;
         write_entry.key = shuf_port.entry_wr_key;
         write_entry.mask = shuf_port.entry_wr_mask;
+        write_entry.tail = shuf_port.entry_wr_tail;
       end
     end else if (check_take) begin
       select_write = check_port.entry_req_write;
@@ -135,6 +142,7 @@ module atc_shadow_entry
         write_entry.action = check_port.entry_wr_action;
         write_entry.key = check_port.entry_wr_key;
         write_entry.mask = check_port.entry_wr_mask;
+        write_entry.tail = check_port.entry_wr_tail;
       end
     end else if (scrub_take) begin
       select_port = PORT_SCRUB;
@@ -228,11 +236,25 @@ module atc_shadow_entry
     end
   end
 
+  // Delay each RAM write to the stage that reports read outcomes, so the two stay in RAM
+  // access order there
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_seen_q <= 1'b0;
+      ecc_written  <= 1'b0;
+    end else begin
+      write_seen_q <= ram_req && ram_write;
+      ecc_written  <= write_seen_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_slot_q     <= ram_addr;
+    ecc_written_slot <= write_slot_q;
+  end
+
   // Share the response data between the three ports
   assign shuf_port.entry_rsp_valid          = rsp_shuf_valid_q;
-  assign shuf_port.entry_rsp_tail           = 1'b0;
-  assign check_port.entry_rsp_tail          = 1'b0;
-  assign scrub_port.entry_rsp_tail          = 1'b0;
   assign check_port.entry_rsp_valid         = rsp_check_valid_q;
   assign scrub_port.entry_rsp_valid         = rsp_scrub_valid_q;
   assign shuf_port.entry_rsp_uncorrectable  = rsp_uncorrectable_q;
@@ -262,6 +284,9 @@ module atc_shadow_entry
   assign shuf_port.entry_rsp_node           = rsp_entry_q.node;
   assign check_port.entry_rsp_node          = rsp_entry_q.node;
   assign scrub_port.entry_rsp_node          = rsp_entry_q.node;
+  assign shuf_port.entry_rsp_tail           = rsp_entry_q.tail;
+  assign check_port.entry_rsp_tail          = rsp_entry_q.tail;
+  assign scrub_port.entry_rsp_tail          = rsp_entry_q.tail;
 
   // The scrub port only reads
   logic unused_scrub_write;
@@ -274,7 +299,8 @@ module atc_shadow_entry
     scrub_port.entry_wr_action,
     scrub_port.entry_wr_handle,
     scrub_port.entry_wr_priority,
-    scrub_port.entry_wr_node
+    scrub_port.entry_wr_node,
+    scrub_port.entry_wr_tail
   };
 
 endmodule

@@ -5,6 +5,7 @@ module atc_shadow_report
 #(
     parameter  int SLOT_COUNT = atc_pkg::SLOT_COUNT,
     parameter  int WORD_COUNT = 6,
+    parameter  int LOST_DEPTH = 8,
     localparam int SLOT_W     = $clog2(SLOT_COUNT)
 ) (
     input  logic                                  clk,
@@ -16,6 +17,8 @@ module atc_shadow_report
     input  logic               [      SLOT_W-1:0] entry_slot,
     input  logic                                  entry_region_known,
     input  logic               [    REGION_W-1:0] entry_region,
+    input  logic                                  entry_written,
+    input  logic               [      SLOT_W-1:0] entry_written_slot,
     input  logic                                  handle_valid,
     input  logic                                  handle_repair,
     input  logic                                  handle_corrected,
@@ -73,6 +76,16 @@ module atc_shadow_report
   logic                                            shadow_region_known;
   logic       [     REGION_W-1:0]                  shadow_region;
   logic       [ REGION_COUNT-1:0]                  degrade_q;
+
+  // Unreadable entries already reported
+  logic       [   LOST_DEPTH-1:0]                  lost_valid_q;
+  logic       [   LOST_DEPTH-1:0][     SLOT_W-1:0] lost_slot_q;
+  logic       [   LOST_DEPTH-1:0]                  lost_read_hit;
+  logic       [   LOST_DEPTH-1:0]                  lost_write_hit;
+  logic       [   LOST_DEPTH-1:0]                  lost_free;
+  logic                                            entry_lost;
+  logic                                            entry_clean;
+  logic                                            entry_known;
 
   // Count every corrected and uncorrectable codeword
   always_comb begin
@@ -151,8 +164,45 @@ module atc_shadow_report
   assign shadow_region_known = slot_region_known || entry_region_known;
   assign shadow_region = slot_region_known ? slot_region : entry_region;
 
-  // Build the records
-  assign push[0] = entry_valid && (entry_uncorrectable != '0);
+  // Match the outcome against the entries already reported. Writes arrive here in RAM access
+  // order with the read outcomes, so a write and an outcome never meet in one cycle.
+  assign entry_lost  = entry_valid && (entry_uncorrectable != '0);
+  assign entry_clean = entry_valid && (entry_uncorrectable == '0);
+
+  always_comb begin
+    for (int index = 0; index < LOST_DEPTH; index++) begin
+      lost_read_hit[index]  = lost_valid_q[index] && (lost_slot_q[index] == entry_slot);
+      lost_write_hit[index] = lost_valid_q[index] && (lost_slot_q[index] == entry_written_slot);
+    end
+  end
+
+  assign entry_known = lost_read_hit != '0;
+  assign lost_free   = ~lost_valid_q & (lost_valid_q + 1'b1);
+
+  // Remember a newly reported entry in the lowest free place, and forget it once it is written
+  // or read clean. With every place taken, a new one is reported on each read instead.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_valid_q <= '0;
+    end else if (entry_written) begin
+      lost_valid_q <= lost_valid_q & ~lost_write_hit;
+    end else if (entry_clean) begin
+      lost_valid_q <= lost_valid_q & ~lost_read_hit;
+    end else if (push[0]) begin
+      lost_valid_q <= lost_valid_q | lost_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < LOST_DEPTH; index++) begin
+      if (push[0] && lost_free[index]) begin
+        lost_slot_q[index] <= entry_slot;
+      end
+    end
+  end
+
+  // Build the records, one per unreadable spell of an entry
+  assign push[0] = entry_lost && !entry_known;
   assign push[1] = handle_valid && handle_uncorrectable;
   assign push[2] = action_uncorrectable;
 
@@ -211,7 +261,7 @@ module atc_shadow_report
   // Degrade the word's region, or every region when the word cannot tell
   always_comb begin
     degrade_next = '0;
-    if (push[0]) begin
+    if (entry_lost) begin
       degrade_next = shadow_region_known ? REGION_COUNT'(1) << shadow_region : '1;
     end
     if (push[2] && action_region_known) begin

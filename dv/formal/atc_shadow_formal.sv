@@ -8,12 +8,12 @@ module atc_shadow_formal
     parameter int FLIP_MAX = 2,
     localparam int SLOT_W = $clog2(SLOT_COUNT),
     localparam int ENTRY_W       = 1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W +
-        2 * KEY_WIDTH,
+        2 * KEY_WIDTH + 1,
     localparam int WORD_COUNT = (ENTRY_W + 63) / 64,
     localparam int MAP_W = 1 + SLOT_W,
     localparam int MAP_CODE_W = MAP_W + atc_pkg::atc_secded_check_w(MAP_W) + 1,
     localparam int REQUEST_W     = 2 + SLOT_W + 1 + REGION_W + 2 * KEY_WIDTH + ACTION_W +
-        HANDLE_W + PRIORITY_W + NODE_W + 2 + HANDLE_W + 1 + SLOT_W + 1 + REGION_W
+        HANDLE_W + PRIORITY_W + NODE_W + 1 + 2 + HANDLE_W + 1 + SLOT_W + 1 + REGION_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,6 +48,7 @@ module atc_shadow_formal
     logic [HANDLE_W-1:0]   entry_wr_handle;
     logic [PRIORITY_W-1:0] entry_wr_priority;
     logic [NODE_W-1:0]     entry_wr_node;
+    logic                  entry_wr_tail;
     logic                  handle_req_valid;
     logic                  handle_req_write;
     logic [HANDLE_W-1:0]   handle_req_handle;
@@ -96,6 +97,7 @@ module atc_shadow_formal
   assign port.entry_wr_handle = request.entry_wr_handle; \
   assign port.entry_wr_priority = request.entry_wr_priority; \
   assign port.entry_wr_node = request.entry_wr_node; \
+  assign port.entry_wr_tail = request.entry_wr_tail; \
   assign port.handle_req_valid = request.handle_req_valid; \
   assign port.handle_req_write = request.handle_req_write; \
   assign port.handle_req_handle = request.handle_req_handle; \

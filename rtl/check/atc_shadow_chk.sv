@@ -6,9 +6,10 @@ module atc_shadow_chk
     parameter  int SLOT_COUNT    = atc_pkg::SLOT_COUNT,
     parameter  int KEY_WIDTH     = atc_pkg::KEY_WIDTH,
     localparam int SLOT_W        = $clog2(SLOT_COUNT),
-    localparam int ENTRY_W       = 1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W + 2 * KEY_WIDTH,
+    localparam int ENTRY_W       = 1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W + 2 * KEY_WIDTH + 1,
     localparam int WORD_DATA_W   = 64,
     localparam int WORD_CODE_W   = WORD_DATA_W + atc_secded_check_w(WORD_DATA_W) + 1,
+    localparam int ENTRY_ROW_W   = ((ENTRY_W + WORD_DATA_W - 1) / WORD_DATA_W) * WORD_DATA_W,
     localparam int ENTRY_CODE_W  = ((ENTRY_W + WORD_DATA_W - 1) / WORD_DATA_W) * WORD_CODE_W,
     localparam int MAP_W         = 1 + SLOT_W,
     localparam int MAP_CODE_W    = MAP_W + atc_secded_check_w(MAP_W) + 1,
@@ -42,7 +43,15 @@ module atc_shadow_chk
     input logic                     action_ram_write,
     input logic [       SLOT_W-1:0] action_ram_addr,
     input logic [ACTION_CODE_W-1:0] action_ram_wdata,
-    input logic                     action_walk_write
+    input logic                     action_walk_write,
+
+    // Entry RAM reads, the row data of each write, and the read outcomes as reported
+    input logic                      entry_ram_read,
+    input logic [   ENTRY_ROW_W-1:0] entry_ram_data,
+    input logic                      entry_outcome_valid,
+    input logic                      entry_outcome_lost,
+    input logic [        SLOT_W-1:0] entry_outcome_slot,
+    input logic                      entry_record
 );
 
   localparam int RSP_LATENCY = 2;
@@ -418,5 +427,105 @@ module atc_shadow_chk
   a_action_walk_newest :
   assert property (@(posedge clk) disable iff (!rst_n) action_check_q |-> action_same_q)
   else $error("shadow: walk write-back differs from the newest word of its action row");
+
+  // Tail bit of the newest row written to each entry, from the row data, so the check does not
+  // depend on the entry layout of the write ports
+  localparam int TAIL_BIT = ENTRY_W - 1;
+
+  logic tail_newest       [int unsigned];
+  logic tail_known_q;
+  logic tail_expect_q;
+  logic tail_known_qq;
+  logic tail_expect_qq;
+
+  always_ff @(posedge clk) begin
+    tail_known_q   <= rst_n && entry_ram_read && tail_newest.exists(int'(entry_ram_addr));
+    tail_expect_q  <= tail_newest.exists(int'(entry_ram_addr)) && tail_newest[int'(entry_ram_addr)];
+    tail_known_qq  <= tail_known_q;
+    tail_expect_qq <= tail_expect_q;
+    if (entry_ram_write) begin
+      tail_newest[int'(entry_ram_addr)] = entry_ram_data[TAIL_BIT];
+    end
+  end
+
+  // Return the stored tail bit of a readable entry on the port that asked
+  a_check_tail_round_trip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_port.entry_rsp_valid && !check_port.entry_rsp_uncorrectable && tail_known_qq |->
+      check_port.entry_rsp_tail == tail_expect_qq)
+  else $error("shadow: tail bit on the check port differs from the one written");
+
+  a_shuf_tail_round_trip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shuf_port.entry_rsp_valid && !shuf_port.entry_rsp_uncorrectable && tail_known_qq |->
+      shuf_port.entry_rsp_tail == tail_expect_qq)
+  else $error("shadow: tail bit on the shuffler port differs from the one written");
+
+  a_scrub_tail_round_trip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_port.entry_rsp_valid && !scrub_port.entry_rsp_uncorrectable && tail_known_qq |->
+      scrub_port.entry_rsp_tail == tail_expect_qq)
+  else $error("shadow: tail bit on the scrub port differs from the one written");
+
+  // Reported unreadable entries, at most LOST_LIMIT of them, each forgotten when its row is
+  // written or read clean. Writes are taken two cycles late, in step with the read outcomes.
+  localparam int LOST_LIMIT = 8;
+
+  int unsigned lost_slots[$];
+  logic        write_q;
+  logic        write_qq;
+  logic [SLOT_W-1:0] write_slot_q;
+  logic [SLOT_W-1:0] write_slot_qq;
+  logic        record_check_q;
+  logic        record_expect_q;
+  logic        record_seen_q;
+  logic        outcome_clash_q;
+
+  always_ff @(posedge clk) begin
+    int found [$];
+    if (!rst_n) begin
+      write_q <= 1'b0;
+      write_qq <= 1'b0;
+      record_check_q <= 1'b0;
+      outcome_clash_q <= 1'b0;
+      lost_slots.delete();
+    end else begin
+      write_q <= entry_ram_write;
+      write_qq <= write_q;
+      write_slot_q <= entry_ram_addr;
+      write_slot_qq <= write_slot_q;
+      outcome_clash_q <= write_qq && entry_outcome_valid;
+
+      found = lost_slots.find_first_index(x) with (x == int'(entry_outcome_slot));
+      record_check_q <= entry_outcome_valid;
+      record_expect_q <= entry_outcome_lost && (found.size() == 0);
+      record_seen_q <= entry_record;
+
+      if (write_qq) begin
+        found = lost_slots.find_first_index(x) with (x == int'(write_slot_qq));
+        if (found.size() != 0) lost_slots.delete(found[0]);
+      end else if (entry_outcome_valid && !entry_outcome_lost) begin
+        if (found.size() != 0) lost_slots.delete(found[0]);
+      end else if (entry_outcome_valid && found.size() == 0 && lost_slots.size() < LOST_LIMIT) begin
+        lost_slots.push_back(int'(entry_outcome_slot));
+      end
+    end
+  end
+
+  // Queue one ECC_SHADOW record per unreadable spell of an entry, and one on every read of an
+  // entry found while the limit is reached
+  a_shadow_record_once :
+  assert property (@(posedge clk) disable iff (!rst_n) record_check_q |->
+      record_seen_q == record_expect_q)
+  else $error("shadow: ECC_SHADOW record %0s for an entry %0s", record_seen_q ? "queued" : "missing",
+              record_expect_q ? "not yet reported" : "already reported and still unreadable");
+
+  a_shadow_record_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) entry_record |-> entry_outcome_valid &&
+      entry_outcome_lost);
+
+  // A write and a read outcome never reach the report stage together
+  a_outcome_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !outcome_clash_q);
 
 endmodule

@@ -31,6 +31,7 @@ module tb_atc_shadow;
     logic [HANDLE_W-1:0]   handle;
     logic [PRIORITY_W-1:0] rule_priority;
     logic [NODE_W-1:0]     node;
+    logic                  tail;
   } entry_t;
 
   typedef struct packed {
@@ -169,6 +170,7 @@ module tb_atc_shadow;
       entry.handle = vif.entry_wr_handle;
       entry.rule_priority = vif.entry_wr_priority;
       entry.node = vif.entry_wr_node;
+      entry.tail = vif.entry_wr_tail;
     end
     return entry;
   endfunction
@@ -183,6 +185,7 @@ module tb_atc_shadow;
     entry.handle = vif.entry_rsp_handle;
     entry.rule_priority = vif.entry_rsp_priority;
     entry.node = vif.entry_rsp_node;
+    entry.tail = vif.entry_rsp_tail;
     return entry;
   endfunction
 
@@ -320,6 +323,7 @@ module tb_atc_shadow;
     vif.entry_wr_handle = '0;
     vif.entry_wr_priority = '0;
     vif.entry_wr_node = '0;
+    vif.entry_wr_tail = 1'b0;
     vif.handle_req_valid = 1'b0;
     vif.handle_req_write = 1'b0;
     vif.handle_req_handle = '0;
@@ -348,6 +352,7 @@ module tb_atc_shadow;
     vif.entry_wr_handle = HANDLE_W'($urandom());
     vif.entry_wr_priority = PRIORITY_W'($urandom());
     vif.entry_wr_node = NODE_W'($urandom());
+    vif.entry_wr_tail = 1'($urandom());
   endtask
 
   task automatic load_handle(shadow_vif_t vif, bit write, int handle);
