@@ -40,7 +40,6 @@ module atc_scrub_compare
   localparam logic [COUNT_W-1:0] COUNT_FULL = COUNT_W'(DEPTH);
   localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(SLOT_COUNT - 1);
   localparam logic [PTR_W-1:0] PTR_LAST = PTR_W'(DEPTH - 1);
-  localparam int RESERVED_W = WORD_W - KEY_WIDTH - TABLE_W;
   localparam int MASK_FILL_W = WORD_W - KEY_WIDTH;
   localparam int BUSY_COUNT = 2;
 
@@ -65,6 +64,7 @@ module atc_scrub_compare
   logic [        DEPTH-1:0]                   mask_error_q;
   logic [        DEPTH-1:0]                   expect_valid_q;
   logic [        DEPTH-1:0]                   expect_bad_q;
+  logic [        DEPTH-1:0]                   expect_tail_q;
   logic [        DEPTH-1:0][    REGION_W-1:0] expect_region_q;
   logic [        DEPTH-1:0][   KEY_WIDTH-1:0] expect_key_q;
   logic [        DEPTH-1:0][   KEY_WIDTH-1:0] expect_mask_q;
@@ -118,14 +118,17 @@ module atc_scrub_compare
   logic [       WORD_W-1:0]                   expect_data;
   logic [       WORD_W-1:0]                   expect_mask;
 
-  // Match a slot against the slots the update engine is working on
+  // Match a slot against the slots the update engine is working on, where a busy pair covers
+  // both slots of its aligned pair
   function automatic logic busy_hit(input logic [BUSY_COUNT-1:0] busy_valid,
                                     input logic [BUSY_COUNT-1:0][11:0] busy_slot,
+                                    input logic [BUSY_COUNT-1:0] busy_pair,
                                     input logic [SLOT_W-1:0] slot);
     logic hit;
     hit = 1'b0;
     for (int b = 0; b < BUSY_COUNT; b++) begin
-      if (busy_valid[b] && busy_slot[b] == 12'(slot)) begin
+      if (busy_valid[b] && (busy_slot[b] | 12'(busy_pair[b])) == (12'(slot) | 12'(busy_pair[b])))
+      begin
         hit = 1'b1;
       end
     end
@@ -215,13 +218,16 @@ module atc_scrub_compare
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       watch[i] = used_q[i] && (started_q[i] || (data_accept && issue_entry_q == PTR_W'(i)));
-      busy_seen[i] = watch[i] && busy_hit(override.busy_valid, override.busy_slot, slot_q[i]);
+      busy_seen[i] = watch[i] &&
+          busy_hit(override.busy_valid, override.busy_slot, override.busy_pair, slot_q[i]);
       flush_seen[i] = watch[i] && ((owner_q[i] & override.flush) != '0);
     end
   end
 
-  // Compare the head entry with its shadow copy
-  assign expect_data = {RESERVED_W'(0), TABLE_W'(expect_region_q[head_q]), expect_key_q[head_q]};
+  // Compare the head entry with its shadow copy, whose tail bit is the word's reserved bit
+  assign expect_data = {
+    expect_tail_q[head_q], TABLE_W'(expect_region_q[head_q]), expect_key_q[head_q]
+  };
   assign expect_mask = {{MASK_FILL_W{1'b1}}, expect_mask_q[head_q]};
 
   always_comb begin
@@ -254,7 +260,7 @@ module atc_scrub_compare
   assign head_complete = used_q[head_q] && data_done_q[head_q] && mask_done_q[head_q] &&
       shadow_done_q[head_q];
   assign head_dropped = drop_q[head_q] || busy_hit(
-      override.busy_valid, override.busy_slot, slot_q[head_q]
+      override.busy_valid, override.busy_slot, override.busy_pair, slot_q[head_q]
   );
 
   // A flush clears the shadow entries of its region only at its end, so a slot it has already
@@ -415,6 +421,7 @@ module atc_scrub_compare
     if (shadow.entry_rsp_valid) begin
       expect_valid_q[shadow_rsp_q]  <= shadow.entry_rsp_entry_valid;
       expect_bad_q[shadow_rsp_q]    <= shadow.entry_rsp_uncorrectable;
+      expect_tail_q[shadow_rsp_q]   <= shadow.entry_rsp_tail;
       expect_region_q[shadow_rsp_q] <= shadow.entry_rsp_region;
       expect_key_q[shadow_rsp_q]    <= shadow.entry_rsp_key;
       expect_mask_q[shadow_rsp_q]   <= shadow.entry_rsp_mask;

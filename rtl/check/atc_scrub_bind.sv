@@ -11,6 +11,7 @@ bind atc_scrub atc_scrub_chk #(
     .degraded           (region.degraded),
     .busy_valid         (override.busy_valid),
     .busy_slot          (override.busy_slot),
+    .busy_pair          (override.busy_pair),
     .dev_req_valid      (scrub_dev.req_valid),
     .dev_req_ready      (scrub_dev.req_ready),
     .dev_req_op         (scrub_dev.req_op),
@@ -49,5 +50,7 @@ bind atc_scrub atc_scrub_chk #(
     .note_clear_busy    (u_compare.note_clear_busy),
     .pass_done          (pass_done),
     .head_slot          (mismatch_slot),
-    .in_flight          (u_compare.count_q)
+    .in_flight          (u_compare.count_q),
+    .retire             (u_compare.retire),
+    .retire_compared    (!u_compare.head_flushed && !u_compare.head_dropped)
 );

@@ -17,6 +17,7 @@ module atc_scrub_chk
     input logic [REGION_COUNT-1:0] degraded,
     input logic [BUSY_COUNT-1:0] busy_valid,
     input logic [BUSY_COUNT-1:0][11:0] busy_slot,
+    input logic [BUSY_COUNT-1:0] busy_pair,
 
     // Device reads
     input logic                 dev_req_valid,
@@ -67,7 +68,11 @@ module atc_scrub_chk
     input logic                           note_clear_busy,
     input logic                           pass_done,
     input logic [             SLOT_W-1:0] head_slot,
-    input logic [$clog2(COMPARE_DEPTH):0] in_flight
+    input logic [$clog2(COMPARE_DEPTH):0] in_flight,
+
+    // Internal: a slot leaves the compare, and whether its words were compared
+    input logic retire,
+    input logic retire_compared
 );
 
   localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(SLOT_COUNT - 1);
@@ -98,6 +103,7 @@ module atc_scrub_chk
   logic                          busy_before;
   logic [  BUSY_COUNT-1:0]       busy_valid_q;
   logic [  BUSY_COUNT-1:0][11:0] busy_slot_q;
+  logic [  BUSY_COUNT-1:0]       busy_pair_q;
   logic [REGION_COUNT-1:0]       degraded_q;
   logic                          run_q;
 
@@ -108,6 +114,7 @@ module atc_scrub_chk
   always_ff @(posedge clk) begin
     busy_valid_q <= busy_valid;
     busy_slot_q  <= busy_slot;
+    busy_pair_q  <= busy_pair;
     degraded_q   <= degraded;
     run_q        <= scrub_enable && init_done;
   end
@@ -144,15 +151,22 @@ module atc_scrub_chk
 
   logic repair_unreadable;
 
-  // Slot busy in the cycle before, against the slot requested now
-  always_comb begin
-    busy_before = 1'b0;
+  // A busy entry covers its slot, or both slots of its aligned pair
+  function automatic logic busy_covers(input logic [BUSY_COUNT-1:0] valid,
+                                       input logic [BUSY_COUNT-1:0][11:0] slot,
+                                       input logic [BUSY_COUNT-1:0] pair,
+                                       input logic [SLOT_W-1:0] probe);
     for (int b = 0; b < BUSY_COUNT; b++) begin
-      if (busy_valid_q[b] && busy_slot_q[b] == 12'(repair_req_slot)) begin
-        busy_before = 1'b1;
+      if (valid[b] && (slot[b] == 12'(probe) || (pair[b] && (slot[b] >> 1) == (12'(probe) >> 1))))
+      begin
+        return 1'b1;
       end
     end
-  end
+    return 1'b0;
+  endfunction
+
+  // Slot busy in the cycle before, against the slot requested now
+  assign busy_before = busy_covers(busy_valid_q, busy_slot_q, busy_pair_q, repair_req_slot);
 
   // Device reads are READs, held until taken, started only while enabled
   a_dev_read_only :
@@ -262,6 +276,46 @@ module atc_scrub_chk
                                      (EVENT_COUNT'(1) << EV_SCRUB_PASSES))) == '0);
   a_pass_last_slot :
   assert property (pass_done |-> head_slot == SLOT_LAST);
+
+  // Slots from their data READ to their retire, oldest first, each with whether a busy entry
+  // covered it on any cycle of that window
+  logic [   SLOT_W-1:0]   window_slot [$];
+  logic                   window_busy [$];
+  logic                   front_busy_q;
+  logic [   SLOT_W-1:0]   front_slot_q;
+  logic                   front_valid_q;
+  logic                   compared_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_slot.delete();
+      window_busy.delete();
+      compared_q <= 1'b0;
+    end else begin
+      for (int k = 0; k < window_busy.size(); k++) begin
+        window_busy[k] |= busy_covers(busy_valid, busy_slot, busy_pair, window_slot[k]);
+      end
+      compared_q <= retire && retire_compared;
+      front_valid_q <= window_slot.size() != 0;
+      if (window_slot.size() != 0) begin
+        front_slot_q <= window_slot[0];
+        front_busy_q <= window_busy[0];
+      end
+      if (retire && window_slot.size() != 0) begin
+        window_slot.pop_front();
+        window_busy.pop_front();
+      end
+      if (dev_accept && dev_req_word_sel == WORD_SEL_DATA) begin
+        window_slot.push_back(dev_req_index);
+        window_busy.push_back(busy_covers(busy_valid, busy_slot, busy_pair, dev_req_index));
+      end
+    end
+  end
+
+  // Never compare a slot that a busy slot or busy pair covered while it was read
+  a_busy_never_compared :
+  assert property (compared_q |-> front_valid_q && front_slot_q == $past(head_slot) && !front_busy_q)
+  else $error("scrub: slot %0d compared although an update had it busy", front_slot_q);
 
   // Compare pipeline depth
   a_in_flight :

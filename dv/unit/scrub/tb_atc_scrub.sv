@@ -27,14 +27,17 @@ module tb_atc_scrub;
     int                   due;
     bit                   valid;
     bit                   bad;
+    bit                   tail;
     logic [REGION_W-1:0]  region;
     logic [KEY_WIDTH-1:0] key;
     logic [KEY_WIDTH-1:0] mask;
   } shadow_rsp_t;
 
-  // Planned update on a slot while the scrub reads it
+  // Planned update on a slot, or on an aligned pair, while the scrub reads it
   typedef struct {
     int slot;
+    bit pair;
+    int busy_slot;
     int index;
     int start_delay;
     int length;
@@ -94,6 +97,7 @@ module tb_atc_scrub;
   bit parity_bad[SLOTS];
   bit sh_valid[SLOTS];
   bit sh_bad[SLOTS];
+  bit sh_tail[SLOTS];
   logic [REGION_W-1:0] sh_region[SLOTS];
   logic [KEY_WIDTH-1:0] sh_key[SLOTS];
   logic [KEY_WIDTH-1:0] sh_mask[SLOTS];
@@ -221,14 +225,30 @@ module tb_atc_scrub;
     return owner_of(slot);
   endfunction
 
+  // Device words of a shadow entry: the reserved bit is set in a wide rule's tail
+  function automatic word_t shadow_data_word(int slot);
+    return {sh_tail[slot], TABLE_W'(sh_region[slot]), sh_key[slot]};
+  endfunction
+
+  function automatic word_t shadow_mask_word(int slot);
+    return {4'b1111, sh_mask[slot]};
+  endfunction
+
+  // Slot of a region holding double-slot rules
+  function automatic bit in_wide_region(int slot);
+    int owner;
+    owner = owner_of(slot);
+    return owner >= 0 && region.cfg[owner].wide;
+  endfunction
+
   // Cause bits the scrub must report for a slot, from the models
   function automatic logic [SCRUB_CAUSE_W-1:0] expected_cause(int slot);
     logic [SCRUB_CAUSE_W-1:0] cause;
     word_t data_word;
     word_t mask_word;
     cause = '0;
-    data_word = {1'b0, TABLE_W'(sh_region[slot]), sh_key[slot]};
-    mask_word = {4'b1111, sh_mask[slot]};
+    data_word = shadow_data_word(slot);
+    mask_word = shadow_mask_word(slot);
     cause[CAUSE_VALID] = (dev_valid[slot] != sh_valid[slot]);
     cause[CAUSE_DATA] = sh_valid[slot] && (dev_data[slot] != data_word);
     cause[CAUSE_MASK] = sh_valid[slot] && (dev_mask[slot] != mask_word);
@@ -236,15 +256,16 @@ module tb_atc_scrub;
     return cause;
   endfunction
 
-  // Write a rule into both models
-  task automatic write_rule(int slot, int region_id);
+  // Write a rule, or one half of a double-slot rule, into both models
+  task automatic write_rule(int slot, int region_id, bit tail = 1'b0);
     sh_valid[slot] = 1'b1;
     sh_region[slot] = REGION_W'(region_id);
     sh_key[slot] = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
     sh_mask[slot] = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
     sh_bad[slot] = 1'b0;
-    dev_data[slot] = {1'b0, TABLE_W'(region_id), sh_key[slot]};
-    dev_mask[slot] = {4'b1111, sh_mask[slot]};
+    sh_tail[slot] = tail;
+    dev_data[slot] = shadow_data_word(slot);
+    dev_mask[slot] = shadow_mask_word(slot);
     dev_valid[slot] = 1'b1;
     parity_bad[slot] = 1'b0;
   endtask
@@ -255,26 +276,35 @@ module tb_atc_scrub;
     sh_key[slot] = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
     sh_mask[slot] = '0;
     sh_bad[slot] = 1'b0;
+    sh_tail[slot] = 1'($urandom());
     dev_data[slot] = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
     dev_mask[slot] = {$urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
     dev_valid[slot] = 1'b0;
     parity_bad[slot] = 1'b0;
   endtask
 
-  // Regions 0 to 3 over slots 0 to 55, slots 56 to 63 in no region
+  // Regions 0 to 3 over slots 0 to 55, slots 56 to 63 in no region. The ACL regions 1 and 3
+  // hold double-slot rules, in the pairs 0, 2, 3, 5 and 6 of each.
   task automatic build_table();
     atc_region_cfg_t [REGION_COUNT-1:0] cfg;
     cfg = '0;
     for (int r = 0; r < 4; r++) begin
       cfg[r].enable = 1'b1;
       cfg[r].acl = r[0];
-      cfg[r].key_width = 8'd32;
+      cfg[r].wide = r[0];
+      cfg[r].key_width = r[0] ? 9'd280 : 9'd32;
       cfg[r].base = 12'(r * 14);
       cfg[r].size = 13'(14);
     end
     region.cfg = cfg;
     for (int s = 0; s < SLOTS; s++) begin
-      if (owner_of(s) >= 0 && chance(60)) begin
+      if (in_wide_region(s)) begin
+        if (((s - int'(region.cfg[owner_of(s)].base)) / 2) % 3 != 1) begin
+          write_rule(s, owner_of(s), 1'(s % 2));
+        end else begin
+          clear_slot(s);
+        end
+      end else if (owner_of(s) >= 0 && chance(60)) begin
         write_rule(s, owner_of(s));
       end else begin
         clear_slot(s);
@@ -374,6 +404,7 @@ module tb_atc_scrub;
       repair.done_valid <= 1'b0;
       fault.rec_ready <= 1'b0;
       override.busy_valid <= '0;
+      override.busy_pair <= '0;
       walk_ready <= '0;
       walk_rsp_valid <= '0;
     end else begin
@@ -444,6 +475,7 @@ module tb_atc_scrub;
         rsp.due = cycle + 2;
         rsp.valid = sh_valid[slot];
         rsp.bad = sh_bad[slot];
+        rsp.tail = sh_tail[slot];
         rsp.region = sh_region[slot];
         rsp.key = sh_key[slot];
         rsp.mask = sh_mask[slot];
@@ -456,48 +488,41 @@ module tb_atc_scrub;
         shadow.entry_rsp_valid <= 1'b1;
         shadow.entry_rsp_entry_valid <= rsp.valid;
         shadow.entry_rsp_uncorrectable <= rsp.bad;
+        shadow.entry_rsp_tail <= rsp.tail;
         shadow.entry_rsp_region <= rsp.region;
         shadow.entry_rsp_key <= rsp.key;
         shadow.entry_rsp_mask <= rsp.mask;
       end
       shadow.entry_req_ready <= chance(shadow_ready_percent) && cycle >= shadow_stall_until;
 
-      // Updates that overlap a scrub read, under the busy flag
+      // Updates that overlap a scrub read, under the busy flag, on one slot or on both slots of
+      // a pair
       if (update_active) begin
         update_timer++;
         if (update_timer == update_now.start_delay) begin
           override.busy_valid[update_now.index] <= 1'b1;
-          override.busy_slot[update_now.index]  <= 12'(update_now.slot);
+          override.busy_slot[update_now.index]  <= 12'(update_now.busy_slot);
+          override.busy_pair[update_now.index]  <= update_now.pair;
           if (update_now.shadow_hold > 0) begin
             shadow_stall_until = cycle + update_now.shadow_hold;
           end
         end
         if (update_timer == update_now.start_delay + 1) begin
-          int slot;
-          slot = update_now.slot;
-          if (sh_valid[slot]) begin
-            dev_valid[slot] = 1'b0;
-          end else begin
-            dev_data[slot]  = {1'b0, TABLE_W'(owner_of(slot)), sh_key[slot] ^ KEY_WIDTH'(7)};
-            dev_mask[slot]  = {4'b1111, sh_mask[slot]};
-            dev_valid[slot] = 1'b1;
+          for (int half = 0; half <= int'(update_now.pair); half++) begin
+            update_device(update_now.slot + half, update_now.pair && half == 1);
           end
         end
         if (update_timer == update_now.start_delay + update_now.length) begin
-          int slot;
-          slot = update_now.slot;
-          if (sh_valid[slot]) begin
-            sh_valid[slot] = 1'b0;
-          end else begin
-            sh_valid[slot] = 1'b1;
-            sh_region[slot] = REGION_W'(owner_of(slot));
-            sh_key[slot] = sh_key[slot] ^ KEY_WIDTH'(7);
+          for (int half = 0; half <= int'(update_now.pair); half++) begin
+            update_shadow(update_now.slot + half, update_now.pair && half == 1);
           end
-          check(expected_cause(slot) == '0, "update left the models apart");
         end
         if (update_timer == update_now.start_delay + update_now.length + 1) begin
           override.busy_valid[update_now.index] <= 1'b0;
-          update_end_cycle[update_now.slot] = cycle;
+          override.busy_pair[update_now.index] <= 1'b0;
+          for (int half = 0; half <= int'(update_now.pair); half++) begin
+            update_end_cycle[update_now.slot+half] = cycle;
+          end
           update_active = 1'b0;
         end
       end
@@ -541,6 +566,7 @@ module tb_atc_scrub;
           repair_timer = 4 + $urandom_range(repair_delay_max);
           override.busy_valid[0] <= 1'b1;
           override.busy_slot[0]  <= 12'(repair_slot);
+          override.busy_pair[0]  <= in_wide_region(repair_slot) && sh_valid[repair_slot];
           repair_state = 3;
         end
         3: begin
@@ -562,8 +588,12 @@ module tb_atc_scrub;
               dev_valid[repair_slot] = 1'b0;
               parity_bad[repair_slot] = 1'b0;
             end else begin
+              // A double-slot rule is rewritten whole
               result = REPAIR_REWRITTEN;
               write_back(repair_slot);
+              if (in_wide_region(repair_slot)) begin
+                write_back(repair_slot ^ 1);
+              end
             end
             if (result == REPAIR_REWRITTEN || result == REPAIR_INVALIDATED) begin
               repairs_counted++;
@@ -571,6 +601,7 @@ module tb_atc_scrub;
             repair.done_valid <= 1'b1;
             repair.done_result <= result;
             override.busy_valid[0] <= 1'b0;
+            override.busy_pair[0] <= 1'b0;
             repair_state = 0;
           end else begin
             repair_timer--;
@@ -652,13 +683,37 @@ module tb_atc_scrub;
   // Make the device match the shadow again
   task automatic write_back(int slot);
     if (sh_valid[slot]) begin
-      dev_data[slot]  = {1'b0, TABLE_W'(sh_region[slot]), sh_key[slot]};
-      dev_mask[slot]  = {4'b1111, sh_mask[slot]};
+      dev_data[slot]  = shadow_data_word(slot);
+      dev_mask[slot]  = shadow_mask_word(slot);
       dev_valid[slot] = 1'b1;
     end else begin
       dev_valid[slot] = 1'b0;
     end
     parity_bad[slot] = 1'b0;
+  endtask
+
+  // An update's device op: a live slot goes invalid, a free one takes a new rule
+  task automatic update_device(int slot, bit tail);
+    if (sh_valid[slot]) begin
+      dev_valid[slot] = 1'b0;
+    end else begin
+      dev_data[slot]  = {tail, TABLE_W'(owner_of(slot)), sh_key[slot] ^ KEY_WIDTH'(7)};
+      dev_mask[slot]  = {4'b1111, sh_mask[slot]};
+      dev_valid[slot] = 1'b1;
+    end
+  endtask
+
+  // The update's commit, which makes the shadow agree with the device
+  task automatic update_shadow(int slot, bit tail);
+    if (sh_valid[slot]) begin
+      sh_valid[slot] = 1'b0;
+    end else begin
+      sh_valid[slot] = 1'b1;
+      sh_region[slot] = REGION_W'(owner_of(slot));
+      sh_key[slot] = sh_key[slot] ^ KEY_WIDTH'(7);
+      sh_tail[slot] = tail;
+    end
+    check(expected_cause(slot) == '0, $sformatf("update left the models apart at slot %0d", slot));
   endtask
 
   task automatic run_cycles(int count);
@@ -928,6 +983,8 @@ module tb_atc_scrub;
     for (int k = 0; k < 12; k++) begin
       update_t update;
       update.slot = 2 + k * 4;
+      update.pair = 1'b0;
+      update.busy_slot = update.slot;
       update.index = k % 2;
       update.start_delay = (k % 3 == 0) ? 1 : 1 + $urandom_range(3);
       update.length = 3 + $urandom_range(10);
@@ -955,6 +1012,199 @@ module tb_atc_scrub;
       @(posedge clk);
     end
     run_cycles(300);
+  endtask
+
+  // Head and tail slots of a wide region's pairs, live or free
+  function automatic void wide_heads(output int live[$], output int free[$]);
+    live.delete();
+    free.delete();
+    for (int s = 0; s < SLOTS; s += 2) begin
+      if (in_wide_region(s)) begin
+        if (sh_valid[s] && sh_valid[s+1]) live.push_back(s);
+        else if (!sh_valid[s] && !sh_valid[s+1]) free.push_back(s);
+      end
+    end
+  endfunction
+
+  // Each half of live and free pairs corrupted, one slot per pair: only that slot is reported and
+  // repaired, with the tail's reserved bit expected set
+  task automatic test_wide_pairs();
+    int live[$];
+    int free[$];
+    int picked[$];
+    int partner[$];
+    int before_mismatch[SLOTS];
+    int before_request[SLOTS];
+    $display("cycle %0d: each half of live and free pairs", cycle);
+    wide_heads(live, free);
+    check(live.size() >= 7 && free.size() >= 3, $sformatf(
+          "wide pairs: %0d live and %0d free pairs in the table", live.size(), free.size()));
+    check(open_faults() == 0, "wide pairs: table clean before the faults");
+    foreach (mismatches_by_slot[s]) before_mismatch[s] = mismatches_by_slot[s];
+    foreach (requests_by_slot[s]) before_request[s] = requests_by_slot[s];
+
+    // Key bit of a head and of a tail, the reserved bit of each, a tail's mask, a head's valid
+    inject(live[0], 5);
+    inject(live[1] + 1, 5);
+    inject(live[2], 4);
+    inject(live[3] + 1, 4);
+    inject(live[4] + 1, 1);
+    inject(live[5], 2);
+    inject(live[6] + 1, 3);
+    picked = '{live[0], live[1] + 1, live[2], live[3] + 1, live[4] + 1, live[5], live[6] + 1};
+
+    // A valid head or tail in a free pair, and a parity flag on a free tail
+    inject(free[0], 2);
+    inject(free[1] + 1, 2);
+    inject(free[2] + 1, 3);
+    picked.push_back(free[0]);
+    picked.push_back(free[1] + 1);
+    picked.push_back(free[2] + 1);
+    foreach (picked[k]) begin
+      partner.push_back(picked[k] ^ 1);
+      check(expected_cause(picked[k]) != '0, $sformatf("slot %0d not corrupted", picked[k]));
+    end
+    check(expected_cause(live[2]) == (SCRUB_CAUSE_W'(1) << CAUSE_DATA) &&
+          expected_cause(live[3] + 1) == (SCRUB_CAUSE_W'(1) << CAUSE_DATA),
+          "a flipped reserved bit is a data mismatch alone");
+    wait_repaired("wide pairs", 3);
+    foreach (picked[k]) begin
+      check(mismatches_by_slot[picked[k]] - before_mismatch[picked[k]] == 1 &&
+            requests_by_slot[picked[k]] - before_request[picked[k]] == 1, $sformatf(
+            "wide pairs: slot %0d gave %0d mismatch records and %0d repairs, expected one each",
+            picked[k],
+            mismatches_by_slot[picked[k]] - before_mismatch[picked[k]],
+            requests_by_slot[picked[k]] - before_request[picked[k]]
+            ));
+      check(mismatches_by_slot[partner[k]] == before_mismatch[partner[k]] &&
+            requests_by_slot[partner[k]] == before_request[partner[k]], $sformatf(
+            "wide pairs: partner slot %0d of slot %0d reported or repaired",
+            partner[k],
+            picked[k]
+            ));
+    end
+  endtask
+
+  // Updates of whole pairs, named by their head or their tail: neither slot is compared while
+  // the pair is busy, and both are read again after it
+  task automatic test_busy_pairs();
+    int live[$];
+    int free[$];
+    int heads[$];
+    int mismatches_before;
+    $display("cycle %0d: busy pairs in the compare window", cycle);
+    wide_heads(live, free);
+    heads = {live[0:2], free[0:1]};
+    mismatches_before = mismatch_records;
+    foreach (redo_seen[s]) redo_seen[s] = 1'b0;
+    foreach (heads[k]) begin
+      update_t update;
+      update.slot = heads[k];
+      update.pair = 1'b1;
+      update.busy_slot = heads[k] + (k % 2);
+      update.index = k % 2;
+      update.start_delay = 1 + $urandom_range(2);
+      update.length = 20 + $urandom_range(20);
+      update.shadow_hold = 0;
+      updates.push_back(update);
+    end
+    while (updates.size() != 0 || update_active) begin
+      @(posedge clk);
+    end
+    run_cycles(2000);
+    check(mismatch_records == mismatches_before, $sformatf(
+          "%0d mismatches reported for slots of busy pairs", mismatch_records - mismatches_before));
+    foreach (heads[k]) begin
+      check(redo_seen[heads[k]] && redo_seen[heads[k]+1], $sformatf(
+            "pair at slot %0d not read again after its update", heads[k]));
+      check(sh_valid[heads[k]] == sh_valid[heads[k]+1] && (!sh_valid[heads[k]+1] ||
+            sh_tail[heads[k]+1]), $sformatf("pair at slot %0d left half updated", heads[k]));
+    end
+    check(open_faults() == 0, "busy pairs left faults");
+  endtask
+
+  // A busy head alone does not hide its tail: the tail's fault is reported while the head is busy.
+  // The pair is free, so the tail's repair is an INVALIDATE of the tail alone.
+  task automatic test_busy_head_alone();
+    int live[$];
+    int free[$];
+    int head;
+    int reports_before;
+    int reports_in_window;
+    update_t update;
+    $display("cycle %0d: a busy head without its pair", cycle);
+    wide_heads(live, free);
+    head = free[0];
+    reports_before = mismatches_by_slot[head+1];
+    inject(head + 1, 2);
+    update.slot = head;
+    update.pair = 1'b0;
+    update.busy_slot = head;
+    update.index = 1;
+    update.start_delay = 1;
+    update.length = 300;
+    update.shadow_hold = 0;
+    updates.push_back(update);
+    while (updates.size() != 0) begin
+      @(posedge clk);
+    end
+    while (update_active) begin
+      @(posedge clk);
+    end
+    reports_in_window = mismatches_by_slot[head+1] - reports_before;
+    check(reports_in_window == 1, $sformatf(
+          "tail %0d of a busy head reported %0d times while the head was busy",
+          head + 1,
+          reports_in_window
+          ));
+    wait_repaired("busy head alone", 2);
+  endtask
+
+  // Unreadable head and tail entries, live and free, over several passes: one SCRUB_UNREADABLE
+  // record and one repair each while they stay unreadable, and nothing for their partners
+  task automatic test_unreadable_pairs();
+    int live[$];
+    int free[$];
+    int bad[$];
+    $display("cycle %0d: unreadable head and tail entries", cycle);
+    wide_heads(live, free);
+    bad = '{live[0], live[1] + 1, free[0] + 1};
+    @(negedge clk);
+    foreach (bad[k]) begin
+      sh_bad[bad[k]] = 1'b1;
+      unreadable_by_slot[bad[k]] = 0;
+      mismatches_by_slot[bad[k]] = 0;
+      requests_by_slot[bad[k]] = 0;
+      unreadable_by_slot[bad[k]^1] = 0;
+      mismatches_by_slot[bad[k]^1] = 0;
+      requests_by_slot[bad[k]^1] = 0;
+    end
+    inject(live[1] + 1, 0);
+    wait_passes(4);
+    foreach (bad[k]) begin
+      check(unreadable_by_slot[bad[k]] == 1 && mismatches_by_slot[bad[k]] == 0 &&
+            requests_by_slot[bad[k]] == 1, $sformatf(
+            "unreadable slot %0d over four passes: %0d unreadable and %0d mismatch records, %0d repairs",
+            bad[k],
+            unreadable_by_slot[bad[k]],
+            mismatches_by_slot[bad[k]],
+            requests_by_slot[bad[k]]
+            ));
+      check(unreadable_by_slot[bad[k]^1] == 0 && mismatches_by_slot[bad[k]^1] == 0 &&
+            requests_by_slot[bad[k]^1] == 0, $sformatf(
+            "partner slot %0d of unreadable slot %0d reported", bad[k] ^ 1, bad[k]));
+    end
+
+    // Readable again: the corrupted tail is now compared and repaired
+    @(negedge clk);
+    foreach (bad[k]) sh_bad[bad[k]] = 1'b0;
+    wait_repaired("unreadable pairs readable again", 2);
+    check(mismatches_by_slot[live[1]+1] == 1 && requests_by_slot[live[1]+1] == 2, $sformatf(
+          "tail %0d readable again: %0d mismatch records and %0d repairs",
+          live[1] + 1,
+          mismatches_by_slot[live[1]+1],
+          requests_by_slot[live[1]+1]
+          ));
   endtask
 
   // First live and free slot of a region
@@ -1283,6 +1533,7 @@ module tb_atc_scrub;
     override.repair = '0;
     override.busy_valid = '0;
     override.busy_slot = '0;
+    override.busy_pair = '0;
     init.arb_done = 1'b0;
     init.arb_error = 1'b0;
     init.shadow_done = 1'b0;
@@ -1322,6 +1573,7 @@ module tb_atc_scrub;
     test_parity_only();
     test_repair_outcomes();
     test_record_held_over_repair();
+    test_wide_pairs();
     drain("faults");
 
     // Full bus share, longest latency
@@ -1330,6 +1582,8 @@ module tb_atc_scrub;
     dev_latency = DEVICE_LATENCY_MAX;
     region.scrub_enable = 1'b1;
     test_busy_window();
+    test_busy_pairs();
+    test_busy_head_alone();
     drain("busy windows");
 
     @(negedge clk);
@@ -1338,6 +1592,7 @@ module tb_atc_scrub;
     region.scrub_enable = 1'b1;
     test_degraded();
     test_shadow_unreadable();
+    test_unreadable_pairs();
     test_flush();
     test_disable();
     test_reset_mid_repair();
