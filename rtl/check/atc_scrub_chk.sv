@@ -315,7 +315,7 @@ module atc_scrub_chk
   // Never compare a slot that a busy slot or busy pair covered while it was read
   a_busy_never_compared :
   assert property (compared_q |-> front_valid_q && front_slot_q == $past(head_slot) && !front_busy_q)
-  else $error("scrub: slot %0d compared although an update had it busy", front_slot_q);
+  else $error("scrub: slot %0d compared although an update had it busy", $sampled(front_slot_q));
 
   // Compare pipeline depth
   a_in_flight :

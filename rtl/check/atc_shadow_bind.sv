@@ -32,7 +32,6 @@ bind atc_shadow atc_shadow_chk #(
     .action_ram_wdata     (u_action.ram_wdata),
     .action_walk_write    (walk_action_write && !sweep_entry && !flush_action_write),
     .entry_ram_read       (u_entry.ram_req && !u_entry.ram_write),
-    .entry_ram_data       (u_entry.sweep_write ? '0 : u_entry.write_data),
     .entry_outcome_valid  (entry_ecc_valid),
     .entry_outcome_lost   (entry_ecc_uncorrectable != '0),
     .entry_outcome_slot   (entry_ecc_slot),

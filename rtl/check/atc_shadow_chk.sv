@@ -9,7 +9,6 @@ module atc_shadow_chk
     localparam int ENTRY_W       = 1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W + 2 * KEY_WIDTH + 1,
     localparam int WORD_DATA_W   = 64,
     localparam int WORD_CODE_W   = WORD_DATA_W + atc_secded_check_w(WORD_DATA_W) + 1,
-    localparam int ENTRY_ROW_W   = ((ENTRY_W + WORD_DATA_W - 1) / WORD_DATA_W) * WORD_DATA_W,
     localparam int ENTRY_CODE_W  = ((ENTRY_W + WORD_DATA_W - 1) / WORD_DATA_W) * WORD_CODE_W,
     localparam int MAP_W         = 1 + SLOT_W,
     localparam int MAP_CODE_W    = MAP_W + atc_secded_check_w(MAP_W) + 1,
@@ -45,9 +44,8 @@ module atc_shadow_chk
     input logic [ACTION_CODE_W-1:0] action_ram_wdata,
     input logic                     action_walk_write,
 
-    // Entry RAM reads, the row data of each write, and the read outcomes as reported
+    // Entry RAM reads, and the read outcomes as reported
     input logic                      entry_ram_read,
-    input logic [   ENTRY_ROW_W-1:0] entry_ram_data,
     input logic                      entry_outcome_valid,
     input logic                      entry_outcome_lost,
     input logic [        SLOT_W-1:0] entry_outcome_slot,
@@ -428,10 +426,8 @@ module atc_shadow_chk
   assert property (@(posedge clk) disable iff (!rst_n) action_check_q |-> action_same_q)
   else $error("shadow: walk write-back differs from the newest word of its action row");
 
-  // Tail bit of the newest row written to each entry, from the row data, so the check does not
-  // depend on the entry layout of the write ports
-  localparam int TAIL_BIT = ENTRY_W - 1;
-
+  // Tail bit of the newest entry written to each row: a port's tail bit of a valid entry, kept by
+  // a walk write-back, and cleared by every other write (the start-up sweep and a flush)
   logic tail_newest       [int unsigned];
   logic tail_known_q;
   logic tail_expect_q;
@@ -443,8 +439,15 @@ module atc_shadow_chk
     tail_expect_q  <= tail_newest.exists(int'(entry_ram_addr)) && tail_newest[int'(entry_ram_addr)];
     tail_known_qq  <= tail_known_q;
     tail_expect_qq <= tail_expect_q;
-    if (entry_ram_write) begin
-      tail_newest[int'(entry_ram_addr)] = entry_ram_data[TAIL_BIT];
+    if (shuf_port.entry_req_valid && shuf_port.entry_req_ready && shuf_port.entry_req_write) begin
+      tail_newest[int'(shuf_port.entry_req_slot)] = shuf_port.entry_wr_valid &&
+          shuf_port.entry_wr_tail;
+    end else if (check_port.entry_req_valid && check_port.entry_req_ready &&
+                 check_port.entry_req_write) begin
+      tail_newest[int'(check_port.entry_req_slot)] = check_port.entry_wr_valid &&
+          check_port.entry_wr_tail;
+    end else if (entry_ram_write && !entry_walk_write) begin
+      tail_newest[int'(entry_ram_addr)] = 1'b0;
     end
   end
 
@@ -517,8 +520,12 @@ module atc_shadow_chk
   a_shadow_record_once :
   assert property (@(posedge clk) disable iff (!rst_n) record_check_q |->
       record_seen_q == record_expect_q)
-  else $error("shadow: ECC_SHADOW record %0s for an entry %0s", record_seen_q ? "queued" : "missing",
-              record_expect_q ? "not yet reported" : "already reported and still unreadable");
+  else
+    $error(
+        "shadow: ECC_SHADOW record %0s for an entry %0s",
+        $sampled(record_seen_q) ? "queued" : "missing",
+        $sampled(record_expect_q) ? "not yet reported" : "already reported and still unreadable"
+    );
 
   a_shadow_record_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) entry_record |-> entry_outcome_valid &&

@@ -136,6 +136,15 @@ module tb_atc_shadow;
   bit in_reset_q;
   bit entry_ready_in_reset;
 
+  // Reference of the unreadable entries already reported: at most LOST_LIMIT, each forgotten when
+  // the entry is written or read clean
+  localparam int LOST_LIMIT = 8;
+  int ref_lost[$];
+  int ref_records;
+  int ref_records_of[int];
+  int shadow_records_seen;
+  int shadow_records_of[int];
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -189,6 +198,25 @@ module tb_atc_shadow;
     return entry;
   endfunction
 
+  // Apply a read of an entry to the reference, and count the record it must give
+  function automatic void ref_read(int slot, bit poisoned);
+    int found[$];
+    found = ref_lost.find_first_index(x) with (x == slot);
+    if (!poisoned) begin
+      if (found.size() != 0) ref_lost.delete(found[0]);
+    end else if (found.size() == 0) begin
+      ref_records++;
+      ref_records_of[slot]++;
+      if (ref_lost.size() < LOST_LIMIT) ref_lost.push_back(slot);
+    end
+  endfunction
+
+  function automatic void ref_write(int slot);
+    int found[$];
+    found = ref_lost.find_first_index(x) with (x == slot);
+    if (found.size() != 0) ref_lost.delete(found[0]);
+  endfunction
+
   // Score one port against the reference
   task automatic score_port(shadow_vif_t vif, ref entry_expect_t entry_q[$],
                             ref map_expect_t map_q[$]);
@@ -198,7 +226,9 @@ module tb_atc_shadow;
       if (vif.entry_req_write) begin
         entry_model[vif.entry_req_slot]  = port_entry(vif);
         entry_poison[vif.entry_req_slot] = 1'b0;
+        ref_write(int'(vif.entry_req_slot));
       end else begin
+        ref_read(int'(vif.entry_req_slot), entry_poison[vif.entry_req_slot]);
         entry_q.push_back('{cycle + RSP_LATENCY, entry_model[vif.entry_req_slot],
                           entry_poison[vif.entry_req_slot]});
       end
@@ -294,7 +324,13 @@ module tb_atc_shadow;
       uncorrectable_seen += int'(fault.event_strobe[EV_ECC_UNCORRECTABLE]);
       drops_seen += int'(fault.rec_drop);
       degrade_seen |= fault.degrade;
-      if (fault.rec_valid && fault.rec_ready) records_seen.push_back(fault.rec);
+      if (fault.rec_valid && fault.rec_ready) begin
+        records_seen.push_back(fault.rec);
+        if (fault.rec.code == FLT_ECC_SHADOW) begin
+          shadow_records_seen++;
+          shadow_records_of[int'(fault.rec.slot)]++;
+        end
+      end
       check_true((fault.event_strobe & ~EVENT_MASK) == '0, "foreign event strobe");
       check_true(fault.fail_close == '0 && fault.recover == '0, "fail_close or recover driven");
     end
@@ -485,6 +521,7 @@ module tb_atc_shadow;
       map_model[handle]  = '0;
       map_poison[handle] = 1'b0;
     end
+    ref_lost.delete();
   endtask
 
   // Reset and time the init sweep
@@ -549,8 +586,36 @@ module tb_atc_shadow;
     end
   endtask
 
+  // Compare the ECC_SHADOW records taken with the reference, exactly while no record was dropped
+  task automatic check_shadow_records(string where);
+    if (drops_seen == 0) begin
+      check_true(shadow_records_seen == ref_records, $sformatf(
+                 "%s: %0d ECC_SHADOW records, the reference gives %0d", where, shadow_records_seen,
+                 ref_records));
+      foreach (ref_records_of[slot]) begin
+        check_true(shadow_records_of.exists(slot) && shadow_records_of[slot] == ref_records_of[slot],
+                   $sformatf("%s: slot %0d has %0d ECC_SHADOW records, the reference gives %0d",
+                             where, slot, shadow_records_of.exists(slot) ? shadow_records_of[slot] : 0,
+                             ref_records_of[slot]));
+      end
+      foreach (shadow_records_of[slot]) begin
+        check_true(ref_records_of.exists(slot), $sformatf(
+                   "%s: slot %0d has an ECC_SHADOW record the reference does not give", where, slot));
+      end
+    end else begin
+      check_true(shadow_records_seen <= ref_records && shadow_records_seen + drops_seen >= ref_records,
+                 $sformatf("%s: %0d ECC_SHADOW records and %0d drops, the reference gives %0d", where,
+                           shadow_records_seen, drops_seen, ref_records));
+    end
+  endtask
+
   task automatic clear_tallies();
     wait_cycles(20);
+    check_shadow_records("ECC_SHADOW records");
+    ref_records = 0;
+    ref_records_of.delete();
+    shadow_records_seen = 0;
+    shadow_records_of.delete();
     corrected_seen = 0;
     uncorrectable_seen = 0;
     drops_seen = 0;
@@ -609,6 +674,7 @@ module tb_atc_shadow;
     start = cycle;
     do @(posedge clk); while (!(walk_shadow.req_valid && walk_shadow.req_ready));
     #1 walk_shadow.req_valid = 1'b0;
+    if (ram == WALK_SHADOW) ref_read(row, entry_poison[row]);
     do begin
       @(posedge clk);
       if (cycle - start > 200) $fatal(1, "walk of %s row %0d never answered", ram.name(), row);
@@ -639,6 +705,18 @@ module tb_atc_shadow;
     end while (!shuf_port.flush_rsp_valid);
     rebuilt = shuf_port.flush_rsp_rebuilt;
     cycles  = int'(cycle - start);
+    // Apply the flush to the reference: a rebuilding flush reads every entry outside the range
+    // and rewrites the unreadable ones, and every flush writes the entries in the range
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if ((slot >= region_cfg[region_id].base) &&
+          (slot < region_cfg[region_id].base + region_cfg[region_id].size)) begin
+        ref_write(slot);
+      end else if (rebuilt) begin
+        ref_read(slot, entry_poison[slot]);
+        if (entry_poison[slot]) ref_write(slot);
+      end
+    end
+
     // Apply the flush to the model before the held read is taken
     for (int slot = 0; slot < SLOTS; slot++) begin
       if ((slot >= region_cfg[region_id].base) &&
@@ -1079,6 +1157,231 @@ module tb_atc_shadow;
     region_cfg = '0;
   endtask
 
+  // Entry port by number: the check stage, the shuffler, the scrub
+  function automatic shadow_vif_t port_vif(int index);
+    case (index % 3)
+      0: return check_port;
+      1: return shuf_port;
+      default: return scrub_shadow;
+    endcase
+  endfunction
+
+  // Write an entry with a chosen tail bit through a port
+  task automatic write_entry_tail(shadow_vif_t vif, int slot, int region_id, bit tail);
+    @(posedge clk);
+    #1 load_entry(vif, 1'b1, slot);
+    vif.entry_wr_valid  = 1'b1;
+    vif.entry_wr_region = REGION_W'(region_id);
+    vif.entry_wr_tail   = tail;
+    do @(posedge clk); while (!(vif.entry_req_valid && vif.entry_req_ready));
+    #1 vif.entry_req_valid = 1'b0;
+  endtask
+
+  // Read an entry on each of the three ports, so the scoreboard compares every field
+  task automatic read_all_ports(int slot);
+    entry_op(check_port, 1'b0, slot);
+    entry_op(shuf_port, 1'b0, slot);
+    entry_op(scrub_shadow, 1'b0, slot);
+  endtask
+
+  // Head and tail entries: the tail bit is written, stored under SECDED, corrected, walked,
+  // flushed and returned on every port
+  task automatic tail_test();
+    // The tail bit sits above every other field
+    localparam int TAIL_WORD = (1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W + 2 * KW) / 64;
+    bit corrected;
+    bit uncorrectable;
+    bit dropped;
+    bit rebuilt;
+    int cycles;
+    logic [ENTRY_WORDS*WORD_CODE_BITS-1:0] saved_entry;
+    region_cfg = '0;
+    region_cfg[5].enable = 1'b1;
+    region_cfg[5].acl = 1'b1;
+    region_cfg[5].wide = 1'b1;
+    region_cfg[5].base = 12'd1100;
+    region_cfg[5].size = 13'd16;
+
+    $display("shadow: head and tail entries on every port");
+    clear_tallies();
+    for (int pair = 0; pair < 4; pair++) begin
+      write_entry_tail(port_vif(pair % 2), 1100 + 2 * pair, 5, 1'b0);
+      write_entry_tail(port_vif(1 - pair % 2), 1101 + 2 * pair, 5, 1'b1);
+    end
+    for (int slot = 1100; slot < 1108; slot++) read_all_ports(slot);
+    check_true(entry_model[1101].tail && !entry_model[1100].tail, "tail bits written as asked");
+
+    $display("shadow: a single-bit error anywhere in a tail entry's row is corrected");
+    saved_entry = dut.u_entry.u_ram.backdoor.peek(1101);
+    for (int bit_index = 0; bit_index < ENTRY_WORDS * WORD_CODE_BITS; bit_index++) begin
+      flip_entry(1101, 0, bit_index, -1);
+      entry_op(port_vif(bit_index), 1'b0, 1101);
+      flip_entry(1101, 0, bit_index, -1);
+    end
+    wait_cycles(12);
+    check_true(corrected_seen == ENTRY_WORDS * WORD_CODE_BITS && uncorrectable_seen == 0, $sformatf(
+               "tail word single-bit errors: %0d corrected, %0d uncorrectable", corrected_seen,
+               uncorrectable_seen));
+    check_true(dut.u_entry.u_ram.backdoor.peek(1101) == saved_entry, "tail entry row restored");
+
+    $display("shadow: the walk writes back corrected head and tail entries");
+    flip_entry(1101, TAIL_WORD, 40, -1);
+    walk_row(WALK_SHADOW, 1101, corrected, uncorrectable, dropped);
+    check_true(corrected && !uncorrectable, "tail entry walk outcome for one bit");
+    check_true(dut.u_entry.u_ram.backdoor.peek(1101) == saved_entry, "tail entry written back");
+    saved_entry = dut.u_entry.u_ram.backdoor.peek(1102);
+    flip_entry(1102, TAIL_WORD, 3, -1);
+    walk_row(WALK_SHADOW, 1102, corrected, uncorrectable, dropped);
+    check_true(corrected && !uncorrectable, "head entry walk outcome for one bit");
+    check_true(dut.u_entry.u_ram.backdoor.peek(1102) == saved_entry, "head entry written back");
+    read_all_ports(1101);
+    read_all_ports(1102);
+
+    $display("shadow: a double-bit error in a tail entry's last word");
+    clear_tallies();
+    flip_entry(1103, TAIL_WORD, 2, 50);
+    entry_op(scrub_shadow, 1'b0, 1103);
+    wait_cycles(12);
+    check_true(records_seen.size() == 1 && records_seen[0].code == FLT_ECC_SHADOW &&
+               records_seen[0].slot == 12'(1103) && records_seen[0].region_valid &&
+               records_seen[0].region == 3'(5) &&
+               records_seen[0].detail == FAULT_DETAIL_W'(1 << TAIL_WORD),
+               "tail entry loss record");
+    check_true(degrade_seen == REGION_COUNT'(1 << 5), "tail entry loss degrades its region");
+
+    $display("shadow: a flush clears head and tail entries");
+    flush_region(5, rebuilt, cycles);
+    check_true(!rebuilt, "flush of the wide region reports a rebuild");
+    for (int slot = 1100; slot < 1108; slot++) read_all_ports(slot);
+    check_true(!entry_model[1101].tail, "flushed tail entry keeps its tail bit");
+    region_cfg = '0;
+  endtask
+
+  // Count the ECC_SHADOW records of one slot taken since the last clear
+  function automatic int shadow_records_for(int slot);
+    return shadow_records_of.exists(slot) ? shadow_records_of[slot] : 0;
+  endfunction
+
+  // Unreadable entries are reported once per spell, across reads on every port and the walk, and
+  // a spell ends when the entry is written or read clean
+  task automatic lost_once_test();
+    bit corrected;
+    bit uncorrectable;
+    bit dropped;
+    longint read_cycle;
+    region_cfg = '0;
+    region_cfg[1].enable = 1'b1;
+    region_cfg[1].acl = 1'b1;
+    region_cfg[1].wide = 1'b1;
+    region_cfg[1].base = 12'd1200;
+    region_cfg[1].size = 13'd64;
+
+    $display("shadow: an unreadable tail entry read on every port and walked three times");
+    write_entry_tail(shuf_port, 1200, 1, 1'b0);
+    write_entry_tail(shuf_port, 1201, 1, 1'b1);
+    clear_tallies();
+    flip_entry(1201, 5, 10, 11);
+    for (int round = 0; round < 3; round++) begin
+      read_all_ports(1201);
+      walk_row(WALK_SHADOW, 1201, corrected, uncorrectable, dropped);
+      check_true(uncorrectable, "walk of the unreadable tail entry");
+    end
+    wait_cycles(12);
+    check_true(uncorrectable_seen == 12, $sformatf(
+               "uncorrectable count %0d for twelve reads, expected 12", uncorrectable_seen));
+    check_true(shadow_records_for(1201) == 1 && records_seen.size() == 1, $sformatf(
+               "unreadable tail entry: %0d records over twelve reads, expected 1",
+               records_seen.size()));
+    check_true(degrade_seen == REGION_COUNT'(1 << 1), "unreadable tail entry degrades its region");
+
+    $display("shadow: a write ends the spell, and a new loss is reported again");
+    write_entry_tail(check_port, 1201, 1, 1'b1);
+    read_all_ports(1201);
+    flip_entry(1201, 2, 0, 70);
+    read_all_ports(1201);
+    wait_cycles(12);
+    check_true(shadow_records_for(1201) == 2, $sformatf(
+               "tail entry lost again after a write: %0d records, expected 2",
+               shadow_records_for(1201)));
+
+    $display("shadow: a clean read ends the spell");
+    flip_entry(1201, 2, 0, -1);
+    flip_entry(1201, 2, 70, -1);
+    entry_poison[1201] = 1'b0;
+    entry_op(scrub_shadow, 1'b0, 1201);
+    flip_entry(1201, 2, 0, 70);
+    read_all_ports(1201);
+    wait_cycles(12);
+    check_true(shadow_records_for(1201) == 3, $sformatf(
+               "tail entry lost after a clean read: %0d records, expected 3",
+               shadow_records_for(1201)));
+
+    $display("shadow: a write in the cycle after a read of an unreadable head entry");
+    flip_entry(1200, 0, 20, 21);
+    @(posedge clk);
+    #1 load_entry(check_port, 1'b0, 1200);
+    do @(posedge clk); while (!(check_port.entry_req_valid && check_port.entry_req_ready));
+    read_cycle = cycle;
+    #1 check_port.entry_req_valid = 1'b0;
+    load_entry(shuf_port, 1'b1, 1200);
+    shuf_port.entry_wr_valid  = 1'b1;
+    shuf_port.entry_wr_region = 3'd1;
+    shuf_port.entry_wr_tail   = 1'b0;
+    do @(posedge clk); while (!(shuf_port.entry_req_valid && shuf_port.entry_req_ready));
+    check_true(cycle == read_cycle + 1, "write not taken in the cycle after the read");
+    #1 shuf_port.entry_req_valid = 1'b0;
+    flip_entry(1200, 3, 20, 21);
+    entry_op(check_port, 1'b0, 1200);
+    entry_op(scrub_shadow, 1'b0, 1200);
+    wait_cycles(12);
+    check_true(shadow_records_for(1200) == 2, $sformatf(
+               "head entry rewritten right after its read: %0d records, expected 2",
+               shadow_records_for(1200)));
+    write_entry_tail(shuf_port, 1200, 1, 1'b0);
+    write_entry_tail(shuf_port, 1201, 1, 1'b1);
+
+    $display("shadow: nine unreadable entries, one more than are remembered");
+    clear_tallies();
+    for (int index = 0; index < LOST_LIMIT + 1; index++) begin
+      write_entry_tail(port_vif(index % 2), 1210 + index, 1, 1'(index % 2));
+      flip_entry(1210 + index, index % ENTRY_WORDS, 30, 31);
+    end
+    for (int index = 0; index < LOST_LIMIT + 1; index++) entry_op(check_port, 1'b0, 1210 + index);
+    wait_cycles(12);
+    check_true(shadow_records_seen == LOST_LIMIT + 1, $sformatf(
+               "first reads of nine lost entries: %0d records, expected 9", shadow_records_seen));
+    for (int index = 0; index < LOST_LIMIT + 1; index++) entry_op(scrub_shadow, 1'b0, 1210 + index);
+    wait_cycles(12);
+    check_true(shadow_records_seen == LOST_LIMIT + 2 && shadow_records_for(1210 + LOST_LIMIT) == 2,
+               $sformatf("second reads: %0d records, expected one more for the ninth entry",
+                         shadow_records_seen));
+    write_entry_tail(shuf_port, 1210, 1, 1'b0);
+    for (int index = 1; index < LOST_LIMIT + 1; index++) entry_op(shuf_port, 1'b0, 1210 + index);
+    wait_cycles(12);
+    check_true(shadow_records_seen == LOST_LIMIT + 3 && shadow_records_for(1210 + LOST_LIMIT) == 3,
+               $sformatf("reads after a place was freed: %0d records, expected one more",
+                         shadow_records_seen));
+    for (int index = 0; index < LOST_LIMIT + 1; index++) begin
+      walk_row(WALK_SHADOW, 1210 + index, corrected, uncorrectable, dropped);
+    end
+    wait_cycles(12);
+    check_true(shadow_records_seen == LOST_LIMIT + 3, $sformatf(
+               "walk of the remembered entries: %0d records, expected no more", shadow_records_seen));
+    clear_tallies();
+
+    $display("shadow: a reset forgets every remembered entry, since the sweep rewrites them");
+    reset_and_sweep(2);
+    region_cfg[1].enable = 1'b1;
+    write_entry_tail(shuf_port, 1211, 1, 1'b1);
+    flip_entry(1211, 1, 5, 6);
+    entry_op(check_port, 1'b0, 1211);
+    wait_cycles(12);
+    check_true(shadow_records_for(1211) == 1, "loss after a reset not reported");
+    write_entry_tail(shuf_port, 1211, 1, 1'b1);
+    clear_tallies();
+    region_cfg = '0;
+  endtask
+
   // Read corrected words faster than the counters take them and check none is lost
   task automatic backlog_test();
     int taken;
@@ -1370,7 +1673,10 @@ module tb_atc_shadow;
     backlog_test();
     flush_test();
     region_test();
+    tail_test();
+    lost_once_test();
     wait_cycles(8);
+    clear_tallies();
 
     check_true(
         check_entry_q.size() == 0 && shuf_entry_q.size() == 0 && scrub_entry_q.size() == 0 &&
