@@ -292,6 +292,7 @@ module atc_shadow
       .clk                 (clk),
       .rst_n               (rst_n),
       .region_cfg          (region.cfg),
+      .region_degraded     (region.degraded),
       .entry_valid         (entry_ecc_valid),
       .entry_corrected     (entry_ecc_corrected),
       .entry_uncorrectable (entry_ecc_uncorrectable),

@@ -11,6 +11,7 @@ module atc_shadow_report
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  atc_region_cfg_t    [REGION_COUNT-1:0] region_cfg,
+    input  logic               [REGION_COUNT-1:0] region_degraded,
     input  logic                                  entry_valid,
     input  logic               [  WORD_COUNT-1:0] entry_corrected,
     input  logic               [  WORD_COUNT-1:0] entry_uncorrectable,
@@ -86,6 +87,8 @@ module atc_shadow_report
   logic                                            entry_lost;
   logic                                            entry_clean;
   logic                                            entry_known;
+  logic       [ REGION_COUNT-1:0]                  degraded_q;
+  logic                                            region_recovered;
 
   // Count every corrected and uncorrectable codeword
   always_comb begin
@@ -179,10 +182,24 @@ module atc_shadow_report
   assign entry_known = lost_read_hit != '0;
   assign lost_free   = ~lost_valid_q & (lost_valid_q + 1'b1);
 
+  // Forget every remembered entry when a region leaves degraded, so an entry still unreadable
+  // then is reported afresh, as the scrub reports a recovered region's slots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      degraded_q <= '0;
+    end else begin
+      degraded_q <= region_degraded;
+    end
+  end
+
+  assign region_recovered = (degraded_q & ~region_degraded) != '0;
+
   // Remember a newly reported entry in the lowest free place, and forget it once it is written
   // or read clean. With every place taken, a new one is reported on each read instead.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      lost_valid_q <= '0;
+    end else if (region_recovered) begin
       lost_valid_q <= '0;
     end else if (entry_written) begin
       lost_valid_q <= lost_valid_q & ~lost_write_hit;

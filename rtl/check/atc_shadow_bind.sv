@@ -35,5 +35,6 @@ bind atc_shadow atc_shadow_chk #(
     .entry_outcome_valid  (entry_ecc_valid),
     .entry_outcome_lost   (entry_ecc_uncorrectable != '0),
     .entry_outcome_slot   (entry_ecc_slot),
-    .entry_record         (u_report.push[0])
+    .entry_record         (u_report.push[0]),
+    .degraded             (region.degraded)
 );

@@ -49,7 +49,8 @@ module atc_shadow_chk
     input logic                      entry_outcome_valid,
     input logic                      entry_outcome_lost,
     input logic [        SLOT_W-1:0] entry_outcome_slot,
-    input logic                      entry_record
+    input logic                      entry_record,
+    input logic [  REGION_COUNT-1:0] degraded
 );
 
   localparam int RSP_LATENCY = 2;
@@ -471,7 +472,8 @@ module atc_shadow_chk
   else $error("shadow: tail bit on the scrub port differs from the one written");
 
   // Reported unreadable entries, at most LOST_LIMIT of them, each forgotten when its row is
-  // written or read clean. Writes are taken two cycles late, in step with the read outcomes.
+  // written or read clean, and all forgotten when a region leaves degraded. Writes are taken two
+  // cycles late, in step with the read outcomes.
   localparam int LOST_LIMIT = 8;
 
   int unsigned lost_slots[$];
@@ -483,6 +485,7 @@ module atc_shadow_chk
   logic        record_expect_q;
   logic        record_seen_q;
   logic        outcome_clash_q;
+  logic [REGION_COUNT-1:0] degraded_q;
 
   always_ff @(posedge clk) begin
     int found [$];
@@ -491,6 +494,7 @@ module atc_shadow_chk
       write_qq <= 1'b0;
       record_check_q <= 1'b0;
       outcome_clash_q <= 1'b0;
+      degraded_q <= '0;
       lost_slots.delete();
     end else begin
       write_q <= entry_ram_write;
@@ -503,8 +507,11 @@ module atc_shadow_chk
       record_check_q <= entry_outcome_valid;
       record_expect_q <= entry_outcome_lost && (found.size() == 0);
       record_seen_q <= entry_record;
+      degraded_q <= degraded;
 
-      if (write_qq) begin
+      if ((degraded_q & ~degraded) != '0) begin
+        lost_slots.delete();
+      end else if (write_qq) begin
         found = lost_slots.find_first_index(x) with (x == int'(write_slot_qq));
         if (found.size() != 0) lost_slots.delete(found[0]);
       end else if (entry_outcome_valid && !entry_outcome_lost) begin

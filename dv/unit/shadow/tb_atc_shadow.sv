@@ -103,7 +103,8 @@ module tb_atc_shadow;
   assign region.device_latency = '0;
   assign region.started = 1'b0;
   assign region.scrub_enable = 1'b0;
-  assign region.degraded = '0;
+  logic [REGION_COUNT-1:0] region_degraded;
+  assign region.degraded = region_degraded;
   assign region.fail_closed = '0;
 
   // Reference state
@@ -1340,6 +1341,30 @@ module tb_atc_shadow;
     write_entry_tail(shuf_port, 1200, 1, 1'b0);
     write_entry_tail(shuf_port, 1201, 1, 1'b1);
 
+    $display("shadow: a region leaving degraded has its unreadable entries reported afresh");
+    write_entry_tail(check_port, 1230, 1, 1'b1);
+    flip_entry(1230, 4, 1, 2);
+    entry_op(check_port, 1'b0, 1230);
+    entry_op(shuf_port, 1'b0, 1230);
+    @(posedge clk);
+    #1 region_degraded[1] = 1'b1;
+    wait_cycles(4);
+    entry_op(scrub_shadow, 1'b0, 1230);
+    wait_cycles(12);
+    check_true(shadow_records_for(1230) == 1, $sformatf(
+               "unreadable entry in a degraded region: %0d records, expected 1",
+               shadow_records_for(1230)));
+    #1 region_degraded[1] = 1'b0;
+    wait_cycles(4);
+    ref_lost.delete();
+    entry_op(scrub_shadow, 1'b0, 1230);
+    walk_row(WALK_SHADOW, 1230, corrected, uncorrectable, dropped);
+    wait_cycles(12);
+    check_true(shadow_records_for(1230) == 2, $sformatf(
+               "unreadable entry after its region recovered: %0d records, expected 2",
+               shadow_records_for(1230)));
+    write_entry_tail(check_port, 1230, 1, 1'b1);
+
     $display("shadow: nine unreadable entries, one more than are remembered");
     clear_tallies();
     for (int index = 0; index < LOST_LIMIT + 1; index++) begin
@@ -1450,6 +1475,7 @@ module tb_atc_shadow;
     idle_port(shuf_port);
     idle_port(scrub_shadow);
     region_cfg = '0;
+    region_degraded = '0;
     walk_shadow.req_valid = 1'b0;
     walk_shadow.req_ram = WALK_SHADOW;
     walk_shadow.req_row = '0;
