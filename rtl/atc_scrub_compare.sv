@@ -120,10 +120,9 @@ module atc_scrub_compare
 
   // Match a slot against the slots the update engine is working on, where a busy pair covers
   // both slots of its aligned pair
-  function automatic logic busy_hit(input logic [BUSY_COUNT-1:0] busy_valid,
-                                    input logic [BUSY_COUNT-1:0][11:0] busy_slot,
-                                    input logic [BUSY_COUNT-1:0] busy_pair,
-                                    input logic [SLOT_W-1:0] slot);
+  function automatic logic busy_hit(
+      input logic [BUSY_COUNT-1:0] busy_valid, input logic [BUSY_COUNT-1:0][11:0] busy_slot,
+      input logic [BUSY_COUNT-1:0] busy_pair, input logic [SLOT_W-1:0] slot);
     logic hit;
     hit = 1'b0;
     for (int b = 0; b < BUSY_COUNT; b++) begin

@@ -169,7 +169,7 @@ module atc_shadow_report
 
   // Match the outcome against the entries already reported. Writes arrive here in RAM access
   // order with the read outcomes, so a write and an outcome never meet in one cycle.
-  assign entry_lost  = entry_valid && (entry_uncorrectable != '0);
+  assign entry_lost = entry_valid && (entry_uncorrectable != '0);
   assign entry_clean = entry_valid && (entry_uncorrectable == '0);
 
   always_comb begin

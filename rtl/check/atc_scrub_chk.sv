@@ -152,10 +152,9 @@ module atc_scrub_chk
   logic repair_unreadable;
 
   // A busy entry covers its slot, or both slots of its aligned pair
-  function automatic logic busy_covers(input logic [BUSY_COUNT-1:0] valid,
-                                       input logic [BUSY_COUNT-1:0][11:0] slot,
-                                       input logic [BUSY_COUNT-1:0] pair,
-                                       input logic [SLOT_W-1:0] probe);
+  function automatic logic busy_covers(
+      input logic [BUSY_COUNT-1:0] valid, input logic [BUSY_COUNT-1:0][11:0] slot,
+      input logic [BUSY_COUNT-1:0] pair, input logic [SLOT_W-1:0] probe);
     for (int b = 0; b < BUSY_COUNT; b++) begin
       if (valid[b] && (slot[b] == 12'(probe) || (pair[b] && (slot[b] >> 1) == (12'(probe) >> 1))))
       begin
@@ -279,12 +278,12 @@ module atc_scrub_chk
 
   // Slots from their data READ to their retire, oldest first, each with whether a busy entry
   // covered it on any cycle of that window
-  logic [   SLOT_W-1:0]   window_slot [$];
-  logic                   window_busy [$];
-  logic                   front_busy_q;
-  logic [   SLOT_W-1:0]   front_slot_q;
-  logic                   front_valid_q;
-  logic                   compared_q;
+  logic [SLOT_W-1:0] window_slot   [$];
+  logic              window_busy   [$];
+  logic              front_busy_q;
+  logic [SLOT_W-1:0] front_slot_q;
+  logic              front_valid_q;
+  logic              compared_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -314,7 +313,9 @@ module atc_scrub_chk
 
   // Never compare a slot that a busy slot or busy pair covered while it was read
   a_busy_never_compared :
-  assert property (compared_q |-> front_valid_q && front_slot_q == $past(head_slot) && !front_busy_q)
+  assert property (compared_q |-> front_valid_q && front_slot_q == $past(
+      head_slot
+  ) && !front_busy_q)
   else $error("scrub: slot %0d compared although an update had it busy", $sampled(front_slot_q));
 
   // Compare pipeline depth

@@ -45,12 +45,12 @@ module atc_shadow_chk
     input logic                     action_walk_write,
 
     // Entry RAM reads, and the read outcomes as reported
-    input logic                      entry_ram_read,
-    input logic                      entry_outcome_valid,
-    input logic                      entry_outcome_lost,
-    input logic [        SLOT_W-1:0] entry_outcome_slot,
-    input logic                      entry_record,
-    input logic [  REGION_COUNT-1:0] degraded
+    input logic                    entry_ram_read,
+    input logic                    entry_outcome_valid,
+    input logic                    entry_outcome_lost,
+    input logic [      SLOT_W-1:0] entry_outcome_slot,
+    input logic                    entry_record,
+    input logic [REGION_COUNT-1:0] degraded
 );
 
   localparam int RSP_LATENCY = 2;
@@ -429,7 +429,7 @@ module atc_shadow_chk
 
   // Tail bit of the newest entry written to each row: a port's tail bit of a valid entry, kept by
   // a walk write-back, and cleared by every other write (the start-up sweep and a flush)
-  logic tail_newest       [int unsigned];
+  logic tail_newest    [int unsigned];
   logic tail_known_q;
   logic tail_expect_q;
   logic tail_known_qq;
@@ -476,19 +476,19 @@ module atc_shadow_chk
   // cycles late, in step with the read outcomes.
   localparam int LOST_LIMIT = 8;
 
-  int unsigned lost_slots[$];
-  logic        write_q;
-  logic        write_qq;
-  logic [SLOT_W-1:0] write_slot_q;
-  logic [SLOT_W-1:0] write_slot_qq;
-  logic        record_check_q;
-  logic        record_expect_q;
-  logic        record_seen_q;
-  logic        outcome_clash_q;
-  logic [REGION_COUNT-1:0] degraded_q;
+  int unsigned                    lost_slots      [$];
+  logic                           write_q;
+  logic                           write_qq;
+  logic        [      SLOT_W-1:0] write_slot_q;
+  logic        [      SLOT_W-1:0] write_slot_qq;
+  logic                           record_check_q;
+  logic                           record_expect_q;
+  logic                           record_seen_q;
+  logic                           outcome_clash_q;
+  logic        [REGION_COUNT-1:0] degraded_q;
 
   always_ff @(posedge clk) begin
-    int found [$];
+    int found[$];
     if (!rst_n) begin
       write_q <= 1'b0;
       write_qq <= 1'b0;
