@@ -36,5 +36,7 @@ bind atc_shadow atc_shadow_chk #(
     .entry_outcome_lost   (entry_ecc_uncorrectable != '0),
     .entry_outcome_slot   (entry_ecc_slot),
     .entry_record         (u_report.push[0]),
-    .degraded             (region.degraded)
+    .degraded             (region.degraded),
+    .lost_valid           (u_report.lost_valid_q),
+    .lost_slot            (u_report.lost_slot_q)
 );

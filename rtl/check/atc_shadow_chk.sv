@@ -12,7 +12,8 @@ module atc_shadow_chk
     localparam int ENTRY_CODE_W  = ((ENTRY_W + WORD_DATA_W - 1) / WORD_DATA_W) * WORD_CODE_W,
     localparam int MAP_W         = 1 + SLOT_W,
     localparam int MAP_CODE_W    = MAP_W + atc_secded_check_w(MAP_W) + 1,
-    localparam int ACTION_CODE_W = ACTION_W + atc_secded_check_w(ACTION_W) + 1
+    localparam int ACTION_CODE_W = ACTION_W + atc_secded_check_w(ACTION_W) + 1,
+    localparam int LOST_LIMIT    = 8
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -50,7 +51,11 @@ module atc_shadow_chk
     input logic                    entry_outcome_lost,
     input logic [      SLOT_W-1:0] entry_outcome_slot,
     input logic                    entry_record,
-    input logic [REGION_COUNT-1:0] degraded
+    input logic [REGION_COUNT-1:0] degraded,
+
+    // Internal: the remembered unreadable entries
+    input logic [LOST_LIMIT-1:0]             lost_valid,
+    input logic [LOST_LIMIT-1:0][SLOT_W-1:0] lost_slot
 );
 
   localparam int RSP_LATENCY = 2;
@@ -474,8 +479,6 @@ module atc_shadow_chk
   // Reported unreadable entries, at most LOST_LIMIT of them, each forgotten when its row is
   // written or read clean, and all forgotten when a region leaves degraded. Writes are taken two
   // cycles late, in step with the read outcomes.
-  localparam int LOST_LIMIT = 8;
-
   int unsigned                    lost_slots      [$];
   logic                           write_q;
   logic                           write_qq;
@@ -537,6 +540,15 @@ module atc_shadow_chk
   a_shadow_record_outcome :
   assert property (@(posedge clk) disable iff (!rst_n) entry_record |-> entry_outcome_valid &&
       entry_outcome_lost);
+
+  // Remember an entry at most once
+  for (genvar first = 0; first < LOST_LIMIT; first++) begin : g_lost
+    for (genvar second = first + 1; second < LOST_LIMIT; second++) begin : g_other
+      a_lost_unique :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(lost_valid[first] && lost_valid[second] && lost_slot[first] == lost_slot[second]));
+    end
+  end
 
   // A write and a read outcome never reach the report stage together
   a_outcome_write_apart :
