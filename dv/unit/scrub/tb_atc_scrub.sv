@@ -833,6 +833,13 @@ module tb_atc_scrub;
     end
     live.shuffle();
     free.shuffle();
+
+    // Keep one slot of each live double-slot rule, since a repair of either half rewrites both
+    for (int k = live.size() - 1; k >= 0; k--) begin
+      int partner[$];
+      partner = live.find_first_index(x) with (in_wide_region(x) && x == (live[k] ^ 1));
+      if (partner.size() != 0 && partner[0] < k) live.delete(k);
+    end
     inject(live[0], 0);
     inject(live[1], 1);
     inject(live[2], 2);
