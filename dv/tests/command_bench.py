@@ -203,6 +203,11 @@ class CommandBench:
         self.last_ops = []
         self.invalidated_at = {}
         self.quarantine_gaps = []
+        # Wide lookups: beat pairing carried across batches, and the last
+        # batch's requests with their results
+        self.held_wide = None
+        self.pairer = None
+        self.last_requests = []
 
     # Memory hooks
 
@@ -394,9 +399,16 @@ class CommandBench:
                     moves_seen=moves_seen,
                 )
             )
-            self.expected_ops += [(op, slot, self.commands_checked) for op, slot in
-                                  command_ops(desc, cpl, self.model.last_moves,
-                                              self.region_is_wide(desc.table))]
+            # A wide INSERT's ops come with its EXTENSION's step, which applies the pair
+            wide = self.region_is_wide(desc.table)
+            if wide and desc.opcode in (Opcode.INSERT, Opcode.READ) and position not in fetch_errors:
+                self.held_wide = (desc, cpl)
+            else:
+                held, self.held_wide = self.held_wide, None
+                if held is not None and desc.opcode == OPCODE_EXTENSION:
+                    desc, cpl = held
+                self.expected_ops += [(op, slot, self.commands_checked) for op, slot in
+                                      command_ops(desc, cpl, self.model.last_moves, wide)]
             self.commands_checked += 1
             try:
                 name = Reason(cpl.reason).name
@@ -465,6 +477,20 @@ class CommandBench:
             await env.submit(descriptors[first:cut])
             first = cut
         return await collector
+
+    def slot_words(self, slot):
+        """(rule, data word, mask word) that the model puts in a device slot, or
+        None for a slot no rule holds; a wide rule holds its head and tail."""
+        for region, rules in enumerate(self.model.rules):
+            wide = self.region_is_wide(region)
+            for rule in rules.values():
+                if rule.slot == slot:
+                    if wide:
+                        return rule, wide_head_word(rule.key, rule.table), wide_mask_words(rule.mask)[0]
+                    return rule, search_word(rule.key, rule.table), tcam_mask_word(rule.mask)
+                if wide and rule.slot + 1 == slot:
+                    return rule, wide_tail_word(rule.key, rule.table), wide_mask_words(rule.mask)[1]
+        return None
 
     def region_is_wide(self, region):
         cfg = self.model.regions[region] if 0 <= region < len(self.model.regions) else None
@@ -589,6 +615,10 @@ class CommandBench:
                 f"lookups: {len(batch.lost)} lost, {len(batch.orphans)} results without a "
                 f"request, {len(batch.pending)} still pending"
             ])
+        if self.pairer is not None or any(beat.more for beat in batch.beats) or any(
+                self.region_is_wide(beat.table) for beat in batch.beats):
+            self.add_paired_batch(batch)
+            return
         for request, result in batch.pairs():
             entry = request.entry
             if entry is None:
@@ -607,6 +637,39 @@ class CommandBench:
                     tag=result.tag,
                 )
             )
+
+    def add_paired_batch(self, batch):
+        """Pair the batch's beats as the model does and check each request's
+        result, found at its issue cycle plus L + 4, against the model."""
+        from atc_pairing import BeatPairer
+
+        if self.pairer is None:
+            self.pairer = BeatPairer(lambda cycle, table: self.model.config_at(cycle, table))
+        requests = []
+        for item in batch.beat_stream():
+            requests += self.pairer.push(item)
+        delay = self.env.latency + 4
+        by_cycle = {result.cycle: result for result in batch.results}
+        self.last_requests = []
+        unmatched = []
+        for request in requests:
+            result = by_cycle.pop(request.result_cycle(self.env.latency), None)
+            if result is None or result.tag != request.tag:
+                unmatched.append(f"{request.kind} request issued at {request.issue_cycle} tag "
+                                 f"{request.tag}: result {result}")
+                continue
+            self.last_requests.append((request, result))
+            self.checker.add_request(request, result.hit, result.action, result.status, result.slot)
+        if unmatched or by_cycle:
+            self.fail([f"lookups: {len(unmatched)} requests without their result at issue + {delay}, "
+                       f"first {unmatched[:1]}, {len(by_cycle)} results with no request"])
+
+    def reset_pairing(self):
+        """Forget the held first beat and held wide command (the block was reset)."""
+        if self.pairer is not None:
+            self.pairer.reset()
+        self.held_wide = None
+        self.model.reset_pairing()
 
     async def search(self, pool, count=None, cycles=None, random_order=True):
         """Searches with no command running, checked against the current table."""

@@ -21,8 +21,6 @@ from env.records import (
     FaultCode,
     TcamField,
     TcamOp,
-    search_word,
-    tcam_mask_word,
 )
 
 # SECDED words are at most 72 bits wide, so a pair of adjacent bits at a
@@ -256,26 +254,27 @@ class FaultBench(CommandBench):
     # Device slots against the model
 
     def slot_owner(self, slot):
-        for rules in self.model.rules:
-            for rule in rules.values():
-                if rule.slot == slot:
-                    return rule
-        return None
+        """The rule that holds a device slot (a wide rule holds its head and tail)."""
+        found = self.slot_words(slot)
+        return None if found is None else found[0]
 
     def live_slots(self):
-        return sorted(rule.slot for rules in self.model.rules for rule in rules.values())
+        slots = []
+        for region, rules in enumerate(self.model.rules):
+            halves = 2 if self.region_is_wide(region) else 1
+            slots += [rule.slot + half for rule in rules.values() for half in range(halves)]
+        return sorted(slots)
 
     async def check_slot_clean(self, label, slot):
         """The device slot holds exactly what the model says: the rule's words,
         valid and good parity, or invalid with good parity."""
         entry = await self.env.device.peek(slot)
-        rule = self.slot_owner(slot)
-        if rule is None:
+        found = self.slot_words(slot)
+        if found is None:
             ok = not entry.valid and entry.parity_ok
             expected = "invalid, parity good"
         else:
-            data = search_word(rule.key, rule.table)
-            mask = tcam_mask_word(rule.mask)
+            rule, data, mask = found
             ok = entry.valid and entry.parity_ok and entry.data == data and entry.mask == mask
             expected = f"handle {rule.handle} data 0x{data:x} mask 0x{mask:x}, valid, parity good"
         self.expect(ok, f"{label}: device slot {slot} valid {int(entry.valid)} parity_ok "
