@@ -223,6 +223,7 @@ module atc_tb;
   logic [      31:0] flush_seen;
   logic [      31:0] release_seen;
   logic              chain_next;
+  logic              group_open;
   logic [ GAP_W-1:0] gap_left;
   logic [ TAG_W-1:0] last_tag;
   logic              held_valid;
@@ -245,6 +246,7 @@ module atc_tb;
     release_seen = '0;
     drv_paused = 1'b0;
     chain_next = 1'b0;
+    group_open = 1'b0;
     gap_left = '0;
     last_tag = '0;
     held_valid = 1'b0;
@@ -295,6 +297,7 @@ module atc_tb;
       pool_loaded_size = drv_pool_size;
       pool_cursor = '0;
       chain_next = 1'b0;
+      group_open = 1'b0;
     end
 
     // Flush the logs for a read from Python
@@ -309,6 +312,7 @@ module atc_tb;
       drv_issued   = '0;
       random_state = (drv_seed == 0) ? 32'h1 : drv_seed;
       chain_next   = 1'b0;
+      group_open   = 1'b0;
       gap_left     = '0;
       drv_paused   = 1'b0;
       release_seen = drv_release_seq;
@@ -341,6 +345,7 @@ module atc_tb;
       // Chain the next entry of a group
       following = (pool_index + 1 >= pool_loaded_size) ? '0 : pool_index + 1;
       chain_next = pool_index + 1 < pool_loaded_size && pool[following][POOL_FOLLOW] === 1'b1;
+      group_open = chain_next;
       if (chain_next) begin
         gap_left = pool[following][POOL_GAP+:GAP_W];
         drv_paused = pool[following][POOL_PAUSE];
@@ -348,8 +353,11 @@ module atc_tb;
       end
     end
 
-    // Present the next beat, or hold the one not yet taken
-    offer = drv_enable && pool_loaded_size != 0 && (drv_count == 0 || drv_issued < drv_count);
+    // Present the next beat, or hold the one not yet taken. A group already
+    // started is finished after a stop or at the count, so that no first beat
+    // is left held in the block.
+    offer = pool_loaded_size != 0 &&
+        ((drv_enable && (drv_count == 0 || drv_issued < drv_count)) || group_open);
     if (!offer) begin
       lookup_valid <= 1'b0;
     end else if (accepted || !lookup_valid) begin

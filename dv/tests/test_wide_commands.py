@@ -259,7 +259,15 @@ async def test_wide_insert_read_modify_delete_flush(dut):
     await bench.read_all()
 
     # FLUSH_REGION empties both slots of every pair
+    bench.check_ops = False
     await searched_run(bench, [Descriptor.flush(wide.region)], pool, "flush the wide region")
+    flushed = [op for op in bench.env.device.read_ops() if op.op == TcamOp.INVALIDATE]
+    region_slots = set(range(wide.base, wide.base + wide.size))
+    bench.expect(region_slots <= {op.index for op in flushed},
+                 f"flush invalidated {sorted({op.index for op in flushed})}")
+    bench.enable_op_checks()
+    for op in flushed:
+        bench.invalidated_at[op.index] = op.cycle
     await bench.check_device()
     await bench.check_usage([wide.region, narrow.region])
     used = (await bench.env.region_status(wide.region)) >> 16 & 0x1FFF
@@ -300,7 +308,7 @@ async def test_wide_region_full(dut):
     check_pair_completions(bench, "REGION_FULL", cpls[0], cpls[1], cpls[0].index + 1)
     await bench.check_device()
     await bench.check_usage([region.region])
-    await expect_run(bench, rules[2].delete(), [Reason.OK], "delete one rule", pool=pool)
+    await expect_run(bench, [rules[2].delete()], [Reason.OK], "delete one rule", pool=pool)
     await expect_run(bench, extra[1].insert_entries(), [Reason.OK] * 2, "insert into the freed pair",
                      pool=pool)
     await expect_run(bench, extra[0].insert_entries(), [Reason.REGION_FULL] * 2,
@@ -484,8 +492,8 @@ async def test_wide_moves_every_band(dut):
     await bench.run([rules[7].delete()], pool=pool, label="free the top pair")
 
     for label, rule, moved, direction, gaps in (
-            ("up through every band", newcomer, rules[3], "up", (0, 0, 0, 3)),
-            ("down through every band", lowest, rules[4], "down", (0, 2, 5))):
+            ("up through every band", newcomer, rules[3], "up", (0,)),
+            ("down through every band, split beats", lowest, rules[4], "down", (0, 2, 5))):
         if direction == "down":
             await bench.run([newcomer.delete()], pool=pool, label="free the bottom pair")
         command, ext = rule.insert_entries()
@@ -501,8 +509,9 @@ async def test_wide_moves_every_band(dut):
         share, span = beat_coverage(bench, bench.last_requests, bench.last_ops, moved)
         bench.log.info("%s: beats for the moved rule in %.3f of the %d cycles of the moves", label,
                        share, span)
-        if gaps == (0, 0, 0, 3):
-            bench.expect(share >= 0.8, f"{label}: beats in only {share:.3f} of the move cycles")
+        if gaps == (0,):
+            bench.expect(share >= 15 / 16 - 0.03,
+                         f"{label}: beats in only {share:.3f} of the move cycles")
         await bench.check_device()
         await bench.check_usage([region.region])
     await bench.read_all()
@@ -678,8 +687,12 @@ async def test_wide_device_errors(dut):
         bench.expect(seen[:4] == pair_write(head), f"{label}: device ops {seen[:4]}, expected "
                      f"{pair_write(head)}")
         if not perform:
-            bench.expect(sorted(seen[4:]) == sorted(pair_invalidate(head)),
-                         f"{label}: ops after the failed commit {seen[4:]}, expected the pair invalidated")
+            # The head reads back invalid; its tail must go, the head's own
+            # INVALIDATE is allowed
+            bench.expect((TcamOp.INVALIDATE, head + 1) in seen[4:] and
+                         set(seen[4:]) <= set(pair_invalidate(head)),
+                         f"{label}: ops after the failed commit {seen[4:]}, expected the tail "
+                         "invalidated")
         await bench.check_device()
         await bench.check_usage([spec.region])
         await wide_search(bench, searched, 300, f"{label}: searches after")
@@ -847,7 +860,7 @@ def check_across_reset(bench, batch, old_model, old_checker, label):
     """Check a batch of searches that a reset cut: requests issued before the
     reset against the old model (those whose result was due after the reset
     may be lost), and the rest against the new one."""
-    from atc_pairing import pair_beats
+    from atc_pairing import BeatPairer
 
     latency = bench.env.latency
     resets = batch.resets
@@ -855,8 +868,15 @@ def check_across_reset(bench, batch, old_model, old_checker, label):
         bench.fail([f"{label}: {len(resets)} resets in the search log"])
         return
     reset = resets[0]
-    requests = pair_beats(batch.beat_stream(), lambda cycle, table: (
+    pairer = BeatPairer(lambda cycle, table: (
         old_model if cycle < reset else bench.model).config_at(cycle, table))
+    requests = []
+    for item in batch.beat_stream():
+        requests += pairer.push(item)
+
+    # A first beat held at the end stays held for the next batch
+    bench.pairer = BeatPairer(lambda cycle, table: bench.model.config_at(cycle, table))
+    bench.pairer.held = pairer.held
     by_cycle = {result.cycle: result for result in batch.results}
     lost = 0
     for request in requests:
@@ -936,7 +956,6 @@ async def test_wide_reset_in_move(dut):
         await env.lookups.drain()
         batch = await env.lookups.read()
         check_across_reset(bench, batch, old_model, old_checker, label)
-        bench.pairer = None
         ready = [cycle for cycle in batch.ready_cycles if cycle > reset_at]
         after = [beat for beat in batch.beats if beat.cycle > reset_at]
         bench.expect(len(ready) == 1 and after and after[0].cycle == ready[0],

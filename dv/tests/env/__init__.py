@@ -592,10 +592,18 @@ class LookupTraffic:
         self.dut.drv_release_seq.value = self.env.sequence["release"]
         await RisingEdge(self.dut.clk)
 
-    async def stop(self):
-        """Stop issuing (the request in progress is withdrawn)."""
-        self.dut.drv_enable.value = 0
-        await RisingEdge(self.dut.clk)
+    async def stop(self, limit=1000):
+        """Stop issuing. A beat presented and not yet taken is withdrawn, but a
+        wide request whose first beat was taken is finished first, so the block
+        holds no first beat afterwards."""
+        dut = self.dut
+        dut.drv_enable.value = 0
+        await RisingEdge(dut.clk)
+        deadline = self.env.cycle + limit
+        while int(dut.group_open.value):
+            if self.env.cycle >= deadline:
+                raise EnvTimeout(f"lookup driver still inside a wide request {limit} cycles after stop")
+            await RisingEdge(dut.clk)
 
     async def drain(self):
         """Wait for the results of every accepted request."""
