@@ -11,7 +11,7 @@ set_clock_uncertainty -hold 0.10 [get_clocks clk]
 # Port groups
 set tcam_inputs [get_ports {tcam_rsp_*}]
 set tcam_outputs [get_ports {tcam_cmd_*}]
-set lookup_inputs [get_ports {lookup_valid lookup_key* lookup_table* lookup_parity lookup_tag*}]
+set lookup_inputs [get_ports {lookup_valid lookup_more lookup_key* lookup_table* lookup_parity lookup_tag*}]
 set lookup_outputs [get_ports {lookup_ready result_*}]
 set bus_inputs [get_ports -filter "direction == input" {s_axil_* m_axi_*}]
 set bus_outputs [get_ports -filter "direction == output" {s_axil_* m_axi_* irq_*}]
