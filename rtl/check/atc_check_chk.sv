@@ -2,17 +2,19 @@
 
 module atc_check_chk
   import atc_pkg::*;
-(
-    input logic                clk,
-    input logic                rst_n,
-          atc_desc_if.sink     desc,
-          atc_cmd_if.source    cmd,
-          atc_shadow_if.client shadow,
-          atc_exec_if.check    exec,
-    input logic                held_take,
-    input logic                raw_waiting,
-    input logic                raw_move,
-    input logic [CMD_INDEX_W-1:0] raw_index
+#(
+    parameter int CMD_KEY_W = atc_pkg::KEY_WIDTH
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+          atc_desc_if.sink                       desc,
+          atc_cmd_if.source                      cmd,
+          atc_shadow_if.client                   shadow,
+          atc_exec_if.check                      exec,
+    input logic                                  held_take,
+    input logic                                  raw_waiting,
+    input logic                                  raw_move,
+    input logic                [CMD_INDEX_W-1:0] raw_index
 );
 
   localparam int HANDLE_RSP_LATENCY = 2;
@@ -21,7 +23,6 @@ module atc_check_chk
   localparam int ENTRY_COUNT_W = ENTRY_PTR_W + 1;
   // Raw stage, a held pair and a pair in execute
   localparam int ENTRIES_IN_FLIGHT = 5;
-  localparam int CMD_KEY_W = $bits(cmd.tail_key);
 
   // Ring entries taken and not yet handed on as a command or its EXTENSION
   typedef struct packed {
@@ -86,9 +87,19 @@ module atc_check_chk
             key: desc.desc.key,
             mask: desc.desc.mask,
             extension_clean:
-            (desc.desc.word0_reserved == '0) && (desc.desc.action_reserved == '0) &&
-            (desc.desc.key_reserved == '0) && (desc.desc.mask_reserved == '0) &&
-            (desc.desc.rule_priority == '0) && (desc.desc.action == '0)
+            (
+            desc.desc.word0_reserved == '0
+            ) && (
+            desc.desc.action_reserved == '0
+            ) && (
+            desc.desc.key_reserved == '0
+            ) && (
+            desc.desc.mask_reserved == '0
+            ) && (
+            desc.desc.rule_priority == '0
+            ) && (
+            desc.desc.action == '0
+            )
         };
         entry_tail_q <= entry_tail_q + ENTRY_PTR_W'(1);
       end
@@ -112,7 +123,7 @@ module atc_check_chk
     end
   end
 
-  // The pair behind an OK wide command: an EXTENSION of the same rule with its reserved
+  // Match the second entry of an OK pair, an EXTENSION of the same rule with its reserved
   // fields clear, whose halves are the tail
   assign pair_clean = !first.fetch_error && !second.fetch_error &&
       (second.opcode == OPC_EXTENSION) && (second.table_id == first.table_id) &&
@@ -227,9 +238,13 @@ module atc_check_chk
       cmd.valid && cmd.extended && !second.fetch_error &&
       (second.table_id != first.table_id || second.handle != first.handle) |->
       cmd.reason == RSN_EXTENSION_MISMATCH);
-  a_single_no_tail :
+  a_single_no_extension_index :
   assert property (@(posedge clk) disable iff (checks_off)
-      cmd.valid && !cmd.extended |-> cmd.tail_key == '0 && cmd.tail_mask == '0);
+      cmd.valid && !cmd.extended |-> cmd.ext_index == '0);
+  a_no_tail :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && (!cmd.extended || second.fetch_error) |-> cmd.tail_key == '0 &&
+      cmd.tail_mask == '0);
 
   // An EXTENSION left alone is an orphan, or a fetch error after a failed fetch
   a_extension_alone :
@@ -247,8 +262,7 @@ module atc_check_chk
   assert property (@(posedge clk) disable iff (checks_off)
       raw_waiting |-> entry_count_q != '0 && newest.index == raw_index);
   a_wait_moves :
-  assert property (@(posedge clk) disable iff (checks_off)
-      raw_waiting && desc_taken |-> raw_move);
+  assert property (@(posedge clk) disable iff (checks_off) raw_waiting && desc_taken |-> raw_move);
 
   // Read the handle map only for a command that passed every check ranked ahead of it
   a_early_no_map :
