@@ -511,6 +511,25 @@ async def mixed_full_rate(dut, latency, seed):
     window_errors = stats_after["window_errors"] - stats_before["window_errors"]
     bench.expect(window_errors == 0, f"L={latency}: testbench found {window_errors} windows "
                                      "without 15 of 16 taken")
+
+    # Wide requests only: two beats each, so at most 15 in every 32 cycles
+    units = [Unit(WIDE_SPEC.region, rng.choice(rules).probe, True) for _ in range(600)]
+    bench.use_keys(units)
+    pool = pool_of(units)
+    before = await all_counters(bench)
+    await bench.start_traffic(pool)
+    await bench.env.lookups.wait_issued(len(pool) * 2, limit=len(pool) * 4)
+    log = await bench.stop_traffic(label=f"L={latency} wide only")
+    deltas = counter_deltas(before, await all_counters(bench))
+    elapsed = log.last_cycle - log.first_cycle + 1
+    check_accept_pattern(bench, f"L={latency} wide only", log)
+    check_counters(bench, f"L={latency} wide only", deltas, counter_expectations(log))
+    rate = deltas[COUNTER_WIDE_SEARCHES] * CLOCK_HZ / elapsed / 1e6
+    bench.log.info("L=%d, wide requests only: %d wide searches in %d cycles, %.2f M/s "
+                   "(the stated limit is 30 M/s)", latency, deltas[COUNTER_WIDE_SEARCHES],
+                   elapsed, rate)
+    bench.expect(28.0 < rate <= 30.1, f"L={latency}: wide search rate {rate:.2f} M/s with wide "
+                                      "requests on every cycle")
     bench.report()
     bench.finish()
 
@@ -753,7 +772,13 @@ async def r14_setup(bench):
     await bench.check_device()
     units = r14_units(deny, bench.rng)
     bench.use_keys(units)
-    return deny, permit, pool_of(units)
+    return deny, permit, units
+
+
+def with_gaps(units, gaps, rng):
+    """The pool of the units, each pair's beats `gap` cycles apart, the gap
+    drawn from gaps."""
+    return pool_of([Unit(unit.table, unit.key, unit.wide, rng.choice(gaps)) for unit in units])
 
 
 @cocotb.test()
@@ -763,9 +788,11 @@ async def test_deny_above_permit_delete_reinsert(dut):
     cycle) and with gaps of several cycles between the beats, checked per
     command."""
     bench = WideBench(dut, "test_deny_above_permit_delete_reinsert", latency=7, seed=221)
-    deny, permit, pool = await r14_setup(bench)
-    for round_index, rate in enumerate((1.0, 0.25, 0.05, 1.0)):
-        label = f"round {round_index} rate {rate}"
+    deny, permit, units = await r14_setup(bench)
+    rounds = ((1.0, (0,)), (1.0, (3, 8)), (0.25, (0, 17)), (1.0, (40,)), (1.0, (0, 3, 17, 40)))
+    for round_index, (rate, gaps) in enumerate(rounds):
+        label = f"round {round_index} rate {rate} gaps {gaps}"
+        pool = with_gaps(units, gaps, bench.rng)
         completions, log = await bench.run_commands([deny.delete()], traffic=pool, rate=rate,
                                                     label=f"{label}: delete the deny rule")
         expect_ok(bench, f"{label}: delete", completions)
@@ -781,18 +808,43 @@ async def test_deny_above_permit_delete_reinsert(dut):
         bench.log.info("%s: actions seen for the deny key %s", label,
                        sorted(f"0x{action:08x}" for action in actions))
         deny.action = new_action
+
+    # One search whose second beat waits over the delete, then over the delete
+    # and the re-insert: it sees the table at its second beat
+    for over_insert in (False, True):
+        label = "second beat held over the delete" + (" and the re-insert" if over_insert else "")
+        await bench.start_traffic(wide_entries(deny.probe, WIDE_SPEC.region, pause=True), count=2)
+        await bench.env.lookups.wait_paused(limit=2000)
+        completions = await bench.run([deny.delete()], label=f"{label}: delete")
+        expect_ok(bench, f"{label}: delete", completions)
+        new_action = deny.action ^ 0x00010000
+        if over_insert:
+            completions = await bench.run(deny.insert(action=new_action), label=f"{label}: insert")
+            expect_ok(bench, f"{label}: insert", completions)
+        await bench.env.lookups.release()
+        log = await bench.stop_traffic(label=label)
+        held = [item for item in log.of_kind(WIDE) if item.result]
+        want = new_action if over_insert else PERMIT
+        bench.expect(len(held) == 1 and held[0].result.action == want,
+                     f"{label}: held search got {[hex(i.result.action) for i in held]}, expected "
+                     f"0x{want:08x}")
+        if held:
+            bench.log.info("%s: beats at %s, action 0x%08x", label, held[0].request.beat_cycles,
+                           held[0].result.action)
+        if not over_insert:
+            completions = await bench.run(deny.insert(action=new_action), label=f"{label}: insert")
+            expect_ok(bench, f"{label}: insert", completions)
+        deny.action = new_action
     bench.report()
     bench.finish()
 
 
-def pair_ops(ops, head):
-    return [op for op in ops if op.index in (head, head + 1)]
-
-
-async def wide_repair(bench, deny, half, rate, pool, label):
+async def wide_repair(bench, deny, half, rate, pool, label, hold=False):
     """Corrupt one half of the deny rule silently, run wide searches while the
     scrub finds and repairs it, and check every search against the model with
-    the repair's fail-closed window."""
+    the repair's fail-closed window. With hold, the traffic is one wide search
+    for the deny key whose second beat is held back until the repair's first
+    INVALIDATE is on the bus."""
     env = bench.env
     latency = env.latency
     head = bench.model.rule_by_handle(deny.handle).slot
@@ -810,7 +862,14 @@ async def wide_repair(bench, deny, half, rate, pool, label):
     await env.device.flip(slot, TcamField.PARITY)
     bench.log.info("%s: slot %d (%s of the deny rule at %d) mask bit %d cleared", label, slot,
                    "tail" if half else "head", head, bit)
-    await bench.start_traffic(pool, rate)
+    if hold:
+        await bench.start_traffic(wide_entries(deny.probe, WIDE_SPEC.region, pause=True), count=2)
+        await env.lookups.wait_paused(limit=2000)
+        await bench.wait_op(lambda op: op.op == TcamOp.INVALIDATE and op.index in (head, head + 1),
+                            400_000, what=f"the repair's INVALIDATE of pair {head}")
+        await env.lookups.release()
+    else:
+        await bench.start_traffic(pool, rate)
     repair = await follow_pair_repair(bench, head, slot, limit=400_000)
     await ClockCycles(bench.dut.clk, 60)
     await bench.set_scrub(False)
@@ -823,6 +882,20 @@ async def wide_repair(bench, deny, half, rate, pool, label):
     log = await bench.stop_traffic(label=label)
     closed = [item.request.issue_cycle for item in log.seen
               if item.result and item.result.status == Status.FAIL_CLOSED]
+
+    # Searches whose first beat came before the override could be set and
+    # whose second came between the INVALIDATE and the rewrite's response: the
+    # case of design review R14
+    straddles = [item for item in log.of_kind(WIDE)
+                 if item.request.beat_cycles[0] < repair["reread"] + latency
+                 and repair["invalidate"] <= item.request.beat_cycles[1] <= repair["rewrite"] + latency]
+    for item in straddles:
+        bench.expect(item.result is None or item.result.status == Status.FAIL_CLOSED,
+                     f"{label}: {describe(item.request)} straddled the repair's INVALIDATE and "
+                     f"got status {item.result.status}")
+    bench.log.info("%s: %d wide searches had their first beat before the override could be set "
+                   "and their second between the first INVALIDATE and the rewrite's response",
+                   label, len(straddles))
     bench.log.info("%s: repair reread %d, first INVALIDATE %d, head WRITE_MASK_VALID %d; %d "
                    "searches failed closed (issued %s to %s)", label, repair["reread"],
                    repair["invalidate"], repair["rewrite"], len(closed),
@@ -861,7 +934,7 @@ async def wide_repair(bench, deny, half, rate, pool, label):
               if r.code not in (FaultCode.SCRUB_MISMATCH, FaultCode.SCRUB_REPAIR, FAULT_FRAMING)]
     bench.expect(not others, f"{label}: other fault records {others}")
     await check_pair_clean(bench, label, deny.handle)
-    return log
+    return log, len(straddles)
 
 
 async def wait_scrub_near(bench, slot, distance=200, limit=600_000):
@@ -886,8 +959,11 @@ async def follow_pair_repair(bench, head, slot, limit):
     def head_rewrite(op):
         return op.index == head and op.op == TcamOp.WRITE_MASK_VALID and op.performed
 
-    await bench.wait_op(lambda op: op.op == TcamOp.INVALIDATE and op.index in (head, head + 1),
-                        limit, what=f"the repair's INVALIDATE of pair {head}")
+    def invalidate(op):
+        return op.op == TcamOp.INVALIDATE and op.index in (head, head + 1)
+
+    if not any(invalidate(op) for op in bench.op_log):
+        await bench.wait_op(invalidate, limit, what=f"the repair's INVALIDATE of pair {head}")
     await bench.wait_op(head_rewrite, limit, what=f"the repair's WRITE_MASK_VALID of slot {head}")
     record = None
     while record is None:
@@ -933,15 +1009,27 @@ async def test_deny_above_permit_scrub_repair(dut):
     never the permit rule."""
     bench = WideBench(dut, "test_deny_above_permit_scrub_repair", latency=6, seed=222,
                       budget=8_000_000)
-    deny, permit, pool = await r14_setup(bench)
-    for half, rate in ((1, 1.0), (0, 1.0), (1, 0.25), (0, 0.25)):
-        label = f"{'tail' if half else 'head'} repair, rate {rate}"
-        log = await wide_repair(bench, deny, half, rate, pool, label)
+    deny, permit, units = await r14_setup(bench)
+    rounds = ((1, 1.0, (0,)), (0, 1.0, (0,)), (1, 1.0, (0, 5, 20, 40)), (0, 1.0, (0, 5, 20, 40)),
+              (1, 0.25, (0, 3)), (0, 0.25, (0, 3)), (1, None, ()), (0, None, ()))
+    straddled = 0
+    for half, rate, gaps in rounds:
+        if rate is None:
+            label = f"{'tail' if half else 'head'} repair, second beat held to the INVALIDATE"
+            log, straddles = await wide_repair(bench, deny, half, 1.0, None, label, hold=True)
+            bench.expect(straddles == 1, f"{label}: the held search did not straddle the repair")
+        else:
+            label = f"{'tail' if half else 'head'} repair, rate {rate}, gaps {gaps}"
+            log, straddles = await wide_repair(bench, deny, half, rate,
+                                               with_gaps(units, gaps, bench.rng), label)
+        straddled += straddles
         permits = [item for item in log.of_kind(WIDE)
                    if item.request.key == deny.probe and item.result
                    and item.result.action == PERMIT]
         bench.expect(not permits, f"{label}: {len(permits)} searches for the deny key got the "
                                   "permit action")
+    bench.expect(straddled > 0, "no wide search had its first beat before the repair's override "
+                                "and its second after its INVALIDATE")
     bench.report()
     bench.finish()
 
