@@ -294,7 +294,8 @@ class AtcModel:
         """Every acceptable answer of one search under one table version.
 
         A request on an enabled wide ACL region is a wide pair (a narrow beat
-        on such a table is a FRAMING result), and key is its 280-bit key.
+        on such a table is a FRAMING result), and key is its 280-bit key. A
+        good pair's status follows the same order as a narrow search's.
         """
         if framing:
             return frozenset({self.framing_answer(version, table)})
@@ -303,12 +304,6 @@ class AtcModel:
             return frozenset({Answer(0, version.global_fail_action, Status.NO_TABLE, 0)})
         if not parity_ok:
             return frozenset({Answer(0, cfg.fail_action, Status.KEY_PARITY, 0)})
-        if cfg.fail_closed and device_error and cfg.acl_wide:
-            # The double-slot rules list device error ahead of fail-closed for a
-            # wide pair, and also call the order that of a narrow search, which
-            # puts fail-closed first; both are accepted
-            return frozenset({Answer(0, cfg.fail_action, Status.FAIL_CLOSED, 0),
-                              Answer(0, cfg.fail_action, Status.DEVICE_ERROR, 0)})
         if cfg.fail_closed:
             return frozenset({Answer(0, cfg.fail_action, Status.FAIL_CLOSED, 0)})
         if device_error:

@@ -939,9 +939,9 @@ def test_framing_and_wide_answers():
     assert model.expect_request(good, ecc=True) == {(0, 0xF2, Status.ECC, 0)}
     model.set_region_flags(WIDE, fail_closed=True)
     assert model.expect_request(good) == {(0, 0xF2, Status.FAIL_CLOSED, 0)}
-    # The two orders the double-slot rules give for these are both accepted
-    assert model.expect_request(good, device_error=True) == {
-        (0, 0xF2, Status.FAIL_CLOSED, 0), (0, 0xF2, Status.DEVICE_ERROR, 0)}
+    # Fail-closed comes before a device error, as for a narrow search
+    assert model.expect_request(good, device_error=True) == {(0, 0xF2, Status.FAIL_CLOSED, 0)}
+    assert model.expect_request(bad_head, device_error=True) == {(0, 0xF2, Status.KEY_PARITY, 0)}
     model.set_region_flags(WIDE, fail_closed=False, flush_active=True)
     assert model.expect_request(good) == {(0, 0xD2, Status.OK, 0)}
 

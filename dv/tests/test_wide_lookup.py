@@ -901,13 +901,12 @@ async def wide_repair(bench, deny, half, rate, pool, label, hold=False):
                    repair["invalidate"], repair["rewrite"], len(closed),
                    closed[0] if closed else "-", closed[-1] if closed else "-")
     bench.expect(closed, f"{label}: no search failed closed during the repair")
-    # Both slots invalidated, then the pair written in the insert order
+    # The head and the tail invalidated, then the pair written in its write order
     order = [(op.op.name, op.index) for op in repair["ops"]]
-    invalidated = {index for name, index in order[:2] if name == TcamOp.INVALIDATE.name}
-    writes = [(TcamOp.WRITE_DATA.name, head + 1), (TcamOp.WRITE_MASK_VALID.name, head + 1),
+    wanted = [(TcamOp.INVALIDATE.name, head), (TcamOp.INVALIDATE.name, head + 1),
+              (TcamOp.WRITE_DATA.name, head + 1), (TcamOp.WRITE_MASK_VALID.name, head + 1),
               (TcamOp.WRITE_DATA.name, head), (TcamOp.WRITE_MASK_VALID.name, head)]
-    bench.expect(invalidated == {head, head + 1} and order[2:] == writes,
-                 f"{label}: repair ops {order}, expected INVALIDATE of both slots, then {writes}")
+    bench.expect(order == wanted, f"{label}: repair ops {order}, expected {wanted}")
     # One mismatch and one rewrite of the corrupted slot, FRAMING records for
     # the FRAMING results, and nothing else
     await bench.pull_records()
