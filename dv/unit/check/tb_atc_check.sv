@@ -1032,6 +1032,12 @@ module tb_atc_check;
     reset_unit(1);
     add("EXTENSION after a failed fetch and a reset", extension(5, 92), RSN_ORPHAN_EXTENSION);
     drain();
+
+    // A pair as the first entries after a reset
+    reset_unit(1);
+    add_wide_insert("wide INSERT first after a reset", 5, 93, wide_bit(279), wide_bit(279
+                    ) | wide_bit(0), RSN_OK);
+    drain();
   endtask
 
   // A wide INSERT needs a free pair: USED + 2 at most the region size
