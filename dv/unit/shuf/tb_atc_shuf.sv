@@ -3658,6 +3658,63 @@ module tb_atc_shuf #(
     check(moves_total > 0 && outcomes[1] > 0, "random pair mix moved pairs and met errors");
   endtask
 
+  // Reset in the middle of a pair move, and between a command's completion and its EXTENSION's
+  task automatic test_wide_reset();
+    cmd_t c;
+    atc_cpl_t r;
+    int seen;
+    int writes;
+    $display("[%0d] test: reset in a pair move and between two completions", cycle);
+    clear_models();
+    for (int i = 0; i < 3; i++) begin
+      c = wide_rule(86 - 4 * i, 1900 + i, 10 + i);
+      place_wide(c);
+      move_list[i] = SW'(86 - 4 * i);
+    end
+    c = wide_rule(78, 1903, 13);
+    plan_moves = 3;
+    plan_first_dst = 90;
+    @(negedge clk);
+    drive_plan(c);
+    writes = 0;
+    while (writes < 3) begin
+      @(posedge clk);
+      if (dev.req_valid && dev.req_ready && dev.req_op == TCAM_WRITE_MASK_VALID) writes++;
+    end
+    repeat (2) @(posedge clk);
+    plan_moves = 0;
+    plan_first_dst = 0;
+    seen = cpl_log.size();
+    reset_dut(3);
+    check(override.busy_valid == '0 && override.busy_pair == '0,
+          "busy pairs clear after reset");
+    clear_models();
+    c = wide_rule(70, 1904, 2);
+    run_cmd(c, r, 1'b1);
+    check(cpl_log.size() == seen + 2, "only the pair insert after reset completes, twice");
+    check(r.reason == RSN_OK && wide_at(70, c), "pair insert in the first cycle after reset");
+
+    // Reset once the command's own completion is taken, before its EXTENSION's
+    c = wide_rule(72, 1905, 2);
+    c.reason = RSN_DUPLICATE_HANDLE;
+    seen = cpl_log.size();
+    @(negedge clk);
+    drive_plan(c);
+    do @(posedge clk); while (!plan.ready);
+    @(negedge clk);
+    plan.valid = 1'b0;
+    do @(negedge clk); while (!dut.cpl_extension_q);
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    check(cpl_log.size() == seen + 1, "EXTENSION completion dropped by the reset");
+    c = wide_rule(74, 1906, 2);
+    seen = cpl_log.size();
+    run_cmd(c, r, 1'b1);
+    check(cpl_log.size() == seen + 2 && r.reason == RSN_OK && wide_at(74, c),
+          "next pair command completes twice after the reset");
+  endtask
+
   // ------------------------------------------------------------------
   // Sequence
   // ------------------------------------------------------------------
@@ -3833,6 +3890,7 @@ module tb_atc_shuf #(
     test_flush(WIDE_REGION, 0);
     for (int k = 0; k <= WR_HALF_ALONE; k++) test_wide_repair(wide_repair_e'(k));
     test_wide_random(RANDOM_COMMANDS / 2);
+    test_wide_reset();
 
     check(dut.u_atc_shuf_chk.failures == 0 && dut.u_atc_shuf_order_chk.failures == 0,
           "no assertion failed");
