@@ -3,20 +3,20 @@
 module atc_check_syntax
   import atc_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-           atc_desc_if.sink                   desc,
-           atc_region_if.unit                 region,
-    output logic                              held_valid,
-    input  logic                              held_ready,
-    output logic            [CMD_INDEX_W-1:0] held_index,
-    output atc_desc_t                         held_desc,
-    output atc_reason_e                       held_reason,
-    output logic                              held_wide,
-    output logic                              held_extended,
-    output logic            [CMD_INDEX_W-1:0] held_ext_index,
-    output logic            [  KEY_WIDTH-1:0] held_ext_key,
-    output logic            [  KEY_WIDTH-1:0] held_ext_mask
+    input  logic                                clk,
+    input  logic                                rst_n,
+           atc_desc_if.sink                     desc,
+           atc_region_if.unit                   region,
+    output logic                                held_valid,
+    input  logic                                held_ready,
+    output logic              [CMD_INDEX_W-1:0] held_index,
+    output atc_desc_t                           held_desc,
+    output atc_reason_e                         held_reason,
+    output logic                                held_wide,
+    output logic                                held_extended,
+    output logic              [CMD_INDEX_W-1:0] held_ext_index,
+    output logic              [  KEY_WIDTH-1:0] held_ext_key,
+    output logic              [  KEY_WIDTH-1:0] held_ext_mask
 );
 
   localparam int TABLE_FIELD_W = 8;
@@ -164,7 +164,7 @@ module atc_check_syntax
     end
   end
 
-  // An entry that leaves alone: a wide one here found no EXTENSION behind it
+  // Judge an entry that leaves alone, where a wide one found no EXTENSION behind it
   always_comb begin
     if (raw_fetch_error_q) begin
       raw_reason = RSN_FETCH_ERROR;
@@ -211,14 +211,14 @@ module atc_check_syntax
 
   always_ff @(posedge clk) begin
     if (raw_move) begin
-      held_index  <= raw_index_q;
-      held_desc   <= raw_desc_q;
+      held_index <= raw_index_q;
+      held_desc <= raw_desc_q;
       held_reason <= pair_take ? pair_reason : raw_reason;
       held_wide <= raw_wide_q;
       held_extended <= pair_take;
-      held_ext_index <= desc.index;
-      held_ext_key <= pair_take ? desc.desc.key : '0;
-      held_ext_mask <= pair_take ? desc.desc.mask : '0;
+      held_ext_index <= pair_take ? desc.index : '0;
+      held_ext_key <= pair_take && !desc.fetch_error ? desc.desc.key : '0;
+      held_ext_mask <= pair_take && !desc.fetch_error ? desc.desc.mask : '0;
     end
   end
 

@@ -41,6 +41,8 @@ module tb_atc_check;
   int checks;
   int errors;
   int commands_seen;
+  int pairs_seen[atc_reason_e];
+  int singles_seen[atc_reason_e];
   int entries_added;
   int index_span;
   bit last_fetch_error;
@@ -82,8 +84,8 @@ module tb_atc_check;
   // The handle map comes from the shadow unit itself
   atc_walk_if walk_shadow ();
   assign walk_shadow.req_valid = 1'b0;
-  assign walk_shadow.req_ram = atc_pkg::WALK_SHADOW;
-  assign walk_shadow.req_row = '0;
+  assign walk_shadow.req_ram   = atc_pkg::WALK_SHADOW;
+  assign walk_shadow.req_row   = '0;
   atc_shadow_if scrub_shadow ();
   assign scrub_shadow.entry_req_valid = 1'b0;
   assign scrub_shadow.entry_req_write = 1'b0;
@@ -116,7 +118,7 @@ module tb_atc_check;
       .region    (region),
       .init      (init),
       .scrub_port(scrub_shadow),
-      .walk(walk_shadow),
+      .walk      (walk_shadow),
       .fault     (fault)
   );
 
@@ -504,9 +506,8 @@ module tb_atc_check;
     add({name, ", EXTENSION"}, tail, reason);
   endtask
 
-  task automatic add_wide_insert(string name, int table_id, int handle,
-                                 logic [2*KW_MAX-1:0] key, logic [2*KW_MAX-1:0] mask,
-                                 atc_reason_e reason);
+  task automatic add_wide_insert(string name, int table_id, int handle, logic [2*KW_MAX-1:0] key,
+                                 logic [2*KW_MAX-1:0] mask, atc_reason_e reason);
     add_pair(name, insert(table_id, handle, key[2*KW_MAX-1:KW_MAX], mask[2*KW_MAX-1:KW_MAX]),
              extension(table_id, handle, key[KW_MAX-1:0], mask[KW_MAX-1:0]), reason);
   endtask
@@ -543,6 +544,9 @@ module tb_atc_check;
           desc.desc = item.desc;
         end else begin
           desc.valid = 1'b0;
+          desc.index = 'x;
+          desc.fetch_error = 1'bx;
+          desc.desc = 'x;
         end
       end
     end
@@ -586,13 +590,13 @@ module tb_atc_check;
     if (rst_n && cmd.valid && cmd.ready) begin
       check_true(sent_q.size() != 0, "command with no descriptor sent");
       if (sent_q.size() != 0) begin
-        item = sent_q.pop_front();
+        item   = sent_q.pop_front();
         paired = 1'b0;
         if (item.wide) begin
           check_true(sent_q.size() != 0, $sformatf(
                      "%s: wide command handed on before the entry behind it", item.name));
           if (sent_q.size() != 0) begin
-            next = sent_q[0];
+            next   = sent_q[0];
             paired = next.fetch_error || next.desc.opcode == OPC_EXTENSION;
           end
         end
@@ -600,9 +604,11 @@ module tb_atc_check;
           void'(sent_q.pop_front());
           expected = reference_pair(item, next);
           last_fetch_error = next.fetch_error;
+          pairs_seen[expected.reason]++;
         end else begin
           expected = reference(item, last_fetch_error);
           last_fetch_error = item.fetch_error;
+          singles_seen[expected.reason]++;
         end
         commands_seen++;
         check_true(exec.busy && exec.region == item.desc.table_id[2:0], $sformatf(
@@ -621,7 +627,8 @@ module tb_atc_check;
                    ));
         if (paired) begin
           check_true(cmd.ext_index == next.index, $sformatf(
-                     "%s: EXTENSION index %0d, expected %0d", item.name, cmd.ext_index, next.index));
+                     "%s: EXTENSION index %0d, expected %0d", item.name, cmd.ext_index, next.index
+                     ));
           if (next.has_reason) begin
             check_true(expected.reason == next.reason, $sformatf(
                        "%s: reference gives %s, table says %s for the EXTENSION",
@@ -631,8 +638,11 @@ module tb_atc_check;
                        ));
           end
           if (!next.fetch_error) begin
-            check_true(cmd.tail_key == next.desc.key && cmd.tail_mask == next.desc.mask,
-                       $sformatf("%s: tail key or mask", item.name));
+            check_true(cmd.tail_key == next.desc.key && cmd.tail_mask == next.desc.mask, $sformatf(
+                       "%s: tail key or mask", item.name));
+          end else begin
+            check_true(cmd.tail_key == '0 && cmd.tail_mask == '0, $sformatf(
+                       "%s: tail key or mask of a failed fetch", item.name));
           end
         end else begin
           check_true(cmd.tail_key == '0 && cmd.tail_mask == '0, $sformatf(
@@ -695,7 +705,8 @@ module tb_atc_check;
       end
       if (cycle - last_progress > 2000) begin
         $fatal(1, "no command for 2000 cycles: pending %0d sent %0d busy %b, first sent: %s",
-               pending_q.size(), sent_q.size(), exec.busy, sent_q.size() != 0 ? sent_q[0].name : "none");
+               pending_q.size(), sent_q.size(), exec.busy,
+               sent_q.size() != 0 ? sent_q[0].name : "none");
       end
     end
     wait_cycles(4);
@@ -760,6 +771,24 @@ module tb_atc_check;
     map_handle(14, 1, 6);
     poison_handle(14);
   endtask
+
+  // Every outcome of a pair
+  localparam atc_reason_e PAIR_REASONS[14] = '{
+      RSN_OK,
+      RSN_FETCH_ERROR,
+      RSN_EXTENSION_MISMATCH,
+      RSN_RESERVED_BITS,
+      RSN_HANDLE_RANGE,
+      RSN_TABLE_INVALID,
+      RSN_REGION_DEGRADED,
+      RSN_PREFIX_TOO_LONG,
+      RSN_KEY_OUTSIDE_MASK,
+      RSN_ECC_ERROR,
+      RSN_UNKNOWN_HANDLE,
+      RSN_DUPLICATE_HANDLE,
+      RSN_HANDLE_REGION,
+      RSN_REGION_FULL
+  };
 
   // Regions and handles of the wide cases
   task automatic set_up_wide();
@@ -835,8 +864,8 @@ module tb_atc_check;
 
     // Key width of the 280-bit key, and key bits outside the mask in either half
     add_wide_insert("head bit at key width 150", 4, 64, '0, wide_bit(150), RSN_PREFIX_TOO_LONG);
-    add_wide_insert("head bit below key width 150 in a full region", 4, 64, wide_bit(149),
-                    wide_bit(149), RSN_REGION_FULL);
+    add_wide_insert("head bit below key width 150 in a full region", 4, 64, wide_bit(149), wide_bit(
+                    149), RSN_REGION_FULL);
     add_wide_insert("tail bit at key width 100", 6, 65, wide_bit(100), wide_bit(100),
                     RSN_PREFIX_TOO_LONG);
     add_wide_insert("lowest head bit over key width 100", 6, 65, '0, wide_bit(140),
@@ -883,8 +912,7 @@ module tb_atc_check;
     add_pair("wide READ with action", d, extension(5, 17), RSN_RESERVED_BITS);
     tail = extension(5, 5000);
     tail.action = 32'h1;
-    add_pair("reserved bits before handle range", insert(5, 5000, '0, '0), tail,
-             RSN_RESERVED_BITS);
+    add_pair("reserved bits before handle range", insert(5, 5000, '0, '0), tail, RSN_RESERVED_BITS);
 
     // EXTENSION naming another rule
     add_pair("EXTENSION of another table", insert(5, 70, '0, '0), extension(6, 70),
@@ -893,12 +921,11 @@ module tb_atc_check;
              RSN_EXTENSION_MISMATCH);
     add_pair("EXTENSION of table 13", by_handle(OPC_READ, 5, 17), extension(13, 17),
              RSN_EXTENSION_MISMATCH);
-    add_pair("EXTENSION of handle 17 + 65536 - 4096", by_handle(OPC_READ, 5, 17),
-             extension(5, 17 + 61440), RSN_EXTENSION_MISMATCH);
+    add_pair("EXTENSION of handle 17 + 65536 - 4096", by_handle(OPC_READ, 5, 17), extension(
+             5, 17 + 61440), RSN_EXTENSION_MISMATCH);
     tail = extension(6, 70);
     tail.rule_priority = 8'd9;
-    add_pair("mismatch before reserved bits", insert(5, 70, '0, '0), tail,
-             RSN_EXTENSION_MISMATCH);
+    add_pair("mismatch before reserved bits", insert(5, 70, '0, '0), tail, RSN_EXTENSION_MISMATCH);
 
     // Missing EXTENSION: the entry behind is checked on its own
     add("wide INSERT before a FENCE", insert(5, 72, '0, '0), RSN_MISSING_EXTENSION);
@@ -947,7 +974,8 @@ module tb_atc_check;
     tail.rule_priority = 8'hFF;
     tail.word0_reserved = '1;
     add("EXTENSION with every field set", tail, RSN_ORPHAN_EXTENSION);
-    add("wide INSERT before a FENCE and an EXTENSION", insert(5, 85, '0, '0), RSN_MISSING_EXTENSION);
+    add("wide INSERT before a FENCE and an EXTENSION", insert(5, 85, '0, '0),
+        RSN_MISSING_EXTENSION);
     add("FENCE between", blank() | OPC_FENCE, RSN_OK);
     add("EXTENSION after the FENCE", extension(5, 85), RSN_ORPHAN_EXTENSION);
     add("route INSERT before an EXTENSION", insert(0, 86, 32'h0A00_0000, top_mask(32, 8)), RSN_OK);
@@ -1004,6 +1032,28 @@ module tb_atc_check;
     reset_unit(1);
     add("EXTENSION after a failed fetch and a reset", extension(5, 92), RSN_ORPHAN_EXTENSION);
     drain();
+  endtask
+
+  // A wide INSERT needs a free pair: USED + 2 at most the region size
+  task automatic wide_room();
+    used_count[7] = 7;
+    add_wide_insert("wide INSERT with one slot free of eight", 7, 96, '0, '0, RSN_REGION_FULL);
+    drain();
+    used_count[7] = 8;
+    add_wide_insert("wide INSERT into a full wide region", 7, 96, '0, '0, RSN_REGION_FULL);
+    add_wide_read("wide READ in a full wide region", 7, 17, RSN_HANDLE_REGION);
+    drain();
+    used_count[7] = 0;
+    add_wide_insert("wide INSERT into an empty wide region", 7, 96, '0, '0, RSN_OK);
+    drain();
+    used_count[5] = 98;
+    add_wide_insert("wide INSERT into the last pair", 5, 97, '0, '0, RSN_OK);
+    drain();
+    used_count[5] = 99;
+    add_wide_insert("wide INSERT with one slot of 100 left", 5, 97, '0, '0, RSN_REGION_FULL);
+    drain();
+    used_count[5] = 10;
+    used_count[7] = 6;
   endtask
 
   // The execute stage refuses a command whose region changed type since the syntax check
@@ -1076,7 +1126,7 @@ module tb_atc_check;
       width = int'(cfg[table_id].key_width);
       for (int part = 0; part < 2 * KW_MAX; part += 32) begin
         mask[part+:32] = $urandom() | $urandom();
-        key[part+:32] = $urandom();
+        key[part+:32]  = $urandom();
       end
       mask &= ~((2 * KW_MAX)'('1) << width);
       key &= mask;
@@ -1084,7 +1134,9 @@ module tb_atc_check;
       if ($urandom_range(0, 5) == 0) key[flip_position] = !key[flip_position];
       flip_position = $urandom_range(0, 2 * KW_MAX - 1);
       if ($urandom_range(0, 5) == 0) mask[flip_position] = !mask[flip_position];
-      unique case ($urandom_range(0, 9))
+      unique case ($urandom_range(
+          0, 9
+      ))
         0, 1, 2: begin
           d = insert(table_id, handle, key[2*KW_MAX-1:KW_MAX], mask[2*KW_MAX-1:KW_MAX]);
           tail = extension(table_id, handle, key[KW_MAX-1:0], mask[KW_MAX-1:0]);
@@ -1316,8 +1368,8 @@ module tb_atc_check;
     // enabled with a new key width and range before entry must be decoded again
     hold_done = 1'b1;
     add("blocker before a new key width", by_handle(OPC_READ, 0, 15), RSN_OK);
-    add("INSERT decoded under key width 32, entered under 16",
-        insert(3, 72, 140'hAB00, top_mask(16, 8)), RSN_OK);
+    add("INSERT decoded under key width 32, entered under 16", insert(
+        3, 72, 140'hAB00, top_mask(16, 8)), RSN_OK);
     add("FENCE behind the new key width", blank() | OPC_FENCE, RSN_OK);
     while (sent_q.size() != 2 || pending_q.size() != 0 || !desc.valid) @(posedge clk);
     wait_cycles(20);
@@ -1460,6 +1512,9 @@ module tb_atc_check;
     wide_waits();
     set_up_wide();
 
+    $display("check: room for a pair");
+    wide_room();
+
     $display("check: region type changed between the syntax check and entry");
     wide_reread();
 
@@ -1469,6 +1524,19 @@ module tb_atc_check;
     random_wide(2000);
     drain();
     check_true(commands_seen > 0, "no command seen in the wide streams");
+
+    // Report the pair outcomes, and require every one that a pair can have
+    foreach (pairs_seen[reason])
+    $display("check: pairs with %s: %0d", reason.name(), pairs_seen[reason]);
+    foreach (singles_seen[reason]) begin
+      $display("check: single entries with %s: %0d", reason.name(), singles_seen[reason]);
+    end
+    foreach (PAIR_REASONS[k]) begin
+      check_true(pairs_seen.exists(PAIR_REASONS[k]), $sformatf(
+                 "no pair with %s", PAIR_REASONS[k].name()));
+    end
+    check_true(singles_seen.exists(RSN_MISSING_EXTENSION) && singles_seen.exists(
+               RSN_ORPHAN_EXTENSION), "no missing or orphan EXTENSION");
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
     end else begin
