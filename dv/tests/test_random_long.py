@@ -1,6 +1,7 @@
 # Long random runs near full, with every fault, backpressure and resets
 
 import random
+from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import ClockCycles
@@ -8,10 +9,10 @@ from cocotb.triggers import ClockCycles
 from atc_defs import (CTRL_CPL_ENABLE, CTRL_START, ERR_CPL_WRITE_ERROR, IRQ_FAULT, STATUS_CPL_HALTED, Csr,
                       Descriptor, Opcode, Reason)
 from cases.gen_rule_sets import nested_route_set
-from command_bench import RegionSpec, acl_rule, chain_rule, moves_from_ops
+from command_bench import RegionSpec, RuleSpec, acl_rule, chain_rule, extension, moves_from_ops, wide_read
 from env import RamAccess
 from env.fault_bench import FaultBench, REGION_DEGRADED, REGION_FAIL_CLOSED
-from env.records import Counter, FaultCode, PoolEntry, TcamField, TcamOp
+from env.records import Counter, FaultCode, PoolEntry, TcamField, TcamOp, WIDE_KEY_WIDTH, wide_beats
 
 V4 = RegionSpec(0, base=0, size=128, key_width=32, default_action=0xD0000000, fail_action=0xF0000000)
 V6 = RegionSpec(1, base=256, size=48, key_width=128, default_action=0xD0000001, fail_action=0xF0000001)
@@ -20,6 +21,12 @@ ACL = RegionSpec(2, base=384, size=96, key_width=64, acl=True, default_action=0x
 TINY = RegionSpec(3, base=600, size=12, key_width=32, default_action=0xD0000003, fail_action=0xF0000003)
 REGIONS = (V4, V6, ACL, TINY)
 ROUTE_REGIONS = (V4.region, V6.region, TINY.region)
+
+# ACL_WIDE region of the wide seeds: 32 pairs below the free slots the scrub repairs
+WIDE = RegionSpec(4, base=640, size=64, key_width=WIDE_KEY_WIDTH, acl=True, wide=True,
+                  default_action=0xD0000004, fail_action=0xF0000004)
+WIDE_REGIONS = REGIONS + (WIDE,)
+WIDE_FIRST_HANDLE = 2000
 
 BATCH_SIZE = 16
 FILL = 0.9
@@ -59,23 +66,112 @@ def candidates(rng, seed):
     return rules
 
 
+def wide_candidates(rng, count=44):
+    """Wide rules for the ACL_WIDE region, more than its 32 pairs hold. Whole
+    bytes of either half are left out of the mask at random."""
+    rules = []
+    for number in range(count):
+        handle = WIDE_FIRST_HANDLE + number
+        priority = rng.choice([1, 2, 3, 3, 5, 8, 8, 13, 21, 40, 90, 200])
+        mask = 0
+        for low in range(0, WIDE_KEY_WIDTH, 8):
+            if rng.random() < 0.6:
+                mask |= 0xFF << low
+        mask &= (1 << WIDE_KEY_WIDTH) - 1
+        key = rng.getrandbits(WIDE_KEY_WIDTH) & mask
+        rule = RuleSpec(WIDE.region, handle, key, mask, 0x60000000 + handle, priority, wide=True)
+        rule.probe_key = key | (rng.getrandbits(WIDE_KEY_WIDTH) & ~mask & ((1 << WIDE_KEY_WIDTH) - 1))
+        rules.append(rule)
+    return rules
+
+
 def search_pool(rules, rng):
-    pool = [rule.entry() for group in rules.values() for rule in group]
+    pool = [rule.entry() for spec in REGIONS for rule in rules[spec.region]]
     for spec in REGIONS:
         pool.append(PoolEntry(rng.getrandbits(spec.key_width), spec.region))
     pool.append(PoolEntry(rng.getrandbits(32), 7))
     return list(dict.fromkeys(pool))
 
 
+def wide_groups(rules, rng):
+    """Wide searches: the two beats of every wide rule's probe key and of a few
+    misses, some with a gap of a few cycles between the beats. Each group is
+    (280-bit key, its pool entries)."""
+    keys = [rule.probe_key for rule in rules]
+    keys += [rng.getrandbits(WIDE_KEY_WIDTH) for _ in range(6)]
+    groups = []
+    for key in keys:
+        gap = rng.choice((0, 0, 0, 1, 3, 9))
+        groups.append((key, wide_beats(key, WIDE.region, gap=gap)))
+    return groups
+
+
+class RandomBench(FaultBench):
+    """FaultBench that counts wide searches and their hits, and finishes a
+    wide search whose searches stopped between its two beats, so that no first
+    beat is left held for the next traffic to end with a FRAMING result."""
+
+    def __init__(self, dut, name, **kwargs):
+        super().__init__(dut, name, **kwargs)
+        self.wide_searches = 0
+        self.wide_hits = 0
+        self.framing = 0
+        self.finished_pairs = 0
+        self.second_beats = {}
+
+    def forget_pairing(self):
+        """Drop the pairing state of the lookup port and of the commands (the
+        block is about to be reset)."""
+        self.pairer = None
+        self.held_wide = None
+
+    def add_batch(self, batch):
+        self.last_requests = []
+        super().add_batch(batch)
+        for request, result in self.last_requests:
+            if request.wide:
+                self.wide_searches += 1
+                self.wide_hits += result.hit == 1
+            elif request.framing:
+                self.framing += 1
+        self.last_requests = []
+
+    async def stop_searches(self):
+        batch = await super().stop_searches()
+        held = getattr(self, "pairer", None) and self.pairer.held
+        if held:
+            second = self.second_beats.get((held.table, held.key))
+            if second is None:
+                self.fail([f"searches stopped after a first beat at cycle {held.cycle} that is in no pool group"])
+                return batch
+            # The entry takes the held beat's tag, being a follower
+            await self.env.lookups.load_pool([replace(second, gap=0)])
+            self.add_batch(await self.env.lookups.run(count=1))
+            self.finished_pairs += 1
+        return batch
+
+
 class Run:
     """State of one seed: the candidates, what the run has reached so far."""
 
-    def __init__(self, bench, seed):
+    def __init__(self, bench, seed, wide=False):
         self.bench = bench
         self.seed = seed
+        self.wide = wide
         self.rng = random.Random(seed)
         self.rules = candidates(self.rng, seed)
         self.pool = search_pool(self.rules, self.rng)
+        self.regions = REGIONS
+        self.groups = []
+        if wide:
+            self.regions = WIDE_REGIONS
+            self.rules[WIDE.region] = wide_candidates(self.rng)
+            self.groups = wide_groups(self.rules[WIDE.region], self.rng)
+            # Twice over, so that about one search in six is wide
+            self.pool = self.pool + [entry for _ in range(2) for _, beats in self.groups for entry in beats]
+            bench.second_beats = {(WIDE.region, first.key): second for _, (first, second) in self.groups}
+        self.pair_moves = 0
+        self.wide_inserts = 0
         self.route_inserts = 0
         self.moves = 0
         self.passes = 0
@@ -96,46 +192,109 @@ class Run:
         live = set(self.bench.model.handle_region)
         return [rule for rule in self.rules[region] if rule.handle not in live]
 
+    def model_keys(self):
+        """(table, key) of every search the pool makes, 280 bits for a wide one."""
+        keys = [(entry.table, entry.key) for entry in self.pool if entry.table != WIDE.region or not self.wide]
+        return keys + [(WIDE.region, key) for key, _ in self.groups]
+
+    def pool_without(self, bad_slot):
+        """The pool less every search whose answer is the rule at bad_slot; a
+        wide search keeps or loses both its beats."""
+        model = self.bench.model
+
+        def reads(table, key):
+            return bad_slot is not None and any(option.hit and option.slot == bad_slot
+                                                for option in model.expect_lookup(table, key))
+
+        kept = [entry for entry in self.pool
+                if (self.wide and entry.table == WIDE.region) or not reads(entry.table, entry.key)]
+        if not self.wide:
+            return kept
+        narrow = [entry for entry in kept if entry.table != WIDE.region]
+        return narrow + [entry for _ in range(2) for key, beats in self.groups
+                         if not reads(WIDE.region, key) for entry in beats]
+
+
+def capacity(spec):
+    """Rules a region holds: slots, or pairs in a wide region."""
+    return spec.size // 2 if spec.wide else spec.size
+
+
+def flat(groups):
+    return [entry for group in groups for entry in group]
+
 
 def random_batch(run, count):
     """Commands of every kind that keep each region near full; the model gives
     each expected reason. A few are malformed, name unknown handles or another
-    region, or flush a region."""
+    region, or flush a region. Returns the ring entries of each command: one,
+    or a wide INSERT or READ with its EXTENSION."""
     rng = run.rng
     model = run.bench.model
-    live = {spec.region: set(run.live(spec.region)) for spec in REGIONS}
+    live = {spec.region: set(run.live(spec.region)) for spec in run.regions}
+    choices = (V4, V4, V6, ACL, ACL, TINY, WIDE, WIDE) if run.wide else (V4, V4, V6, ACL, ACL, TINY)
     batch = []
     for _ in range(count):
-        spec = rng.choice((V4, V4, V6, ACL, ACL, TINY))
+        spec = rng.choice(choices)
         mine = sorted(live[spec.region])
-        full = len(mine) + len(model.stuck[spec.region])
+        if spec.wide:
+            full = len(mine) + len(model.stuck[spec.region]) // 2
+        else:
+            full = len(mine) + len(model.stuck[spec.region])
+        size = capacity(spec)
         roll = rng.random()
         if roll < 0.02:
-            batch.append(Descriptor.flush(spec.region))
+            batch.append([Descriptor.flush(spec.region)])
             live[spec.region] = set()
         elif roll < 0.05:
-            batch.append(Descriptor.fence())
+            batch.append([Descriptor.fence()])
+        elif roll < 0.08 and spec.wide:
+            batch.append(malformed_wide(run, mine))
         elif roll < 0.08:
             bad = rng.choice(run.rules[spec.region]).insert(handle=3500 + rng.randrange(100))
             bad.set_bit(rng.choice((0, 1, 4, 7)), rng.choice((45, 50, 60)))
-            batch.append(bad)
+            batch.append([bad])
         elif roll < 0.18 and mine:
-            batch.append(Descriptor.modify(spec.region, rng.choice(mine), rng.getrandbits(32)))
+            batch.append([Descriptor.modify(spec.region, rng.choice(mine), rng.getrandbits(32))])
         elif roll < 0.24:
             handle = rng.choice(mine) if mine and rng.random() < 0.8 else rng.randrange(100, 1000)
-            batch.append(Descriptor.read(spec.region, handle))
-        elif mine and (full >= spec.size * 0.95 or (roll < 0.58 and full > spec.size * FILL)):
+            batch.append(wide_read(spec.region, handle) if spec.wide else [Descriptor.read(spec.region, handle)])
+        elif mine and (full >= size * 0.95 or (roll < 0.58 and full > size * FILL)):
             handle = rng.choice(mine)
             live[spec.region].discard(handle)
-            batch.append(Descriptor.delete(spec.region, handle))
+            batch.append([Descriptor.delete(spec.region, handle)])
         else:
             idle = [rule for rule in run.rules[spec.region] if rule.handle not in live[spec.region]]
             if not idle:
                 continue
             rule = rng.choice(idle)
             live[spec.region].add(rule.handle)
-            batch.append(rule.insert(action=rng.getrandbits(32)))
+            if spec.wide:
+                batch.append(rule.insert_entries(action=rng.getrandbits(32)))
+            else:
+                batch.append([rule.insert(action=rng.getrandbits(32))])
     return batch
+
+
+def malformed_wide(run, mine):
+    """A wide command the check refuses: a reserved bit in the INSERT or its
+    EXTENSION, an INSERT whose EXTENSION is missing (a FENCE follows it, which
+    then runs on its own), an EXTENSION of another handle, or an orphan
+    EXTENSION."""
+    rng = run.rng
+    rule = rng.choice(run.rules[WIDE.region])
+    handle = 3500 + rng.randrange(100)
+    entries = rule.insert_entries(handle=handle)
+    kind = rng.randrange(4)
+    if kind == 0:
+        entries[rng.randrange(2)].set_bit(rng.choice((0, 1, 4, 7)), rng.choice((45, 50, 60)))
+        return entries
+    if kind == 1:
+        return [entries[0], Descriptor.fence()]
+    if kind == 2:
+        other = rng.choice(mine) if mine else handle + 1
+        return [entries[0], extension(WIDE.region, other, entries[1].key, entries[1].mask)]
+    return [entries[1]]
 
 
 async def arm_device_fault(run):
@@ -151,32 +310,35 @@ async def arm_device_fault(run):
     return f"dropped response of {op.name}"
 
 
-async def run_faulted(run, descriptors, label):
+async def run_faulted(run, commands, label):
     """Commands one at a time while a device fault is armed, each checked with
-    the moves the device saw, until the fault has fired."""
+    the moves the device saw, until the fault has fired. Each command is its
+    ring entries (a wide INSERT or READ with its EXTENSION)."""
     bench = run.bench
     env = bench.env
-    for number, desc in enumerate(descriptors):
+    for number, entries in enumerate(commands):
+        desc = entries[0]
         env.device.read_ops()
-        indices = bench.next_indices(1)
+        indices = bench.next_indices(len(entries))
         await bench.start_searches(run.pool, rate=0.5)
         submit_cycle = env.cycle
-        completions = await env.run_commands([desc])
+        completions = await env.run_commands(entries)
         collect_cycle = env.cycle
         await bench.stop_searches()
         # The scrub's repairs of corrupted free slots outside the regions run
         # between these commands, and their INVALIDATEs are no moves
-        spec = next((spec for spec in REGIONS if spec.region == desc.table), None)
+        spec = next((spec for spec in run.regions if spec.region == desc.table), None)
         ops = [op for op in env.device.read_ops() if op.op != TcamOp.READ
                and (spec is None or spec.base <= op.index < spec.base + spec.size)]
-        bench.check_completions([desc], indices, completions, submit_cycle, collect_cycle,
-                                device_fault=True, moves_seen=moves_from_ops(ops))
+        bench.check_completions(entries, indices, completions, submit_cycle, collect_cycle, device_fault=True,
+                                moves_seen=moves_from_ops(ops, wide=spec is not None and spec.wide))
         bench.fail(bench.checker.check())
-        note_completion(run, desc, completions[0])
+        for entry, completion in zip(entries, completions):
+            note_completion(run, entry, completion)
         if completions[0].reason == Reason.DEVICE_ERROR:
             await sync_region_flags(run, f"{label} command {number}", bench.last_windows[0])
         if not env.device.pending():
-            return descriptors[number + 1:]
+            return commands[number + 1:]
     return []
 
 
@@ -198,10 +360,16 @@ async def failing_delete(run, label):
 
 
 def note_completion(run, desc, completion):
+    # An EXTENSION's completion repeats its command's moves
+    if desc.opcode == Opcode.EXTENSION:
+        return
     run.moves += completion.moves
     if (desc.opcode == Opcode.INSERT and completion.reason == Reason.OK
             and desc.table in ROUTE_REGIONS):
         run.route_inserts += 1
+    if run.wide and desc.opcode == Opcode.INSERT and desc.table == WIDE.region and completion.reason == Reason.OK:
+        run.wide_inserts += 1
+        run.pair_moves += completion.moves
 
 
 async def sync_region_flags(run, label, window=None):
@@ -209,7 +377,7 @@ async def sync_region_flags(run, label, window=None):
     every attempt). Mirror what REGION_STATUS shows, and refuse a degraded
     region the model cannot explain."""
     bench = run.bench
-    for spec in REGIONS:
+    for spec in run.regions:
         status = await bench.env.region_status(spec.region)
         cfg = bench.model.regions[spec.region]
         seen = (bool(status & REGION_DEGRADED), bool(status & REGION_FAIL_CLOSED))
@@ -406,7 +574,7 @@ async def check_regions(run, label, degraded):
     """REGION_STATUS of every region: degraded (not fail-closed) exactly
     where the case says, and the model told so."""
     bench = run.bench
-    for spec in REGIONS:
+    for spec in run.regions:
         status = await bench.env.region_status(spec.region)
         cfg = bench.model.regions[spec.region]
         want = spec.region in degraded or cfg.degraded
@@ -537,14 +705,14 @@ async def ecc_handle(run, label):
     the handle completes ECC_ERROR, queues ECC_HANDLE without a region, and
     every enabled region is degraded, since the word does not tell its own."""
     bench = run.bench
-    if not bench.model.handle_region or any(bench.model.regions[s.region].degraded for s in REGIONS):
+    if not bench.model.handle_region or any(bench.model.regions[s.region].degraded for s in run.regions):
         return
     handle = run.rng.choice(sorted(bench.model.handle_region))
     region = bench.model.handle_region[handle]
     await bench.ram_double(RamAccess.HANDLE, handle)
+    reads = wide_read(region, handle) if region == WIDE.region and run.wide else [Descriptor.read(region, handle)]
     completions = await command_case(run, f"{label}: uncorrectable handle map word of handle {handle}",
-                                     [Descriptor.read(region, handle)], FaultCode.ECC_HANDLE,
-                                     {s.region for s in REGIONS}, None)
+                                     reads, FaultCode.ECC_HANDLE, {s.region for s in run.regions}, None)
     bench.expect(completions[0].reason == Reason.ECC_ERROR,
                  f"{label}: READ of handle {handle} with an unreadable map word: {completions[0]}")
     return handle
@@ -600,7 +768,7 @@ async def ecc_trie(run, label):
                 continue
             completions = await bench.run_faulty([desc], pool=run.pool, ecc_fault=True)
             degraded = set()
-            for other in REGIONS:
+            for other in run.regions:
                 status = await bench.env.region_status(other.region)
                 if status & REGION_DEGRADED and not bench.model.regions[other.region].degraded:
                     degraded.add(other.region)
@@ -634,11 +802,9 @@ async def recover(run, label, sweep=False, bad_slot=None):
     and takes the region back. Searches that would read an unreadable action
     word at bad_slot are left out until its flush has cleared it."""
     bench = run.bench
-    pool = [entry for entry in run.pool
-            if not any(option.hit and option.slot == bad_slot
-                       for option in bench.model.expect_lookup(entry.table, entry.key))]
-    for _ in range(len(REGIONS) + 1):
-        targets = [spec.region for spec in REGIONS if bench.model.regions[spec.region].degraded]
+    pool = run.pool_without(bad_slot)
+    for _ in range(len(run.regions) + 1):
+        targets = [spec.region for spec in run.regions if bench.model.regions[spec.region].degraded]
         if sweep and not any(region in ROUTE_REGIONS for region in targets):
             targets.append(V4.region)
         sweep = False
@@ -656,14 +822,14 @@ async def recover(run, label, sweep=False, bad_slot=None):
                                               FaultCode.ECC_BAND) + BACKGROUND_CODES)
             run.uncorrectable += deltas[Counter.ECC_UNCORRECTABLE]
             degraded = set()
-            for spec in REGIONS:
+            for spec in run.regions:
                 status = await bench.env.region_status(spec.region)
                 if status & REGION_DEGRADED and not bench.model.regions[spec.region].degraded:
                     degraded.add(spec.region)
             bench.expect(not degraded & set(targets), f"{case.label}: regions {degraded} still degraded")
             bench.expect(ACL.region not in degraded, f"{case.label}: the ACL region degraded by a flush")
             await check_regions(run, case.label, degraded)
-    leftover = [spec.region for spec in REGIONS if bench.model.regions[spec.region].degraded]
+    leftover = [spec.region for spec in run.regions if bench.model.regions[spec.region].degraded]
     bench.expect(not leftover, f"{label}: regions {leftover} still degraded after the flushes")
 
 
@@ -698,7 +864,8 @@ async def degraded_refusals(run, label, bad_slot, bad_handle):
     bench = run.bench
     model = bench.model
     descriptors = []
-    for spec in REGIONS:
+    wanted = []
+    for spec in run.regions:
         if not model.regions[spec.region].degraded:
             continue
         handles = [h for h in run.live(spec.region)
@@ -707,17 +874,19 @@ async def degraded_refusals(run, label, bad_slot, bad_handle):
         if not handles or not idle:
             continue
         handle = run.rng.choice(handles)
-        descriptors += [Descriptor.delete(spec.region, handle), Descriptor.modify(spec.region, handle, 0x12345678),
-                        run.rng.choice(idle).insert(), Descriptor.read(spec.region, handle)]
+        descriptors += [Descriptor.delete(spec.region, handle), Descriptor.modify(spec.region, handle, 0x12345678)]
+        if spec.wide:
+            descriptors += run.rng.choice(idle).insert_entries() + wide_read(spec.region, handle)
+            wanted += ["REGION_DEGRADED"] * 4 + ["OK"] * 2
+        else:
+            descriptors += [run.rng.choice(idle).insert(), Descriptor.read(spec.region, handle)]
+            wanted += ["REGION_DEGRADED", "REGION_DEGRADED", "REGION_DEGRADED", "OK"]
     if not descriptors:
         return
-    pool = [entry for entry in run.pool
-            if not any(option.hit and option.slot == bad_slot
-                       for option in model.expect_lookup(entry.table, entry.key))]
+    pool = run.pool_without(bad_slot)
     completions = await bench.run(descriptors, pool=pool, rate=0.5, label=label)
     reasons = [Reason(c.reason).name for c in completions]
-    bench.expect(reasons == ["REGION_DEGRADED", "REGION_DEGRADED", "REGION_DEGRADED", "OK"] * (len(reasons) // 4),
-                 f"{label}: {reasons}")
+    bench.expect(reasons == wanted, f"{label}: {reasons}, expected {wanted}")
 
 
 async def soft_errors(run, count, used):
@@ -744,13 +913,11 @@ async def corrupt_free_slots(run, count):
 
 
 async def fill(run, label):
-    bench = run.bench
-    for spec in REGIONS:
-        target = int(spec.size * FILL)
-        rules = run.rules[spec.region][:target]
-        for start in range(0, len(rules), BATCH_SIZE):
-            await run_batch(run, [rule.insert() for rule in rules[start:start + BATCH_SIZE]],
-                            f"{label}: fill region {spec.region}")
+    for spec in run.regions:
+        target = int(capacity(spec) * FILL)
+        entries = flat(rule.insert_entries() for rule in run.rules[spec.region][:target])
+        for start in range(0, len(entries), BATCH_SIZE):
+            await run_batch(run, entries[start:start + BATCH_SIZE], f"{label}: fill region {spec.region}")
 
 
 async def epoch(run, number, batches):
@@ -762,19 +929,23 @@ async def epoch(run, number, batches):
     env.set_backpressure(pause, pause / 2)
     bench.model = type(bench.model)()
     bench.checker = type(bench.checker)(bench.model)
-    await bench.bring_up(list(REGIONS), pool=run.pool)
+    bench.forget_pairing()
+    await bench.bring_up(list(run.regions), pool=run.pool)
+    if run.wide:
+        bench.model.set_key_pool(run.model_keys())
     await bench.enable_interrupts()
     await bench.set_scrub(True)
     start_passes = await env.read_counter(Counter.SCRUB_PASSES)
     bench.log.info("%s: AXI pause %.1f, L=%d", label, pause, env.latency)
     run.initial_trie = await env.rams.dump(RamAccess.TRIE)
     run.uncorrectable = 0
+    wide_before = (bench.wide_searches, bench.framing)
     await fill(run, label)
 
     flipped = set()
     for batch_number in range(batches):
         where = f"{label} batch {batch_number}"
-        descriptors = random_batch(run, BATCH_SIZE)
+        commands = random_batch(run, BATCH_SIZE)
         if rng.random() < 0.3:
             await soft_errors(run, rng.randint(1, 3), flipped)
         if rng.random() < 0.2:
@@ -783,12 +954,12 @@ async def epoch(run, number, batches):
             armed = await arm_device_fault(run)
             run.device_faults += 1
             bench.log.info("%s: %s", where, armed)
-            descriptors = await run_faulted(run, descriptors, where)
+            commands = await run_faulted(run, commands, where)
             await env.device.clear_faults()
-        if descriptors and rng.random() < 0.12:
-            await run_batch_cpl_error(run, descriptors, where)
-        elif descriptors:
-            await run_batch(run, descriptors, where)
+        if commands and rng.random() < 0.12:
+            await run_batch_cpl_error(run, flat(commands), where)
+        elif commands:
+            await run_batch(run, flat(commands), where)
 
         # Sometimes a DELETE whose INVALIDATE fails on every attempt
         if rng.random() < 0.1:
@@ -800,11 +971,14 @@ async def epoch(run, number, batches):
         if batch_number % 10 == 9:
             await sync_region_flags(run, where)
             await bench.check_device()
-            await bench.check_usage([spec.region for spec in REGIONS])
+            await bench.check_usage([spec.region for spec in run.regions])
             bench.log.info("%s: %d route inserts, %d moves so far", where, run.route_inserts, run.moves)
+            if run.wide:
+                bench.log.info("%s: %d wide inserts, %d pair moves, %d wide searches, %d of them hits so far",
+                               where, run.wide_inserts, run.pair_moves, bench.wide_searches, bench.wide_hits)
 
         # A degraded region comes back with a flush
-        for spec in REGIONS:
+        for spec in run.regions:
             if bench.model.regions[spec.region].degraded:
                 await run_batch(run, [Descriptor.flush(spec.region)], f"{where}: flush of a degraded region")
 
@@ -821,6 +995,16 @@ async def epoch(run, number, batches):
     bench.expect(counters[Counter.ECC_UNCORRECTABLE] == run.uncorrectable,
                  f"{label}: ECC_UNCORRECTABLE {counters[Counter.ECC_UNCORRECTABLE]}, expected {run.uncorrectable} "
                  "from the uncorrectable words planted, each recovered by a flush")
+    if run.wide:
+        # Every wide request of the epoch was a good pair, and each issued one SEARCH_WIDE
+        wide = bench.wide_searches - wide_before[0]
+        framing = bench.framing - wide_before[1]
+        bench.expect(counters[Counter.WIDE_SEARCHES] == wide,
+                     f"{label}: WIDE_SEARCHES {counters[Counter.WIDE_SEARCHES]}, expected {wide}")
+        bench.expect(counters[Counter.FRAMING] == framing,
+                     f"{label}: FRAMING {counters[Counter.FRAMING]}, expected {framing}")
+        bench.log.info("%s: %d wide searches, %d FRAMING results, %d wide searches finished after a stop",
+                       label, wide, framing, bench.finished_pairs)
     bench.log.info("%s: %d commands so far, counters %s", label, bench.commands_checked,
                    {c.name: counters[c] for c in (Counter.COMMANDS_OK, Counter.COMMANDS_REJECTED,
                                                   Counter.COMMANDS_FAILED, Counter.MOVES,
@@ -830,7 +1014,7 @@ async def epoch(run, number, batches):
 
     # End with a reset under traffic and an access in the first cycle after it
     await bench.start_searches(run.pool)
-    await env.submit(random_batch(run, BATCH_SIZE))
+    await env.submit(flat(random_batch(run, BATCH_SIZE)))
     await ClockCycles(bench.dut.clk, rng.randint(50, 3000))
     await env.reset(cycles=rng.randint(1, 8), keep_logs=True)
     ident = await env.csr_read(Csr.ID)
@@ -843,10 +1027,13 @@ async def epoch(run, number, batches):
     run.resets += 1
 
 
-async def random_long(dut, name, seed, epochs=2, batches=16):
-    bench = FaultBench(dut, name, latency=3 + seed % 10, seed=seed, budget=40_000_000)
-    run = Run(bench, seed)
-    bench.log.info("seed %d, L=%d, %d epochs of %d batches", seed, bench.env.latency, epochs, batches)
+async def random_long(dut, name, seed, epochs=2, batches=16, wide=False):
+    bench = RandomBench(dut, name, latency=3 + seed % 10, seed=seed, budget=40_000_000)
+    if wide and not hasattr(bench, "add_paired_batch"):
+        raise AssertionError("the command bench cannot pair wide lookup beats, so wide searches cannot be checked")
+    run = Run(bench, seed, wide)
+    bench.log.info("seed %d, L=%d, %d epochs of %d batches%s", seed, bench.env.latency, epochs, batches,
+                   ", with an ACL_WIDE region" if wide else "")
     for number in range(epochs):
         await epoch(run, number, batches)
     bench.log.info("seed %d: %d commands, %d route inserts, %d moves, %d scrub passes, %d repairs, "
@@ -861,6 +1048,12 @@ async def random_long(dut, name, seed, epochs=2, batches=16):
     bench.expect(run.repairs > 0, f"seed {seed}: no scrub repair")
     bench.expect(run.cpl_errors > 0, f"seed {seed}: no completion write error")
     bench.expect(len(run.ecc_cases) >= 3, f"seed {seed}: RAM error cases {run.ecc_cases}, wanted three kinds")
+    if wide:
+        bench.log.info("seed %d: %d wide inserts, %d pair moves, %d wide searches, %d of them hits",
+                       seed, run.wide_inserts, run.pair_moves, bench.wide_searches, bench.wide_hits)
+        bench.expect(run.pair_moves > 0, f"seed {seed}: no pair moved in the wide region")
+        bench.expect(bench.wide_searches > 0, f"seed {seed}: no wide search made")
+        bench.expect(bench.wide_hits > 0, f"seed {seed}: no wide search hit")
     bench.finish()
 
 
@@ -880,6 +1073,19 @@ async def test_random_long_seed401(dut):
 async def test_random_long_seed402(dut):
     """The same run on seed 402."""
     await random_long(dut, "test_random_long_seed402", 402)
+
+
+@cocotb.test()
+async def test_random_long_wide_seed406(dut):
+    """Seed 406: the run of seed 401 with an ACL_WIDE region of 32 pairs kept
+    near full beside the others, by wide INSERT and READ (each with its
+    EXTENSION), DELETE, MODIFY_ACTION and FLUSH_REGION, a few wide commands the
+    check refuses (reserved bits, a missing, mismatched or orphan EXTENSION),
+    and wide searches of two beats among the narrow ones, some with a gap
+    between the beats. Fails also unless pairs moved, wide searches were made
+    and hit, and WIDE_SEARCHES and FRAMING count exactly the wide and FRAMING
+    results of each epoch."""
+    await random_long(dut, "test_random_long_wide_seed406", 406, wide=True)
 
 
 @cocotb.test()
