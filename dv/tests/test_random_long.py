@@ -66,12 +66,12 @@ def candidates(rng, seed):
     return rules
 
 
-def wide_candidates(rng, count=44):
-    """Wide rules for the ACL_WIDE region, more than its 32 pairs hold. Whole
-    bytes of either half are left out of the mask at random."""
+def wide_candidates(rng, count=44, spec=WIDE, first_handle=WIDE_FIRST_HANDLE):
+    """Wide rules for an ACL_WIDE region, by default more than the 32 pairs of
+    WIDE hold. Whole bytes of either half are left out of the mask at random."""
     rules = []
     for number in range(count):
-        handle = WIDE_FIRST_HANDLE + number
+        handle = first_handle + number
         priority = rng.choice([1, 2, 3, 3, 5, 8, 8, 13, 21, 40, 90, 200])
         mask = 0
         for low in range(0, WIDE_KEY_WIDTH, 8):
@@ -79,7 +79,7 @@ def wide_candidates(rng, count=44):
                 mask |= 0xFF << low
         mask &= (1 << WIDE_KEY_WIDTH) - 1
         key = rng.getrandbits(WIDE_KEY_WIDTH) & mask
-        rule = RuleSpec(WIDE.region, handle, key, mask, 0x60000000 + handle, priority, wide=True)
+        rule = RuleSpec(spec.region, handle, key, mask, 0x60000000 + handle, priority, wide=True)
         rule.probe_key = key | (rng.getrandbits(WIDE_KEY_WIDTH) & ~mask & ((1 << WIDE_KEY_WIDTH) - 1))
         rules.append(rule)
     return rules
@@ -93,7 +93,7 @@ def search_pool(rules, rng):
     return list(dict.fromkeys(pool))
 
 
-def wide_groups(rules, rng):
+def wide_groups(rules, rng, spec=WIDE):
     """Wide searches: the two beats of every wide rule's probe key and of a few
     misses, some with a gap of a few cycles between the beats. Each group is
     (280-bit key, its pool entries)."""
@@ -102,7 +102,7 @@ def wide_groups(rules, rng):
     groups = []
     for key in keys:
         gap = rng.choice((0, 0, 0, 1, 3, 9))
-        groups.append((key, wide_beats(key, WIDE.region, gap=gap)))
+        groups.append((key, wide_beats(key, spec.region, gap=gap)))
     return groups
 
 

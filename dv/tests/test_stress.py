@@ -31,10 +31,11 @@ from atc_defs import (
 )
 from atc_model import AtcModel
 from atc_ordering import OrderingChecker
-from command_bench import RegionSpec, RuleSpec, acl_rule, chain_rule, moves_from_ops
+from command_bench import RegionSpec, RuleSpec, acl_rule, chain_rule, moves_from_ops, wide_read
 from env import EnvTimeout, RamAccess, TcamDevice
 from env.fault_bench import FaultBench, REGION_DEGRADED, REGION_FAIL_CLOSED
-from env.records import Counter, FaultCode, PoolEntry, TcamOp
+from env.records import WIDE_KEY_WIDTH, Counter, FaultCode, PoolEntry, TcamOp
+from test_random_long import RandomBench, wide_candidates, wide_groups
 
 CHIP_ID = 0x41544331
 GLOBAL_FAIL = 0xEEEE0000
@@ -1764,4 +1765,163 @@ async def test_stress_reset_one_cycle(dut):
         await configure_again(stress)
     await fill(stress, BOTTOM.region, BOTTOM.size, "end")
     await stress.check_all("end")
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# A wide ACL region at its last free pair
+
+PAIRS = RegionSpec(5, base=2200, size=16, key_width=WIDE_KEY_WIDTH, acl=True, wide=True,
+                   default_action=0xD0000005, fail_action=0xF0000005)
+
+# Device faults on the ops of a pair write or INVALIDATE: parity flag with the
+# op performed or not, or the response dropped
+PAIR_FAULTS = tuple((op, kind) for op in (TcamOp.WRITE_DATA, TcamOp.WRITE_MASK_VALID, TcamOp.INVALIDATE)
+                    for kind in ("performed", "not performed", "dropped"))
+
+
+async def pair_command(bench, entries, pool, label, faulted=False):
+    """One command of the wide region (its ring entries) with searches on
+    every cycle, checked by the model with the pair moves the device saw."""
+    env = bench.env
+    env.device.read_ops()
+    indices = bench.next_indices(len(entries))
+    await bench.start_searches(pool)
+    submit_cycle = env.cycle
+    completions = await env.run_commands(entries)
+    collect_cycle = env.cycle
+    await bench.stop_searches()
+    ops = [op for op in env.device.read_ops()
+           if op.op != TcamOp.READ and PAIRS.base <= op.index < PAIRS.base + PAIRS.size]
+    bench.check_completions(entries, indices, completions, submit_cycle, collect_cycle, device_fault=faulted,
+                            moves_seen=moves_from_ops(ops, wide=True))
+    bench.fail(bench.checker.check())
+    bench.log.info("%s: %s", label, completions[0] if completions else "no completion")
+    return completions
+
+
+@cocotb.test()
+async def test_stress_wide_pairs_at_full(dut):
+    """An ACL_WIDE region of eight pairs beside a narrow ACL band region,
+    with wide and narrow searches on every cycle (some wide ones with a gap
+    between the beats) and AXI backpressure. The wide region is filled to its
+    last pair and one more wide INSERT completes REGION_FULL. Then, with
+    every kind of device fault armed in turn on the pair writes and
+    INVALIDATEs, rules are deleted and inserted one at a time at the last
+    free pair, with MODIFY_ACTION and wide READ of moved rules, so that pairs
+    move between bands. A reset follows while a pair is written, with
+    an access in the first cycle after it, and the block is filled again.
+    Every completion, search and the device are checked against the model.
+    Fails unless pairs moved, the faults fired, and wide searches were made
+    and hit."""
+    seed = 919
+    bench = RandomBench(dut, "test_stress_wide_pairs_at_full", latency=11, seed=seed, budget=20_000_000,
+                        axi_pause=0.3, axil_pause=0.2)
+    env = bench.env
+    rng = random.Random(seed)
+    wide = wide_candidates(rng, count=14, spec=PAIRS, first_handle=2500)
+    narrow = band_rules(rng)
+    groups = wide_groups(wide, rng, spec=PAIRS)
+    bench.second_beats = {(PAIRS.region, first.key): second for _, (first, second) in groups}
+    pool = [rule.entry() for rule in narrow] + [entry for _, beats in groups for entry in beats]
+    keys = [(rule.table, rule.probe_key) for rule in narrow] + [(PAIRS.region, key) for key, _ in groups]
+    stats = {"pair moves": 0, "faults fired": 0, "full": 0}
+
+    def live():
+        return sorted(h for h, r in bench.model.handle_region.items() if r == PAIRS.region)
+
+    def absent():
+        held = set(bench.model.handle_region)
+        return [rule for rule in wide if rule.handle not in held]
+
+    def note(entries, completions):
+        if entries[0].opcode == Opcode.INSERT and completions[0].reason == Reason.OK:
+            stats["pair moves"] += completions[0].moves
+
+    async def bring_up(label):
+        bench.forget_pairing()
+        await bench.bring_up([BANDS, PAIRS], pool=pool, global_fail_action=GLOBAL_FAIL)
+        bench.model.set_key_pool(keys)
+        await bench.enable_interrupts()
+        await bench.set_scrub(True)
+        await bench.run([rule.insert() for rule in narrow[:BANDS.size - 1]], pool=pool, label=f"{label}: bands")
+        for rule in list(absent()):
+            if bench.model.region_used(PAIRS.region) >= PAIRS.size:
+                break
+            completions = await pair_command(bench, rule.insert_entries(), pool, f"{label}: insert {rule.handle}")
+            note(rule.insert_entries(), completions)
+        bench.expect(bench.model.region_used(PAIRS.region) == PAIRS.size,
+                     f"{label}: wide region holds {bench.model.region_used(PAIRS.region)} slots of {PAIRS.size}")
+
+    await bring_up("start")
+    spare = absent()[0]
+    completions = await pair_command(bench, spare.insert_entries(), pool, "one past full")
+    bench.expect(all(c.reason == Reason.REGION_FULL for c in completions),
+                 f"one past full: {[str(c) for c in completions]}, expected REGION_FULL")
+    stats["full"] += completions[0].reason == Reason.REGION_FULL
+
+    # Churn at the last free pair with every fault kind armed in turn
+    for number, (op, kind) in enumerate(PAIR_FAULTS * 2):
+        label = f"round {number}, {kind} {op.name}"
+        if kind == "dropped":
+            await env.device.drop_response(op=op)
+        else:
+            await env.device.force_parity(op=op, perform=kind == "performed", count=1)
+        # Free the pair of the rule furthest in priority from the newcomer, so
+        # that the pairs between them move
+        commands = []
+        newcomer = rng.choice(absent())
+        mine = live()
+        if mine:
+            victim = max(mine, key=lambda h: (abs(bench.model.rule_by_handle(h).priority - newcomer.priority),
+                                              rng.random()))
+            commands.append([Descriptor.delete(PAIRS.region, victim)])
+        commands.append(newcomer.insert_entries(action=rng.getrandbits(32)))
+        for entries in commands:
+            completions = await pair_command(bench, entries, pool, label, faulted=True)
+            note(entries, completions)
+        if not env.device.pending():
+            stats["faults fired"] += 1
+        await env.device.clear_faults()
+
+        # Touch a rule that may have moved
+        moved = live()
+        if moved:
+            handle = rng.choice(moved)
+            await pair_command(bench, [Descriptor.modify(PAIRS.region, handle, rng.getrandbits(32))], pool,
+                               f"{label}: modify {handle}")
+            await pair_command(bench, wide_read(PAIRS.region, rng.choice(moved)), pool, f"{label}: read")
+        for spec in (BANDS, PAIRS):
+            if bench.model.regions[spec.region].degraded:
+                await bench.run([Descriptor.flush(spec.region)], pool=pool, label=f"{label}: flush")
+        await bench.check_usage([BANDS.region, PAIRS.region])
+    await bench.check_device()
+
+    # A reset while a pair is written, then the block filled again
+    label = "reset in a pair write"
+    mine = live()
+    for handle in mine[:2]:
+        await pair_command(bench, [Descriptor.delete(PAIRS.region, handle)], pool, f"{label}: delete {handle}")
+    entries = [entry for rule in absent()[:2] for entry in rule.insert_entries()]
+    await bench.start_searches(pool)
+    await env.submit(entries)
+    await bench.wait_op(lambda op: op.op == TcamOp.WRITE_DATA and PAIRS.base <= op.index < PAIRS.base + PAIRS.size,
+                        60_000, "pair write")
+    await ClockCycles(dut.clk, rng.randint(0, env.latency + 2))
+    await env.reset(cycles=rng.randint(1, 4), keep_logs=True)
+    ident = await env.csr_read(Csr.ID)
+    bench.expect(ident == CHIP_ID, f"{label}: ID 0x{ident:08x} in the first cycle after reset")
+    await env.lookups.stop()
+    bench.model = AtcModel()
+    bench.checker = OrderingChecker(bench.model)
+    await bring_up("after the reset")
+    await bench.read_all(label="READ of every handle")
+    await bench.check_device()
+
+    bench.log.info("totals %s, %d wide searches, %d of them hits, %d finished after a stop", stats,
+                   bench.wide_searches, bench.wide_hits, bench.finished_pairs)
+    bench.expect(stats["pair moves"] > 0, "no pair moved")
+    bench.expect(stats["faults fired"] > 0, "no armed device fault fired")
+    bench.expect(bench.wide_searches > 0 and bench.wide_hits > 0,
+                 f"{bench.wide_searches} wide searches, {bench.wide_hits} hits")
     bench.finish()
