@@ -253,6 +253,11 @@ module tb_atc_shuf #(
   // ------------------------------------------------------------------
   // TCAM device model with error injection
   // ------------------------------------------------------------------
+  // Quarantine left per slot, and a slot held busy by the test
+  int q_left[SC];
+  int force_busy_slot;
+  int force_busy_left;
+
   logic dv_valid[SC];
   logic [WW-1:0] dv_data[SC];
   logic [WW-1:0] dv_mask[SC];
@@ -394,9 +399,6 @@ module tb_atc_shuf #(
   logic [ACTION_W-1:0] act_bank[SC];
   longint unsigned action_cycle[SC];
   longint unsigned last_action_cycle;
-  int q_left[SC];
-  int force_busy_slot;
-  int force_busy_left;
 
   always @(posedge clk) begin
     if (rst_n && action.wr_valid) begin
@@ -2878,6 +2880,11 @@ module tb_atc_shuf #(
     clear_models();
     degraded_seen = '0;
     fail_closed_seen = '0;
+
+    // Run a narrow command first, so that nothing of the pair is left from the one before
+    c = '0;
+    c.opcode = OPC_FENCE;
+    run_cmd(c, r);
     err_before = event_count[EV_UPDATE_DEVICE_ERROR];
     rec_before = rec_log.size() + drop_count;
     d = 70;
@@ -3152,6 +3159,7 @@ module tb_atc_shuf #(
     int errors_expected;
     logic write_fault;
     logic source_stuck;
+    logic finished;
     logic ok;
     longint unsigned freed;
     string name;
@@ -3213,8 +3221,9 @@ module tb_atc_shuf #(
     end
     write_fault = (fault >= WM_TAIL_DATA && fault <= WM_HEAD_MASK) || (fault == WM_TARGET_STUCK);
     source_stuck = (fault == WM_SOURCE_HEAD_STUCK) || (fault == WM_SOURCE_TAIL_STUCK);
-    done_moves = (fault == WM_CLEAN || fault == WM_SOURCE_HEAD_RETRY
-        || fault == WM_SOURCE_TAIL_RETRY) ? m : fail_at;
+    // A source tail left valid after a clean head still lets its pair move
+    finished = (fault == WM_CLEAN || fault == WM_SOURCE_HEAD_RETRY || fault == WM_SOURCE_TAIL_RETRY);
+    done_moves = finished ? m : (fault == WM_SOURCE_TAIL_STUCK) ? fail_at + 1 : fail_at;
     run_cmd(n, r, 1'b0, done_moves);
     clear_faults();
     plan_moves = 0;
@@ -3225,12 +3234,12 @@ module tb_atc_shuf #(
       expect_wide_install(exp_device, rules[i], dst[i]);
       expect_invalidates(exp_device, src[i],
                          (fault == WM_SOURCE_HEAD_RETRY && i == fail_at) ? INVALIDATE_ATTEMPTS : 1);
-      expect_invalidates(exp_device, src[i] + 1,
-                         (fault == WM_SOURCE_TAIL_RETRY && i == fail_at) ? INVALIDATE_ATTEMPTS : 1);
+      expect_invalidates(exp_device, src[i] + 1, ((fault == WM_SOURCE_TAIL_RETRY
+                         || fault == WM_SOURCE_TAIL_STUCK) && i == fail_at) ? INVALIDATE_ATTEMPTS : 1);
     end
-    if (done_moves == m) begin
+    if (finished) begin
       expect_wide_install(exp_device, n, n.slot);
-    end else begin
+    end else if (fault != WM_SOURCE_TAIL_STUCK) begin
       cmd_t c;
       int s;
       int t;
@@ -3249,9 +3258,7 @@ module tb_atc_shuf #(
         exp_device.push_back(mk(LG_DEV, TCAM_WRITE_MASK_VALID, t, mask_word(c)));
       end
       if (source_stuck) begin
-        expect_invalidates(exp_device, s,
-                           (fault == WM_SOURCE_HEAD_STUCK) ? INVALIDATE_ATTEMPTS : 1);
-        if (fault == WM_SOURCE_TAIL_STUCK) expect_invalidates(exp_device, s + 1, INVALIDATE_ATTEMPTS);
+        expect_invalidates(exp_device, s, INVALIDATE_ATTEMPTS);
       end else begin
         expect_invalidates(exp_device, t + 1,
                            (fault == WM_TARGET_STUCK) ? INVALIDATE_ATTEMPTS : 1);
@@ -3264,9 +3271,18 @@ module tb_atc_shuf #(
     for (int i = 0; i < done_moves; i++) begin
       expect_wide_move_commit(exp_state, rules[i], src[i], dst[i]);
     end
-    if (done_moves == m) begin
+    if (fault == WM_SOURCE_TAIL_STUCK) begin
+      foreach (exp_state[i]) begin
+        if (exp_state[i] == mk(LG_FREE, FREE_RELEASE, src[fail_at] + 1,
+                               free_value(rules[fail_at], 1'b0, 1'b0))) begin
+          exp_state.delete(i);
+          break;
+        end
+      end
+    end
+    if (finished) begin
       expect_wide_insert_commit(exp_state, n, n.slot);
-    end else if (source_stuck) begin
+    end else if (fault == WM_SOURCE_HEAD_STUCK) begin
       exp_state.push_back(mk(LG_ENTRY_WRITE, 1, dst[fail_at], WW'(rules[fail_at].action)));
       exp_state.push_back(mk(LG_ENTRY_WRITE, 1, dst[fail_at] + 1, '0));
       exp_state.push_back(mk(LG_FREE, FREE_ALLOC, dst[fail_at],
@@ -3283,8 +3299,8 @@ module tb_atc_shuf #(
       if (all[i].kind == LG_ENTRY_READ) reads.push_back(all[i]);
       else if (all[i].kind != LG_ACTION && all[i].kind != LG_DEV) logged_state.push_back(all[i]);
     end
-    reads_min = (done_moves == m) ? 2 * m : 2 * (fail_at + 1);
-    reads_max = (done_moves == m) ? 2 * m : ((2 * (fail_at + 2) < 2 * m) ? 2 * (fail_at + 2) : 2 * m);
+    reads_min = finished ? 2 * m : 2 * (fail_at + 1);
+    reads_max = finished ? 2 * m : ((2 * (fail_at + 2) < 2 * m) ? 2 * (fail_at + 2) : 2 * m);
     ok = (reads.size() >= reads_min) && (reads.size() <= reads_max);
     foreach (reads[i]) begin
       ok &= (reads[i] == mk(LG_ENTRY_READ, 0, src[i/2] + (i % 2), '0));
@@ -3298,8 +3314,8 @@ module tb_atc_shuf #(
     log_q = all;
 
     // Completion, counters and the tables after the command
-    check(r.reason == ((done_moves == m) ? RSN_OK : RSN_DEVICE_ERROR), "pair move command reason");
-    check(r.slot == ((done_moves == m) ? 16'(n.slot) : 16'(0)), "pair move command slot");
+    check(r.reason == (finished ? RSN_OK : RSN_DEVICE_ERROR), "pair move command reason");
+    check(r.slot == (finished ? 16'(n.slot) : 16'(0)), "pair move command slot");
     check(event_count[EV_MOVES] == moves_before + done_moves, "MOVES counts each pair move");
     errors_expected = (fault == WM_CLEAN) ? 0 : (fault == WM_SOURCE_HEAD_RETRY
         || fault == WM_SOURCE_TAIL_RETRY) ? INVALIDATE_ATTEMPTS - 1 : source_stuck ?
@@ -3315,7 +3331,7 @@ module tb_atc_shuf #(
       at.slot = SW'(dst[i]);
       check(wide_at(dst[i], at), $sformatf("pair of move %0d at its new slots", i));
     end
-    if (done_moves == m) begin
+    if (finished) begin
       check(wide_at(n.slot, n), "new pair where the last move left");
       check(degraded_seen == '0, "clean pair moves degrade nothing");
     end else begin
@@ -3324,18 +3340,23 @@ module tb_atc_shuf #(
       s = src[fail_at];
       t = dst[fail_at];
       at = rules[fail_at];
-      check(wide_shadow_at(s, at) && hm_slot[at.handle] == SW'(s), "source pair keeps its rule");
-      check(dv_valid[s+1] && (dv_valid[s] == (fault != WM_SOURCE_TAIL_STUCK)),
-            "source pair left valid in the device");
+      if (fault == WM_SOURCE_TAIL_STUCK) begin
+        check(!sh_entry[s].valid && !sh_entry[s+1].valid && !used[s] && used[s+1],
+              "moved pair's head released, its stuck tail counted used");
+        check(!dv_valid[s] && dv_valid[s+1], "source head invalid, its tail stuck valid");
+      end else begin
+        check(wide_shadow_at(s, at) && hm_slot[at.handle] == SW'(s), "source pair keeps its rule");
+        check(dv_valid[s] && dv_valid[s+1], "source pair left valid in the device");
+      end
       check(!hm_mapped[n.handle], "new pair not mapped");
-      if (source_stuck) begin
+      if (fault == WM_SOURCE_HEAD_STUCK) begin
         check(wide_shadow_at(t, at) && dv_valid[t] && dv_valid[t+1],
               "both copies kept and accounted used");
       end else if (fault == WM_TARGET_STUCK) begin
         check(!sh_entry[t].valid && !sh_entry[t+1].valid && used[t] && used[t+1],
               "stuck target pair accounted used, its entries clear");
         check(!dv_valid[t], "target head taken back after its stuck tail");
-      end else begin
+      end else if (fault != WM_SOURCE_TAIL_STUCK) begin
         check(wide_clear(t) && !used[t] && !used[t+1], "target pair taken back on both slots");
       end
       if (source_stuck || fault == WM_TARGET_STUCK) begin
@@ -3479,6 +3500,162 @@ module tb_atc_shuf #(
     end else begin
       check(wide_at(h, c), "pair holds the shadow's rule after the repair");
     end
+  endtask
+
+  // Random pair commands against a reference of live pairs, the whole region checked after each
+  task automatic test_wide_random(input int count);
+    cmd_t live[int];
+    cmd_t c;
+    atc_cpl_t r;
+    int handle_next;
+    int outcomes[3];
+    int moves_total;
+    int base;
+    int pairs;
+    $display("[%0d] test: %0d random pair commands", cycle, count);
+    clear_models();
+    handle_next = 2000;
+    moves_total = 0;
+    outcomes = '{0, 0, 0};
+    base = int'(cfg[WIDE_REGION].base);
+    pairs = int'(cfg[WIDE_REGION].size) / 2;
+    for (int n = 0; n < count; n++) begin
+      int choice;
+      int free_heads[$];
+      int live_heads[$];
+      choice = main_rand(100);
+      for (int p = 0; p < pairs; p++) begin
+        int h;
+        h = base + 2 * p;
+        if (live.exists(h)) live_heads.push_back(h);
+        else if (!used[h] && !used[h+1]) free_heads.push_back(h);
+      end
+      if (choice < 45 && free_heads.size() > 0) begin
+        // Insert behind up to three pair moves, maybe with a failed write on one of them
+        int m;
+        int first;
+        int srcs[$];
+        int dsts[$];
+        int fault;
+        int fail_at;
+        int done_moves;
+        int target;
+        m = (live_heads.size() == 0) ? 0 : main_rand((live_heads.size() < 3) ? live_heads.size() + 1 : 4);
+        first = free_heads[main_rand(free_heads.size())];
+        for (int i = 0; i < m; i++) begin
+          int pick;
+          pick = main_rand(live_heads.size());
+          srcs.push_back(live_heads[pick]);
+          live_heads.delete(pick);
+          dsts.push_back((i == 0) ? first : srcs[i-1]);
+          move_list[i] = SW'(srcs[i]);
+        end
+        target = (m == 0) ? first : srcs[m-1];
+        c = wide_rule(target, handle_next, main_rand(256));
+        handle_next++;
+
+        // Writes are numbered across the command, two data and two mask writes a pair
+        fault = main_rand(6);
+        fail_at = main_rand(m + 1);
+        unique case (fault)
+          0: begin
+            fail_skip[TCAM_WRITE_DATA]  = 2 * fail_at + main_rand(2);
+            fail_count[TCAM_WRITE_DATA] = 1;
+          end
+          1: begin
+            fail_skip[TCAM_WRITE_MASK_VALID]  = 2 * fail_at + main_rand(2);
+            fail_count[TCAM_WRITE_MASK_VALID] = 1;
+            fail_taken[TCAM_WRITE_MASK_VALID] = main_rand(2);
+          end
+          default: begin
+          end
+        endcase
+        done_moves = (fault <= 1) ? ((fail_at < m) ? fail_at : m) : m;
+        plan_moves = m;
+        plan_first_dst = first;
+        run_cmd(c, r, 1'b0, done_moves);
+        plan_moves = 0;
+        plan_first_dst = 0;
+        for (int i = 0; i < done_moves; i++) begin
+          cmd_t moved;
+          moved = live[srcs[i]];
+          live.delete(srcs[i]);
+          moved.slot = SW'(dsts[i]);
+          live[dsts[i]] = moved;
+        end
+        moves_total += done_moves;
+
+        // A failed head mask write that took effect commits the new pair after its read-back
+        if (r.reason == RSN_OK) begin
+          check(done_moves == m && (fault > 1 || fail_at == m), "random pair insert OK only when it may be");
+          check(fault != 0, "random pair insert OK despite a failed data write");
+          live[target] = c;
+          outcomes[0]++;
+        end else begin
+          check(r.reason == RSN_DEVICE_ERROR && fault <= 1, "random pair insert fails on its error");
+          outcomes[1]++;
+        end
+      end else if (live_heads.size() > 0) begin
+        int h;
+        h = live_heads[main_rand(live_heads.size())];
+        c = live[h];
+        c.extended = 1'b0;
+        c.wide = main_rand(2);
+        if (choice < 70) begin
+          int failures;
+          failures = (main_rand(4) == 0) ? 1 + main_rand(INVALIDATE_ATTEMPTS - 1) : 0;
+          fail_count[TCAM_INVALIDATE] = failures;
+          c.opcode = OPC_DELETE;
+          run_cmd(c, r);
+          check(r.reason == RSN_OK && r.slot == 16'(h), "random pair delete OK");
+          live.delete(h);
+          outcomes[0]++;
+        end else if (choice < 85) begin
+          c.opcode = OPC_MODIFY_ACTION;
+          c.action = 32'(main_rand(1 << 30));
+          run_cmd(c, r);
+          check(r.reason == RSN_OK, "random pair modify OK");
+          c.opcode = OPC_INSERT;
+          c.extended = 1'b1;
+          c.wide = 1'b1;
+          live[h] = c;
+          outcomes[0]++;
+        end else begin
+          cmd_t q;
+          q = c;
+          q.opcode = OPC_READ;
+          q.wide = 1'b1;
+          q.extended = 1'b1;
+          run_cmd(q, r);
+          check(
+              r.reason == RSN_OK && r.key == 140'(c.key) && r.mask == 140'(c.mask)
+                && r.action == c.action && ext_result.key == 140'(c.tail_key)
+                && ext_result.mask == 140'(c.tail_mask), "random pair read returns both halves");
+          outcomes[0]++;
+        end
+      end else begin
+        c = wide_rule(base, handle_next, 0);
+        c.reason = RSN_REGION_FULL;
+        run_cmd(c, r);
+        check(r.reason == RSN_REGION_FULL, "random reject");
+        outcomes[2]++;
+      end
+      clear_faults();
+
+      // Every live pair whole at its slots, every other pair of the region clear
+      for (int p = 0; p < pairs; p++) begin
+        int h;
+        h = base + 2 * p;
+        if (live.exists(h)) begin
+          check(wide_at(h, live[h]), $sformatf("random: pair at %0d holds its rule", h));
+        end else begin
+          check(wide_clear(h) && !used[h] && !used[h+1], $sformatf("random: pair at %0d clear", h));
+        end
+      end
+    end
+    $display("[%0d]   outcomes: %0d ok, %0d device error, %0d rejected, %0d pair moves", cycle,
+             outcomes[0], outcomes[1], outcomes[2], moves_total);
+    check(moves_total > 0 && outcomes[1] > 0, "random pair mix moved pairs and met errors");
   endtask
 
   // ------------------------------------------------------------------
@@ -3655,8 +3832,10 @@ module tb_atc_shuf #(
     test_flush(WIDE_REGION, INVALIDATE_ATTEMPTS);
     test_flush(WIDE_REGION, 0);
     for (int k = 0; k <= WR_HALF_ALONE; k++) test_wide_repair(wide_repair_e'(k));
+    test_wide_random(RANDOM_COMMANDS / 2);
 
-    check(dut.u_atc_shuf_chk.failures == 0, "no assertion failed");
+    check(dut.u_atc_shuf_chk.failures == 0 && dut.u_atc_shuf_order_chk.failures == 0,
+          "no assertion failed");
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
     end else begin
