@@ -1,7 +1,6 @@
 # Long random runs near full, with every fault, backpressure and resets
 
 import random
-from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import ClockCycles
@@ -107,17 +106,14 @@ def wide_groups(rules, rng, spec=WIDE):
 
 
 class RandomBench(FaultBench):
-    """FaultBench that counts wide searches and their hits, and finishes a
-    wide search whose searches stopped between its two beats, so that no first
-    beat is left held for the next traffic to end with a FRAMING result."""
+    """FaultBench that counts wide searches and their hits, and checks that
+    no first beat is left held in the block when the searches stop."""
 
     def __init__(self, dut, name, **kwargs):
         super().__init__(dut, name, **kwargs)
         self.wide_searches = 0
         self.wide_hits = 0
         self.framing = 0
-        self.finished_pairs = 0
-        self.second_beats = {}
 
     def forget_pairing(self):
         """Drop the pairing state of the lookup port and of the commands (the
@@ -136,19 +132,33 @@ class RandomBench(FaultBench):
                 self.framing += 1
         self.last_requests = []
 
+    def wide_pool(self):
+        return any(entry.more for entry in self.env.lookups.pool)
+
     async def stop_searches(self):
-        batch = await super().stop_searches()
+        env = self.env
+        await env.lookups.stop()
+        # Stop twice: the first may read the driver's open-request flag before
+        # the edge that took a first beat has set it, and let the second beat
+        # go out during the drain, after its result was due
+        if self.wide_pool():
+            await env.lookups.stop()
+        await env.lookups.drain()
+        batch = await env.lookups.read()
+        self.add_batch(batch)
+        self.last_batch = batch
         held = getattr(self, "pairer", None) and self.pairer.held
         if held:
-            second = self.second_beats.get((held.table, held.key))
-            if second is None:
-                self.fail([f"searches stopped after a first beat at cycle {held.cycle} that is in no pool group"])
-                return batch
-            # The entry takes the held beat's tag, being a follower
-            await self.env.lookups.load_pool([replace(second, gap=0)])
-            self.add_batch(await self.env.lookups.run(count=1))
-            self.finished_pairs += 1
+            self.fail([f"searches stopped with the first beat at cycle {held.cycle} still held"])
         return batch
+
+    async def stop_after_reset(self):
+        """Stop the lookup driver after a reset. A wide request cut by the
+        reset cannot be finished while lookup_ready stays low, so the pool is
+        loaded again, which drops it."""
+        if self.wide_pool():
+            await self.env.lookups.load_pool(self.env.lookups.pool)
+        await self.env.lookups.stop()
 
 
 class Run:
@@ -169,7 +179,6 @@ class Run:
             self.groups = wide_groups(self.rules[WIDE.region], self.rng)
             # Twice over, so that about one search in six is wide
             self.pool = self.pool + [entry for _ in range(2) for _, beats in self.groups for entry in beats]
-            bench.second_beats = {(WIDE.region, first.key): second for _, (first, second) in self.groups}
         self.pair_moves = 0
         self.wide_inserts = 0
         self.route_inserts = 0
@@ -1003,8 +1012,7 @@ async def epoch(run, number, batches):
                      f"{label}: WIDE_SEARCHES {counters[Counter.WIDE_SEARCHES]}, expected {wide}")
         bench.expect(counters[Counter.FRAMING] == framing,
                      f"{label}: FRAMING {counters[Counter.FRAMING]}, expected {framing}")
-        bench.log.info("%s: %d wide searches, %d FRAMING results, %d wide searches finished after a stop",
-                       label, wide, framing, bench.finished_pairs)
+        bench.log.info("%s: %d wide searches, %d FRAMING results", label, wide, framing)
     bench.log.info("%s: %d commands so far, counters %s", label, bench.commands_checked,
                    {c.name: counters[c] for c in (Counter.COMMANDS_OK, Counter.COMMANDS_REJECTED,
                                                   Counter.COMMANDS_FAILED, Counter.MOVES,
@@ -1019,7 +1027,7 @@ async def epoch(run, number, batches):
     await env.reset(cycles=rng.randint(1, 8), keep_logs=True)
     ident = await env.csr_read(Csr.ID)
     bench.expect(ident == 0x41544331, f"{label}: ID 0x{ident:08x} in the first cycle after reset")
-    await env.lookups.stop()
+    await bench.stop_after_reset()
     env.set_backpressure(0.0, 0.0)
     await env.device.clear_faults()
     env.clear_memory_errors()

@@ -1822,7 +1822,6 @@ async def test_stress_wide_pairs_at_full(dut):
     wide = wide_candidates(rng, count=14, spec=PAIRS, first_handle=2500)
     narrow = band_rules(rng)
     groups = wide_groups(wide, rng, spec=PAIRS)
-    bench.second_beats = {(PAIRS.region, first.key): second for _, (first, second) in groups}
     pool = [rule.entry() for rule in narrow] + [entry for _, beats in groups for entry in beats]
     keys = [(rule.table, rule.probe_key) for rule in narrow] + [(PAIRS.region, key) for key, _ in groups]
     stats = {"pair moves": 0, "faults fired": 0, "full": 0}
@@ -1911,15 +1910,14 @@ async def test_stress_wide_pairs_at_full(dut):
     await env.reset(cycles=rng.randint(1, 4), keep_logs=True)
     ident = await env.csr_read(Csr.ID)
     bench.expect(ident == CHIP_ID, f"{label}: ID 0x{ident:08x} in the first cycle after reset")
-    await env.lookups.stop()
+    await bench.stop_after_reset()
     bench.model = AtcModel()
     bench.checker = OrderingChecker(bench.model)
     await bring_up("after the reset")
     await bench.read_all(label="READ of every handle")
     await bench.check_device()
 
-    bench.log.info("totals %s, %d wide searches, %d of them hits, %d finished after a stop", stats,
-                   bench.wide_searches, bench.wide_hits, bench.finished_pairs)
+    bench.log.info("totals %s, %d wide searches, %d of them hits", stats, bench.wide_searches, bench.wide_hits)
     bench.expect(stats["pair moves"] > 0, "no pair moved")
     bench.expect(stats["faults fired"] > 0, "no armed device fault fired")
     bench.expect(bench.wide_searches > 0 and bench.wide_hits > 0,
