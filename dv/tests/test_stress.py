@@ -1859,6 +1859,19 @@ async def test_stress_wide_pairs_at_full(dut):
                  f"one past full: {[str(c) for c in completions]}, expected REGION_FULL")
     stats["full"] += completions[0].reason == Reason.REGION_FULL
 
+    def churn():
+        """A wide INSERT into the last free pair: when the region is full, the
+        DELETE of the rule furthest in priority from the newcomer comes first,
+        so that the pairs between them move."""
+        newcomer = rng.choice(absent())
+        mine = live()
+        commands = []
+        if mine and bench.model.region_used(PAIRS.region) >= PAIRS.size:
+            victim = max(mine, key=lambda h: (abs(bench.model.rule_by_handle(h).priority - newcomer.priority),
+                                              rng.random()))
+            commands.append([Descriptor.delete(PAIRS.region, victim)])
+        return commands + [newcomer.insert_entries(action=rng.getrandbits(32))]
+
     # Churn at the last free pair with every fault kind armed in turn
     for number, (op, kind) in enumerate(PAIR_FAULTS * 2):
         label = f"round {number}, {kind} {op.name}"
@@ -1866,22 +1879,14 @@ async def test_stress_wide_pairs_at_full(dut):
             await env.device.drop_response(op=op)
         else:
             await env.device.force_parity(op=op, perform=kind == "performed", count=1)
-        # Free the pair of the rule furthest in priority from the newcomer, so
-        # that the pairs between them move
-        commands = []
-        newcomer = rng.choice(absent())
-        mine = live()
-        if mine:
-            victim = max(mine, key=lambda h: (abs(bench.model.rule_by_handle(h).priority - newcomer.priority),
-                                              rng.random()))
-            commands.append([Descriptor.delete(PAIRS.region, victim)])
-        commands.append(newcomer.insert_entries(action=rng.getrandbits(32)))
-        for entries in commands:
+        for entries in churn():
             completions = await pair_command(bench, entries, pool, label, faulted=True)
             note(entries, completions)
         if not env.device.pending():
             stats["faults fired"] += 1
         await env.device.clear_faults()
+        for entries in churn():
+            note(entries, await pair_command(bench, entries, pool, f"{label}: no fault armed"))
 
         # Touch a rule that may have moved
         moved = live()
