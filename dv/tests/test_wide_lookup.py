@@ -1122,5 +1122,37 @@ async def test_wide_device_faults(dut):
     for op in (DeviceOp.LOAD_KEY, DeviceOp.SEARCH_WIDE):
         for kind in ("parity", "parity, discarded", "missing", "wrong tag"):
             await device_fault_case(bench, pool, op, kind, f"{op.name} {kind}")
+
+    # A LOAD_KEY whose first beat then ends in FRAMING: the result stays
+    # FRAMING, and the bus error is counted and reported on its own
+    head, _ = split_wide(rules[0].probe)
+    entries = [beat_entry(head, WIDE_SPEC.region, more=True)] + wide_entries(rules[1].probe,
+                                                                             WIDE_SPEC.region)
+    for kind in ("missing", "parity"):
+        label = f"LOAD_KEY {kind} for a first beat that ends in FRAMING"
+        env = bench.env
+        await bench.pull_records()
+        bench.take_records()
+        before = await all_counters(bench)
+        if kind == "missing":
+            await env.device.drop_response(DeviceOp.LOAD_KEY)
+        else:
+            await env.device.force_parity(DeviceOp.LOAD_KEY)
+        await bench.start_traffic(entries, count=len(entries))
+        await env.device.wait_fired()
+        log = await bench.stop_traffic(label=label)
+        deltas = counter_deltas(before, await all_counters(bench))
+        expected = counter_expectations(log)
+        expected[Counter.MISSING_RSP] = int(kind == "missing")
+        check_counters(bench, label, deltas, expected)
+        kinds = [(item.request.kind, item.result and Status(item.result.status).name)
+                 for item in log.seen]
+        bench.expect(kinds == [(FRAMING, "FRAMING"), (WIDE, "OK")],
+                     f"{label}: results {kinds}")
+        await bench.pull_records()
+        codes = sorted(record.code for record in bench.take_records())
+        want = sorted([FAULT_FRAMING] + ([FaultCode.MISSING_RSP] if kind == "missing" else []))
+        bench.expect(codes == want, f"{label}: fault records {codes}, expected {want}")
+        bench.log.info("%s: %s, records %s", label, kinds, codes)
     bench.report()
     bench.finish()
