@@ -1156,3 +1156,75 @@ async def test_wide_device_faults(dut):
         bench.log.info("%s: %s, records %s", label, kinds, codes)
     bench.report()
     bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Region configuration
+
+
+@cocotb.test()
+async def test_wide_region_cfg(dut):
+    """REGION_CFG of a wide region: the enable refusals (WIDE without ACL, an
+    odd base or size, key widths out of range), the nine-bit KEY_WIDTH read
+    back, the fields fixed while enabled, USED counting two slots a rule and a
+    disable refused until it is 0, each response from the model. A wide lookup
+    of a table whose enable was refused is NO_TABLE or FRAMING as the model
+    says."""
+    bench = WideBench(dut, "test_wide_region_cfg", latency=3, seed=241)
+    await bring_up(bench, route_rules=False)
+    env = bench.env
+    spare = 5
+    cfg_addr = region_csr(spare, RegionCsr.CFG)
+    cases = (
+        ("WIDE without ACL", 2048, 64, False, 280, True),
+        ("odd base", 2049, 64, True, 280, True),
+        ("odd size", 2048, 63, True, 280, True),
+        ("key width 0", 2048, 64, True, 0, True),
+        ("key width 281", 2048, 64, True, 281, True),
+        ("key width 280", 2048, 64, True, 280, True),
+        ("key width 256", 2048, 64, True, 256, True),
+        ("narrow ACL key width 141", 2048, 64, True, 141, False),
+        ("narrow ACL at an odd base", 2049, 63, True, 140, False),
+        ("overlap with the wide region", WIDE_SPEC.base + WIDE_SPEC.size - 2, 64, True, 280, True),
+    )
+    for label, base, size, acl, width, wide in cases:
+        await bench.csr_write(region_csr(spare, RegionCsr.BASE), base)
+        await bench.csr_write(region_csr(spare, RegionCsr.SIZE), size)
+        await bench.csr_write(cfg_addr, region_cfg_word(False, acl, width, wide))
+        resp = await bench.csr_write(cfg_addr, region_cfg_word(True, acl, width, wide))
+        value = await env.csr_read(cfg_addr)
+        cfg = bench.model.regions[spare]
+        want = region_cfg_word(cfg.enable, cfg.acl, cfg.key_width, cfg.wide)
+        bench.expect(value == want, f"{label}: REGION_CFG reads 0x{value:x}, expected 0x{want:x}")
+        bench.log.info("enable with %s: response %d, REGION_CFG 0x%x", label, resp, value)
+        if cfg.enable:
+            await bench.csr_write(cfg_addr, region_cfg_word(False, acl, width, wide))
+
+    # Fields fixed while enabled, and USED of a wide rule
+    wide_cfg = region_csr(WIDE_SPEC.region, RegionCsr.CFG)
+    for label, value in (("WIDE cleared", region_cfg_word(True, True, 280)),
+                         ("KEY_WIDTH changed", region_cfg_word(True, True, 279, True)),
+                         ("ACL cleared", region_cfg_word(True, False, 280, True)),
+                         ("rewritten unchanged", region_cfg_word(True, True, 280, True))):
+        resp = await bench.csr_write(wide_cfg, value)
+        bench.log.info("%s while enabled: response %d", label, resp)
+    rule = random_wide_rules(bench.rng, 1)[0]
+    expect_ok(bench, "wide rule", await bench.run(rule.insert(), label="one wide rule"))
+    await bench.check_usage([WIDE_SPEC.region])
+    await bench.csr_write(wide_cfg, region_cfg_word(False, True, 280, True))
+    expect_ok(bench, "delete", await bench.run([rule.delete()], label="delete it"))
+    await bench.check_usage([WIDE_SPEC.region])
+    await bench.csr_write(wide_cfg, region_cfg_word(False, True, 280, True))
+    bench.expect(not bench.model.regions[WIDE_SPEC.region].enable,
+                 "the empty wide region was not disabled")
+
+    # Lookups of the disabled wide table: a pair is FRAMING, a lone beat NO_TABLE
+    head, tail = split_wide(rule.probe)
+    log = await run_framing_case(bench, "disabled wide table",
+                                 wide_entries(rule.probe, WIDE_SPEC.region)
+                                 + [beat_entry(tail, WIDE_SPEC.region)])
+    kinds = [(item.request.kind, Status(item.result.status).name) for item in log.seen if item.result]
+    bench.expect(kinds == [(FRAMING, "FRAMING"), (NARROW, "NO_TABLE")],
+                 f"disabled wide table: results {kinds}")
+    bench.report()
+    bench.finish()
