@@ -1305,8 +1305,11 @@ class AtcModel:
     def strand_copy(self, region, slot):
         """Account a slot as used with no rule: a move's source that could not be
         invalidated, or a copy left valid (both may be valid in the device). In
-        a wide region slot names the head, and both slots of its pair stay used."""
-        for half in range(self.regions[region].unit):
+        a wide region a head slot keeps its whole pair used, and a tail slot
+        (whose head was invalidated cleanly) only itself."""
+        cfg = self.regions[region]
+        halves = cfg.unit if (slot - cfg.base) % cfg.unit == 0 else 1
+        for half in range(halves):
             self.stuck[region].add(slot + half)
 
     def set_rule_slot(self, handle, slot):

@@ -810,7 +810,8 @@ def test_wide_region_full_and_pair_moves():
     assert spare.region_used(WIDE) == 4
     assert spare.free_units(WIDE) == [WIDE_BASE]
     spare.stuck[WIDE].discard(WIDE_BASE + 5)
-    spare.stuck[WIDE].add(WIDE_BASE + 1)
+    spare.strand_copy(WIDE, WIDE_BASE + 1)
+    assert spare.stuck[WIDE] == {WIDE_BASE + 1, WIDE_BASE + 4}
     assert spare.free_units(WIDE) == []
     assert spare.expected_reasons(*wide_rule(71, 0, 0, 1, 1)[:1],
                                   extension=wide_rule(71, 0, 0, 1, 1)[1]) == {Reason.REGION_FULL}
