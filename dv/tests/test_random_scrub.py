@@ -576,7 +576,9 @@ async def check_counters(run, before, records, overflow):
     })
     ecc_records = sum(1 for r in records if r.code in ECC_RECORDS)
     uncorrectable = deltas[Counter.ECC_UNCORRECTABLE]
-    bench.expect(ecc_records <= uncorrectable <= ecc_records + overflow,
+    # An unreadable shadow entry queues ECC_SHADOW once while it stays unreadable, so later reads
+    # of it count without a record
+    bench.expect(ecc_records <= uncorrectable,
                  f"seed {run.seed}: ECC_UNCORRECTABLE +{uncorrectable}, {ecc_records} ECC records and "
                  f"{overflow} dropped")
     bench.expect(uncorrectable >= run.statuses[Status.ECC],
