@@ -1,6 +1,5 @@
 # Wide lookup tests
 
-import random
 from dataclasses import dataclass, field
 
 import cocotb
