@@ -671,6 +671,9 @@ class AtcModel:
 
         if not cfg.enable:
             return {Reason.TABLE_INVALID}
+        # An INSERT or READ taken as one entry while the region is ACL_WIDE now
+        if opcode in (Opcode.INSERT, Opcode.READ) and cfg.acl_wide:
+            return {Reason.TABLE_INVALID}
         # FLUSH_REGION is allowed on a degraded region and refuses nothing else
         if opcode == Opcode.FLUSH_REGION:
             return {Reason.OK}
@@ -707,7 +710,7 @@ class AtcModel:
         if command.handle >= HANDLE_COUNT:
             return {Reason.HANDLE_RANGE}
         cfg = self.regions[command.table]
-        if not cfg.enable:
+        if not cfg.enable or not cfg.acl_wide:
             return {Reason.TABLE_INVALID}
         if cfg.degraded and opcode != Opcode.READ:
             return {Reason.REGION_DEGRADED}
@@ -753,7 +756,7 @@ class AtcModel:
         return reasons | {Reason.OK}
 
     def step(self, desc, cpl, index, start=None, end=None, fetch_error=False, device_fault=False,
-             moves_seen=None, ecc_fault=False):
+             moves_seen=None, ecc_fault=False, taken_wide=None):
         """Check one completion against the model and apply the command.
 
         Call it once per ring entry, in ring order. start and end bound, in
@@ -762,8 +765,11 @@ class AtcModel:
         command; it picks the direction of a failed INSERT whose two plans cost
         the same. A wide INSERT or READ is held until the next entry's call,
         which checks both completions and applies the pair once (its window
-        runs from the command's start to the later end). Returns a list of
-        mismatch messages (empty when all agree).
+        runs from the command's start to the later end). taken_wide, when
+        given, says whether the syntax check took an INSERT or READ as wide,
+        for a test that changes REGION_CFG between the syntax check and
+        execution; by default the region's configuration now decides. Returns
+        a list of mismatch messages (empty when all agree).
         """
         start = float("-inf") if start is None else start
         end = float("inf") if end is None else end
@@ -774,17 +780,23 @@ class AtcModel:
         after_fetch_error, self.last_fetch_error = self.last_fetch_error, fetch_error
         if held is not None:
             return self._step_pair(held, entry, device_fault, moves_seen, ecc_fault)
-        return self._step_entry(entry, after_fetch_error, device_fault, moves_seen, ecc_fault)
+        return self._step_entry(entry, after_fetch_error, device_fault, moves_seen, ecc_fault,
+                                taken_wide)
 
     def reset_pairing(self):
         """Forget a held wide command (the block was reset)."""
         self.held = None
         self.last_fetch_error = False
 
-    def _step_entry(self, entry, after_fetch_error, device_fault, moves_seen, ecc_fault):
+    def _step_entry(self, entry, after_fetch_error, device_fault, moves_seen, ecc_fault,
+                    taken_wide=None):
         """One ring entry that no held command claims."""
         desc = entry.desc
-        if not entry.fetch_error and self.is_wide_command(desc):
+        if taken_wide is None or desc.opcode not in (Opcode.INSERT, Opcode.READ):
+            wide = self.is_wide_command(desc)
+        else:
+            wide = bool(taken_wide)
+        if not entry.fetch_error and wide:
             self.held = entry
             return []
         if not entry.fetch_error and desc.opcode == Opcode.EXTENSION:

@@ -1054,3 +1054,25 @@ def test_fetch_error_rules_across_entries():
     model.step(insert, completion(insert, index=6, slot=WIDE_BASE), 6)
     errors = model.step(extension, completion(extension, Reason.REGION_FULL, 7, slot=WIDE_BASE), 7)
     assert any("EXTENSION reason" in e for e in errors)
+
+
+def test_region_type_changed_after_the_syntax_check():
+    model = make_wide_model()
+    # Taken as wide, while the region is a narrow ACL region at execution
+    model.csr_write(region_csr(3, RegionCsr.BASE), 300, RESP_OKAY)
+    model.csr_write(region_csr(3, RegionCsr.SIZE), 16, RESP_OKAY)
+    model.csr_write(region_csr(3, RegionCsr.CFG), region_cfg_word(True, True, 140), RESP_OKAY)
+    insert, extension = Descriptor.wide_insert(3, 40, 0, 0, 1, 1)
+    assert model.step(insert, completion(insert, Reason.TABLE_INVALID, 0), 0, taken_wide=True) == []
+    assert model.step(extension, completion(extension, Reason.TABLE_INVALID, 1, handle=40), 1) == []
+
+    # Taken as one entry, while the region is ACL_WIDE at execution
+    narrow = Descriptor.insert(WIDE, 41, 0, 0, 1, 1)
+    assert model.expected_reasons(narrow) == {Reason.TABLE_INVALID}
+    assert model.step(narrow, completion(narrow, Reason.TABLE_INVALID, 2), 2, taken_wide=False) == []
+    read = Descriptor.read(WIDE, 41)
+    assert model.step(read, completion(read, Reason.TABLE_INVALID, 3), 3, taken_wide=False) == []
+
+    # A DELETE of a wide region is one entry whatever taken_wide says
+    delete = Descriptor.delete(WIDE, 41)
+    assert model.step(delete, completion(delete, Reason.UNKNOWN_HANDLE, 4), 4, taken_wide=True) == []
