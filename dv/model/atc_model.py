@@ -215,6 +215,9 @@ class AtcModel:
         # the last entry's fetch failed
         self.held = None
         self.last_fetch_error = False
+        # Rules whose wide DELETE failed after the head INVALIDATE: READ may
+        # still return them until FLUSH_REGION
+        self.loose_reads = {}
 
     # Snapshots and answer cache
 
@@ -716,6 +719,9 @@ class AtcModel:
             return {Reason.REGION_DEGRADED}
         if opcode == Opcode.READ:
             if command.handle not in self.handle_region:
+                # A rule whose wide DELETE failed after its head INVALIDATE
+                if command.handle in self.loose_reads:
+                    return {Reason.UNKNOWN_HANDLE, Reason.OK}
                 return {Reason.UNKNOWN_HANDLE}
             if not cfg.holds_slot(self._rule_of(command.handle).slot):
                 return {Reason.HANDLE_REGION}
@@ -902,7 +908,7 @@ class AtcModel:
             errors.append("EXTENSION completion carries priority or action")
         read_ok = desc.opcode == Opcode.READ and cpl.reason == Reason.OK
         if read_ok:
-            rule = self._rule_of(desc.handle)
+            rule = self.rule_by_handle(desc.handle) or self.loose_reads[desc.handle]
             key_head, key_tail = split_wide(rule.key)
             mask_head, mask_tail = split_wide(rule.mask)
             expected = (rule.priority, rule.action, key_head, mask_head, key_tail, mask_tail)
@@ -991,6 +997,8 @@ class AtcModel:
         end = float("inf") if end is None else end
         for handle in list(self.rules[region]):
             del self.handle_region[handle]
+        self.loose_reads = {handle: rule for handle, rule in self.loose_reads.items()
+                            if rule.table != region}
         self.rules[region] = {}
         self.stuck[region] = set()
         self.regions[region] = replace(
@@ -1334,6 +1342,27 @@ class AtcModel:
         self._widen_moved(region, [(rule, new_rules[handle])])
         self._push_version(float("-inf"), float("inf"), f"handle {handle} at slot {slot}",
                            region, (rule, new_rules[handle]))
+
+    def wide_delete_failed(self, handle, head_invalidated, start=None, end=None):
+        """A wide DELETE that completed DEVICE_ERROR after an INVALIDATE failed
+        four times. With the head invalidated cleanly the rule no longer
+        matches, its tail slot stays used and READ may return the rule or
+        UNKNOWN_HANDLE until FLUSH_REGION. Otherwise the rule stays as it was.
+        The caller degrades and fail-closes the region (set_region_flags)."""
+        if not head_invalidated:
+            return
+        start = float("-inf") if start is None else start
+        end = float("inf") if end is None else end
+        region = self.handle_region[handle]
+        rule = self.rules[region][handle]
+        new_rules = dict(self.rules[region])
+        del new_rules[handle]
+        self.rules[region] = new_rules
+        del self.handle_region[handle]
+        self.loose_reads[handle] = rule
+        self.stuck[region].add(rule.slot + 1)
+        self._push_version(start, end, f"wide DELETE handle {handle} failed at its tail", region,
+                           (rule,))
 
     def clear_stuck(self, region):
         self.stuck[region] = set()

@@ -1076,3 +1076,29 @@ def test_region_type_changed_after_the_syntax_check():
     # A DELETE of a wide region is one entry whatever taken_wide says
     delete = Descriptor.delete(WIDE, 41)
     assert model.step(delete, completion(delete, Reason.UNKNOWN_HANDLE, 4), 4, taken_wide=True) == []
+
+
+def test_failed_wide_delete_after_the_head_invalidate():
+    model = make_wide_model()
+    key = (0x3 << 140) | 0x4
+    assert run_wide(model, wide_rule(9, key, WIDE_FULL, 0x99, 2), slot=WIDE_BASE + 2) == []
+    delete = Descriptor.delete(WIDE, 9)
+    assert model.step(delete, completion(delete, Reason.DEVICE_ERROR, 2, slot=WIDE_BASE + 2), 2,
+                      device_fault=True) == []
+    model.wide_delete_failed(9, head_invalidated=True)
+    model.set_region_flags(WIDE, degraded=True, fail_closed=True)
+    assert model.region_used(WIDE) == 1
+    assert model.expect_lookup(WIDE, key) == {(0, 0xF2, Status.FAIL_CLOSED, 0)}
+
+    # READ may return the rule or UNKNOWN_HANDLE
+    read, read_ext = Descriptor.wide_read(WIDE, 9)
+    assert model.expected_reasons(read, extension=read_ext) == {Reason.OK, Reason.UNKNOWN_HANDLE}
+    assert run_wide(model, (read, read_ext), Reason.UNKNOWN_HANDLE, index=3) == []
+    assert run_wide(model, (read, read_ext), slot=WIDE_BASE + 2, index=5,
+                    read=(2, 0x99, key, WIDE_FULL)) == []
+
+    # A flush forgets it
+    flush = Descriptor.flush(WIDE)
+    assert model.step(flush, completion(flush, index=7), 7) == []
+    assert model.expected_reasons(read, extension=read_ext) == {Reason.UNKNOWN_HANDLE}
+    assert model.region_used(WIDE) == 0
