@@ -831,13 +831,24 @@ async def test_wide_shadow_soft_errors(dut):
     found = await wait_fault_records(bench, lambda r: r.code in (FaultCode.ECC_SHADOW,
                                                                  FaultCode.SCRUB_UNREADABLE), 1,
                                      700_000)
-    await ClockCycles(dut.clk, 200_000)
+    uncorrectable = await env.read_counter(Counter.ECC_UNCORRECTABLE)
+    passes = await env.read_counter(Counter.SCRUB_PASSES)
+    seen_at = [(bench.env.cycle, str(record)) for record in found]
+    for _ in range(20):
+        await ClockCycles(dut.clk, 10_000)
+        seen_at += [(bench.env.cycle, str(record)) for record in await bench.pull_records()]
     await bench.set_scrub(False)
-    await bench.pull_records()
-    records = found + bench.take_records()
+    passes = (await env.read_counter(Counter.SCRUB_PASSES) - passes) & 0xFFFFFFFF
+    uncorrectable = (await env.read_counter(Counter.ECC_UNCORRECTABLE) - uncorrectable) & 0xFFFFFFFF
+    bench.log.info("uncorrectable tail entry: %d more scrub passes, ECC_UNCORRECTABLE moved by %d, "
+                   "records popped %s", passes, uncorrectable, seen_at)
+    records = bench.take_records()
     shadow = [r for r in records if r.code == FaultCode.ECC_SHADOW]
     bench.expect(len(shadow) == 1 and shadow[0].slot == tail,
                  f"ECC_SHADOW records {[str(r) for r in shadow]}, expected one for slot {tail}")
+    bench.expect(passes >= 1 and uncorrectable >= 1,
+                 f"{passes} scrub passes and {uncorrectable} more uncorrectable reads after the "
+                 "first report, expected later detections to be counted")
     status = await env.region_status(region.region)
     bench.expect(status & REGION_DEGRADED, f"REGION_STATUS 0x{status:x}, expected degraded")
     bench.model.set_region_flags(region.region, degraded=True,
