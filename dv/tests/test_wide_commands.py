@@ -846,6 +846,15 @@ async def test_wide_shadow_soft_errors(dut):
     shadow = [r for r in records if r.code == FaultCode.ECC_SHADOW]
     bench.expect(len(shadow) == 1 and shadow[0].slot == tail,
                  f"ECC_SHADOW records {[str(r) for r in shadow]}, expected one for slot {tail}")
+
+    # The scrub reports the slot once and hands it to a repair that is skipped
+    unreadable = [r for r in records if r.code == FaultCode.SCRUB_UNREADABLE]
+    skipped = [r for r in records if r.code == FaultCode.SCRUB_REPAIR and r.slot == tail
+               and r.detail == RepairOutcome.SKIPPED]
+    bench.expect(len(unreadable) == 1 and unreadable[0].slot == tail and skipped,
+                 f"SCRUB_UNREADABLE records {[str(r) for r in unreadable]} and SKIPPED repairs "
+                 f"{[str(r) for r in skipped]}, expected one SCRUB_UNREADABLE for slot {tail} and "
+                 "its repair skipped")
     bench.expect(passes >= 1 and uncorrectable >= 1,
                  f"{passes} scrub passes and {uncorrectable} more uncorrectable reads after the "
                  "first report, expected later detections to be counted")
