@@ -257,7 +257,7 @@ def random_batch(run, count):
             live[spec.region] = set()
         elif roll < 0.05:
             batch.append([Descriptor.fence()])
-        elif roll < 0.08 and spec.wide:
+        elif roll < 0.12 and spec.wide:
             batch.append(malformed_wide(run, mine))
         elif roll < 0.08:
             bad = rng.choice(run.rules[spec.region]).insert(handle=3500 + rng.randrange(100))
