@@ -1780,12 +1780,24 @@ PAIR_FAULTS = tuple((op, kind) for op in (TcamOp.WRITE_DATA, TcamOp.WRITE_MASK_V
                     for kind in ("performed", "not performed", "dropped"))
 
 
-async def pair_command(bench, entries, pool, label, faulted=False):
+async def pair_command(bench, entries, pool, label, faulted=False, fetch_fault=None):
     """One command of the wide region (its ring entries) with searches on
-    every cycle, checked by the model with the pair moves the device saw."""
+    every cycle, checked by the model with the pair moves the device saw.
+    fetch_fault (position, kind, beat) fails the fetch of one entry."""
     env = bench.env
     env.device.read_ops()
     indices = bench.next_indices(len(entries))
+    fetch_errors = ()
+    if fetch_fault is not None:
+        position, kind, beat = fetch_fault
+        address = env.cmd_entry_address(indices[position]) + 8 * beat
+        if kind == "SLVERR":
+            env.inject_read_error(address, length=8)
+        elif kind == "DECERR":
+            bench.inject_decerr(address, length=8)
+        else:
+            bench.mark_read_beat(address, kind)
+        fetch_errors = (position,)
     await bench.start_searches(pool)
     submit_cycle = env.cycle
     completions = await env.run_commands(entries)
@@ -1793,8 +1805,8 @@ async def pair_command(bench, entries, pool, label, faulted=False):
     await bench.stop_searches()
     ops = [op for op in env.device.read_ops()
            if op.op != TcamOp.READ and PAIRS.base <= op.index < PAIRS.base + PAIRS.size]
-    bench.check_completions(entries, indices, completions, submit_cycle, collect_cycle, device_fault=faulted,
-                            moves_seen=moves_from_ops(ops, wide=True))
+    bench.check_completions(entries, indices, completions, submit_cycle, collect_cycle, fetch_errors=fetch_errors,
+                            device_fault=faulted, moves_seen=moves_from_ops(ops, wide=True))
     bench.fail(bench.checker.check())
     bench.log.info("%s: %s", label, completions[0] if completions else "no completion")
     return completions
@@ -1809,7 +1821,9 @@ async def test_stress_wide_pairs_at_full(dut):
     every kind of device fault armed in turn on the pair writes and
     INVALIDATEs, rules are deleted and inserted one at a time at the last
     free pair, with MODIFY_ACTION and wide READ of moved rules, so that pairs
-    move between bands. A reset follows while a pair is written, with
+    move between bands, and every other round the fetch of a wide INSERT or
+    of its EXTENSION fails by SLVERR, DECERR, a wrong RID, an early RLAST or
+    a missing RLAST. A reset follows while a pair is written, with
     an access in the first cycle after it, and the block is filled again.
     Every completion, search and the device are checked against the model.
     Fails unless pairs moved, the faults fired, and wide searches were made
@@ -1824,7 +1838,8 @@ async def test_stress_wide_pairs_at_full(dut):
     groups = wide_groups(wide, rng, spec=PAIRS)
     pool = [rule.entry() for rule in narrow] + [entry for _, beats in groups for entry in beats]
     keys = [(rule.table, rule.probe_key) for rule in narrow] + [(PAIRS.region, key) for key, _ in groups]
-    stats = {"pair moves": 0, "faults fired": 0, "full": 0}
+    stats = {"pair moves": 0, "faults fired": 0, "full": 0, "fetch errors": 0}
+    kinds = list(FETCH_KINDS)
 
     def live():
         return sorted(h for h, r in bench.model.handle_region.items() if r == PAIRS.region)
@@ -1885,8 +1900,17 @@ async def test_stress_wide_pairs_at_full(dut):
         if not env.device.pending():
             stats["faults fired"] += 1
         await env.device.clear_faults()
+        # Every other round, fail the fetch of the INSERT or of its EXTENSION
         for entries in churn():
-            note(entries, await pair_command(bench, entries, pool, f"{label}: no fault armed"))
+            fault = None
+            if number % 2 and len(entries) == 2:
+                kind = kinds.pop(0)
+                kinds.append(kind)
+                beat = 7 if kind == "no_last" else rng.randrange(7 if kind == "early_last" else 8)
+                fault = (number // 2 % 2, kind, beat)
+                stats["fetch errors"] += 1
+            note(entries, await pair_command(bench, entries, pool, f"{label}: no device fault, fetch fault {fault}",
+                                             fetch_fault=fault))
 
         # Touch a rule that may have moved
         moved = live()
@@ -1925,6 +1949,7 @@ async def test_stress_wide_pairs_at_full(dut):
     bench.log.info("totals %s, %d wide searches, %d of them hits", stats, bench.wide_searches, bench.wide_hits)
     bench.expect(stats["pair moves"] > 0, "no pair moved")
     bench.expect(stats["faults fired"] > 0, "no armed device fault fired")
+    bench.expect(stats["fetch errors"] >= 5, f"only {stats['fetch errors']} fetch faults")
     bench.expect(bench.wide_searches > 0 and bench.wide_hits > 0,
                  f"{bench.wide_searches} wide searches, {bench.wide_hits} hits")
     bench.finish()
