@@ -690,19 +690,24 @@ async def command_case(run, label, descriptors, code, degraded, region_of_record
 
 
 async def ecc_shadow(run, label):
-    """Two flipped bits in the first word of a live rule's shadow entry: a
-    READ of the rule completes ECC_ERROR, queues ECC_SHADOW with the region
-    and degrades it. A later READ is still allowed and fails the same way."""
+    """Two flipped bits in the first word of a live rule's shadow entry (in a
+    wide seed the head or tail entry of a wide rule): a READ of the rule
+    completes ECC_ERROR, queues ECC_SHADOW with the region and degrades it. A
+    later READ is still allowed and fails the same way."""
     bench = run.bench
-    specs = healthy(run, REGIONS)
+    specs = healthy(run, (WIDE,) if run.wide else REGIONS)
     if not specs:
         return
     spec = run.rng.choice(specs)
     handle = run.rng.choice(run.live(spec.region))
     rule = bench.model.rule_by_handle(handle)
-    await bench.ram_double(RamAccess.SHADOW, rule.slot, every_word=False)
-    completions = await command_case(run, f"{label}: uncorrectable shadow entry of slot {rule.slot}",
-                                     [Descriptor.read(spec.region, handle), Descriptor.read(spec.region, handle)],
+    row = rule.slot
+    reads = [Descriptor.read(spec.region, handle), Descriptor.read(spec.region, handle)]
+    if spec.wide:
+        row += run.rng.randrange(2)
+        reads = wide_read(spec.region, handle) + wide_read(spec.region, handle)
+    await bench.ram_double(RamAccess.SHADOW, row, every_word=False)
+    completions = await command_case(run, f"{label}: uncorrectable shadow entry of slot {row}", reads,
                                      FaultCode.ECC_SHADOW, {spec.region}, spec.region)
     bench.expect(all(c.reason == Reason.ECC_ERROR for c in completions),
                  f"{label}: READs of handle {handle} with an unreadable shadow entry: {[str(c) for c in completions]}")
