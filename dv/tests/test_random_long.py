@@ -7,6 +7,7 @@ from cocotb.triggers import ClockCycles
 
 from atc_defs import (CTRL_CPL_ENABLE, CTRL_START, ERR_CPL_WRITE_ERROR, IRQ_FAULT, STATUS_CPL_HALTED, Csr,
                       Descriptor, Opcode, Reason)
+from atc_pairing import BeatPairer
 from cases.gen_rule_sets import nested_route_set
 from command_bench import RegionSpec, RuleSpec, acl_rule, chain_rule, extension, moves_from_ops, wide_read
 from env import RamAccess
@@ -615,14 +616,73 @@ async def searches_marked(run, entries, bad_slot, count):
     return batch, marked
 
 
+def wide_sole_hits(run):
+    """Live wide rules whose probe key hits them alone, with the beats of a
+    search for it."""
+    model = run.bench.model
+    beats = dict(run.groups)
+    probes = {rule.handle: rule for rule in run.rules[WIDE.region]}
+    chosen = []
+    for handle in run.live(WIDE.region):
+        rule = model.rule_by_handle(handle)
+        key = probes[handle].probe_key
+        options = model.expect_lookup(WIDE.region, key)
+        if options and all(option.hit and option.slot == rule.slot for option in options):
+            chosen.append((rule, beats[key]))
+    return chosen
+
+
+async def wide_searches_marked(run, entries, bad_slot, count):
+    """searches_marked for a pool with wide searches: the beats are paired as
+    the model pairs them, and each result is found at its issue cycle plus
+    L + 4. Returns the (request, result) pairs and the number marked ECC."""
+    bench = run.bench
+    env = bench.env
+    await env.lookups.load_pool(entries)
+    await env.lookups.start(count=count, random_order=True, seed=bench.rng.getrandbits(31) + 1)
+    await env.lookups.wait_issued(count, count * 4 + 1000)
+    await env.lookups.stop()
+    await env.lookups.stop()
+    await env.lookups.drain()
+    batch = await env.lookups.read()
+    pairer = BeatPairer(lambda cycle, table: bench.model.config_at(cycle, table))
+    requests = []
+    for item in batch.beat_stream():
+        requests += pairer.push(item)
+    by_cycle = {result.cycle: result for result in batch.results}
+    pairs = []
+    marked = 0
+    for request in requests:
+        result = by_cycle.pop(request.result_cycle(env.latency), None)
+        if result is None or result.tag != request.tag:
+            bench.fail([f"{request.kind} request issued at {request.issue_cycle} tag {request.tag}: result {result}"])
+            continue
+        options = bench.model.expect_request(request)
+        ecc = bad_slot is not None and any(option.hit and option.slot == bad_slot for option in options)
+        marked += ecc
+        pairs.append((request, result))
+        bench.checker.add_request(request, result.hit, result.action, result.status, result.slot, ecc=ecc)
+        bench.wide_searches += request.wide
+        bench.wide_hits += request.wide and result.hit == 1
+        bench.framing += request.framing
+    bench.expect(not by_cycle and pairer.held is None,
+                 f"lookups: {len(by_cycle)} results with no request, first beat held {pairer.held}")
+    bench.fail(bench.checker.check())
+    return pairs, marked
+
+
 async def ecc_action(run, label, double):
     """One or two flipped bits in the action word of a live rule. Corrected:
     every search that hits the rule returns it and counts one correction.
     Uncorrectable: every such search returns the fail action with status ECC
     and counts ACTION_ECC and ECC_UNCORRECTABLE, each queues ECC_ACTION (or is
-    counted in FAULT_OVERFLOW), and the region is degraded."""
+    counted in FAULT_OVERFLOW), and the region is degraded. In a wide seed
+    the rule is a wide rule, searched by wide requests."""
     bench = run.bench
-    candidates = [(spec, pair) for spec in healthy(run, REGIONS) for pair in sole_hits(run, spec.region)]
+    if run.wide:
+        candidates = [(WIDE, pair) for pair in wide_sole_hits(run)] if healthy(run, (WIDE,)) else []
+    else:
+        candidates = [(spec, pair) for spec in healthy(run, REGIONS) for pair in sole_hits(run, spec.region)]
     if not candidates:
         return
     spec, (rule, entry) = run.rng.choice(candidates)
@@ -633,8 +693,13 @@ async def ecc_action(run, label, double):
             await bench.ram_double(RamAccess.ACTION, rule.slot)
         else:
             await bench.ram_single(RamAccess.ACTION, rule.slot)
-        batch, marked = await searches_marked(run, [entry] + others, rule.slot if double else None, 300)
-        hits = sum(1 for _, result in batch.pairs() if result.hit and result.slot == rule.slot)
+        bad_slot = rule.slot if double else None
+        if run.wide:
+            pairs, marked = await wide_searches_marked(run, entry + others, bad_slot, 300)
+        else:
+            batch, marked = await searches_marked(run, [entry] + others, bad_slot, 300)
+            pairs = batch.pairs()
+        hits = sum(1 for _, result in pairs if result.hit and result.slot == rule.slot)
         deltas = await case.deltas()
         records = await case.records()
         if double:
