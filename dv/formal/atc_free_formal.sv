@@ -23,7 +23,9 @@ module atc_free_formal
     input logic         [    SLOT_W-1:0] plan_req_slot,
     input logic         [  REGION_W-1:0] plan_req_region,
     input logic         [PRIORITY_W-1:0] plan_req_priority,
+    input logic                          plan_req_pair,
     input logic         [    SLOT_W-1:0] plan_q_slot,
+    input logic                          plan_q_pair,
 
     input logic                          shuf_req_valid,
     input atc_free_op_e                  shuf_req_op,
@@ -34,7 +36,9 @@ module atc_free_formal
     input logic         [    SLOT_W-1:0] shuf_req_slot,
     input logic         [  REGION_W-1:0] shuf_req_region,
     input logic         [PRIORITY_W-1:0] shuf_req_priority,
+    input logic                          shuf_req_pair,
     input logic         [    SLOT_W-1:0] shuf_q_slot,
+    input logic                          shuf_q_pair,
 
     input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg,
     input logic                               walk_req_valid,
@@ -67,14 +71,9 @@ module atc_free_formal
   assign plan_port.req_slot = plan_req_slot;
   assign plan_port.req_region = plan_req_region;
   assign plan_port.req_priority = plan_req_priority;
+  assign plan_port.req_pair = plan_req_pair;
   assign plan_port.q_slot = plan_q_slot;
-
-  // Pair searches, pair allocations and pair quarantine queries are not proved here yet, so
-  // every request and query is a narrow one
-  assign plan_port.req_pair = 1'b0;
-  assign plan_port.q_pair = 1'b0;
-  assign shuf_port.req_pair = 1'b0;
-  assign shuf_port.q_pair = 1'b0;
+  assign plan_port.q_pair = plan_q_pair;
 
   assign shuf_port.req_valid = shuf_req_valid;
   assign shuf_port.req_op = shuf_req_op;
@@ -85,7 +84,9 @@ module atc_free_formal
   assign shuf_port.req_slot = shuf_req_slot;
   assign shuf_port.req_region = shuf_req_region;
   assign shuf_port.req_priority = shuf_req_priority;
+  assign shuf_port.req_pair = shuf_req_pair;
   assign shuf_port.q_slot = shuf_q_slot;
+  assign shuf_port.q_pair = shuf_q_pair;
 
   // Drive the region, walk and fault ports
   atc_formal_ctrl u_ctrl (
@@ -142,6 +143,7 @@ module atc_free_formal
   logic                          map_op;
   logic         [PRIORITY_W-1:0] accept_priority;
   logic                          accept_first;
+  logic                          accept_pair;
 
   assign plan_accept = plan_req_valid && plan_port.req_ready;
   assign shuf_accept = shuf_req_valid && shuf_port.req_ready;
@@ -152,18 +154,32 @@ module atc_free_formal
   assign release_accept = accept && ((accept_op == FREE_RELEASE) || (accept_op == FREE_FLUSH_SLOT));
   assign accept_priority = plan_accept ? plan_req_priority : shuf_req_priority;
   assign accept_first = plan_accept ? plan_req_first : shuf_req_first;
+  assign accept_pair = plan_accept ? plan_req_pair : shuf_req_pair;
   assign map_op = (accept_op == FREE_FIND) || (accept_op == FREE_ALLOC) || release_accept;
 
-  // Count cycles since the last release of the watched slot, saturating once it is due
-  logic [AGE_W-1:0] age_q;
+  // Count cycles since the last release of the watched slot and of the other slot of its pair,
+  // saturating once each is due
+  logic [ AGE_W-1:0] age_q;
+  logic [ AGE_W-1:0] partner_age_q;
+  logic [SLOT_W-1:0] partner;
+
+  assign partner = watch ^ SLOT_W'(1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       age_q <= AGE_QUIET;
-    end else if (release_accept && (accept_slot == watch)) begin
-      age_q <= AGE_W'(1);
-    end else if (age_q != AGE_QUIET) begin
-      age_q <= age_q + 1'b1;
+      partner_age_q <= AGE_QUIET;
+    end else begin
+      if (release_accept && (accept_slot == watch)) begin
+        age_q <= AGE_W'(1);
+      end else if (age_q != AGE_QUIET) begin
+        age_q <= age_q + 1'b1;
+      end
+      if (release_accept && (accept_slot == partner)) begin
+        partner_age_q <= AGE_W'(1);
+      end else if (partner_age_q != AGE_QUIET) begin
+        partner_age_q <= partner_age_q + 1'b1;
+      end
     end
   end
 
@@ -224,6 +240,7 @@ module atc_free_formal
   // Track used slots and their owning regions one cycle behind the request, as the map does
   logic                                        stage_valid_q;
   atc_free_op_e                                stage_op_q;
+  logic                                        stage_pair_q;
   logic         [    SLOT_W-1:0]               stage_slot_q;
   logic         [  REGION_W-1:0]               stage_region_q;
   logic         [SLOT_COUNT-1:0]               model_used_q;
@@ -233,6 +250,7 @@ module atc_free_formal
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
       stage_op_q <= FREE_FIND;
+      stage_pair_q <= 1'b0;
       stage_slot_q <= '0;
       stage_region_q <= '0;
       model_used_q <= '0;
@@ -240,25 +258,23 @@ module atc_free_formal
     end else begin
       stage_valid_q <= accept && map_op;
       stage_op_q <= accept_op;
+      stage_pair_q <= accept_pair && ((accept_op == FREE_FIND) || (accept_op == FREE_ALLOC));
       stage_slot_q <= accept_slot;
       stage_region_q <= accept_region;
-      if (stage_valid_q && (stage_op_q == FREE_ALLOC) && !model_used_q[stage_slot_q]) begin
-        model_used_q[stage_slot_q]  <= 1'b1;
-        model_owner_q[stage_slot_q] <= stage_region_q;
+
+      // Mark a free slot, or each free slot of the aligned pair for a pair ALLOC
+      for (int half = 0; half < 2; half++) begin
+        if (stage_valid_q && (stage_op_q == FREE_ALLOC) &&
+            (stage_pair_q || (stage_slot_q[0] == half[0])) &&
+            !model_used_q[{stage_slot_q[SLOT_W-1:1], half[0]}]) begin
+          model_used_q[{stage_slot_q[SLOT_W-1:1], half[0]}]  <= 1'b1;
+          model_owner_q[{stage_slot_q[SLOT_W-1:1], half[0]}] <= stage_region_q;
+        end
       end
       if (stage_valid_q && ((stage_op_q == FREE_RELEASE) || (stage_op_q == FREE_FLUSH_SLOT))) begin
         model_used_q[stage_slot_q] <= 1'b0;
       end
     end
-  end
-
-  // No region is wide, so the band engine never searches by pairs; its pair flag is cut with
-  // the engine's other outputs in some runs and is held low here
-  always_comb begin
-    for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
-      assume (!region_cfg[region_id].wide);
-    end
-    assume (!u_dut.band_find_pair);
   end
 
   // Clients send defined ops and release a used slot only in the region that allocated it
@@ -295,6 +311,25 @@ module atc_free_formal
     end
   end
 
+  // Keep a pair ALLOC of a free pair, and the count of the watched region before it
+  logic              pair_alloc_q;
+  logic [SLOT_W-1:0] pair_alloc_head_q;
+  logic              pair_alloc_watch_q;
+  logic [  SLOT_W:0] count_before_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_alloc_q <= 1'b0;
+    end else begin
+      pair_alloc_q <= stage_valid_q && (stage_op_q == FREE_ALLOC) && stage_pair_q &&
+          !model_used_q[{stage_slot_q[SLOT_W-1:1], 1'b0}] &&
+          !model_used_q[{stage_slot_q[SLOT_W-1:1], 1'b1}];
+    end
+    pair_alloc_head_q <= {stage_slot_q[SLOT_W-1:1], 1'b0};
+    pair_alloc_watch_q <= (stage_region_q == watch_region);
+    count_before_q <= usage.used_count[watch_region];
+  end
+
   // Remember which port expects a response to each map operation
   logic [RSP_DELAY-1:0] plan_due_q;
   logic [RSP_DELAY-1:0] shuf_due_q;
@@ -323,6 +358,7 @@ module atc_free_formal
   logic [    SLOT_W-1:0]             find_hi_q;
   logic                              find_first_q;
   logic                              find_used_q;
+  logic                              find_pair_q;
   logic                              find_expect_found;
   logic [    SLOT_W-1:0]             find_expect_slot;
   logic [FIND_DELAY-1:0]             find_due_q;
@@ -350,28 +386,63 @@ module atc_free_formal
       find_hi_q <= u_dut.band_find_hi;
       find_first_q <= u_dut.band_find_first;
       find_used_q <= 1'b1;
+      find_pair_q <= u_dut.band_find_pair;
     end else begin
       find_lo_q <= plan_accept ? plan_req_lo : shuf_req_lo;
       find_hi_q <= plan_accept ? plan_req_hi : shuf_req_hi;
       find_first_q <= plan_accept ? plan_req_first : shuf_req_first;
       find_used_q <= plan_accept ? plan_req_used : shuf_req_used;
+      find_pair_q <= accept_pair;
     end
     found_due_q <= {found_due_q[FIND_DELAY-2:0], find_expect_found};
     slot_found_due_q <= {slot_found_due_q[FIND_DELAY-2:0], find_expect_slot};
   end
 
-  // Scan the bounds for the nearest matching slot, from the low end or the high end
+  // Mark the slots inside the bounds that match, for a pair search the heads inside the bounds
+  // whose two slots both match, and scan them for the nearest from the low end or the high end
+  logic [  SLOT_COUNT-1:0]                 find_match;
+  logic [FIND_DELAY-1:0][  SLOT_COUNT-1:0] match_due_q;
+  logic [FIND_DELAY-1:0]                   pair_due_q;
+  logic [FIND_DELAY-1:0][      SLOT_W-1:0] lo_due_q;
+  logic [FIND_DELAY-1:0][      SLOT_W-1:0] hi_due_q;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      if (find_pair_q) begin
+        find_match[slot] = ((slot % 2) == 0) && (model_used_q[slot] == find_used_q) &&
+            (model_used_q[slot|1] == find_used_q);
+      end else begin
+        find_match[slot] = (model_used_q[slot] == find_used_q);
+      end
+      find_match[slot] = find_match[slot] && (slot >= 32'(find_lo_q)) &&
+          (slot <= 32'(find_hi_q));
+    end
+  end
+
   always_comb begin
     find_expect_found = 1'b0;
     find_expect_slot  = '0;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      if ((slot >= 32'(find_lo_q)) && (slot <= 32'(find_hi_q)) &&
-          (model_used_q[slot] == find_used_q) && (!find_expect_found || !find_first_q)) begin
+      if (find_match[slot] && (!find_expect_found || !find_first_q)) begin
         find_expect_found = 1'b1;
         find_expect_slot  = SLOT_W'(slot);
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    match_due_q <= {match_due_q[FIND_DELAY-2:0], find_match};
+    pair_due_q  <= {pair_due_q[FIND_DELAY-2:0], find_pair_q};
+    lo_due_q    <= {lo_due_q[FIND_DELAY-2:0], find_lo_q};
+    hi_due_q    <= {hi_due_q[FIND_DELAY-2:0], find_hi_q};
+  end
+
+  // The FIND answer as the asking port sees it
+  logic              find_rsp_found;
+  logic [SLOT_W-1:0] find_rsp_slot;
+
+  assign find_rsp_found = plan_due_q[RSP_DELAY-1] ? plan_port.rsp_found : shuf_port.rsp_found;
+  assign find_rsp_slot = plan_due_q[RSP_DELAY-1] ? plan_port.rsp_slot : shuf_port.rsp_slot;
 
 `ifdef BAND_RAM
   localparam int BAND_ADDR_W = REGION_W + PRIORITY_W;
@@ -717,7 +788,24 @@ module atc_free_formal
       .code(model_code)
   );
 
-  // The planner adds a slot that is not in the band and removes one that is
+  // The watched band's region is wide or narrow for the whole run, as its REGION_CFG is fixed
+  // while it holds rules
+  logic watch_wide;
+
+  always_ff @(posedge clk) begin
+    watch_wide <= watch_wide;
+  end
+
+  always_comb begin
+    assume ((region_cfg[watch_band_region].acl && region_cfg[watch_band_region].wide) ==
+            watch_wide);
+`ifdef BAND_WIDE
+    assume (watch_wide);
+`endif
+  end
+
+  // The planner adds a slot that is not in the band and removes one that is, a head slot in a
+  // wide region
   always_comb begin
     if (rst_n && watch_accept && (accept_op == FREE_BAND_ADD)) begin
       assume (!members_q[accept_slot]);
@@ -725,14 +813,36 @@ module atc_free_formal
     if (rst_n && watch_accept && (accept_op == FREE_BAND_REMOVE)) begin
       assume (members_q[accept_slot]);
     end
+    if (rst_n && watch_accept && watch_wide &&
+        ((accept_op == FREE_BAND_ADD) || (accept_op == FREE_BAND_REMOVE))) begin
+      assume (!accept_slot[0]);
+    end
   end
+
+  // Slots held by a set of members, both slots of each pair in a wide region, and the head bits
+  // of a slot set
+  function automatic logic [SLOT_COUNT-1:0] member_slots(logic [SLOT_COUNT-1:0] members,
+                                                         logic pair);
+    return pair ? (members | (members << 1)) : members;
+  endfunction
+
+  function automatic logic [SLOT_COUNT-1:0] heads_of(logic [SLOT_COUNT-1:0] slots);
+    logic [SLOT_COUNT-1:0] heads;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      heads[slot] = ((slot % 2) == 0) && slots[slot];
+    end
+    return heads;
+  endfunction
 
   // When the engine searches the band, the used slots inside its span are its other members,
   // because ACL bands hold their slots in priority order. The one exception is the target of a
   // move out of the band's end, which is allocated before the source leaves the band and is
-  // added to it by the next band operation.
+  // added to it by the next band operation. In a wide region the span takes in the tail of its
+  // last member, and members and the move target are whole pairs.
   logic [SLOT_COUNT-1:0] span_slots;
   logic [SLOT_COUNT-1:0] span_extra;
+  logic [SLOT_COUNT-1:0] span_extra_heads;
+  logic [SLOT_COUNT-1:0] member_map;
   logic                  band_search;
   logic                  pending_q;
   logic [    SLOT_W-1:0] pending_slot_q;
@@ -743,13 +853,16 @@ module atc_free_formal
     extra_slot = '0;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       if ((span_row.count != '0) && (slot >= 32'(span_row.first)) &&
-          (slot <= 32'(span_row.last)) && (SLOT_W'(slot) != removed_q)) begin
+          (slot <= 32'(span_row.last) + (watch_wide ? 1 : 0)) &&
+          (SLOT_W'(slot) != removed_q) && !(watch_wide && (SLOT_W'(slot) == (removed_q | 1)))) begin
         span_slots[slot] = 1'b1;
       end
     end
-    span_extra = u_dut.used_map & span_slots & ~members_q;
+    member_map = member_slots(members_q, watch_wide);
+    span_extra = u_dut.used_map & span_slots & ~member_map;
+    span_extra_heads = watch_wide ? heads_of(span_extra) : span_extra;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      if (span_extra[slot]) begin
+      if (span_extra_heads[slot]) begin
         extra_slot = SLOT_W'(slot);
       end
     end
@@ -761,8 +874,9 @@ module atc_free_formal
 
   always_comb begin
     if (rst_n && band_search) begin
-      assume ((members_q & span_slots & ~u_dut.used_map) == '0);
-      assume ((span_extra & (span_extra - 1'b1)) == '0);
+      assume ((member_map & span_slots & ~u_dut.used_map) == '0);
+      assume ((span_extra_heads & (span_extra_heads - 1'b1)) == '0);
+      assume (span_extra == member_slots(span_extra_heads, watch_wide));
     end
     if (rst_n && pending_q && band_accept) begin
       assume (watch_accept && (accept_op == FREE_BAND_ADD) && (accept_slot == pending_slot_q));
@@ -794,17 +908,22 @@ module atc_free_formal
       .code(pending_code)
   );
 
-  // The engine's search of a band is answered with the nearest used slot inside its bounds, as
-  // the find run proves for the pipeline. The map does not change while the engine waits.
+  // The engine's search of a band is answered with the nearest used slot inside its bounds, or
+  // the nearest head of a used pair for a pair search, as the find run proves for the pipeline.
+  // The map does not change while the engine waits.
   logic              band_expect_found;
   logic [SLOT_W-1:0] band_expect_slot;
 
   always_comb begin
+    logic band_slot_match;
     band_expect_found = 1'b0;
     band_expect_slot  = '0;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      band_slot_match = u_dut.u_band.pair_q ?
+          (((slot % 2) == 0) && u_dut.used_map[slot] && u_dut.used_map[slot|1]) :
+          u_dut.used_map[slot];
       if ((slot >= 32'(u_dut.u_band.find_lo_q)) && (slot <= 32'(u_dut.u_band.find_hi_q)) &&
-          u_dut.used_map[slot] && (!band_expect_found || !u_dut.u_band.find_lowest_q)) begin
+          band_slot_match && (!band_expect_found || !u_dut.u_band.find_lowest_q)) begin
         band_expect_found = 1'b1;
         band_expect_slot  = SLOT_W'(slot);
       end
@@ -911,19 +1030,30 @@ module atc_free_formal
       if (rst_n) begin
 `ifdef PROVE_QUARANTINE
         // Quarantine window: busy from the cycle after the release for RELEASE_DELAY cycles
-        if ((age_q != AGE_QUIET) && (plan_q_slot == watch)) begin
+        if ((age_q != AGE_QUIET) && (plan_q_slot == watch) && !plan_q_pair) begin
           a_plan_busy_in_window : assert (plan_port.q_busy);
         end
-        if ((age_q != AGE_QUIET) && (shuf_q_slot == watch)) begin
+        if ((age_q != AGE_QUIET) && (shuf_q_slot == watch) && !shuf_q_pair) begin
           a_shuf_busy_in_window : assert (shuf_port.q_busy);
         end
 
         // Progress: the slot is out of quarantine once the window has passed
-        if ((age_q == AGE_QUIET) && (plan_q_slot == watch)) begin
+        if ((age_q == AGE_QUIET) && (plan_q_slot == watch) && !plan_q_pair) begin
           a_plan_free_after_window : assert (!plan_port.q_busy);
         end
-        if ((age_q == AGE_QUIET) && (shuf_q_slot == watch)) begin
+        if ((age_q == AGE_QUIET) && (shuf_q_slot == watch) && !shuf_q_pair) begin
           a_shuf_free_after_window : assert (!shuf_port.q_busy);
+        end
+
+        // A pair query is busy exactly while either slot of the pair is in its own window, so a
+        // pair written once the query reads not busy has no slot in quarantine
+        if (plan_q_pair && (plan_q_slot[SLOT_W-1:1] == watch[SLOT_W-1:1])) begin
+          a_plan_pair_busy :
+          assert (plan_port.q_busy == ((age_q != AGE_QUIET) || (partner_age_q != AGE_QUIET)));
+        end
+        if (shuf_q_pair && (shuf_q_slot[SLOT_W-1:1] == watch[SLOT_W-1:1])) begin
+          a_shuf_pair_busy :
+          assert (shuf_port.q_busy == ((age_q != AGE_QUIET) || (partner_age_q != AGE_QUIET)));
         end
 
         // No release is taken into a full queue, and full means every entry is held
@@ -944,6 +1074,12 @@ module atc_free_formal
           if (32'(age_q) == k + 1) begin
             assert (release_history_q[k] && (slot_history_q[k] == watch));
           end
+          if (release_history_q[k] && (slot_history_q[k] == partner)) begin
+            assert (32'(partner_age_q) <= k + 1);
+          end
+          if (32'(partner_age_q) == k + 1) begin
+            assert (release_history_q[k] && (slot_history_q[k] == partner));
+          end
         end
         for (int e = 0; e < QUEUE_DEPTH; e++) begin
           if (expect_valid[e]) begin
@@ -959,6 +1095,16 @@ module atc_free_formal
 
         // The used count of a region matches its used slots
         a_used_count : assert (usage.used_count[watch_region] == model_count);
+
+        // A pair ALLOC of a free pair marks both slots and adds two to the count
+        if (pair_alloc_q) begin
+          a_alloc_pair_marks_both :
+          assert (u_dut.used_map[pair_alloc_head_q] && u_dut.used_map[pair_alloc_head_q|1]);
+          if (pair_alloc_watch_q) begin
+            a_alloc_pair_adds_two :
+            assert (usage.used_count[watch_region] == count_before_q + (SLOT_W + 1)'(2));
+          end
+        end
 `endif
 
 `ifdef BAND_RAM
@@ -1004,6 +1150,7 @@ module atc_free_formal
         assert (u_dut.band_owner != OWNER_BAND);
         if (u_dut.s1_valid && (u_dut.s1_owner == OWNER_BAND)) begin
           assert ((u_dut.s1_op == FREE_FIND) && u_dut.s1_used &&
+                  (u_dut.s1_pair == u_dut.u_band.pair_q) &&
                   (u_dut.s1_lo == u_dut.u_band.find_lo_q) &&
                   (u_dut.s1_hi == u_dut.u_band.find_hi_q) &&
                   (u_dut.s1_first == u_dut.u_band.find_lowest_q));
@@ -1083,11 +1230,34 @@ module atc_free_formal
           end
         end
         if (watch_update && (u_dut.u_band.state == STATE_FIND_WAIT)) begin
-          assert ((members_q & span_slots & ~u_dut.used_map) == '0);
+          assert ((member_map & span_slots & ~u_dut.used_map) == '0);
           assert (pending_q == (span_extra != '0));
           if (pending_q) begin
-            assert (span_extra == (SLOT_COUNT'(1) << pending_slot_q));
+            assert (span_extra == member_slots(SLOT_COUNT'(1) << pending_slot_q, watch_wide));
           end
+        end
+
+        // Helpers for induction: a wide band holds head slots and is searched by pairs
+        if (watch_wide) begin
+          assert (heads_of(members_q) == members_q);
+          assert (heads_of(members_before_q) == members_before_q);
+          if (pending_q) begin
+            assert (!pending_slot_q[0]);
+          end
+        end
+        if (watch_update) begin
+          assert (u_dut.u_band.pair_q == watch_wide);
+        end
+
+        // The engine searches a wide band by pairs and a narrow one by slots
+        if (watch_update && u_dut.u_band.find_valid) begin
+          a_band_search_pair : assert (u_dut.band_find_pair == watch_wide);
+        end
+
+        // In a wide region the row that an update writes holds head slots
+        if (watch_update && watch_wide && (u_dut.u_band.state == STATE_WRITE) &&
+            (u_dut.u_band.new_q.count != '0)) begin
+          a_band_row_heads : assert (!u_dut.u_band.new_q.first[0] && !u_dut.u_band.new_q.last[0]);
         end
         if (watch_update && (u_dut.u_band.state == STATE_WRITE)) begin
           assert (u_dut.u_band.new_q == expect_row);
@@ -1303,6 +1473,19 @@ module atc_free_formal
           a_shuf_find_found : assert (shuf_port.rsp_found == found_due_q[FIND_DELAY-1]);
           if (found_due_q[FIND_DELAY-1]) begin
             a_shuf_find_slot : assert (shuf_port.rsp_slot == slot_found_due_q[FIND_DELAY-1]);
+          end
+        end
+
+        // A pair FIND answers only a head inside its bounds whose two slots both match, and finds
+        // one whenever the bounds hold one
+        if (find_due_q[FIND_DELAY-1] && (plan_due_q[RSP_DELAY-1] || shuf_due_q[RSP_DELAY-1]) &&
+            pair_due_q[FIND_DELAY-1]) begin
+          a_pair_find_any : assert (find_rsp_found == (match_due_q[FIND_DELAY-1] != '0));
+          if (find_rsp_found) begin
+            a_pair_find_head :
+            assert (!find_rsp_slot[0] && (find_rsp_slot >= lo_due_q[FIND_DELAY-1]) &&
+                    (find_rsp_slot <= hi_due_q[FIND_DELAY-1]) &&
+                    match_due_q[FIND_DELAY-1][find_rsp_slot]);
           end
         end
 

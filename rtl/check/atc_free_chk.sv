@@ -287,6 +287,17 @@ module atc_free_chk
   ), 1'b1}])
   else $error("free: pair allocation left a slot of the pair free");
 
+  // A pair ALLOC of a free pair adds two to its region's used count
+  a_alloc_pair_adds_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (stage_op == FREE_ALLOC) && stage_pair && (stage_pair_used == 2'b00) |=>
+      used_count[$past(
+      stage_region
+  )] == $past(
+      used_count[stage_region]
+  ) + (SLOT_W + 1)'(2))
+  else $error("free: pair allocation did not add two to the used count");
+
   a_release_used_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid && (stage_op == FREE_RELEASE) |-> stage_slot_used)
@@ -457,16 +468,37 @@ module atc_free_chk
       (!shuf_rsp_found || (shuf_rsp_slot == find_due_slot_q[FIND_DELAY-1])))
   else $error("free: shuf FIND result is not the nearest matching slot");
 
-  // A pair FIND answers a head slot inside its bounds
-  logic [FIND_DELAY-1:0]             find_due_pair_q;
-  logic [FIND_DELAY-1:0][SLOT_W-1:0] find_due_lo_q;
-  logic [FIND_DELAY-1:0][SLOT_W-1:0] find_due_hi_q;
+  // A pair FIND answers a head slot inside its bounds whose two slots both match, and finds one
+  // whenever the bounds hold one
+  logic [  SLOT_COUNT-1:0]                 find_match;
+  logic [FIND_DELAY-1:0]                   find_due_pair_q;
+  logic [FIND_DELAY-1:0][      SLOT_W-1:0] find_due_lo_q;
+  logic [FIND_DELAY-1:0][      SLOT_W-1:0] find_due_hi_q;
+  logic [FIND_DELAY-1:0][  SLOT_COUNT-1:0] find_due_match_q;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      find_match[slot] = (slot >= 32'(find_lo_q)) && (slot <= 32'(find_hi_q)) &&
+          slot_matches(model_used, slot, find_used_q, find_pair_q);
+    end
+  end
 
   always_ff @(posedge clk) begin
-    find_due_pair_q <= {find_due_pair_q[FIND_DELAY-2:0], find_pair_q};
-    find_due_lo_q   <= {find_due_lo_q[FIND_DELAY-2:0], find_lo_q};
-    find_due_hi_q   <= {find_due_hi_q[FIND_DELAY-2:0], find_hi_q};
+    find_due_pair_q  <= {find_due_pair_q[FIND_DELAY-2:0], find_pair_q};
+    find_due_lo_q    <= {find_due_lo_q[FIND_DELAY-2:0], find_lo_q};
+    find_due_hi_q    <= {find_due_hi_q[FIND_DELAY-2:0], find_hi_q};
+    find_due_match_q <= {find_due_match_q[FIND_DELAY-2:0], find_match};
   end
+
+  a_pair_find_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      find_due_q[FIND_DELAY-1] && find_due_pair_q[FIND_DELAY-1] |->
+      ((find_due_plan_q[FIND_DELAY-1] ? plan_rsp_found : shuf_rsp_found) ==
+       (find_due_match_q[FIND_DELAY-1] != '0)) &&
+      (!(find_due_plan_q[FIND_DELAY-1] ? plan_rsp_found : shuf_rsp_found) ||
+       find_due_match_q[FIND_DELAY-1][find_due_plan_q[FIND_DELAY-1] ? plan_rsp_slot :
+                                                                      shuf_rsp_slot]))
+  else $error("free: pair FIND answered a pair that does not match, or missed one");
 
   a_pair_find_head :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -750,6 +782,36 @@ module atc_free_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       band_search |-> band_search_pair == op_pair_q)
   else $error("free: band search of the wrong kind for its region");
+
+  // A wide region's band holds head slots, so the clients add and remove heads only, and every
+  // row that an update writes there has head slots for its bounds
+  a_band_pair_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_start && ((band_op == FREE_BAND_ADD) || (band_op == FREE_BAND_REMOVE)) &&
+      region_cfg[band_region].acl && region_cfg[band_region].wide |-> !band_slot[0])
+  else $error("free: band of a wide region given a tail slot");
+
+  band_row_t written_row;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      written_corrected;
+  logic      written_uncorrectable;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  atc_secded_dec #(
+      .DATA_W(BAND_DATA_W)
+  ) u_written_dec (
+      .code         (band_ram_wdata),
+      .data         (written_row),
+      .corrected    (written_corrected),
+      .uncorrectable(written_uncorrectable)
+  );
+
+  a_band_row_heads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_ram_write && op_update_q && op_pair_q && !walk_pending &&
+      (band_ram_addr == op_row_q) && (written_row.count != '0) |->
+      !written_row.first[0] && !written_row.last[0])
+  else $error("free: band row of a wide region holds a tail slot");
 
   a_band_move_target :
   assert property (@(posedge clk) disable iff (!rst_n)
