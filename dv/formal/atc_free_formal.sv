@@ -802,6 +802,9 @@ module atc_free_formal
 `ifdef BAND_WIDE
     assume (watch_wide);
 `endif
+`ifdef BAND_NARROW
+    assume (!watch_wide);
+`endif
   end
 
   // The planner adds a slot that is not in the band and removes one that is, a head slot in a
