@@ -792,19 +792,19 @@ module atc_free_formal
   // while it holds rules
   logic watch_wide;
 
+`ifdef BAND_WIDE
+  assign watch_wide = 1'b1;
+`elsif BAND_NARROW
+  assign watch_wide = 1'b0;
+`else
   always_ff @(posedge clk) begin
     watch_wide <= watch_wide;
   end
+`endif
 
   always_comb begin
     assume ((region_cfg[watch_band_region].acl && region_cfg[watch_band_region].wide) ==
             watch_wide);
-`ifdef BAND_WIDE
-    assume (watch_wide);
-`endif
-`ifdef BAND_NARROW
-    assume (!watch_wide);
-`endif
   end
 
   // The planner adds a slot that is not in the band and removes one that is, a head slot in a
