@@ -7,7 +7,6 @@ count band_cut
 response band_cut
 find band_cut
 band_row ram_cut band_find_cut
-band_row_wide ram_cut band_find_cut
 band_query ram_cut band_find_cut
 walk ram_cut
 find_first
@@ -25,8 +24,6 @@ find: mode prove
 find: depth 8
 band_row: mode prove
 band_row: depth 2
-band_row_wide: mode prove
-band_row_wide: depth 2
 band_query: mode prove
 band_query: depth 2
 walk: mode prove
@@ -40,8 +37,7 @@ quarantine_depth2: smtbmc yices
 count: smtbmc bitwuzla
 response: smtbmc yices
 find: smtbmc yices
-band_row: smtbmc yices
-band_row_wide: smtbmc yices
+band_row: smtbmc bitwuzla
 band_query: smtbmc yices
 walk: smtbmc yices
 find_first: smtbmc yices
@@ -52,8 +48,7 @@ quarantine_depth2: read_slang -D PROVE_QUARANTINE --top atc_free_formal -G QUEUE
 count: read_slang -D PROVE_COUNT --top atc_free_formal -f dv/formal/atc_free_formal.f
 response: read_slang -D PROVE_RESPONSE --top atc_free_formal -f dv/formal/atc_free_formal.f
 find: read_slang -D PROVE_FIND --top atc_free_formal -f dv/formal/atc_free_formal.f
-band_row: read_slang -D BAND_RAM -D PROVE_BAND -D BAND_NARROW --top atc_free_formal -f dv/formal/atc_free_formal.f
-band_row_wide: read_slang -D BAND_RAM -D PROVE_BAND -D BAND_WIDE --top atc_free_formal -f dv/formal/atc_free_formal.f
+band_row: read_slang -D BAND_RAM -D PROVE_BAND --top atc_free_formal -f dv/formal/atc_free_formal.f
 band_query: read_slang -D BAND_RAM -D PROVE_BAND_QUERY --top atc_free_formal -G FLIP_MAX=2 -f dv/formal/atc_free_formal.f
 walk: read_slang -D BAND_RAM -D PROVE_WALK --top atc_free_formal -G FLIP_MAX=2 -f dv/formal/atc_free_formal.f
 find_first: read_slang --top atc_free_find_first_formal -G WIDTH=256 -f dv/formal/atc_free_find_first_formal.f

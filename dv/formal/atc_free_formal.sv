@@ -792,15 +792,9 @@ module atc_free_formal
   // while it holds rules
   logic watch_wide;
 
-`ifdef BAND_WIDE
-  assign watch_wide = 1'b1;
-`elsif BAND_NARROW
-  assign watch_wide = 1'b0;
-`else
   always_ff @(posedge clk) begin
     watch_wide <= watch_wide;
   end
-`endif
 
   always_comb begin
     assume ((region_cfg[watch_band_region].acl && region_cfg[watch_band_region].wide) ==
