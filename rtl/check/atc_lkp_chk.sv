@@ -124,25 +124,31 @@ module atc_lkp_chk
     end
   end
 
-  // Track the last lookup op and the request that issued it
-  logic [TCAM_OP_W-1:0] last_op_q;
-  logic [  TABLE_W-1:0] last_table_q;
-  logic [    TAG_W-1:0] last_tag_q;
+  // Keep the op issued with the held beat, and mark any lookup op since the last beat
+  logic [KEY_WIDTH-1:0] held_key_q;
+  logic                 held_op_valid_q;
+  logic [TCAM_OP_W-1:0] held_op_q;
+  logic [   WORD_W-1:0] held_word_q;
+  logic                 stray_op_q;
   logic                 wide_issued_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_op_q     <= TCAM_SEARCH;
+      stray_op_q    <= 1'b0;
       wide_issued_q <= 1'b0;
     end else begin
       wide_issued_q <= search_req_valid && (search_req_op == TCAM_SEARCH_WIDE);
-      if (search_req_valid) begin
-        last_op_q <= search_req_op;
+      if (accept) begin
+        stray_op_q <= 1'b0;
+      end else if (search_req_valid) begin
+        stray_op_q <= 1'b1;
       end
     end
-    if (search_req_valid) begin
-      last_table_q <= lookup_table;
-      last_tag_q   <= lookup_tag;
+    if (accept && lookup_more) begin
+      held_key_q      <= lookup_key;
+      held_op_valid_q <= search_req_valid;
+      held_op_q       <= search_req_op;
+      held_word_q     <= search_req_word;
     end
   end
 
@@ -256,11 +262,17 @@ module atc_lkp_chk
   assert property (search_req_valid && (search_req_op == TCAM_SEARCH_WIDE) |->
                    accept && !lookup_more && same_request && table_wide);
 
-  // Among lookup ops, SEARCH_WIDE follows its own request's LOAD_KEY
+  a_good_pair_wide :
+  assert property (accept && !lookup_more && same_request && table_wide |->
+                   search_req_valid && (search_req_op == TCAM_SEARCH_WIDE));
+
+  // Among lookup ops, SEARCH_WIDE directly follows the LOAD_KEY of the first beat it completes
   a_wide_after_load :
   assert property (search_req_valid && (search_req_op == TCAM_SEARCH_WIDE) |->
-                   (last_op_q == TCAM_LOAD_KEY) && (last_table_q == lookup_table) &&
-                   (last_tag_q == lookup_tag));
+                   held_q && held_op_valid_q && (held_op_q == TCAM_LOAD_KEY) &&
+                   (held_word_q == {WORD_HEAD, held_table_q, held_key_q}) && !stray_op_q &&
+                   accept && !lookup_more &&
+                   (search_req_word == {WORD_TAIL, lookup_table, lookup_key}));
 
   a_wide_count :
   assert property (event_strobe[EV_WIDE_SEARCHES] == wide_issued_q);
