@@ -17,14 +17,13 @@ pairing_cover: depth 24
 pairing_cover_latency3: mode cover
 pairing_cover_latency3: depth 24
 pairing_latency12: mode prove
-pairing_latency12: depth 18
 
 [engines]
 pairing: smtbmc yices
 pairing_latency3: smtbmc yices
 pairing_cover: smtbmc yices
 pairing_cover_latency3: smtbmc yices
-pairing_latency12: smtbmc yices
+pairing_latency12: abc pdr
 
 [script]
 pairing: read_slang -D PROVE_PAIRING --top atc_lkp_formal -f dv/formal/atc_lkp_formal.f

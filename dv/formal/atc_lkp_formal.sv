@@ -184,6 +184,8 @@ module atc_lkp_formal
   logic                 beat_framing;
   logic [    TAG_W-1:0] beat_tag;
   logic                 wide_op;
+  logic                 op_due;
+  logic [TCAM_OP_W-1:0] op_due_code;
 
   assign accept = lookup_valid && lookup_ready;
   assign table_wide = region_cfg[lookup_table].enable && region_cfg[lookup_table].acl &&
@@ -194,6 +196,8 @@ module atc_lkp_formal
   assign beat_framing = lookup_more ? held_q : (held_q ? !pair_good : table_wide);
   assign beat_tag = (lookup_more && held_q) ? held_tag_q : lookup_tag;
   assign wide_op = search.req_valid && (search.req_op == TCAM_SEARCH_WIDE);
+  assign op_due = accept && (lookup_more || (held_q ? pair_good : !table_wide));
+  assign op_due_code = lookup_more ? TCAM_LOAD_KEY : (held_q ? TCAM_SEARCH_WIDE : TCAM_SEARCH);
 
   // Keep the held beat, the op issued with it, and whether any other lookup op came since
   always_ff @(posedge clk) begin
@@ -301,6 +305,9 @@ module atc_lkp_formal
   always_comb begin
     if (!first_cycle && rst_n) begin
 `ifdef PROVE_PAIRING
+      // Beats are taken in every open slot after the sweep, so no property holds by refusing them
+      a_ready_rule : assert (lookup_ready == (sweep_done && slot_open));
+
       // A SEARCH_WIDE directly follows the LOAD_KEY of the first beat it completes
       if (wide_op) begin
         a_wide_after_load :
@@ -324,17 +331,26 @@ module atc_lkp_formal
         a_framing : assert ((result_status == ST_FRAMING) == due_framing);
       end
 
+      // Every beat issues its own op in its own cycle, and no lookup op comes without a beat
+      a_search_request : assert (search.req_valid == op_due);
+      if (search.req_valid) begin
+        a_search_op : assert (search.req_op == op_due_code);
+        a_search_word :
+        assert (search.req_word == {
+          (search.req_op == TCAM_SEARCH_WIDE) ? WORD_TAIL : WORD_HEAD, lookup_table, lookup_key
+        });
+      end
+
       // Helpers for induction: the block holds what the model holds
-      assert ((latency_q >= LATENCY_MIN) && (latency_q <= LATENCY_MAX));
-      assert (u_dut.latency_q == latency_q);
-      assert (u_dut.held_q == held_q);
+      h_latency_range : assert ((latency_q >= LATENCY_MIN) && (latency_q <= LATENCY_MAX));
+      h_latency : assert (u_dut.latency_q == latency_q);
+      h_held : assert (u_dut.held_q == held_q);
       if (held_q) begin
+        h_held_request :
         assert ((u_dut.held_table_q == held_table_q) && (u_dut.held_tag_q == held_tag_q));
+        h_held_load :
         assert (held_op_valid_q && (held_op_q == TCAM_LOAD_KEY) &&
                 (held_word_q == {WORD_HEAD, held_table_q, held_key_q}) && !stray_op_q);
-      end
-      if (search.req_valid) begin
-        assert (accept);
       end
 `endif
 
