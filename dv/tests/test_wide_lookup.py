@@ -119,9 +119,6 @@ class TrafficLog:
     def of_kind(self, kind):
         return [item for item in self.seen if item.request.kind == kind]
 
-    def status_count(self, status):
-        return sum(1 for item in self.seen if item.result and item.result.status == status)
-
 
 class WideBench(FaultBench):
     """Command bench with wide lookup traffic checked against the model.
@@ -410,7 +407,7 @@ def pool_of(units):
     return [entry for unit in units for entry in unit.entries()]
 
 
-async def bring_up(bench, latency=None, wide_rules=(), route_rules=True):
+async def bring_up(bench, wide_rules=(), route_rules=True):
     await bench.bring_up([ROUTE, ACL], pool=(), global_fail_action=GLOBAL_FAIL_ACTION)
     await bench.configure_wide(WIDE_SPEC)
     await bench.enable_interrupts()
@@ -710,18 +707,15 @@ async def test_reset_between_beats(dut):
                  "the second beat after reset was not answered as a lone request of no table")
 
     # With the regions back, a lone second beat on the wide table is FRAMING
-    await bring_up_again(bench, start=False)
+    await configure_again(bench)
     log = await run_framing_case(bench, "lone second beat after reset",
                                  [beat_entry(split_wide(key)[1], WIDE_SPEC.region)] + entries)
     bench.report()
     bench.finish()
 
 
-async def bring_up_again(bench, start=True):
-    """Regions and rings after a reset, with the model told the same."""
-    if start:
-        bench.new_model()
-        await bench.start()
+async def configure_again(bench):
+    """Regions and rings after a reset and start-up, with the model told the same."""
     await bench.csr_write(Csr.GLOBAL_FAIL_ACTION, GLOBAL_FAIL_ACTION)
     for spec in (ROUTE, ACL):
         await bench.configure(spec)
