@@ -186,7 +186,9 @@ FORMAL_RUNS := atc_free.quarantine atc_free.quarantine_depth2 atc_free.count atc
   atc_free.find atc_free.band_row atc_free.band_query atc_free.find_first atc_free.walk \
   atc_shadow.walk atc_trie.walk \
   atc_arb.order atc_arb.order_period16 atc_arb.progress atc_arb.progress_period4 \
-  atc_arb.progress_period16 atc_arb.progress_cover atc_shuf.bmc atc_shuf.cover \
+  atc_arb.progress_period16 atc_arb.progress_cover atc_lkp.pairing atc_lkp.pairing_latency3 \
+  atc_lkp.pairing_latency12 atc_lkp.pairing_cover atc_lkp.pairing_cover_latency3 \
+  atc_shuf.bmc atc_shuf.cover \
   atc_shuf.move_prove atc_shuf.move_prove_latency2 atc_shuf.move_cover atc_shuf.move_cover_long \
   atc_secded.data5 atc_secded.data12 atc_secded.data13 atc_secded.data32 atc_secded.data34 \
   atc_secded.data37 atc_secded.data64 atc_secded.limits
