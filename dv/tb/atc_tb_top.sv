@@ -85,6 +85,8 @@ module atc_tb;
   logic [          31:0] log_flush_seq;
   logic [          31:0] drv_release_seq;
   logic                  drv_paused;
+  logic                  drv_drop_cut;
+  logic [          31:0] drv_cut_drops;
 
   // Check counters
   logic [          31:0] stat_accepted;
@@ -187,6 +189,7 @@ module atc_tb;
     pool_load_seq = '0;
     log_flush_seq = '0;
     drv_release_seq = '0;
+    drv_drop_cut = 1'b0;
   end
 
   // Wake-ups for waits in Python, which then sleep through the cycles between
@@ -224,6 +227,7 @@ module atc_tb;
   logic [      31:0] release_seen;
   logic              chain_next;
   logic              group_open;
+  logic              group_cut;
   logic [ GAP_W-1:0] gap_left;
   logic [ TAG_W-1:0] last_tag;
   logic              held_valid;
@@ -245,8 +249,10 @@ module atc_tb;
     flush_seen = '0;
     release_seen = '0;
     drv_paused = 1'b0;
+    drv_cut_drops = '0;
     chain_next = 1'b0;
     group_open = 1'b0;
+    group_cut = 1'b0;
     gap_left = '0;
     last_tag = '0;
     held_valid = 1'b0;
@@ -298,6 +304,7 @@ module atc_tb;
       pool_cursor = '0;
       chain_next = 1'b0;
       group_open = 1'b0;
+      group_cut = 1'b0;
     end
 
     // Flush the logs for a read from Python
@@ -313,11 +320,15 @@ module atc_tb;
       random_state = (drv_seed == 0) ? 32'h1 : drv_seed;
       chain_next   = 1'b0;
       group_open   = 1'b0;
+      group_cut    = 1'b0;
       gap_left     = '0;
       drv_paused   = 1'b0;
       release_seen = drv_release_seq;
     end
     drv_enable_q = drv_enable;
+
+    // Mark a wide request that a reset cut after its first beat was taken
+    if (rst_n !== 1'b1 && group_open) group_cut = 1'b1;
 
     // Log the beat taken in this cycle
     accepted = lookup_valid && lookup_ready === 1'b1;
@@ -341,6 +352,7 @@ module atc_tb;
       end
       seq_next   = seq_next + 1;
       drv_issued = drv_issued + 1;
+      group_cut  = 1'b0;
 
       // Chain the next entry of a group
       following = (pool_index + 1 >= pool_loaded_size) ? '0 : pool_index + 1;
@@ -351,6 +363,18 @@ module atc_tb;
         drv_paused = pool[following][POOL_PAUSE];
         release_seen = drv_release_seq;
       end
+    end
+
+    // Drop the rest of a cut request on a stop that asks for it. The block
+    // dropped the held beat at the reset, and lookup_ready stays low until
+    // the next start-up sweep ends, so the rest could not be taken.
+    if (drv_drop_cut && !drv_enable && group_cut) begin
+      chain_next    = 1'b0;
+      group_open    = 1'b0;
+      group_cut     = 1'b0;
+      gap_left      = '0;
+      drv_paused    = 1'b0;
+      drv_cut_drops = drv_cut_drops + 1;
     end
 
     // Present the next beat, or hold the one not yet taken. A group already

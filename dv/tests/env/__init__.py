@@ -9,7 +9,7 @@ from operator import itemgetter
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, First, ReadOnly, RisingEdge, Timer, ValueChange
+from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer, ValueChange
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 
 from .records import (
@@ -592,18 +592,37 @@ class LookupTraffic:
         self.dut.drv_release_seq.value = self.env.sequence["release"]
         await RisingEdge(self.dut.clk)
 
-    async def stop(self, limit=1000):
+    async def stop(self, limit=1000, drop_cut=False):
         """Stop issuing. A beat presented and not yet taken is withdrawn, but a
         wide request whose first beat was taken is finished first, so the block
-        holds no first beat afterwards."""
+        holds no first beat afterwards.
+
+        drop_cut drops instead the rest of a wide request that a reset cut
+        after its first beat was taken. The block dropped that beat at the
+        reset, and lookup_ready stays low until the next start-up sweep ends,
+        so the rest could not be taken. A request begun after the reset is
+        still finished.
+
+        Returns at the falling edge after the edge that took the last beat,
+        with the number of cut requests dropped (0 or 1).
+        """
         dut = self.dut
+        drops = int(dut.drv_cut_drops.value)
+        dut.drv_drop_cut.value = int(bool(drop_cut))
         dut.drv_enable.value = 0
+        deadline = self.env.cycle + limit + 1
+        # Read the driver's open-request flag at the falling edge, after the
+        # rising edge's updates. At the rising edge it may still hold its
+        # value from before an edge that took a first beat.
         await RisingEdge(dut.clk)
-        deadline = self.env.cycle + limit
+        await FallingEdge(dut.clk)
         while int(dut.group_open.value):
             if self.env.cycle >= deadline:
+                dut.drv_drop_cut.value = 0
                 raise EnvTimeout(f"lookup driver still inside a wide request {limit} cycles after stop")
-            await RisingEdge(dut.clk)
+            await FallingEdge(dut.clk)
+        dut.drv_drop_cut.value = 0
+        return int(dut.drv_cut_drops.value) - drops
 
     async def drain(self):
         """Wait for the results of every accepted request."""
