@@ -1015,7 +1015,7 @@ Long random test
 
 ``dv/tests/test_random_long.py`` and ``dv/tests/test_resets_random.py`` (``make
 top-test_random_long`` and ``make top-test_resets_random``) hold one test per
-named seed, two in each module so that they run in parallel. Each runs two
+named seed, three in each module so that they run in parallel. Each runs two
 epochs over an IPv4 route region of 128
 slots, an IPv6 route region of 48, an ACL region of 96 and a route region of
 12, filled to 90% and kept between 90% and 95% full by 16 batches of 16
@@ -1063,6 +1063,22 @@ word survives its recovery. A seed fails unless a completion write failed
 and three kinds of RAM error case ran. The same kinds of word with the scrub
 running are in the soft error runs below.
 
+The wide seeds add an ACL_WIDE region of 32 pairs at slot 640, kept near full
+beside the others by wide INSERT and READ (each with its EXTENSION), DELETE,
+MODIFY_ACTION and FLUSH_REGION from a set of 44 wide rules. About one wide
+command in 14 is malformed so that the check refuses it: a reserved bit in
+the INSERT or its EXTENSION, a missing EXTENSION (a FENCE follows, which then
+runs on its own), an EXTENSION of another handle, or an orphan EXTENSION.
+Wide searches of two beats for the rules' keys and a few misses run among the
+narrow ones, about one request in six, half of them with a gap of 1, 3 or
+9 cycles between the beats. The model pairs the beats, and the device faults, fetch
+and completion write errors, backpressure and resets meet wide commands and
+searches as they meet narrow ones. The uncorrectable and corrected action
+word cases are put on a wide rule searched by wide requests, and the shadow
+entry case on the head or tail entry of a wide rule. A wide seed fails also
+unless pairs moved and wide searches were made and hit, and in every epoch
+WIDE_SEARCHES and FRAMING must equal the wide and FRAMING results checked.
+
 .. list-table::
    :header-rows: 1
 
@@ -1084,6 +1100,15 @@ running are in the soft error runs below.
      - R6
    * - test_random_long_seed404 (test_resets_random)
      - 404, L = 7
+     - 1, 2, 3, 4, 5, 6
+     - R6
+   * - test_random_long_wide_seed406
+     - 406, L = 9, with the ACL_WIDE region
+     - 1, 2, 3, 4, 5, 6
+     - R6
+   * - test_random_long_wide_seed408 (test_resets_random)
+     - 408, L = 11, with the ACL_WIDE region. Its epoch resets come with wide
+       INSERTs in flight and can cut a wide search between its beats.
      - 1, 2, 3, 4, 5, 6
      - R6
    * - test_search_ecc_counted
@@ -1309,6 +1334,26 @@ round.
        full. In the first cycle after each, ID reads back, FAULT_COUNT and both
        head registers read 0, and the block restarts clean.
      - 6
+   * - test_stress_wide_pairs_at_full
+     - At L = 11 with AXI backpressure, an ACL_WIDE region of eight pairs
+       beside a 16-slot narrow ACL band region, with narrow and wide searches
+       on every cycle, some wide ones with a gap between the beats. The wide
+       region is filled to its last pair, and one more wide INSERT must
+       complete REGION_FULL with its EXTENSION. In 18 rounds a device fault
+       is armed in turn on WRITE_DATA, WRITE_MASK_VALID or INVALIDATE (the
+       parity flag with the op performed or not, or a dropped response), and
+       a DELETE and a wide INSERT at the last free pair move pairs between
+       bands. A MODIFY_ACTION and a wide READ of a rule that may have moved
+       follow, and a degraded region is recovered by FLUSH_REGION. Every
+       other round the fetch of a wide INSERT or of its EXTENSION fails by
+       SLVERR, DECERR, a wrong RID, an early RLAST or a missing RLAST. A reset
+       then comes while a pair is written, ID must read back in the first
+       cycle after it, and the region is filled again. Completions are
+       checked with the pair moves seen on the bus, and USED, READ of every
+       handle and the device contents against the model. Fails unless pairs
+       moved, an armed fault fired, five fetches failed, and wide searches
+       were made and hit.
+     - 1, 2, 3, 5, 6
 
 Trie node free list
 -------------------
