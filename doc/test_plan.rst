@@ -1614,6 +1614,14 @@ top level, test_wide_moves_every_band covers it.
        reported, and the requests around it are unharmed.
      - 1, 6
      -
+   * - test_wide_region_cfg
+     - REGION_CFG of a wide region against the model: each enable refusal
+       (WIDE without ACL, an odd base or size, a key width of 0 or over the
+       limit), the 9-bit KEY_WIDTH read back, the fields fixed while the
+       region is enabled, USED counting two slots a rule, and a disable
+       refused until USED is 0.
+     - 5
+     -
 
 .. list-table::
    :header-rows: 1
@@ -1710,8 +1718,6 @@ These cases of the specification are not yet aimed at by a double-slot test:
   of an insert,
 - an INVALIDATE that fails four times in a wide move, a wide DELETE or a
   rollback,
-- the ACL_WIDE enable refusals (WIDE without ACL, an odd base or size, and
-  the key width limits) and the 9-bit KEY_WIDTH field,
 - a region changed between wide and narrow while commands for it wait,
   which only the check unit testbench reaches,
 - a head changed or invalidated between a LOAD_KEY and its SEARCH_WIDE in
