@@ -10,6 +10,9 @@ move_prove
 move_prove_latency2
 move_prove_flush
 move_prove_repair
+move_prove_wide
+move_prove_wide_latency2
+move_cover_wide
 prove
 
 [options]
@@ -27,6 +30,10 @@ move_prove: mode prove
 move_prove_latency2: mode prove
 move_prove_flush: mode prove
 move_prove_repair: mode prove
+move_prove_wide: mode prove
+move_prove_wide_latency2: mode prove
+move_cover_wide: mode cover
+move_cover_wide: depth 48
 prove: mode prove
 
 [engines]
@@ -39,6 +46,9 @@ move_prove: abc pdr
 move_prove_latency2: abc pdr
 move_prove_flush: abc pdr
 move_prove_repair: abc pdr
+move_prove_wide: abc pdr
+move_prove_wide_latency2: abc pdr
+move_cover_wide: smtbmc yices
 prove: abc pdr
 
 [script]
@@ -49,6 +59,9 @@ move_prove: read_slang -D MOVE_ENV --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/fo
 move_prove_latency2: read_slang -D MOVE_ENV -D MOVE_LATENCY --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_flush: read_slang -D MOVE_ENV -D MOVE_FLUSH --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_repair: read_slang -D MOVE_ENV -D MOVE_REPAIR --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide: read_slang -D MOVE_ENV -D MOVE_WIDE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_cover_wide: read_slang -D MOVE_ENV -D MOVE_WIDE -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover: read_slang -D MOVE_ENV -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_long: read_slang -D MOVE_ENV -D COVER -D COVER_LONG --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_longest: read_slang -D MOVE_ENV -D COVER -D COVER_LONG -D COVER_LONGEST --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f

@@ -91,12 +91,21 @@ module atc_shuf_formal
   assign release_taken = free.req_valid && free.req_ready &&
       ((free.req_op == FREE_RELEASE) || (free.req_op == FREE_FLUSH_SLOT));
 
+  // Slots of one aligned pair
+  function automatic logic same_pair(logic [SLOT_W-1:0] a, logic [SLOT_W-1:0] b);
+    return a[SLOT_W-1:1] == b[SLOT_W-1:1];
+  endfunction
+
+  // A pair query covers both slots of the pair that holds q_slot
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cleared_q <= '1;
     end else begin
       if (!free.q_busy) begin
         cleared_q[free.q_slot] <= 1'b1;
+        if (free.q_pair) begin
+          cleared_q[free.q_slot^SLOT_W'(1)] <= 1'b1;
+        end
       end
       if (release_taken) begin
         cleared_q[free.req_slot] <= 1'b0;
@@ -105,7 +114,8 @@ module atc_shuf_formal
   end
 
   function automatic logic cleared(logic [SLOT_W-1:0] slot);
-    return cleared_q[slot] || ((free.q_slot == slot) && !free.q_busy);
+    return cleared_q[slot] || (((free.q_slot == slot) || (free.q_pair && same_pair(free.q_slot, slot)))
+        && !free.q_busy);
   endfunction
 
   // Answer each device op once, after the arbiter's fixed delay
@@ -134,8 +144,33 @@ module atc_shuf_formal
     end
   end
 
+  // A rule of an ACL_WIDE region is a pair, whatever the command but a flush
+  logic region_wide;
+  logic plan_pair;
+
+  assign region_wide = region.cfg[plan.region].acl && region.cfg[plan.region].wide;
+  assign plan_pair = plan.wide || (region_wide && (plan.opcode != OPC_FLUSH_REGION));
+
+`ifdef MOVE_WIDE
+  // Let pair rules come as the planner gives them: only an ACL region is wide, a wide plan names
+  // a wide region and is an ACL plan, and every slot that it names is a head slot
+  always_comb begin
+    if (rst_n) begin
+      for (int r = 0; r < REGION_COUNT; r++) begin
+        assume (!region.cfg[r].wide || region.cfg[r].acl);
+      end
+      if (plan.valid && plan.wide) begin
+        assume (region_wide);
+      end
+      if (plan.valid && plan_pair) begin
+        assume (plan.acl && !plan.target[0] && !plan.slot[0] && !plan.first_dst[0] &&
+                !plan.move_src[0]);
+      end
+    end
+  end
+`else
   // Keep to narrow rules: no pair plan, no extended command, no ACL_WIDE region and no tail entry
-  // in the shadow. Pair moves are not yet proved here.
+  // in the shadow. The MOVE_WIDE runs prove pair moves.
   always_comb begin
     if (rst_n) begin
       assume (!plan.wide && !plan.extended && !shadow.entry_rsp_tail);
@@ -144,6 +179,7 @@ module atc_shuf_formal
       end
     end
   end
+`endif
 
   // The planner holds its offer until it is taken, and its move list with it
   logic                               plan_wait_q;
@@ -239,7 +275,11 @@ module atc_shuf_formal
 `ifdef COVER
       // Let the covers run route inserts alone, grant the bus at once and offer a plan in every
       // cycle, with no slot in quarantine and no ECC error from the shadow or the trie
+`ifdef MOVE_WIDE
+      assume ((plan.opcode == OPC_INSERT) && (plan.reason == RSN_OK) && plan_pair);
+`else
       assume ((plan.opcode == OPC_INSERT) && (plan.reason == RSN_OK) && !plan.acl);
+`endif
       assume (dev.req_ready && !free.q_busy && plan.valid && !shadow.entry_rsp_uncorrectable &&
               !trie.rsp_uncorrectable);
 `ifdef COVER_LONG
@@ -260,8 +300,10 @@ module atc_shuf_formal
   logic         [SLOT_W-1:0] last_slot_q;
   logic                      last_clean_q;
   logic                      committed_q;
+  logic         [SLOT_W-1:0] committed_slot_q;
   logic                      source_valid_q;
   logic         [SLOT_W-1:0] source_slot_q;
+  logic                      pair_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -272,12 +314,15 @@ module atc_shuf_formal
       last_slot_q <= '0;
       last_clean_q <= 1'b0;
       committed_q <= 1'b0;
+      committed_slot_q <= '0;
       source_valid_q <= 1'b0;
       source_slot_q <= '0;
+      pair_q <= 1'b0;
     end else begin
       if (u_dut.plan_start) begin
         insert_q <= (plan.opcode == OPC_INSERT);
         written_valid_q <= 1'b0;
+        pair_q <= plan_pair;
       end else if (cpl.valid) begin
         insert_q <= 1'b0;
       end
@@ -305,6 +350,7 @@ module atc_shuf_formal
         last_clean_q <= !dev.rsp_error;
         if ((last_op_q == TCAM_WRITE_MASK_VALID) && !dev.rsp_error) begin
           committed_q <= 1'b1;
+          committed_slot_q <= last_slot_q;
           source_valid_q <= 1'b0;
         end
       end
@@ -335,6 +381,64 @@ module atc_shuf_formal
       end
     end
   end
+
+  // Follow a pair's writes: the tail last set valid, the head last invalidated cleanly with only
+  // retries of its tail after it, the pairs whose head WRITE_MASK_VALID has gone out, and the
+  // slots of a failed pair invalidated by its rollback
+  localparam int PAIR_COUNT = SLOT_COUNT / 2;
+
+  logic                  tail_valid_q;
+  logic [    SLOT_W-1:0] tail_slot_q;
+  logic                  head_gone_q;
+  logic [    SLOT_W-1:0] head_gone_slot_q;
+  logic [PAIR_COUNT-1:0] head_set_q;
+  logic [           1:0] rollback_slots_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_dut.plan_start) begin
+      tail_valid_q <= 1'b0;
+      tail_slot_q <= '0;
+      head_gone_q <= 1'b0;
+      head_gone_slot_q <= '0;
+      head_set_q <= '0;
+      rollback_slots_q <= '0;
+    end else begin
+      if (dev_taken) begin
+        if ((dev.req_index == tail_slot_q) &&
+            ((dev.req_op == TCAM_WRITE_DATA) || (dev.req_op == TCAM_INVALIDATE))) begin
+          tail_valid_q <= 1'b0;
+        end
+        if (!((dev.req_op == TCAM_INVALIDATE) &&
+              (dev.req_index == (head_gone_slot_q | SLOT_W'(1))))) begin
+          head_gone_q <= 1'b0;
+        end
+        if ((dev.req_op == TCAM_WRITE_MASK_VALID) && !dev.req_index[0] && pair_q) begin
+          head_set_q[dev.req_index[SLOT_W-1:1]] <= 1'b1;
+        end
+        if (dev.req_op == TCAM_INVALIDATE) begin
+          head_set_q[dev.req_index[SLOT_W-1:1]] <= 1'b0;
+        end
+        if (write_failed_q && (dev.req_op == TCAM_INVALIDATE) &&
+            same_pair(dev.req_index, write_failed_slot_q)) begin
+          rollback_slots_q[dev.req_index[0]] <= 1'b1;
+        end
+      end else if (dev.rsp_valid && !dev.rsp_error) begin
+        if ((last_op_q == TCAM_WRITE_MASK_VALID) && last_slot_q[0]) begin
+          tail_valid_q <= 1'b1;
+          tail_slot_q  <= last_slot_q;
+        end
+        if ((last_op_q == TCAM_INVALIDATE) && !last_slot_q[0]) begin
+          head_gone_q <= 1'b1;
+          head_gone_slot_q <= last_slot_q;
+        end
+      end
+    end
+  end
+
+  // The written pair, whose rollback may touch either slot
+  function automatic logic in_written(logic [SLOT_W-1:0] slot);
+    return written_valid_q && ((slot == written_slot_q) || (pair_q && same_pair(slot, written_slot_q)));
+  endfunction
 
 `ifdef COVER
 `ifdef MOVE_ENV
@@ -457,19 +561,68 @@ module atc_shuf_formal
       end
 
       // Within an insert, a slot other than the one written is invalidated only as a move's
-      // source, after the clean WRITE_MASK_VALID of its copy
+      // source, after the clean WRITE_MASK_VALID of its copy. A pair's source tail is checked by
+      // a_pair_tail_after_head.
       if (dev_taken && (dev.req_op == TCAM_INVALIDATE) && insert_q &&
-          !(written_valid_q && (dev.req_index == written_slot_q))) begin
+          !in_written(dev.req_index) && !(pair_q && dev.req_index[0])) begin
         a_copy_before_invalidate :
         assert (committed_q && (!source_valid_q || (dev.req_index == source_slot_q)));
       end
 
-      // After a failed write of an insert, only the failed slot is read or invalidated, so a
-      // rollback leaves the move's source valid
+      // After a failed write of an insert, only the failed slot (or pair) is read or invalidated,
+      // so a rollback leaves the move's source valid. Only a pair's head is read back.
       if (dev_taken && insert_q && write_failed_q) begin
         a_rollback_keeps_source :
-        assert ((dev.req_index == write_failed_slot_q) &&
-                ((dev.req_op == TCAM_INVALIDATE) || (dev.req_op == TCAM_READ)));
+        assert (((dev.req_index == write_failed_slot_q) ||
+                 (pair_q && same_pair(dev.req_index, write_failed_slot_q))) &&
+                ((dev.req_op == TCAM_INVALIDATE) ||
+                 ((dev.req_op == TCAM_READ) && (dev.req_index == write_failed_slot_q) &&
+                  !(pair_q && dev.req_index[0]))));
+      end
+
+      // Neither slot of a pair is written, and no action is written at its head, before both
+      // slots are out of quarantine
+      if (dev_taken && pair_q && ((dev.req_op == TCAM_WRITE_DATA) ||
+                                  (dev.req_op == TCAM_WRITE_MASK_VALID))) begin
+        a_pair_write_released : assert (cleared(dev.req_index) && cleared(dev.req_index ^ SLOT_W'(1)));
+      end
+      if (action.wr_valid && pair_q && (u_dut.opcode_q != OPC_MODIFY_ACTION)) begin
+        a_pair_action_released :
+        assert (!action.wr_slot[0] && cleared(action.wr_slot) && cleared(action.wr_slot | SLOT_W'(1)));
+      end
+
+      // A pair's head is written only while its tail is valid
+      if (dev_taken && pair_q && !dev.req_index[0] &&
+          ((dev.req_op == TCAM_WRITE_DATA) || (dev.req_op == TCAM_WRITE_MASK_VALID))) begin
+        a_pair_tail_first : assert (tail_valid_q && (tail_slot_q == (dev.req_index | SLOT_W'(1))));
+      end
+
+      // The head's WRITE_MASK_VALID is the last write of a pair until the pair is invalidated
+      if (dev_taken && pair_q && ((dev.req_op == TCAM_WRITE_DATA) ||
+                                  (dev.req_op == TCAM_WRITE_MASK_VALID))) begin
+        a_pair_head_last : assert (!head_set_q[dev.req_index[SLOT_W-1:1]]);
+      end
+
+      // A pair move's source head is invalidated only after the head WRITE_MASK_VALID of the
+      // target came back clean with the target's tail valid
+      if (dev_taken && (dev.req_op == TCAM_INVALIDATE) && insert_q && pair_q &&
+          !in_written(dev.req_index) && !dev.req_index[0]) begin
+        a_pair_copy_before_invalidate :
+        assert (committed_q && !committed_slot_q[0] && tail_valid_q &&
+                (tail_slot_q == (committed_slot_q | SLOT_W'(1))));
+      end
+
+      // A pair's tail is invalidated, outside a rollback, only after a clean INVALIDATE of its
+      // head, with only retries of the tail since
+      if (dev_taken && (dev.req_op == TCAM_INVALIDATE) && pair_q && dev.req_index[0] &&
+          !in_written(dev.req_index)) begin
+        a_pair_tail_after_head :
+        assert (head_gone_q && (head_gone_slot_q == (dev.req_index ^ SLOT_W'(1))));
+      end
+
+      // A failed pair write is taken back on both slots of its pair
+      if (cpl.valid && insert_q && pair_q && write_failed_q && (cpl.cpl.reason != RSN_OK)) begin
+        a_pair_rollback_both : assert (rollback_slots_q == 2'b11);
       end
 
 `ifdef COVER
@@ -480,6 +633,19 @@ module atc_shuf_formal
                              written_valid_q && (dev.req_index != written_slot_q));
 
 `ifdef MOVE_ENV
+`ifdef MOVE_WIDE
+      // Commit a pair move, and complete an insert that rolls back a failed pair write on both
+      // slots after a whole pair move
+      c_pair_source_tail :
+      cover (dev_taken && (dev.req_op == TCAM_INVALIDATE) && insert_q && pair_q &&
+             dev.req_index[0] && !in_written(dev.req_index));
+      c_pair_move : cover (u_dut.move_moved && pair_q);
+      c_pair_rollback :
+      cover (insert_done && pair_q && write_failed_q && (rollback_slots_q == 2'b11));
+      c_pair_move_rollback :
+      cover (insert_done && pair_q && write_failed_q && (rollback_slots_q == 2'b11) &&
+             (u_dut.moves_done != '0));
+`else
 `ifndef COVER_LONG
       // Complete an insert whose move failed on a write of its target, after every INVALIDATE
       // attempt of the rollback
@@ -530,6 +696,7 @@ module atc_shuf_formal
              trie_back_q);
       c_longest_install_stuck :
       cover (insert_done && retried_q[CAUSE_SOURCE] && stuck_q[CAUSE_READ_MISMATCH] && trie_back_q);
+`endif
 `endif
 `endif
 `endif
