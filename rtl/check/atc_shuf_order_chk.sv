@@ -583,6 +583,53 @@ module atc_shuf_order_chk
     $error("pair tail invalidated before a clean INVALIDATE of its head");
   end
 
+  // Pairs whose head WRITE_MASK_VALID has gone out in this command, until they are invalidated.
+  // A command starts when its plan is first offered, since a plan with moves is taken after them.
+  localparam int PAIR_COUNT = SLOT_COUNT / 2;
+  logic [PAIR_COUNT-1:0] head_set_q;
+  logic                  offered_q;
+  logic                  cmd_start;
+
+  assign cmd_start = plan_valid && !cmd_open_q && !offered_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= plan_valid && !cmd_open_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cmd_start) begin
+      head_set_q <= '0;
+    end else if (dev_taken && (dev_req_op == TCAM_WRITE_MASK_VALID) && !dev_req_index[0]
+                 && pair_job) begin
+      head_set_q[dev_req_index[SLOT_W-1:1]] <= 1'b1;
+    end else if (dev_taken && (dev_req_op == TCAM_INVALIDATE)) begin
+      head_set_q[dev_req_index[SLOT_W-1:1]] <= 1'b0;
+    end
+  end
+
+  // The head's WRITE_MASK_VALID is the last write of a pair until the pair is invalidated
+  a_pair_head_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_write_taken && pair_job |-> !head_set_q[dev_req_index[SLOT_W-1:1]])
+  else begin
+    failures++;
+    $error("pair written after its head WRITE_MASK_VALID");
+  end
+
+  // Only the head of a failed pair is read back
+  a_pair_read_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_taken && (dev_req_op == TCAM_READ) && write_failed_q && pair_cmd_q
+      |-> (dev_req_index == write_failed_slot_q) && !dev_req_index[0])
+  else begin
+    failures++;
+    $error("pair read back at a slot other than its failed head");
+  end
+
   // A failed pair write is taken back on both target slots
   a_pair_rollback_both :
   assert property (@(posedge clk) disable iff (!rst_n)
