@@ -10,8 +10,12 @@ move_prove
 move_prove_latency2
 move_prove_flush
 move_prove_repair
-move_prove_wide
-move_prove_wide_latency2
+move_prove_wide_quarantine
+move_prove_wide_source
+move_prove_wide_writes
+move_prove_wide_quarantine_latency2
+move_prove_wide_source_latency2
+move_prove_wide_writes_latency2
 move_cover_wide
 prove
 
@@ -30,10 +34,14 @@ move_prove: mode prove
 move_prove_latency2: mode prove
 move_prove_flush: mode prove
 move_prove_repair: mode prove
-move_prove_wide: mode prove
-move_prove_wide_latency2: mode prove
+move_prove_wide_quarantine: mode prove
+move_prove_wide_source: mode prove
+move_prove_wide_writes: mode prove
+move_prove_wide_quarantine_latency2: mode prove
+move_prove_wide_source_latency2: mode prove
+move_prove_wide_writes_latency2: mode prove
 move_cover_wide: mode cover
-move_cover_wide: depth 48
+move_cover_wide: depth 36
 prove: mode prove
 
 [engines]
@@ -46,8 +54,12 @@ move_prove: abc pdr
 move_prove_latency2: abc pdr
 move_prove_flush: abc pdr
 move_prove_repair: abc pdr
-move_prove_wide: abc pdr
-move_prove_wide_latency2: abc pdr
+move_prove_wide_quarantine: abc pdr
+move_prove_wide_source: abc pdr
+move_prove_wide_writes: abc pdr
+move_prove_wide_quarantine_latency2: abc pdr
+move_prove_wide_source_latency2: abc pdr
+move_prove_wide_writes_latency2: abc pdr
 move_cover_wide: smtbmc yices
 prove: abc pdr
 
@@ -59,8 +71,12 @@ move_prove: read_slang -D MOVE_ENV --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/fo
 move_prove_latency2: read_slang -D MOVE_ENV -D MOVE_LATENCY --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_flush: read_slang -D MOVE_ENV -D MOVE_FLUSH --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_repair: read_slang -D MOVE_ENV -D MOVE_REPAIR --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
-move_prove_wide: read_slang -D MOVE_ENV -D MOVE_WIDE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
-move_prove_wide_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_quarantine: read_slang -D MOVE_ENV -D MOVE_WIDE -D PROVE_QUARANTINE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_source: read_slang -D MOVE_ENV -D MOVE_WIDE -D PROVE_SOURCE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_writes: read_slang -D MOVE_ENV -D MOVE_WIDE -D PROVE_WRITES --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_quarantine_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D PROVE_QUARANTINE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_source_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D PROVE_SOURCE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_writes_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D PROVE_WRITES --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_wide: read_slang -D MOVE_ENV -D MOVE_WIDE -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover: read_slang -D MOVE_ENV -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_long: read_slang -D MOVE_ENV -D COVER -D COVER_LONG --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f

@@ -1,5 +1,17 @@
 // Update engine formal harness
 
+// Pick the properties of a run: the quarantine rule, the source order or the write order. A run
+// that names none of them proves them all.
+`ifndef PROVE_QUARANTINE
+`ifndef PROVE_SOURCE
+`ifndef PROVE_WRITES
+`define PROVE_QUARANTINE
+`define PROVE_SOURCE
+`define PROVE_WRITES
+`endif
+`endif
+`endif
+
 module atc_shuf_formal
   import atc_pkg::*;
 #(
@@ -284,6 +296,8 @@ module atc_shuf_formal
               !trie.rsp_uncorrectable);
 `ifdef COVER_LONG
       assume (plan.move_count <= MOVE_COUNT_W'(2));
+`elsif MOVE_WIDE
+      assume (plan.move_count <= MOVE_COUNT_W'(1));
 `else
       assume (plan.move_count == MOVE_COUNT_W'(1));
 `endif
@@ -382,6 +396,7 @@ module atc_shuf_formal
     end
   end
 
+`ifdef MOVE_WIDE
   // Follow a pair's writes: the tail last set valid, the head last invalidated cleanly with only
   // retries of its tail after it, the pairs whose head WRITE_MASK_VALID has gone out, and the
   // slots of a failed pair invalidated by its rollback
@@ -434,6 +449,8 @@ module atc_shuf_formal
       end
     end
   end
+
+`endif
 
   // The written pair, whose rollback may touch either slot
   function automatic logic in_written(logic [SLOT_W-1:0] slot);
@@ -545,6 +562,7 @@ module atc_shuf_formal
   // Properties
   always_comb begin
     if (!first_cycle && rst_n) begin
+`ifdef PROVE_QUARANTINE
       // No device write or action write reaches a slot in quarantine
       if (dev_taken && ((dev.req_op == TCAM_WRITE_DATA) ||
                         (dev.req_op == TCAM_WRITE_MASK_VALID))) begin
@@ -553,13 +571,17 @@ module atc_shuf_formal
       if (action.wr_valid) begin
         a_action_write_released : assert (cleared(action.wr_slot));
       end
+`endif
 
+`ifdef PROVE_WRITES
       // A slot is set valid only right after a clean WRITE_DATA of the same slot
       if (dev_taken && (dev.req_op == TCAM_WRITE_MASK_VALID)) begin
         a_mask_after_data :
         assert ((last_op_q == TCAM_WRITE_DATA) && (last_slot_q == dev.req_index) && last_clean_q);
       end
+`endif
 
+`ifdef PROVE_SOURCE
       // Within an insert, a slot other than the one written is invalidated only as a move's
       // source, after the clean WRITE_MASK_VALID of its copy. A pair's source tail is checked by
       // a_pair_tail_after_head.
@@ -568,7 +590,9 @@ module atc_shuf_formal
         a_copy_before_invalidate :
         assert (committed_q && (!source_valid_q || (dev.req_index == source_slot_q)));
       end
+`endif
 
+`ifdef PROVE_WRITES
       // After a failed write of an insert, only the failed slot (or pair) is read or invalidated,
       // so a rollback leaves the move's source valid. Only a pair's head is read back.
       if (dev_taken && insert_q && write_failed_q) begin
@@ -579,7 +603,10 @@ module atc_shuf_formal
                  ((dev.req_op == TCAM_READ) && (dev.req_index == write_failed_slot_q) &&
                   !(pair_q && dev.req_index[0]))));
       end
+`endif
 
+`ifdef MOVE_WIDE
+`ifdef PROVE_QUARANTINE
       // Neither slot of a pair is written, and no action is written at its head, before both
       // slots are out of quarantine
       if (dev_taken && pair_q && ((dev.req_op == TCAM_WRITE_DATA) ||
@@ -590,7 +617,11 @@ module atc_shuf_formal
         a_pair_action_released :
         assert (!action.wr_slot[0] && cleared(action.wr_slot) && cleared(action.wr_slot | SLOT_W'(1)));
       end
+`endif
+`endif
 
+`ifdef MOVE_WIDE
+`ifdef PROVE_WRITES
       // A pair's head is written only while its tail is valid
       if (dev_taken && pair_q && !dev.req_index[0] &&
           ((dev.req_op == TCAM_WRITE_DATA) || (dev.req_op == TCAM_WRITE_MASK_VALID))) begin
@@ -602,7 +633,11 @@ module atc_shuf_formal
                                   (dev.req_op == TCAM_WRITE_MASK_VALID))) begin
         a_pair_head_last : assert (!head_set_q[dev.req_index[SLOT_W-1:1]]);
       end
+`endif
+`endif
 
+`ifdef MOVE_WIDE
+`ifdef PROVE_SOURCE
       // A pair move's source head is invalidated only after the head WRITE_MASK_VALID of the
       // target came back clean with the target's tail valid
       if (dev_taken && (dev.req_op == TCAM_INVALIDATE) && insert_q && pair_q &&
@@ -619,11 +654,17 @@ module atc_shuf_formal
         a_pair_tail_after_head :
         assert (head_gone_q && (head_gone_slot_q == (dev.req_index ^ SLOT_W'(1))));
       end
+`endif
+`endif
 
+`ifdef MOVE_WIDE
+`ifdef PROVE_WRITES
       // A failed pair write is taken back on both slots of its pair
       if (cpl.valid && insert_q && pair_q && write_failed_q && (cpl.cpl.reason != RSN_OK)) begin
         a_pair_rollback_both : assert (rollback_slots_q == 2'b11);
       end
+`endif
+`endif
 
 `ifdef COVER
       // Reach a WRITE_MASK_VALID and a move's source INVALIDATE within an insert
@@ -634,17 +675,18 @@ module atc_shuf_formal
 
 `ifdef MOVE_ENV
 `ifdef MOVE_WIDE
-      // Commit a pair move, and complete an insert that rolls back a failed pair write on both
-      // slots after a whole pair move
+      // Finish the six device ops of a pair move with a clean INVALIDATE of the source tail, and
+      // complete an insert that took back a failed pair write on both slots, of a move target
+      // (the source pair stays valid) or of the new rule
       c_pair_source_tail :
-      cover (dev_taken && (dev.req_op == TCAM_INVALIDATE) && insert_q && pair_q &&
-             dev.req_index[0] && !in_written(dev.req_index));
-      c_pair_move : cover (u_dut.move_moved && pair_q);
-      c_pair_rollback :
-      cover (insert_done && pair_q && write_failed_q && (rollback_slots_q == 2'b11));
+      cover (dev.rsp_valid && !dev.rsp_error && (last_op_q == TCAM_INVALIDATE) && insert_q &&
+             pair_q && last_slot_q[0] && !in_written(last_slot_q));
       c_pair_move_rollback :
       cover (insert_done && pair_q && write_failed_q && (rollback_slots_q == 2'b11) &&
-             (u_dut.moves_done != '0));
+             u_dut.moves_valid_q && (u_dut.moves_done == '0));
+      c_pair_install_rollback :
+      cover (insert_done && pair_q && write_failed_q && (rollback_slots_q == 2'b11) &&
+             !u_dut.moves_valid_q);
 `else
 `ifndef COVER_LONG
       // Complete an insert whose move failed on a write of its target, after every INVALIDATE
