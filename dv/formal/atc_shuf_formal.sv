@@ -319,6 +319,10 @@ module atc_shuf_formal
   logic         [SLOT_W-1:0] source_slot_q;
   logic                      pair_q;
 
+  // Take the command's pair kind from the engine, which sets it from the plan and the region at
+  // the plan's start, as plan_pair does
+  assign pair_q = u_dut.wide_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       insert_q <= 1'b0;
@@ -331,12 +335,10 @@ module atc_shuf_formal
       committed_slot_q <= '0;
       source_valid_q <= 1'b0;
       source_slot_q <= '0;
-      pair_q <= 1'b0;
     end else begin
       if (u_dut.plan_start) begin
         insert_q <= (plan.opcode == OPC_INSERT);
         written_valid_q <= 1'b0;
-        pair_q <= plan_pair;
       end else if (cpl.valid) begin
         insert_q <= 1'b0;
       end
