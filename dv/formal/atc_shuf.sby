@@ -13,9 +13,11 @@ move_prove_repair
 move_prove_wide_quarantine
 move_prove_wide_source
 move_prove_wide_writes
+move_prove_wide_close
 move_prove_wide_quarantine_latency2
 move_prove_wide_source_latency2
 move_prove_wide_writes_latency2
+move_prove_wide_close_latency2
 move_cover_wide
 prove
 
@@ -37,9 +39,11 @@ move_prove_repair: mode prove
 move_prove_wide_quarantine: mode prove
 move_prove_wide_source: mode prove
 move_prove_wide_writes: mode prove
+move_prove_wide_close: mode prove
 move_prove_wide_quarantine_latency2: mode prove
 move_prove_wide_source_latency2: mode prove
 move_prove_wide_writes_latency2: mode prove
+move_prove_wide_close_latency2: mode prove
 move_cover_wide: mode cover
 move_cover_wide: depth 36
 prove: mode prove
@@ -57,9 +61,11 @@ move_prove_repair: abc pdr
 move_prove_wide_quarantine: abc pdr
 move_prove_wide_source: abc pdr
 move_prove_wide_writes: abc pdr
+move_prove_wide_close: abc pdr
 move_prove_wide_quarantine_latency2: abc pdr
 move_prove_wide_source_latency2: abc pdr
 move_prove_wide_writes_latency2: abc pdr
+move_prove_wide_close_latency2: abc pdr
 move_cover_wide: smtbmc yices
 prove: abc pdr
 
@@ -74,9 +80,11 @@ move_prove_repair: read_slang -D MOVE_ENV -D MOVE_REPAIR --top atc_shuf_formal -
 move_prove_wide_quarantine: read_slang -D MOVE_ENV -D MOVE_WIDE -D PROVE_QUARANTINE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_wide_source: read_slang -D MOVE_ENV -D MOVE_WIDE -D PROVE_SOURCE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_wide_writes: read_slang -D MOVE_ENV -D MOVE_WIDE -D PROVE_WRITES --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_close: read_slang -D MOVE_ENV -D MOVE_WIDE -D PROVE_CLOSE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_wide_quarantine_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D PROVE_QUARANTINE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_wide_source_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D PROVE_SOURCE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_wide_writes_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D PROVE_WRITES --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_close_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D PROVE_CLOSE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_wide: read_slang -D MOVE_ENV -D MOVE_WIDE -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover: read_slang -D MOVE_ENV -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_long: read_slang -D MOVE_ENV -D COVER -D COVER_LONG --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f

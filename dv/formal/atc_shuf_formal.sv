@@ -1,13 +1,16 @@
 // Update engine formal harness
 
-// Pick the properties of a run: the quarantine rule, the source order or the write order. A run
-// that names none of them proves them all.
+// Pick the properties of a run: the quarantine rule, the source order, the write order or the
+// close of a pair. A run that names none of them proves them all.
 `ifndef PROVE_QUARANTINE
 `ifndef PROVE_SOURCE
 `ifndef PROVE_WRITES
+`ifndef PROVE_CLOSE
 `define PROVE_QUARANTINE
 `define PROVE_SOURCE
 `define PROVE_WRITES
+`define PROVE_CLOSE
+`endif
 `endif
 `endif
 `endif
@@ -629,6 +632,11 @@ module atc_shuf_formal
           ((dev.req_op == TCAM_WRITE_DATA) || (dev.req_op == TCAM_WRITE_MASK_VALID))) begin
         a_pair_tail_first : assert (tail_valid_q && (tail_slot_q == (dev.req_index | SLOT_W'(1))));
       end
+`endif
+`endif
+
+`ifdef MOVE_WIDE
+`ifdef PROVE_CLOSE
 
       // The head's WRITE_MASK_VALID is the last write of a pair until the pair is invalidated
       if (dev_taken && pair_q && ((dev.req_op == TCAM_WRITE_DATA) ||
@@ -660,7 +668,7 @@ module atc_shuf_formal
 `endif
 
 `ifdef MOVE_WIDE
-`ifdef PROVE_WRITES
+`ifdef PROVE_CLOSE
       // A failed pair write is taken back on both slots of its pair
       if (cpl.valid && insert_q && pair_q && write_failed_q && (cpl.cpl.reason != RSN_OK)) begin
         a_pair_rollback_both : assert (rollback_slots_q == 2'b11);
