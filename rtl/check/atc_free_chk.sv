@@ -287,15 +287,21 @@ module atc_free_chk
   ), 1'b1}])
   else $error("free: pair allocation left a slot of the pair free");
 
+  // Keep the staged region and its count for the cycle after, since a select inside $past
+  // does not build in the coverage simulator
+  logic [REGION_W-1:0] stage_region_q;
+  logic [  SLOT_W:0] stage_count_q;
+
+  always_ff @(posedge clk) begin
+    stage_region_q <= stage_region;
+    stage_count_q  <= used_count[stage_region];
+  end
+
   // A pair ALLOC of a free pair adds two to its region's used count
   a_alloc_pair_adds_two :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid && (stage_op == FREE_ALLOC) && stage_pair && (stage_pair_used == 2'b00) |=>
-      used_count[$past(
-      stage_region
-  )] == $past(
-      used_count[stage_region]
-  ) + (SLOT_W + 1)'(2))
+      used_count[stage_region_q] == stage_count_q + (SLOT_W + 1)'(2))
   else $error("free: pair allocation did not add two to the used count");
 
   a_release_used_slot :
