@@ -1695,6 +1695,21 @@ top level, test_wide_moves_every_band covers it.
        and after a new start the same rules go in again and search right.
      - 1, 6
      -
+   * - test_wide_reset_in_repair
+     - A reset on each device op of a scrub repair of a live pair, at L = 9,
+       with wide searches on every cycle. The head or the tail of a live
+       rule, in turn from case to case, has a mask bit cleared with its
+       parity bit just ahead of the scrub, so no search changes until the
+       repair. The repair's ops up to
+       the reset must come in the repair order (INVALIDATE head and tail,
+       then the pair's write order). Searches before the reset must return
+       the rule until 9 cycles after the reread's mask word is answered, and
+       the fail action from the second cycle before the first INVALIDATE on.
+       After the reset the CSRs answer in the first cycle, lookup_ready rises
+       no earlier than the memory clear and the device sweep allow, and after
+       a new start the same rules go in again and search right.
+     - 1, 6
+     -
    * - test_wide_and_narrow_side_by_side
      - A route region, a narrow ACL region and two wide regions searched in
        random order on every cycle, pairs and narrow beats mixed, while

@@ -6,7 +6,7 @@ import time
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from atc_defs import CTRL_SCRUB_ENABLE, Csr, Descriptor, Reason
+from atc_defs import CTRL_SCRUB_ENABLE, DEVICE_LATENCY_MAX, Csr, Descriptor, Reason, Status
 from atc_model import AtcModel
 from atc_ordering import OrderingChecker
 from command_bench import (
@@ -20,7 +20,7 @@ from command_bench import (
     wide_insert,
     wide_read,
 )
-from env import RamAccess
+from env import EnvTimeout, RamAccess
 from env.fault_bench import REGION_DEGRADED, REGION_FAIL_CLOSED, FaultBench
 from env.read_log import ReadLog
 from env.records import (
@@ -873,7 +873,7 @@ async def test_wide_shadow_soft_errors(dut):
 
 
 # ----------------------------------------------------------------------------
-# Reset inside a pair move
+# Reset inside a pair move or a pair repair
 
 
 def check_across_reset(bench, batch, old_model, old_checker, label):
@@ -918,6 +918,68 @@ def check_across_reset(bench, batch, old_model, old_checker, label):
     bench.log.info("%s: %d requests across the reset, %d lost in flight", label, len(requests), lost)
 
 
+async def build_wide_table(bench, region, rules, searched, label):
+    """Bring the block up from reset under a new model and insert the rules."""
+    bench.model = AtcModel()
+    bench.checker = OrderingChecker(bench.model)
+    bench.pairer = None
+    bench.held_wide = None
+    await bench.bring_up([region])
+    pool_keys(bench, searched)
+    cpls = await bench.run(flat(rule.insert_entries() for rule in rules), label=f"{label}: fill")
+    bad = [str(cpl) for cpl in cpls if cpl.reason != Reason.OK]
+    bench.expect(not bad, f"{label}: fill refused {bad}")
+
+
+async def reset_under_wide_searches(bench, label):
+    """Reset now, with the searches still offered. The ID register must answer
+    in the first cycle after the reset, with lookup_ready low. Returns the
+    cycle of the reset."""
+    env = bench.env
+    reset_at = env.cycle
+    await env.reset(cycles=3, keep_logs=True)
+    ident = await env.csr_read(Csr.ID)
+    bench.expect(ident == 0x41544331, f"{label}: ID 0x{ident:08x} in the first cycle after reset")
+    bench.expect(int(bench.dut.lookup_ready.value) == 0, f"{label}: lookup_ready high right after reset")
+    return reset_at
+
+
+async def restart_and_reload(bench, region, again, searched, pool, reset_at, label):
+    """Start again after reset_under_wide_searches and check the searches on
+    both sides of the reset, the held beat taken in the first ready cycle.
+    Then the rules in again go in with searches on, and the device and more
+    searches are checked. Returns the cycle before START was written and the
+    search batch that the reset cut."""
+    env = bench.env
+    old_model, old_checker = bench.model, bench.checker
+    bench.model = AtcModel()
+    bench.checker = OrderingChecker(bench.model)
+    bench.held_wide = None
+    bench.model.reset_pairing()
+    pool_keys(bench, searched)
+    started = env.cycle
+    await bench.start()
+    await ClockCycles(bench.dut.clk, 100)
+    await env.lookups.stop()
+    await env.lookups.drain()
+    batch = await env.lookups.read()
+    check_across_reset(bench, batch, old_model, old_checker, label)
+    ready = [cycle for cycle in batch.ready_cycles if cycle > reset_at]
+    after = [beat for beat in batch.beats if beat.cycle > reset_at]
+    bench.expect(len(ready) == 1 and after and after[0].cycle == ready[0],
+                 f"{label}: lookup_ready rose at {ready}, first beat after reset at "
+                 f"{after[0].cycle if after else None}")
+    await bench.csr_write(Csr.GLOBAL_FAIL_ACTION, 0xEEEE0000)
+    await bench.configure(region)
+    await bench.setup_rings()
+    await bench.run(flat(rule.insert_entries() for rule in again), pool=pool,
+                    label=f"{label}: rules again")
+    await bench.check_device()
+    await wide_search(bench, pool, 300, f"{label}: searches after")
+    bench.fail(bench.checker.check())
+    return started, batch
+
+
 MOVE_OPS = ("WRITE_DATA tail", "WRITE_MASK_VALID tail", "WRITE_DATA head", "WRITE_MASK_VALID head",
             "INVALIDATE head", "INVALIDATE tail")
 
@@ -938,13 +1000,7 @@ async def test_wide_reset_in_move(dut):
     pool = wide_pool(rules + [top], rng=rng)
     for step, name in enumerate(MOVE_OPS):
         label = f"reset on {name}"
-        bench.model = AtcModel()
-        bench.checker = OrderingChecker(bench.model)
-        bench.pairer = None
-        bench.held_wide = None
-        await bench.bring_up([region])
-        pool_keys(bench, rules + [top])
-        await bench.run(flat(rule.insert_entries() for rule in rules), label=f"{label}: fill")
+        await build_wide_table(bench, region, rules, rules + [top], label)
         await bench.run([rules[3].delete()], label=f"{label}: free the top pair")
         _, plans, _ = bench.model.insert_plans(region.region, wide_command(*top.insert_entries()))
         source, target = plans[0].moves[0]
@@ -956,39 +1012,103 @@ async def test_wide_reset_in_move(dut):
         await env.submit(top.insert_entries())
         op = await bench.wait_op(lambda op, wanted=wanted: (op.op, op.index) == wanted, 100_000,
                                  what=f"{label}: {wanted}")
-        reset_at = env.cycle
-        await env.reset(cycles=3, keep_logs=True)
-        ident = await env.csr_read(Csr.ID)
-        bench.expect(ident == 0x41544331, f"{label}: ID 0x{ident:08x} in the first cycle after reset")
-        bench.expect(int(dut.lookup_ready.value) == 0, f"{label}: lookup_ready high right after reset")
+        reset_at = await reset_under_wide_searches(bench, label)
         bench.log.info("%s: op on the bus at %d, reset at %d", label, op.cycle, reset_at)
+        await restart_and_reload(bench, region, rules[:3] + [top], rules + [top], pool, reset_at, label)
+    bench.finish()
 
-        # Start again: the held beat goes in at the first ready cycle
-        old_model, old_checker = bench.model, bench.checker
-        bench.model = AtcModel()
-        bench.checker = OrderingChecker(bench.model)
-        bench.held_wide = None
-        bench.model.reset_pairing()
-        pool_keys(bench, rules + [top])
-        await bench.start()
-        await ClockCycles(dut.clk, 100)
-        await env.lookups.stop()
-        await env.lookups.drain()
-        batch = await env.lookups.read()
-        check_across_reset(bench, batch, old_model, old_checker, label)
+
+REPAIR_OPS = ("INVALIDATE head", "INVALIDATE tail", "WRITE_DATA tail", "WRITE_MASK_VALID tail",
+              "WRITE_DATA head", "WRITE_MASK_VALID head")
+
+# Scrub READs at which the corruption is made, this far before its slot
+SCRUB_LEAD = range(32, 65)
+
+
+@cocotb.test()
+async def test_wide_reset_in_repair(dut):
+    """A reset on each device op of a scrub repair of a live pair, with wide
+    searches on every cycle. One half of a live rule, the head and the tail in
+    turn, is corrupted silently just ahead of the scrub. The repair's ops up to
+    the reset come in the pair's repair order, and searches before the reset
+    see the rule or, under the repair's override, the fail action. The CSRs
+    answer in the first cycle after the reset, lookup_ready stays low until
+    start-up ends, and after a new start the same rules go in again and
+    search right."""
+    bench = FaultBench(dut, "test_wide_reset_in_repair", latency=9, seed=311, budget=12_000_000)
+    env = bench.env
+    rng = bench.rng
+    region = wide_region(3, base=1024, size=8)
+    rules = [wide_rule(region.region, 3820 + p, p, rng.getrandbits(WIDE_WIDTH), WIDE_KEY_MASK,
+                       0x38200000 + p) for p in range(1, 5)]
+    victim = rules[1]
+    pool = wide_pool(rules, rng=rng)
+    for step, name in enumerate(REPAIR_OPS):
+        half = step % 2
+        label = f"reset on {name}, {'tail' if half else 'head'} corrupted"
+        await build_wide_table(bench, region, rules, rules, label)
+        head = bench.model.rule_by_handle(victim.handle).slot
+        slot = head + half
+        wanted = pair_invalidate(head) + pair_write(head)
+
+        # Clear a mask bit, which widens the match so no search changes, and
+        # flip the parity bit with it to hide it from the array check
+        env.device.read_ops()
+        await bench.set_scrub(True)
+        await bench.wait_op(lambda op, slot=slot: op.op == TcamOp.READ and slot - op.index in SCRUB_LEAD,
+                            100_000, what=f"{label}: a scrub READ just before slot {slot}")
+        bench.take_ops()
+        bit = rng.randrange(KEY_WIDTH)
+        await env.device.flip(slot, TcamField.MASK, bit)
+        await env.device.flip(slot, TcamField.PARITY)
+        bench.log.info("%s: slot %d of the pair at %d, mask bit %d cleared", label, slot, head, bit)
+        await bench.start_searches(pool)
+        try:
+            op = await bench.wait_op(lambda op, wanted=wanted[step]: (op.op, op.index) == wanted,
+                                     100_000, what=f"{label}: {wanted[step]}")
+        except EnvTimeout as error:
+            bench.fail([f"{label}: {error}"])
+            op = None
+        ops = bench.take_ops()
+        reset_at = await reset_under_wide_searches(bench, label)
+        bench.scrub_on = False
+        bench.log.info("%s: op on the bus at %s, reset at %d", label, op.cycle if op else None,
+                       reset_at)
+
+        # The repair's ops up to the reset, in the pair's repair order
+        seen = [(op.op, op.index) for op in ops if op.op != TcamOp.READ]
+        bench.expect(seen == wanted[:step + 1], f"{label}: device writes before the reset "
+                     f"{[(kind.name, index) for kind, index in seen]}, expected "
+                     f"{[(kind.name, index) for kind, index in wanted[:step + 1]]}")
+
+        # The override is set no earlier than 9 cycles after the reread's mask
+        # word is answered, and every search taken from the second cycle
+        # before the first INVALIDATE on fails closed. No clean response of the
+        # head's WRITE_MASK_VALID comes before the reset, so it stays set.
+        invalidates = [op for op in ops if (op.op, op.index) == (TcamOp.INVALIDATE, head)]
+        rereads = [op for op in ops if op.op == TcamOp.READ and op.index == slot
+                   and invalidates and op.cycle < invalidates[0].cycle]
+        if invalidates and rereads:
+            bench.model.set_region_flags(region.region, start=rereads[-1].cycle + env.latency + 9,
+                                         end=invalidates[0].cycle - 3, fail_closed=True)
+            bench.log.info("%s: reread READ at %d, first INVALIDATE at %d", label, rereads[-1].cycle,
+                           invalidates[0].cycle)
+        else:
+            bench.fail([f"{label}: no reread of slot {slot} before an INVALIDATE of {head}"])
+        started, batch = await restart_and_reload(bench, region, rules, rules, pool, reset_at, label)
+
+        # Start-up: the memory clear from the reset, then the device sweep
+        # after START and the wait for stale responses
         ready = [cycle for cycle in batch.ready_cycles if cycle > reset_at]
-        after = [beat for beat in batch.beats if beat.cycle > reset_at]
-        bench.expect(len(ready) == 1 and after and after[0].cycle == ready[0],
-                     f"{label}: lookup_ready rose at {ready}, first beat after reset at "
-                     f"{after[0].cycle if after else None}")
-        await bench.csr_write(Csr.GLOBAL_FAIL_ACTION, 0xEEEE0000)
-        await bench.configure(region)
-        await bench.setup_rings()
-        await bench.run(flat(rule.insert_entries() for rule in rules[:3] + [top]), pool=pool,
-                        label=f"{label}: rules again")
-        await bench.check_device()
-        await wide_search(bench, pool, 300, f"{label}: searches after")
-        bench.fail(bench.checker.check())
+        earliest = max(reset_at + 8192, started + DEVICE_LATENCY_MAX + 2 + 4096)
+        bench.expect(ready and ready[0] >= earliest,
+                     f"{label}: lookup_ready rose at {ready}, start-up cannot end before {earliest}")
+        closed = [result.cycle for result in batch.results
+                  if result.cycle < reset_at and result.status == Status.FAIL_CLOSED]
+        bench.log.info("%s: %d fail-closed results before the reset, from %s", label, len(closed),
+                       closed[0] if closed else None)
+        if step >= 2:
+            bench.expect(closed, f"{label}: no search failed closed before the reset")
     bench.finish()
 
 
