@@ -101,27 +101,27 @@ package atc_pkg;
 
   // Completion reason codes
   typedef enum logic [REASON_W-1:0] {
-    RSN_OK               = 8'h00,
-    RSN_RESERVED_BITS    = 8'h01,
-    RSN_UNKNOWN_OPCODE   = 8'h02,
-    RSN_HANDLE_RANGE     = 8'h03,
-    RSN_UNKNOWN_HANDLE   = 8'h04,
-    RSN_DUPLICATE_HANDLE = 8'h05,
-    RSN_TABLE_INVALID    = 8'h06,
-    RSN_PREFIX_TOO_LONG  = 8'h07,
-    RSN_KEY_OUTSIDE_MASK = 8'h08,
-    RSN_MASK_NONCONTIG   = 8'h09,
-    RSN_DUPLICATE_PREFIX = 8'h0A,
-    RSN_REGION_FULL      = 8'h0B,
-    RSN_TRIE_FULL        = 8'h0C,
-    RSN_REGION_DEGRADED  = 8'h0D,
-    RSN_FETCH_ERROR      = 8'h0E,
-    RSN_HANDLE_REGION    = 8'h0F,
+    RSN_OK                 = 8'h00,
+    RSN_RESERVED_BITS      = 8'h01,
+    RSN_UNKNOWN_OPCODE     = 8'h02,
+    RSN_HANDLE_RANGE       = 8'h03,
+    RSN_UNKNOWN_HANDLE     = 8'h04,
+    RSN_DUPLICATE_HANDLE   = 8'h05,
+    RSN_TABLE_INVALID      = 8'h06,
+    RSN_PREFIX_TOO_LONG    = 8'h07,
+    RSN_KEY_OUTSIDE_MASK   = 8'h08,
+    RSN_MASK_NONCONTIG     = 8'h09,
+    RSN_DUPLICATE_PREFIX   = 8'h0A,
+    RSN_REGION_FULL        = 8'h0B,
+    RSN_TRIE_FULL          = 8'h0C,
+    RSN_REGION_DEGRADED    = 8'h0D,
+    RSN_FETCH_ERROR        = 8'h0E,
+    RSN_HANDLE_REGION      = 8'h0F,
     RSN_MISSING_EXTENSION  = 8'h10,
     RSN_ORPHAN_EXTENSION   = 8'h11,
     RSN_EXTENSION_MISMATCH = 8'h12,
-    RSN_DEVICE_ERROR     = 8'h20,
-    RSN_ECC_ERROR        = 8'h21
+    RSN_DEVICE_ERROR       = 8'h20,
+    RSN_ECC_ERROR          = 8'h21
   } atc_reason_e;
 
   // Lookup result status

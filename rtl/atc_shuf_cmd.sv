@@ -144,7 +144,7 @@ module atc_shuf_cmd
   assign plan_pair = plan_wide || (region_wide && (plan_opcode != OPC_FLUSH_REGION));
 
   // An insert with no move starts its ops as the plan is taken, before the register holds it
-  assign wide_now = plan_start ? plan_pair : wide;
+  assign wide_now  = plan_start ? plan_pair : wide;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

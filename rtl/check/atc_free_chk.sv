@@ -290,7 +290,7 @@ module atc_free_chk
   // Keep the staged region and its count for the cycle after, since a select inside $past
   // does not build in the coverage simulator
   logic [REGION_W-1:0] stage_region_q;
-  logic [  SLOT_W:0] stage_count_q;
+  logic [SLOT_W:0] stage_count_q;
 
   always_ff @(posedge clk) begin
     stage_region_q <= stage_region;
@@ -476,11 +476,11 @@ module atc_free_chk
 
   // A pair FIND answers a head slot inside its bounds whose two slots both match, and finds one
   // whenever the bounds hold one
-  logic [  SLOT_COUNT-1:0]                 find_match;
-  logic [FIND_DELAY-1:0]                   find_due_pair_q;
-  logic [FIND_DELAY-1:0][      SLOT_W-1:0] find_due_lo_q;
-  logic [FIND_DELAY-1:0][      SLOT_W-1:0] find_due_hi_q;
-  logic [FIND_DELAY-1:0][  SLOT_COUNT-1:0] find_due_match_q;
+  logic [SLOT_COUNT-1:0]                 find_match;
+  logic [FIND_DELAY-1:0]                 find_due_pair_q;
+  logic [FIND_DELAY-1:0][    SLOT_W-1:0] find_due_lo_q;
+  logic [FIND_DELAY-1:0][    SLOT_W-1:0] find_due_hi_q;
+  logic [FIND_DELAY-1:0][SLOT_COUNT-1:0] find_due_match_q;
 
   always_comb begin
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin

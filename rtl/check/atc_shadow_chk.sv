@@ -3,17 +3,17 @@
 module atc_shadow_chk
   import atc_pkg::*;
 #(
-    parameter  int SLOT_COUNT    = atc_pkg::SLOT_COUNT,
-    parameter  int KEY_WIDTH     = atc_pkg::KEY_WIDTH,
-    localparam int SLOT_W        = $clog2(SLOT_COUNT),
+    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT,
+    parameter int KEY_WIDTH = atc_pkg::KEY_WIDTH,
+    localparam int SLOT_W = $clog2(SLOT_COUNT),
     localparam int ENTRY_W       = 1 + REGION_W + HANDLE_W + PRIORITY_W + NODE_W + ACTION_W + 2 * KEY_WIDTH + 1,
-    localparam int WORD_DATA_W   = 64,
-    localparam int WORD_CODE_W   = WORD_DATA_W + atc_secded_check_w(WORD_DATA_W) + 1,
-    localparam int ENTRY_CODE_W  = ((ENTRY_W + WORD_DATA_W - 1) / WORD_DATA_W) * WORD_CODE_W,
-    localparam int MAP_W         = 1 + SLOT_W,
-    localparam int MAP_CODE_W    = MAP_W + atc_secded_check_w(MAP_W) + 1,
+    localparam int WORD_DATA_W = 64,
+    localparam int WORD_CODE_W = WORD_DATA_W + atc_secded_check_w(WORD_DATA_W) + 1,
+    localparam int ENTRY_CODE_W = ((ENTRY_W + WORD_DATA_W - 1) / WORD_DATA_W) * WORD_CODE_W,
+    localparam int MAP_W = 1 + SLOT_W,
+    localparam int MAP_CODE_W = MAP_W + atc_secded_check_w(MAP_W) + 1,
     localparam int ACTION_CODE_W = ACTION_W + atc_secded_check_w(ACTION_W) + 1,
-    localparam int LOST_LIMIT    = 8
+    localparam int LOST_LIMIT = 8
 ) (
     input logic                      clk,
     input logic                      rst_n,
@@ -533,8 +533,12 @@ module atc_shadow_chk
   else
     $error(
         "shadow: ECC_SHADOW record %0s for an entry %0s",
-        $sampled(record_seen_q) ? "queued" : "missing",
-        $sampled(record_expect_q) ? "not yet reported" : "already reported and still unreadable"
+        $sampled(
+            record_seen_q
+        ) ? "queued" : "missing",
+        $sampled(
+            record_expect_q
+        ) ? "not yet reported" : "already reported and still unreadable"
     );
 
   a_shadow_record_outcome :

@@ -12,17 +12,17 @@ interface atc_search_if
 
   // A request has no ready: slot_open says the cycle may carry one
   // req_op is TCAM_SEARCH, TCAM_LOAD_KEY or TCAM_SEARCH_WIDE
-  logic               slot_open;
-  logic               req_valid;
-  atc_tcam_op_e       req_op;
-  logic  [WORD_W-1:0] req_word;
+  logic                      slot_open;
+  logic                      req_valid;
+  atc_tcam_op_e              req_op;
+  logic         [WORD_W-1:0] req_word;
 
   // Response exactly DEVICE_LATENCY + 2 cycles after req_valid
-  logic              rsp_valid;
-  logic              rsp_hit;
-  logic [SLOT_W-1:0] rsp_index;
-  logic              rsp_parity_error;
-  logic              rsp_missing;
+  logic                      rsp_valid;
+  logic                      rsp_hit;
+  logic         [SLOT_W-1:0] rsp_index;
+  logic                      rsp_parity_error;
+  logic                      rsp_missing;
 
   modport lkp(
       input slot_open,
