@@ -1442,7 +1442,8 @@ OKAY. Writes to read-only registers are ignored with OKAY.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010001 (release 1.1), with the major number in [31:16] and the
+       minor number in [15:0]
    * - 0x008
      - CTRL
      - RW

@@ -7,7 +7,7 @@
 
 /* Identification */
 #define ATC_ID_VALUE      0x41544331u
-#define ATC_VERSION_VALUE 0x00010000u
+#define ATC_VERSION_VALUE 0x00010001u
 
 /* Register offsets */
 #define ATC_ID                 0x000u

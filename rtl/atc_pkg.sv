@@ -343,7 +343,7 @@ package atc_pkg;
   localparam logic [11:0] CSR_COUNTER_BASE = 12'h200;
 
   localparam logic [31:0] ATC_ID_VALUE = 32'h4154_4331;
-  localparam logic [31:0] ATC_VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] ATC_VERSION_VALUE = 32'h0001_0001;
 
   // CTRL, STATUS, ERR_STATUS and IRQ bits
   localparam int CTRL_START = 0;

@@ -30,7 +30,7 @@ ROUTE = RegionSpec(0, base=0, size=64, key_width=32, default_action=0xD0000000,
 SPARE = 1
 GLOBAL_FAIL = 0xEEEE0000
 ID_VALUE = 0x41544331
-VERSION_VALUE = 0x00010000
+VERSION_VALUE = 0x00010001
 
 # Offsets inside the map that name no register
 UNMAPPED = (0x018, 0x01C, 0x034, 0x03C, 0x054, 0x05C, 0x06C, 0x084, 0x0FC, 0x118, 0x11C,
