@@ -1727,17 +1727,88 @@ top level, test_wide_moves_every_band covers it.
      -
      -
 
+The module ``dv/tests/test_wide_random_faults.py`` (``make
+top-test_wide_random_faults``) holds a long random run that meets wide
+searches with device faults and framing beats, and two directed tests.
+
+The random run keeps a wide ACL region of 32 pairs, a narrow ACL region of
+64 slots and a route region of 64 slots between 80% and 95% full with 40
+rounds of 8 random commands, wide ones three times as often as each narrow
+kind. About one wide command in 20 is refused by the check (a missing,
+mismatched or orphan EXTENSION) and about one in 70 flushes the region.
+Lookups run from a pool in random order at full, half or quarter rate:
+wide pairs for every rule's key and a few misses, some with bad parity on a
+beat or a gap between the beats, narrow searches of both narrow regions and
+of a table with no region, and 24 framing sequences (a lost first or second
+beat, two first beats in a row, table and tag mismatches, and narrow,
+route and disabled tables sent as pairs). In three rounds of four one fault
+is planted once the traffic runs: the parity flag on the next LOAD_KEY or
+SEARCH_WIDE with the op taken or discarded, its response dropped or its tag
+changed, or an extra response. Every completion and result is checked by
+the model and the ordering check. In every round the lookup counters
+(SEARCHES, WIDE_SEARCHES, FRAMING, one per result status, MISSING_RSP,
+WRONG_TAG and EXTRA_RSP) must move exactly as the results and the fault say,
+the fault must fail the one wide request whose op it hit (or, on a LOAD_KEY,
+belong to a first beat that ended in FRAMING), and the fault records must
+be exactly one per FRAMING, KEY_PARITY and DEVICE_ERROR result with its
+table and tag (the device error bits included) and one per missing, wrong-tag
+or extra response with its op, less those counted in FAULT_OVERFLOW. The
+device must execute at most one LOAD_KEY per first beat and one SEARCH_WIDE
+per good pair, and at least those whose beats had good parity and were not
+discarded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``test_wide_random_faults``)
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_random_long_wide_faults_seed421
+     - The random run above on seed 421 at L = 4. Fails also unless faults
+       on LOAD_KEY, on SEARCH_WIDE and extra responses were planted, of all
+       five kinds, a request failed by one, every framing cause was met,
+       results with status OK, KEY_PARITY and NO_TABLE were seen, pairs moved
+       and searches hit.
+     - 1, 3, 5, 6
+     - R16
+   * - test_wide_region_type_change
+     - A wide INSERT held by the syntax check for its EXTENSION while its
+       region is disabled, made a narrow ACL region and enabled: both
+       entries complete TABLE_INVALID. A narrow INSERT fetched behind a
+       running FLUSH_REGION of another region while its region is narrow,
+       which is then made ACL_WIDE: TABLE_INVALID, and the wide INSERT
+       after it succeeds. Searches of the table in each state against the
+       model, with the kinds and statuses each state must give.
+     - 1, 5
+     -
+   * - test_wide_shadow_unreadable_limit
+     - Ten wide rules with one uncorrectable shadow entry each (heads and
+       tails in turn), read by wide READs with the scrub off. The first
+       eight give one ECC_SHADOW record each at their first read and none
+       later, the ninth and tenth give records at every read. A remembered
+       entry made readable and read clean frees a place, the ninth takes it
+       at its next read and is then silent, and the tenth is still reported.
+       Every READ completes ECC_ERROR and counts ECC_UNCORRECTABLE, and
+       FLUSH_REGION recovers the region.
+     - 1, 5
+     -
+
+The specification does not say how many times a command reads a shadow
+entry, so for an entry reported at each read the test requires at least one
+record per READ, not exactly one. The region type change behind a flush
+relies on the syntax check having seen the command right behind the one in
+the execute stage 300 cycles after its fetch, which the specification implies
+("Syntax checks run ahead of execution") but does not bound in cycles.
+
 These cases of the specification are not yet aimed at by a double-slot test:
 
 - a fault on WRITE_DATA of either half, and on the tail's WRITE_MASK_VALID
   of an insert,
 - an INVALIDATE that fails four times in a wide move, a wide DELETE or a
   rollback,
-- a region changed between wide and narrow while commands for it wait,
-  which only the check unit testbench reaches,
 - a head changed or invalidated between a LOAD_KEY and its SEARCH_WIDE in
-  the TCAM device model's unit testbench,
-- the limit of eight remembered unreadable shadow entries.
+  the TCAM device model's unit testbench.
 
 Design review cases
 -------------------
@@ -1808,7 +1879,8 @@ Design review cases
      - test_mixed_full_rate_l2, test_mixed_full_rate_l7 and
        test_mixed_full_rate_l12
    * - R16 lost second beat pairs two first halves
-     - test_framing_cases and test_reset_between_beats
+     - test_framing_cases, test_reset_between_beats and
+       test_random_long_wide_faults_seed421
    * - R17 EXTENSION after a failed fetch
      - test_wide_extension_cases
 

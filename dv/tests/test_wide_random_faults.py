@@ -331,7 +331,7 @@ async def fault_round(run, number):
     device_before = env.device.stats()
     env.device.read_fired()
 
-    # Traffic, a fault once it runs, and the commands
+    # Start traffic, plant a fault once it runs, and run the commands
     rate = rng.choice((1.0, 0.5, 0.25))
     await env.lookups.load_pool(run.pool)
     await env.lookups.start(rate=rate, random_order=True, seed=rng.getrandbits(31) + 1)
@@ -347,7 +347,7 @@ async def fault_round(run, number):
     fired_at = fired[-1].cycle if fired else None
     bench.expect(fault is None or len(fired) == 1, f"{label}: fault {fault} fired {len(fired)} times")
 
-    # The search op on the bus at fired_at came from the beat taken a cycle before
+    # Find the request whose beat put the faulted op on the bus a cycle later
     def hit_by_fault(request):
         if fault is None or fault[1] is None or request.kind != WIDE:
             return False
@@ -361,7 +361,7 @@ async def fault_round(run, number):
         if desc.opcode == Opcode.INSERT and desc.table == WIDE_REGION.region and completion.reason == Reason.OK:
             run.pair_moves += completion.moves
 
-    # Counters
+    # Check the counters and the request the fault hit
     victims = [item for item in log.seen if item.device_error]
     deltas = counter_deltas(before, await all_counters(bench))
     expected = counter_expectations(log)
@@ -384,7 +384,7 @@ async def fault_round(run, number):
     issued = [beat for beat in log.beats if fired_at is not None and beat.cycle == fired_at - 1]
     fault_table = issued[0].table if issued else None
 
-    # Fault records: every one expected, and the rest counted as dropped
+    # Check the fault records, each expected, the rest counted as dropped
     await bench.pull_records()
     records = bench.take_records()
     overflow = await env.csr_read(Csr.FAULT_OVERFLOW)
@@ -399,7 +399,7 @@ async def fault_round(run, number):
     run.records_seen += sum(seen.values())
     run.records_dropped += overflow
 
-    # Tallies
+    # Tally what the round reached
     if fault is not None:
         run.faults[f"{fault[0]} on {fault[1].name if fault[1] else 'no op'}"] += 1
     run.victims += len(victims)
@@ -574,12 +574,12 @@ async def test_wide_region_type_change(dut):
     routes = route_candidates(rng, 12, 740)
     await bench.run([rule.insert() for rule in routes], label="route rules")
 
-    # Wide rules searched, then deleted so that the region can be disabled
+    # Search wide rules, then delete them so that the region can be disabled
     await bench.run(flat(rule.insert_entries() for rule in wide_rules[:3]), label="wide rules")
     await type_phase(bench, "ACL_WIDE with rules", pool, 300, {(WIDE, "OK"), (FRAMING, "FRAMING")})
     await bench.run([rule.delete() for rule in wide_rules[:3]], label="wide rules deleted")
 
-    # Wide INSERT taken as wide, its EXTENSION posted after the change
+    # Post a wide INSERT, change the region, then post its EXTENSION
     entries = wide_rules[3].insert_entries()
     indices = bench.next_indices(2)
     collector = cocotb.start_soon(env.collect(2))
@@ -600,14 +600,14 @@ async def test_wide_region_type_change(dut):
     bench.expect(reasons == ["TABLE_INVALID"] * 2, f"wide INSERT taken before the change: {reasons}")
     bench.log.info("wide INSERT taken as wide, region now narrow: %s", reasons)
 
-    # A narrow rule in the narrow region, searched
+    # Insert and search a narrow rule in the narrow region
     await bench.run([narrow_rule.insert()], label="narrow rule")
     log = await type_phase(bench, "narrow ACL with a rule", pool, 300, {(NARROW, "OK"), (FRAMING, "FRAMING")})
     bench.expect(any(item.result and item.result.hit for item in log.of_kind(NARROW)),
                  "no narrow search hit the narrow rule")
     await bench.run([narrow_rule.delete()], label="narrow rule deleted")
 
-    # Narrow INSERT taken behind a flush, region made wide before it executes
+    # Hold a narrow INSERT behind a flush and make its region wide
     narrow_entry = acl_rule(table, 720, 1, rng.getrandbits(64), 0x72000000).insert()
     wide_entries = wide_rules[0].insert_entries()
     descriptors = [Descriptor.flush(ROUTE.region), narrow_entry] + wide_entries
@@ -677,7 +677,7 @@ async def test_wide_shadow_unreadable_limit(dut):
     await env.csr_write(Csr.FAULT_OVERFLOW, 0)
     start = await bench.counters()
 
-    # One unreadable entry in each of ten rules
+    # Make one entry of each of ten rules unreadable
     bad = rules[:10]
     rows = {}
     for number, rule in enumerate(bad):
@@ -700,7 +700,7 @@ async def test_wide_shadow_unreadable_limit(dut):
 
     bench_row_bad = {row: True for row in rows.values()}
 
-    # First reads: eight remembered, the ninth and tenth reported anyway
+    # Read each once: eight remembered, the ninth and tenth reported anyway
     for number, rule in enumerate(bad):
         label = f"first READ of rule {number} (slot {rows[rule.handle]})"
         reason, records, events = await read_rule(bench, rule, label)
@@ -710,7 +710,7 @@ async def test_wide_shadow_unreadable_limit(dut):
             bench.expect(status & 1, f"REGION_STATUS 0x{status:x} not degraded after an unreadable entry")
             bench.model.set_region_flags(WIDE_REGION.region, degraded=True)
 
-    # Second reads: only the two that found no place are reported again
+    # Read each again: only the two without a place are reported
     for number, rule in enumerate(bad):
         label = f"second READ of rule {number}"
         reason, records, events = await read_rule(bench, rule, label)
@@ -719,7 +719,7 @@ async def test_wide_shadow_unreadable_limit(dut):
     reason, records, events = await read_rule(bench, rules[10], label)
     check(label, rules[10], reason, records, events, reported=False)
 
-    # A remembered entry made readable again and read clean frees its place
+    # Free a place by making a remembered entry readable and reading it
     first = bad[0]
     await bench.ram_double(RamAccess.SHADOW, rows[first.handle], every_word=False)
     bench_row_bad[rows[first.handle]] = False
@@ -734,7 +734,7 @@ async def test_wide_shadow_unreadable_limit(dut):
     overflow = await env.csr_read(Csr.FAULT_OVERFLOW)
     bench.expect(overflow == 0, f"{overflow} fault records dropped")
 
-    # FLUSH_REGION rewrites every entry and recovers the region
+    # Recover the region with FLUSH_REGION
     await bench.run([Descriptor.flush(WIDE_REGION.region)], label="flush")
     status = await env.region_status(WIDE_REGION.region)
     bench.expect(status & 3 == 0, f"REGION_STATUS 0x{status:x} after the flush")
