@@ -6,7 +6,7 @@ from collections import Counter as Tally
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from atc_defs import (COUNTER_FRAMING, FAULT_FRAMING, DeviceOp, Csr, Descriptor, Opcode, Reason, RegionCsr,
+from atc_defs import (FAULT_FRAMING, DeviceOp, Csr, Descriptor, Opcode, Reason, RegionCsr,
                       Status, region_cfg_word, region_csr, split_wide)
 from atc_pairing import FRAMING, NARROW, WIDE
 from command_bench import RegionSpec, RuleSpec, acl_rule, chain_rule, extension, wide_read
