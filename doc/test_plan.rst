@@ -1544,9 +1544,9 @@ checker like the command-path tests.
 Double-slot tests
 -----------------
 
-The modules ``dv/tests/test_wide_lookup.py`` and
-``dv/tests/test_wide_commands.py`` (``make top-<module>``) cover double-slot
-entries. They run against the model and the ordering checker like the
+The modules ``dv/tests/test_wide_lookup.py``,
+``dv/tests/test_wide_commands.py`` and ``dv/tests/test_wide_faults.py``
+(``make top-<module>``) cover double-slot entries. They run against the model and the ordering checker like the
 command-path tests, with ACL_WIDE regions next to narrow route and ACL
 regions. Their lookup streams are built from beats, so that a test can drop,
 repeat or split beats, and every framing case is checked by the model's
@@ -1727,12 +1727,78 @@ top level, test_wide_moves_every_band covers it.
      -
      -
 
+The tests of ``test_wide_faults`` each use six regions of four pairs, filled
+with one rule of each priority 1 to 4 and with the top pair then freed, so a
+priority 0 INSERT moves three pairs up and a priority 5 INSERT moves none. One
+device fault is armed on one slot for each case, and the command runs with
+wide searches on every cycle for every rule of the region and a miss, some
+with gaps between the beats, checked against the model and its ordering
+checker. Each case checks the completion of the command and of its EXTENSION,
+the device ops in order with the op that met the fault and whether it was
+taken, the faults that fired, that no op follows a failed op before its
+response, every counter (SEARCHES, WIDE_SEARCHES, FRAMING and
+FAIL_CLOSED_RESULTS against the searches, the rest exact), the region, slot
+and op of every fault record, REGION_STATUS and USED, and the device contents.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``test_wide_faults``)
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_wide_pair_write_faults
+     - At L = 7, the parity flag on WRITE_DATA of the tail (op discarded) and
+       of the head (op taken) of a wide INSERT's pair, on the tail's
+       WRITE_MASK_VALID of an INSERT (discarded and taken), and on WRITE_DATA
+       of the tail (taken) and of the head (discarded) of the second pair
+       move of a priority 0 INSERT. The pair is written in its order up to
+       the failed op, both target slots are then invalidated in either order
+       with no read-back, both entries complete DEVICE_ERROR with the moves
+       finished before (0 or 1), one UPDATE_DEVICE_ERROR is counted and
+       queued with its slot and op, no search for the rule being written hits
+       the target pair, the source pair of a move stays valid and the region
+       stays healthy. READ of the handle then gives UNKNOWN_HANDLE and the
+       same INSERT goes in, with the two moves left for a move case.
+     - 1, 3, 4, 5
+     -
+   * - test_wide_invalidate_fails_four_times
+     - At L = 10, an INVALIDATE discarded with the parity flag on all four
+       attempts: the source head, and the source tail after a clean head, of
+       the second pair move of a priority 0 INSERT, the head, and the tail
+       after a clean head, of a wide DELETE, and the tail of the first move's
+       target in the rollback after its WRITE_DATA was discarded. The command
+       stops after the fourth attempt with DEVICE_ERROR, one
+       UPDATE_DEVICE_ERROR per failed attempt and one INVALIDATE_FAILED
+       naming the region, the slot and 4 attempts, and the region is degraded
+       and fail-closed from within the command's window. A failed source head
+       leaves the move uncounted in the completion and in MOVES, READ names
+       the source or the target pair and both pairs count in USED. A failed
+       source tail leaves its slot counted. The specification does not say
+       whether that move counts, so 1 or 2 moves pass (the block reports 2
+       and counts it in MOVES). A failed DELETE head keeps the rule, which
+       READ returns. After a failed DELETE tail READ may give the rule or
+       UNKNOWN_HANDLE, and USED counts the pair while the block still
+       returns the rule and the tail slot alone once it does not (the block
+       returns the rule). A failed rollback keeps the whole target pair
+       counted. The degraded region then refuses INSERT with REGION_DEGRADED
+       and fails every search closed, and FLUSH_REGION recovers it with USED
+       0, after which the rules go in again.
+     - 1, 3, 4, 5
+     -
+   * - test_wide_insert_rollback_invalidate_fails
+     - At L = 10, a priority 5 wide INSERT whose head WRITE_DATA is discarded
+       with the parity flag and whose rollback INVALIDATE of the head then
+       fails all four attempts, with the checks above: DEVICE_ERROR on both
+       entries, five UPDATE_DEVICE_ERROR records, one INVALIDATE_FAILED, the
+       region degraded and fail-closed with the whole target pair counted in
+       USED, and recovered by FLUSH_REGION. Known failure: USED leaves the
+       target pair out (6 where 8 are expected).
+     - 1, 3, 5
+     -
+
 These cases of the specification are not yet aimed at by a double-slot test:
 
-- a fault on WRITE_DATA of either half, and on the tail's WRITE_MASK_VALID
-  of an insert,
-- an INVALIDATE that fails four times in a wide move, a wide DELETE or a
-  rollback,
 - a region changed between wide and narrow while commands for it wait,
   which only the check unit testbench reaches,
 - a head changed or invalidated between a LOAD_KEY and its SEARCH_WIDE in
