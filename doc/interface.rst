@@ -915,10 +915,11 @@ Wide commands
 
 An INSERT or READ whose table names a region with ACL and WIDE set in
 ``REGION_CFG`` is a wide command and takes two consecutive ring entries, the
-command and then an EXTENSION with the same table and handle. The block reads
-``REGION_CFG`` for this when the syntax check sees the command, whether or
-not the region is enabled. DELETE, MODIFY_ACTION and FLUSH_REGION of a wide
-region take one entry each, as in any region, and FENCE is unchanged.
+command and then an EXTENSION with the same table and handle. The syntax
+check decides this from ``REGION_CFG`` as it is in the cycle in which it takes
+the command, whether or not the region is enabled. DELETE, MODIFY_ACTION and
+FLUSH_REGION of a wide region take one entry each, as in any region, and FENCE
+is unchanged.
 
 .. list-table:: Fields of a wide command
    :header-rows: 1
@@ -953,8 +954,8 @@ The command waits in the syntax check until the next ring entry has been
 posted and fetched, however long that takes and across a ring wrap. The two
 entries are then decided in this order:
 
-#. A fetch error on either entry: both complete FETCH_ERROR. The next entry
-   is taken as the EXTENSION whatever it holds.
+#. The next entry's fetch failed: both complete FETCH_ERROR, whatever that
+   entry held.
 #. The next entry's opcode is not 7: the command alone completes
    MISSING_EXTENSION, and the next entry is then checked and executed on its
    own.
@@ -968,6 +969,31 @@ An EXTENSION that does not follow a wide INSERT or READ completes
 ORPHAN_EXTENSION alone, whatever its fields hold. The exception is an
 EXTENSION that follows an entry whose fetch failed, which completes
 FETCH_ERROR alone, because the block cannot tell what the failed entry was.
+An entry whose own fetch failed is never taken as a wide command. It
+completes FETCH_ERROR alone, and the entry after it is checked on its own.
+
+The syntax check takes the ring entries in ring order. Besides the command in
+the execute stage, it holds at most two commands, the one it is checking and
+one that waits for the execute stage, and a wide command holds one place
+together with its EXTENSION. A command is taken in the first cycle in which
+all of these hold:
+
+- the beat that ended its fetch (see Fetch and completion) came two or more
+  cycles before,
+- every earlier entry has been taken,
+- the command two places ahead of it has entered the execute stage, or
+  enters it in this cycle.
+
+An EXTENSION is taken in the cycle in which its command passes on to wait for
+the execute stage. So a command right behind the one in the execute stage is
+taken in the second cycle after its fetch ends, and one that is fetched while
+two commands wait ahead of it is taken when the first of them enters the
+execute stage. A region's type can only change while the region is disabled.
+A command posted after such a change has been answered is taken under the new
+type, and a command posted before it may have been taken under either. An
+INSERT or READ taken under a type that its region no longer has when it enters
+the execute stage completes TABLE_INVALID, together with its EXTENSION when it
+was taken as wide.
 
 Each ring entry gets its own completion, in ring order, so the completion ring
 stays one for one with the command ring. The command's completion is filled
