@@ -1268,22 +1268,28 @@ effect, so the block commits nothing on such an outcome.
 A wide rule follows the same rules, applied to its pair:
 
 - Any of the four device writes of a target pair fails, in an INSERT or a
-  move: both slots of the target pair are invalidated with the retry rule, in
-  either order, because either INVALIDATE stops the pair from matching. The
+  move, other than the head's WRITE_MASK_VALID of an INSERT: the tail and
+  then the head of the target pair are invalidated, each with the retry rule.
+  The head's INVALIDATE is issued even when the tail's failed four times. The
   source pair of a move stays valid.
-- Only the head's WRITE_MASK_VALID commits the rule, so the read-back after a
-  failed committing WRITE_MASK_VALID reads the head's mask word. A failed tail
-  WRITE_MASK_VALID is rolled back as above.
+- Only the head's WRITE_MASK_VALID commits an INSERT, so the read-back after
+  it fails reads the head's mask word. Valid with the expected mask completes
+  OK. Anything else, an invalid head included, is rolled back as above,
+  because the tail is valid, and completes DEVICE_ERROR. A move's head
+  WRITE_MASK_VALID is not read back, as for a narrow move.
 - A target slot that is not invalidated in four attempts keeps its whole pair
   counted as used, with the region degraded and fail-closed.
 - The source head's INVALIDATE of a move fails four times: the region is
   degraded and fail-closed, both pairs stay counted as used and the move is
   not counted. The source tail's INVALIDATE fails four times after a clean
   head INVALIDATE: the pair no longer matches, and the region is degraded and
-  fail-closed with the tail slot counted as used.
-- A wide DELETE stops at an INVALIDATE that fails four times. If the head was
-  invalidated cleanly, the rule no longer matches, and READ of its handle may
-  return the rule or UNKNOWN_HANDLE until FLUSH_REGION.
+  fail-closed with the tail slot counted as used. That move is done: the rule
+  is at the target pair, and the move is counted in ``moves`` and in MOVES.
+  The command completes DEVICE_ERROR without writing its own rule.
+- A wide DELETE stops at an INVALIDATE that fails four times, and the block
+  keeps its record of the rule. Both slots stay counted as used, and READ of
+  its handle returns the rule until FLUSH_REGION, also when the head was
+  invalidated cleanly and the rule no longer matches.
 
 Every failed device op of an update command counts ``UPDATE_DEVICE_ERROR``
 and queues fault ``UPDATE_DEVICE_ERROR``, once per attempt, so a DELETE whose
