@@ -1424,16 +1424,20 @@ In an ACL_WIDE region each slot is compared with its own shadow entry, the
 head with the head entry and the tail with the tail entry, against the words
 of the Device words table. The two slots of a pair that an update is working
 on are both passed over and read again later. A mismatch in either slot of a
-live wide rule is repaired by rewriting the whole pair. In step 3 the region
-is made fail-closed, then the head and the tail are invalidated in that order,
-both are released from quarantine, and the pair is written in its write order
-(action at the head, then tail data, tail mask, head data, head mask). The
-override is cleared after the clean response of the head's WRITE_MASK_VALID,
-or after its read-back. A failed pair rewrite is undone as a failed wide
-insert is and started again from the head's INVALIDATE, up to four attempts
-in all. A slot of a wide region that should be free only gets an INVALIDATE.
-Either way the repair is one repair, reported and counted once, for the slot
-that mismatched.
+live wide rule is repaired by rewriting the whole pair. Before step 3 the
+repair reads the shadow entry of the pair's other slot, and the repair is
+skipped when that entry cannot be read. The override is therefore set six
+cycles later than for a narrow rule, in cycle 15 of the count above, and later
+by each cycle that either shadow entry read waits. The other bounds of the
+override are unchanged. In step 3 the region is made fail-closed, then the
+head and the tail are invalidated in that order, both are released from
+quarantine, and the pair is written in its write order (action at the head,
+then tail data, tail mask, head data, head mask). The override is cleared
+after the clean response of the head's WRITE_MASK_VALID, or after its
+read-back. A failed pair rewrite is undone as a failed wide insert is and
+started again from the head's INVALIDATE, up to four attempts in all. A slot
+of a wide region that should be free only gets an INVALIDATE. Either way the
+repair is one repair, reported and counted once, for the slot that mismatched.
 
 Every finished repair queues fault ``SCRUB_REPAIR`` with the outcome in the
 detail field (0 agreed, 1 invalidated, 2 rewritten, 3 failed, 4 skipped), and
