@@ -1895,7 +1895,24 @@ ECC_UNCORRECTABLE without a record. The block remembers up to eight such
 entries. An entry is reported afresh once it has been written or read clean,
 and every entry is reported afresh after any region leaves degraded, as the
 scrub reports a recovered region's slots afresh. While eight entries are
-remembered, any other unreadable entry is reported at each read.
+remembered, any other unreadable entry is reported at each read. These are
+the reads of a shadow entry:
+
+- DELETE, MODIFY_ACTION and READ read the entry at the handle's slot once. A
+  wide READ then reads the tail entry once, unless the head entry could not
+  be read. A rejected command reads no entry.
+- An INSERT reads the source entry of each of its moves once, in move order
+  and one move ahead of the device ops, and for a pair the head entry and
+  then the tail entry, even when the head entry could not be read. It reads
+  no further source once a move has failed or a source entry could not be
+  read, and it reads no other entry.
+- FLUSH_REGION reads no entry of its own region. When it rebuilds the handle
+  map, it reads every entry outside the region once.
+- FENCE reads no entry.
+- The scrub reads the entry of a slot once for each comparison, and a
+  comparison passed over for a busy slot is made again. A repair reads the
+  entry once more, and the repair of a live wide rule also reads the other
+  entry of its pair once. The ECC walk reads every entry once a pass.
 
 A shadow entry word tells its region by its slot, through the base and size
 of the enabled region that holds the slot. For a slot that no enabled region
