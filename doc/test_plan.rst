@@ -1794,12 +1794,13 @@ discarded.
      - 1, 5
      -
 
-The specification does not say how many times a command reads a shadow
-entry, so for an entry reported at each read the test requires at least one
-record per READ, not exactly one. The region type change behind a flush
-relies on the syntax check having seen the command right behind the one in
-the execute stage 300 cycles after its fetch, which the specification implies
-("Syntax checks run ahead of execution") but does not bound in cycles.
+For an entry reported at each read, test_wide_shadow_unreadable_limit
+requires at least one record per READ, although the specification (ECC) now
+lists the reads of a shadow entry, one per entry for a wide READ. The region
+type change behind a flush comes 300 cycles after the fetch of the INSERT
+right behind the FLUSH_REGION in the execute stage. The specification (Wide
+commands) has the syntax check take that INSERT in the second cycle after its
+fetch ends, so the change could come as early as the third.
 
 These cases of the specification are not yet aimed at by a double-slot test:
 
