@@ -1794,13 +1794,16 @@ discarded.
      - 1, 5
      -
 
-For an entry reported at each read, test_wide_shadow_unreadable_limit
-requires at least one record per READ, although the specification (ECC) now
-lists the reads of a shadow entry, one per entry for a wide READ. The region
-type change behind a flush comes 300 cycles after the fetch of the INSERT
-right behind the FLUSH_REGION in the execute stage. The specification (Wide
-commands) has the syntax check take that INSERT in the second cycle after its
-fetch ends, so the change could come as early as the third.
+Three of these tests are looser than the specification. For an entry
+reported at each read, test_wide_shadow_unreadable_limit requires at least one
+record per READ, although the specification (ECC) lists the reads of a shadow
+entry, one per entry for a wide READ. The region type change behind a flush
+comes 300 cycles after the fetch of the INSERT right behind the FLUSH_REGION
+in the execute stage, while the specification (Wide commands) has the syntax
+check take that INSERT in the second cycle after its fetch ends.
+test_wide_device_errors takes the two INVALIDATEs of a rolled-back target
+pair in either order, while the specification (Device errors during
+execution) gives the tail first.
 
 These cases of the specification are not yet aimed at by a double-slot test:
 
