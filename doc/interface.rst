@@ -915,10 +915,11 @@ Wide commands
 
 An INSERT or READ whose table names a region with ACL and WIDE set in
 ``REGION_CFG`` is a wide command and takes two consecutive ring entries, the
-command and then an EXTENSION with the same table and handle. The block reads
-``REGION_CFG`` for this when the syntax check sees the command, whether or
-not the region is enabled. DELETE, MODIFY_ACTION and FLUSH_REGION of a wide
-region take one entry each, as in any region, and FENCE is unchanged.
+command and then an EXTENSION with the same table and handle. The syntax
+check decides this from ``REGION_CFG`` as it is in the cycle in which it takes
+the command, whether or not the region is enabled. DELETE, MODIFY_ACTION and
+FLUSH_REGION of a wide region take one entry each, as in any region, and FENCE
+is unchanged.
 
 .. list-table:: Fields of a wide command
    :header-rows: 1
@@ -953,8 +954,8 @@ The command waits in the syntax check until the next ring entry has been
 posted and fetched, however long that takes and across a ring wrap. The two
 entries are then decided in this order:
 
-#. A fetch error on either entry: both complete FETCH_ERROR. The next entry
-   is taken as the EXTENSION whatever it holds.
+#. The next entry's fetch failed: both complete FETCH_ERROR, whatever that
+   entry held.
 #. The next entry's opcode is not 7: the command alone completes
    MISSING_EXTENSION, and the next entry is then checked and executed on its
    own.
@@ -968,6 +969,31 @@ An EXTENSION that does not follow a wide INSERT or READ completes
 ORPHAN_EXTENSION alone, whatever its fields hold. The exception is an
 EXTENSION that follows an entry whose fetch failed, which completes
 FETCH_ERROR alone, because the block cannot tell what the failed entry was.
+An entry whose own fetch failed is never taken as a wide command. It
+completes FETCH_ERROR alone, and the entry after it is checked on its own.
+
+The syntax check takes the ring entries in ring order. Besides the command in
+the execute stage, it holds at most two commands, the one it is checking and
+one that waits for the execute stage, and a wide command holds one place
+together with its EXTENSION. A command is taken in the first cycle in which
+all of these hold:
+
+- the beat that ended its fetch (see Fetch and completion) came two or more
+  cycles before,
+- every earlier entry has been taken,
+- the command two places ahead of it has entered the execute stage, or
+  enters it in this cycle.
+
+An EXTENSION is taken in the cycle in which its command passes on to wait for
+the execute stage. So a command right behind the one in the execute stage is
+taken in the second cycle after its fetch ends, and one that is fetched while
+two commands wait ahead of it is taken when the first of them enters the
+execute stage. A region's type can only change while the region is disabled.
+A command posted after such a change has been answered is taken under the new
+type, and a command posted before it may have been taken under either. An
+INSERT or READ taken under a type that its region no longer has when it enters
+the execute stage completes TABLE_INVALID, together with its EXTENSION when it
+was taken as wide.
 
 Each ring entry gets its own completion, in ring order, so the completion ring
 stays one for one with the command ring. The command's completion is filled
@@ -1242,22 +1268,28 @@ effect, so the block commits nothing on such an outcome.
 A wide rule follows the same rules, applied to its pair:
 
 - Any of the four device writes of a target pair fails, in an INSERT or a
-  move: both slots of the target pair are invalidated with the retry rule, in
-  either order, because either INVALIDATE stops the pair from matching. The
+  move, other than the head's WRITE_MASK_VALID of an INSERT: the tail and
+  then the head of the target pair are invalidated, each with the retry rule.
+  The head's INVALIDATE is issued even when the tail's failed four times. The
   source pair of a move stays valid.
-- Only the head's WRITE_MASK_VALID commits the rule, so the read-back after a
-  failed committing WRITE_MASK_VALID reads the head's mask word. A failed tail
-  WRITE_MASK_VALID is rolled back as above.
+- Only the head's WRITE_MASK_VALID commits an INSERT, so the read-back after
+  it fails reads the head's mask word. Valid with the expected mask completes
+  OK. Anything else, an invalid head included, is rolled back as above,
+  because the tail is valid, and completes DEVICE_ERROR. A move's head
+  WRITE_MASK_VALID is not read back, as for a narrow move.
 - A target slot that is not invalidated in four attempts keeps its whole pair
   counted as used, with the region degraded and fail-closed.
 - The source head's INVALIDATE of a move fails four times: the region is
   degraded and fail-closed, both pairs stay counted as used and the move is
   not counted. The source tail's INVALIDATE fails four times after a clean
   head INVALIDATE: the pair no longer matches, and the region is degraded and
-  fail-closed with the tail slot counted as used.
-- A wide DELETE stops at an INVALIDATE that fails four times. If the head was
-  invalidated cleanly, the rule no longer matches, and READ of its handle may
-  return the rule or UNKNOWN_HANDLE until FLUSH_REGION.
+  fail-closed with the tail slot counted as used. That move is done: the rule
+  is at the target pair, and the move is counted in ``moves`` and in MOVES.
+  The command completes DEVICE_ERROR without writing its own rule.
+- A wide DELETE stops at an INVALIDATE that fails four times, and the block
+  keeps its record of the rule. Both slots stay counted as used, and READ of
+  its handle returns the rule until FLUSH_REGION, also when the head was
+  invalidated cleanly and the rule no longer matches.
 
 Every failed device op of an update command counts ``UPDATE_DEVICE_ERROR``
 and queues fault ``UPDATE_DEVICE_ERROR``, once per attempt, so a DELETE whose
@@ -1392,16 +1424,20 @@ In an ACL_WIDE region each slot is compared with its own shadow entry, the
 head with the head entry and the tail with the tail entry, against the words
 of the Device words table. The two slots of a pair that an update is working
 on are both passed over and read again later. A mismatch in either slot of a
-live wide rule is repaired by rewriting the whole pair. In step 3 the region
-is made fail-closed, then the head and the tail are invalidated in that order,
-both are released from quarantine, and the pair is written in its write order
-(action at the head, then tail data, tail mask, head data, head mask). The
-override is cleared after the clean response of the head's WRITE_MASK_VALID,
-or after its read-back. A failed pair rewrite is undone as a failed wide
-insert is and started again from the head's INVALIDATE, up to four attempts
-in all. A slot of a wide region that should be free only gets an INVALIDATE.
-Either way the repair is one repair, reported and counted once, for the slot
-that mismatched.
+live wide rule is repaired by rewriting the whole pair. Before step 3 the
+repair reads the shadow entry of the pair's other slot, and the repair is
+skipped when that entry cannot be read. The override is therefore set six
+cycles later than for a narrow rule, in cycle 15 of the count above, and later
+by each cycle that either shadow entry read waits. The other bounds of the
+override are unchanged. In step 3 the region is made fail-closed, then the
+head and the tail are invalidated in that order, both are released from
+quarantine, and the pair is written in its write order (action at the head,
+then tail data, tail mask, head data, head mask). The override is cleared
+after the clean response of the head's WRITE_MASK_VALID, or after its
+read-back. A failed pair rewrite is undone as a failed wide insert is and
+started again from the head's INVALIDATE, up to four attempts in all. A slot
+of a wide region that should be free only gets an INVALIDATE. Either way the
+repair is one repair, reported and counted once, for the slot that mismatched.
 
 Every finished repair queues fault ``SCRUB_REPAIR`` with the outcome in the
 detail field (0 agreed, 1 invalidated, 2 rewritten, 3 failed, 4 skipped), and
@@ -1859,7 +1895,24 @@ ECC_UNCORRECTABLE without a record. The block remembers up to eight such
 entries. An entry is reported afresh once it has been written or read clean,
 and every entry is reported afresh after any region leaves degraded, as the
 scrub reports a recovered region's slots afresh. While eight entries are
-remembered, any other unreadable entry is reported at each read.
+remembered, any other unreadable entry is reported at each read. These are
+the reads of a shadow entry:
+
+- DELETE, MODIFY_ACTION and READ read the entry at the handle's slot once. A
+  wide READ then reads the tail entry once, unless the head entry could not
+  be read. A rejected command reads no entry.
+- An INSERT reads the source entry of each of its moves once, in move order
+  and one move ahead of the device ops, and for a pair the head entry and
+  then the tail entry, even when the head entry could not be read. It reads
+  no further source once a move has failed or a source entry could not be
+  read, and it reads no other entry.
+- FLUSH_REGION reads no entry of its own region. When it rebuilds the handle
+  map, it reads every entry outside the region once.
+- FENCE reads no entry.
+- The scrub reads the entry of a slot once for each comparison, and a
+  comparison passed over for a busy slot is made again. A repair reads the
+  entry once more, and the repair of a live wide rule also reads the other
+  entry of its pair once. The ECC walk reads every entry once a pass.
 
 A shadow entry word tells its region by its slot, through the base and size
 of the enabled region that holds the slot. For a slot that no enabled region

@@ -1794,12 +1794,16 @@ discarded.
      - 1, 5
      -
 
-The specification does not say how many times a command reads a shadow
-entry, so for an entry reported at each read the test requires at least one
-record per READ, not exactly one. The region type change behind a flush
-relies on the syntax check having seen the command right behind the one in
-the execute stage 300 cycles after its fetch, which the specification implies
-("Syntax checks run ahead of execution") but does not bound in cycles.
+Three of these tests are looser than the specification. For an entry
+reported at each read, test_wide_shadow_unreadable_limit requires at least one
+record per READ, although the specification (ECC) lists the reads of a shadow
+entry, one per entry for a wide READ. The region type change behind a flush
+comes 300 cycles after the fetch of the INSERT right behind the FLUSH_REGION
+in the execute stage, while the specification (Wide commands) has the syntax
+check take that INSERT in the second cycle after its fetch ends.
+test_wide_device_errors takes the two INVALIDATEs of a rolled-back target
+pair in either order, while the specification (Device errors during
+execution) gives the tail first.
 
 The tests of ``test_wide_faults`` each use six regions of four pairs, filled
 with one rule of each priority 1 to 4 and with the top pair then freed, so a
