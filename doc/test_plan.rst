@@ -1718,6 +1718,16 @@ top level, test_wide_moves_every_band covers it.
        requests.
      - 1, 2, 3, 6
      -
+   * - test_route_and_wide_moves
+     - A full four-slot route region and a full wide region of three pairs,
+       searched on every cycle with pairs and narrow beats mixed. A DELETE of
+       an ancestor, an INSERT into its slot and the ancestor's re-insert move
+       two route rules down, and a priority 0 wide insert moves two pairs up.
+       Every search, completion, device op and word is checked against the
+       model. It needs no RAM backdoor, so ``make gate-test`` runs it on the
+       synthesized netlist.
+     - 1, 2, 3, 4
+     - R14
    * - test_wide_insert_rate
      - Wide inserts per second into a region 90% full of wide rules (922 of
        1,024 pairs) at L = 12 with searches offered on every cycle, as a mix

@@ -19,6 +19,7 @@ from command_bench import (
     moves_from_ops,
     wide_insert,
     wide_read,
+    with_misses,
 )
 from env import EnvTimeout, RamAccess
 from env.fault_bench import REGION_DEGRADED, REGION_FAIL_CLOSED, FaultBench
@@ -1160,6 +1161,81 @@ async def test_wide_and_narrow_side_by_side(dut):
     await bench.check_device()
     await bench.check_usage([0, 1, 2, 3])
     await bench.read_all()
+    bench.finish()
+
+
+@cocotb.test()
+async def test_route_and_wide_moves(dut):
+    """A full route region and a full wide region side by side, searched on
+    every cycle with narrow requests and two-beat pairs mixed. In the route
+    region a DELETE of an ancestor, an INSERT into its slot and the re-insert
+    of the ancestor move two rules down. In the wide region a priority 0
+    insert moves two pairs up. Every search, completion, device op and word is
+    checked against the model. This is the netlist's top-level test, so it
+    needs no RAM backdoor."""
+    bench = CommandBench(dut, "test_route_and_wide_moves", latency=12, seed=311)
+    rng = bench.rng
+    route = route_region(1, base=60, size=4)
+    wide = wide_region(2, base=128, size=6)
+    address = 0x5A3C9E71
+    parent, ancestor, child = [chain_rule(route.region, 2700 + n, address, length, 32, 0x4A000000 + n)
+                               for n, length in enumerate((8, 16, 24))]
+    twin = chain_rule(route.region, 2703, address ^ (1 << 8), 24, 32, 0x4A000003)
+    middle = chain_rule(route.region, 2704, address, 20, 32, 0x4A000004)
+    routes = [parent, ancestor, child, twin, middle]
+    wides = random_wide_rules(rng, wide.region, 3600, [1, 2, 3])
+    newcomer = random_wide_rules(rng, wide.region, 3610, [0])[0]
+    misses = wide_misses(rng, wide.region, 2)
+    narrow_entries = with_misses(routes, route.region)
+    pool = wide_pool(wides + [newcomer], misses, wide.region, gaps=(0, 0, 1), rng=rng)
+    pool += narrow_entries
+    await bench.bring_up([route, wide])
+    pool_keys(bench, wides + [newcomer], misses, wide.region, narrow_entries)
+    bench.enable_op_checks()
+
+    # Fill both regions
+    fill = [[rule.insert()] for rule in (parent, ancestor, child, twin)]
+    fill += [rule.insert_entries() for rule in wides]
+    cpls = await searched_run(bench, flat(fill), pool, "fill both regions")
+    refused = [str(cpl) for cpl in cpls if cpl.reason != Reason.OK]
+    bench.expect(not refused, f"fill: refused {refused}")
+    await bench.check_device()
+    await bench.check_usage([route.region, wide.region])
+
+    # Open the bottom route slot and the top wide pair
+    lowest = min((child, twin), key=lambda rule: bench.model.rule_by_handle(rule.handle).slot)
+    await expect_run(bench, [lowest.delete(), wides[2].delete()], [Reason.OK] * 2,
+                     "free a route slot and a wide pair", pool=pool)
+
+    # DELETE /16, INSERT /20 into its slot, INSERT /16 again with a new action
+    again = ancestor.insert(action=0x4A0000AA)
+    cpls = await searched_run(bench, [ancestor.delete(), middle.insert(), again], pool,
+                              "delete /16, insert /20, re-insert /16")
+    bench.expect(cpls[2].reason == Reason.OK and cpls[2].moves == 2,
+                 f"re-insert /16: {cpls[2]}, expected OK with 2 moves")
+    used = bench.model.region_used(route.region)
+    bench.expect(used == route.size, f"route region holds {used} rules, expected full")
+
+    # Priority 0 wide INSERT with one pair of each band moved up
+    command, ext = newcomer.insert_entries()
+    free, plans, _ = bench.model.insert_plans(wide.region, wide_command(command, ext))
+    shown = [(plan.direction, len(plan.moves), plan.slot) for plan in plans]
+    bench.log.info("wide insert: model plans %s, free in the window %s", shown, free[:4])
+    bench.expect(not free and any(p.direction == "up" and len(p.moves) == 2 for p in plans),
+                 f"wide insert: the table was not built as planned: {shown}")
+    cpls = await searched_run(bench, [command, ext], pool, "wide insert with two pair moves")
+    bench.expect(cpls[0].reason == Reason.OK and cpls[0].moves == 2,
+                 f"wide insert: {cpls[0]}, expected OK with 2 moves")
+    check_pair_completions(bench, "wide insert", cpls[0], cpls[1], cpls[0].index + 1)
+    used = bench.model.region_used(wide.region)
+    bench.expect(used == wide.size, f"wide region holds {used} slots, expected full")
+
+    await bench.check_device()
+    await bench.check_usage([route.region, wide.region])
+    await bench.read_all()
+    moves = await bench.env.read_counter(Counter.MOVES)
+    bench.expect(moves == bench.model.moves_done,
+                 f"MOVES counter {moves}, completions report {bench.model.moves_done}")
     bench.finish()
 
 
