@@ -92,7 +92,7 @@ gate-files:
 	@printf '%s\n' "-f dv/gate/atc_gate_tb.f" "-f $(GATE_BUILD)/netlist.f" > $(GATE_BUILD)/gate_tb.f
 
 gate-xreset: gate-files
-	@echo "netlist from unknown state through reset, start-up and one command"
+	@echo "netlist from unknown state through reset, start-up, a FENCE, a wide INSERT and wide lookups"
 	@start=$$(date +%s); \
 	  $(SIM) $(SIM_TIMESCALE_ARGS) $(SIM_NETLIST_ARGS) -f $(GATE_BUILD)/netlist.f -f dv/gate/atc_gate_xreset.f \
 	  --top atc_gate_xreset_tb > $(GATE_BUILD)/xreset.log 2>&1 || \
