@@ -78,8 +78,8 @@ GATE_BUILD := $(BUILD)/gate
 GATE_NETLIST := $(SYNTH_BUILD)/$(TOP).v
 GATE_CELL_MODELS = $(SG13G2_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v \
   $(SG13G2_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
-GATE_TEST ?= test_moves
-GATE_CASE ?= test_delete_ancestor_reinsert_full_region
+GATE_TEST ?= test_wide_commands
+GATE_CASE ?= test_route_and_wide_moves
 
 .PHONY: gate gate-files gate-xreset gate-test
 gate: gate-xreset gate-test
