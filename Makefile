@@ -78,8 +78,8 @@ GATE_BUILD := $(BUILD)/gate
 GATE_NETLIST := $(SYNTH_BUILD)/$(TOP).v
 GATE_CELL_MODELS = $(SG13G2_REF)/sg13g2_stdcell/verilog/sg13g2_udp.v \
   $(SG13G2_REF)/sg13g2_stdcell/verilog/sg13g2_stdcell.v
-GATE_TEST ?= test_moves
-GATE_CASE ?= test_delete_ancestor_reinsert_full_region
+GATE_TEST ?= test_wide_commands
+GATE_CASE ?= test_route_and_wide_moves
 
 .PHONY: gate gate-files gate-xreset gate-test
 gate: gate-xreset gate-test
@@ -92,7 +92,7 @@ gate-files:
 	@printf '%s\n' "-f dv/gate/atc_gate_tb.f" "-f $(GATE_BUILD)/netlist.f" > $(GATE_BUILD)/gate_tb.f
 
 gate-xreset: gate-files
-	@echo "netlist from unknown state through reset, start-up and one command"
+	@echo "netlist from unknown state through reset, start-up, a FENCE, a wide INSERT and wide lookups"
 	@start=$$(date +%s); \
 	  $(SIM) $(SIM_TIMESCALE_ARGS) $(SIM_NETLIST_ARGS) -f $(GATE_BUILD)/netlist.f -f dv/gate/atc_gate_xreset.f \
 	  --top atc_gate_xreset_tb > $(GATE_BUILD)/xreset.log 2>&1 || \
