@@ -97,7 +97,31 @@ module atc_tb_cover
     // Fault records of every source
     input logic        [                  7:0]           fault_valid,
     input logic        [                  7:0]           fault_ready,
-    input atc_fault_t  [                  7:0]           fault_rec
+    input atc_fault_t  [                  7:0]           fault_rec,
+    // Double-slot entries
+    input logic                                          lookup_more,
+    input logic        [            TAG_W-1:0]           lookup_tag,
+    input atc_region_cfg_t [         REGION_COUNT-1:0]    region_cfg,
+    input logic                                          desc_valid,
+    input logic                                          desc_ready,
+    input logic        [      CMD_INDEX_W-1:0]           desc_index,
+    input logic                                          desc_fetch_error,
+    input logic        [      CMD_INDEX_W-1:0]           cmd_index,
+    input logic                                          cmd_wide,
+    input logic                                          cmd_extended,
+    input logic        [      CMD_INDEX_W-1:0]           cmd_ext_index,
+    input logic                                          plan_wide,
+    input logic        [$clog2(SLOT_COUNT)-1:0]          dev_req_index,
+    input logic                                          ops_pair,
+    input logic                                          repair_active,
+    input logic                                          repair_pair,
+    input logic        [$clog2(SLOT_COUNT)-1:0]          repair_slot,
+    input logic                                          search_tap_valid,
+    input logic                                          search_tap_load,
+    input logic                                          search_tap_wide,
+    input logic                                          search_tap_framing,
+    input logic                                          search_rsp_parity_error,
+    input logic                                          search_rsp_missing
 );
 
   localparam int BEAT_W = $clog2(DESC_BEATS);
@@ -564,4 +588,318 @@ module atc_tb_cover
   cover_reset_in_ring :
   cover property (@(posedge clk) !rst_n && (exec_busy || (bursts_open != '0)));
 
+
+  // Pair the lookup beats as the specification's pairing table does
+  localparam logic [2:0] FRAMING_NONE = 3'd0;
+  localparam logic [2:0] FRAMING_LONE_SECOND = 3'd1;
+  localparam logic [2:0] FRAMING_FIRST_ENDED = 3'd2;
+  localparam logic [2:0] FRAMING_TABLE = 3'd3;
+  localparam logic [2:0] FRAMING_TAG = 3'd4;
+  localparam logic [2:0] FRAMING_NARROW_TABLE = 3'd5;
+  localparam logic [2:0] FRAMING_DISABLED_TABLE = 3'd6;
+
+  logic               beat_held;
+  logic               beat_held_ended_other;
+  logic [TABLE_W-1:0] beat_held_table;
+  logic [  TAG_W-1:0] beat_held_tag;
+  logic [        7:0] beat_held_cycles;
+  logic               beat_table_wide;
+  logic               beat_pair_good;
+  logic [        2:0] framing_case;
+
+  assign beat_table_wide = region_cfg[lookup_table].enable && region_cfg[lookup_table].acl &&
+      region_cfg[lookup_table].wide;
+  assign beat_pair_good = beat_held && !lookup_more && (lookup_table == beat_held_table) &&
+      (lookup_tag == beat_held_tag) && beat_table_wide;
+
+  always_comb begin
+    framing_case = FRAMING_NONE;
+    if (lookup_more) begin
+      if (beat_held) begin
+        framing_case = FRAMING_FIRST_ENDED;
+      end
+    end else if (!beat_held) begin
+      if (beat_table_wide) begin
+        framing_case = FRAMING_LONE_SECOND;
+      end
+    end else if (lookup_table != beat_held_table) begin
+      framing_case = FRAMING_TABLE;
+    end else if (lookup_tag != beat_held_tag) begin
+      framing_case = FRAMING_TAG;
+    end else if (!beat_table_wide) begin
+      framing_case = region_cfg[lookup_table].enable ? FRAMING_NARROW_TABLE : FRAMING_DISABLED_TABLE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_held <= 1'b0;
+      beat_held_ended_other <= 1'b0;
+      beat_held_cycles <= '0;
+    end else begin
+      if (lookup_taken) begin
+        beat_held <= lookup_more;
+        beat_held_ended_other <= lookup_more && beat_held;
+      end
+      if (lookup_taken && lookup_more) begin
+        beat_held_table <= lookup_table;
+        beat_held_tag <= lookup_tag;
+        beat_held_cycles <= '0;
+      end else if (beat_held && (beat_held_cycles != '1)) begin
+        beat_held_cycles <= beat_held_cycles + 1'b1;
+      end
+    end
+  end
+
+  // Classify each SEARCH_WIDE and LOAD_KEY response
+  localparam logic [1:0] RESPONSE_HIT = 2'd0;
+  localparam logic [1:0] RESPONSE_MISS = 2'd1;
+  localparam logic [1:0] RESPONSE_PARITY = 2'd2;
+  localparam logic [1:0] RESPONSE_MISSING = 2'd3;
+
+  logic [1:0] search_response;
+
+  always_comb begin
+    if (!search_rsp_valid || search_rsp_missing) begin
+      search_response = RESPONSE_MISSING;
+    end else if (search_rsp_parity_error) begin
+      search_response = RESPONSE_PARITY;
+    end else if (search_rsp_hit) begin
+      search_response = RESPONSE_HIT;
+    end else begin
+      search_response = RESPONSE_MISS;
+    end
+  end
+
+  // Remember, by ring index, each entry's fetch error and that of the entry before it
+  logic entry_fetch_error       [2**CMD_INDEX_W];
+  logic entry_after_fetch_error [2**CMD_INDEX_W];
+  logic last_fetch_error;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_fetch_error <= 1'b0;
+    end else if (desc_valid && desc_ready) begin
+      last_fetch_error <= desc_fetch_error;
+      entry_fetch_error[desc_index] <= desc_fetch_error;
+      entry_after_fetch_error[desc_index] <= last_fetch_error;
+    end
+  end
+
+  // Sort wide commands and lone EXTENSIONs by how their pairing ended
+  localparam logic [2:0] EXTENSION_OTHER = 3'd0;
+  localparam logic [2:0] EXTENSION_PAIR_OK = 3'd1;
+  localparam logic [2:0] EXTENSION_MISSING = 3'd2;
+  localparam logic [2:0] EXTENSION_MISMATCH = 3'd3;
+  localparam logic [2:0] EXTENSION_FETCH_EXTENSION = 3'd4;
+  localparam logic [2:0] EXTENSION_ORPHAN = 3'd5;
+  localparam logic [2:0] EXTENSION_FETCH_COMMAND = 3'd6;
+
+  logic [2:0] extension_case;
+
+  always_comb begin
+    extension_case = EXTENSION_OTHER;
+    if (cmd_extended && (cmd_reason == RSN_OK)) begin
+      extension_case = EXTENSION_PAIR_OK;
+    end else if (cmd_wide && (cmd_reason == RSN_MISSING_EXTENSION)) begin
+      extension_case = EXTENSION_MISSING;
+    end else if (cmd_extended && (cmd_reason == RSN_EXTENSION_MISMATCH)) begin
+      extension_case = EXTENSION_MISMATCH;
+    end else if (cmd_wide && cmd_extended && (cmd_reason == RSN_FETCH_ERROR) &&
+                 entry_fetch_error[cmd_ext_index]) begin
+      extension_case = EXTENSION_FETCH_EXTENSION;
+    end else if ((cmd_opcode == OPC_EXTENSION) && !cmd_extended) begin
+      if (cmd_reason == RSN_ORPHAN_EXTENSION) begin
+        extension_case = EXTENSION_ORPHAN;
+      end else if ((cmd_reason == RSN_FETCH_ERROR) && !entry_fetch_error[cmd_index] &&
+                   entry_after_fetch_error[cmd_index]) begin
+        extension_case = EXTENSION_FETCH_COMMAND;
+      end
+    end
+  end
+
+  // Track the kind of job and the pair slot of each update op
+  localparam logic [1:0] JOB_INSERT = 2'd0;
+  localparam logic [1:0] JOB_MOVE = 2'd1;
+  localparam logic [1:0] JOB_REPAIR = 2'd2;
+  localparam logic [1:0] JOB_FLUSH = 2'd3;
+
+  logic [1:0] dev_job_q;
+  logic       dev_pair_q;
+  logic       dev_tail_q;
+
+  always_ff @(posedge clk) begin
+    if (dev_req_valid && dev_req_ready) begin
+      dev_pair_q <= ops_pair;
+      dev_tail_q <= dev_req_index[0];
+      if (move_active) begin
+        dev_job_q <= JOB_MOVE;
+      end else if (flush_active) begin
+        dev_job_q <= JOB_FLUSH;
+      end else if (repair_active) begin
+        dev_job_q <= JOB_REPAIR;
+      end else begin
+        dev_job_q <= JOB_INSERT;
+      end
+    end
+  end
+
+  // Find whether the repaired slot lies in an enabled wide region
+  logic repair_in_wide;
+
+  always_comb begin
+    repair_in_wide = 1'b0;
+    for (int region = 0; region < REGION_COUNT; region++) begin
+      if (region_cfg[region].enable && region_cfg[region].wide &&
+          (13'(repair_slot) >= 13'(region_cfg[region].base)) &&
+          (13'(repair_slot) < 13'(region_cfg[region].base) + region_cfg[region].size)) begin
+        repair_in_wide = 1'b1;
+      end
+    end
+  end
+
+  // Register every double-slot event, so that each covergroup samples flops of this module only.
+  // Sampled straight from the lookup pipeline's response tap, clean runs under the coverage build
+  // counted missing responses, and a registered event reads the same on either side of the edge.
+  logic       framing_event_q;
+  logic [2:0] framing_case_q;
+  logic       lost_second_beat_q;
+  logic       pair_split_q;
+  logic       reset_between_beats_q;
+  logic       search_wide_event_q;
+  logic       load_key_event_q;
+  logic [1:0] search_response_q;
+  logic       extension_event_q;
+  logic [2:0] extension_case_q;
+  atc_opcode_e extension_opcode_q;
+  logic       pair_move_event_q;
+  logic       pair_move_higher_q;
+  logic       pair_write_error_q;
+  logic [1:0] pair_write_job_q;
+  logic [1:0] pair_step_q;
+  logic       repair_live_q;
+  logic       repair_free_q;
+  logic       repair_tail_q;
+
+  always_ff @(posedge clk) begin
+    reset_between_beats_q <= !rst_n && beat_held;
+    framing_event_q <= rst_n && lookup_taken;
+    framing_case_q <= framing_case;
+    lost_second_beat_q <= rst_n && lookup_taken && beat_pair_good && beat_held_ended_other;
+    pair_split_q <= rst_n && lookup_taken && beat_pair_good && (beat_held_cycles != '0);
+    search_wide_event_q <= rst_n && search_tap_valid && search_tap_wide && !search_tap_framing;
+    load_key_event_q <= rst_n && search_tap_valid && search_tap_load;
+    search_response_q <= search_response;
+    extension_event_q <= rst_n && cmd_taken;
+    extension_case_q <= extension_case;
+    extension_opcode_q <= cmd_opcode;
+    pair_move_event_q <= plan_moves && plan_wide;
+    pair_move_higher_q <= plan_to_higher;
+    pair_write_error_q <= rst_n && dev_rsp_valid && dev_rsp_error && dev_pair_q &&
+        (dev_op_q inside {TCAM_WRITE_DATA, TCAM_WRITE_MASK_VALID});
+    pair_write_job_q <= dev_job_q;
+    pair_step_q <= {!dev_tail_q, dev_op_q == TCAM_WRITE_MASK_VALID};
+    repair_live_q <= rst_n && repair_done_valid && (repair_done_result == REPAIR_REWRITTEN) &&
+        repair_pair;
+    repair_free_q <= rst_n && repair_done_valid && (repair_done_result == REPAIR_INVALIDATED) &&
+        repair_in_wide;
+    repair_tail_q <= repair_slot[0];
+  end
+
+  // Sample the framing cases of wide requests
+  covergroup wide_framing_cg @(posedge clk);
+    cause: coverpoint framing_case_q iff (framing_event_q) {
+      bins lone_second_beat = {FRAMING_LONE_SECOND};
+      bins two_first_beats = {FRAMING_FIRST_ENDED};
+      bins table_mismatch = {FRAMING_TABLE};
+      bins tag_mismatch = {FRAMING_TAG};
+      bins narrow_table_pair = {FRAMING_NARROW_TABLE};
+      bins disabled_table_pair = {FRAMING_DISABLED_TABLE};
+    }
+  endgroup
+
+  // A good pair behind a lost second beat, a pair split in time, and a reset between beats
+  cover_wide_lost_second_beat :
+  cover property (@(posedge clk) lost_second_beat_q);
+  cover_wide_pair_split :
+  cover property (@(posedge clk) pair_split_q);
+  cover_wide_reset_between_beats :
+  cover property (@(posedge clk) reset_between_beats_q);
+
+  // Sample each SEARCH_WIDE and LOAD_KEY response
+  covergroup wide_search_cg @(posedge clk);
+    search_wide: coverpoint search_response_q iff (search_wide_event_q) {
+      bins hit = {RESPONSE_HIT};
+      bins miss = {RESPONSE_MISS};
+      bins parity_error = {RESPONSE_PARITY};
+      bins missing = {RESPONSE_MISSING};
+    }
+    load_key: coverpoint search_response_q iff (load_key_event_q) {
+      bins parity_error = {RESPONSE_PARITY};
+      bins missing = {RESPONSE_MISSING};
+    }
+  endgroup
+
+  // Sample the EXTENSION cases of wide INSERTs and READs, and lone EXTENSIONs
+  covergroup extension_cg @(posedge clk);
+    insert: coverpoint extension_case_q iff (extension_event_q && (extension_opcode_q == OPC_INSERT)) {
+      bins pair_ok = {EXTENSION_PAIR_OK};
+      bins missing_extension = {EXTENSION_MISSING};
+      bins extension_mismatch = {EXTENSION_MISMATCH};
+      bins fetch_error_extension = {EXTENSION_FETCH_EXTENSION};
+    }
+    read: coverpoint extension_case_q iff (extension_event_q && (extension_opcode_q == OPC_READ)) {
+      bins pair_ok = {EXTENSION_PAIR_OK};
+      bins missing_extension = {EXTENSION_MISSING};
+      bins extension_mismatch = {EXTENSION_MISMATCH};
+      bins fetch_error_extension = {EXTENSION_FETCH_EXTENSION};
+    }
+    lone: coverpoint extension_case_q iff (extension_event_q && (extension_opcode_q == OPC_EXTENSION)) {
+      bins orphan_extension = {EXTENSION_ORPHAN};
+      bins fetch_error_command = {EXTENSION_FETCH_COMMAND};
+    }
+  endgroup
+
+  // Sample pair moves by direction
+  covergroup pair_move_cg @(posedge clk);
+    direction: coverpoint pair_move_higher_q iff (pair_move_event_q) {
+      bins to_lower = {1'b0};
+      bins to_higher = {1'b1};
+    }
+  endgroup
+
+  // Sample device errors on each write of a pair, in an INSERT and in a move
+  covergroup pair_write_error_cg @(posedge clk);
+    insert: coverpoint pair_step_q iff (pair_write_error_q && (pair_write_job_q == JOB_INSERT)) {
+      bins tail_data = {2'b00};
+      bins tail_mask = {2'b01};
+      bins head_data = {2'b10};
+      bins head_mask = {2'b11};
+    }
+    move: coverpoint pair_step_q iff (pair_write_error_q && (pair_write_job_q == JOB_MOVE)) {
+      bins tail_data = {2'b00};
+      bins tail_mask = {2'b01};
+      bins head_data = {2'b10};
+      bins head_mask = {2'b11};
+    }
+  endgroup
+
+  // Sample scrub repairs of each half, of a live pair and of a free one
+  covergroup wide_repair_cg @(posedge clk);
+    live: coverpoint repair_tail_q iff (repair_live_q) {
+      bins head = {1'b0};
+      bins tail = {1'b1};
+    }
+    free: coverpoint repair_tail_q iff (repair_free_q) {
+      bins head = {1'b0};
+      bins tail = {1'b1};
+    }
+  endgroup
+
+  wide_framing_cg wide_framing_cov = new();
+  wide_search_cg wide_search_cov = new();
+  extension_cg extension_cov = new();
+  pair_move_cg pair_move_cov = new();
+  pair_write_error_cg pair_write_error_cov = new();
+  wide_repair_cg wide_repair_cov = new();
 endmodule
