@@ -1675,6 +1675,18 @@ top level, test_wide_moves_every_band covers it.
        message model's first counterexample.
      - 1, 3, 5
      -
+   * - test_wide_write_faults
+     - The parity flag on the tail's WRITE_DATA (op not performed), the
+       tail's WRITE_MASK_VALID (performed) and the head's WRITE_DATA
+       (performed) of an INSERT into a free pair, and on the tail's WRITE_DATA
+       (performed) and the head's WRITE_DATA (not performed) of the duplicate
+       pair of a move. The INSERT completes DEVICE_ERROR with the moves done
+       before the fault, the writes stop at the failed one, both target slots
+       are invalidated in either order, a move's source pair stays valid, one
+       UPDATE_DEVICE_ERROR is counted and reported, and the region is neither
+       degraded nor fail-closed.
+     - 1, 3, 5
+     -
    * - test_wide_scrub_repairs
      - Corruptions of the head and of the tail of live pairs and of free
        pairs, made at once: each found and repaired within one scrub pass,
@@ -1729,8 +1741,6 @@ top level, test_wide_moves_every_band covers it.
 
 These cases of the specification are not yet aimed at by a double-slot test:
 
-- a fault on WRITE_DATA of either half, and on the tail's WRITE_MASK_VALID
-  of an insert,
 - an INVALIDATE that fails four times in a wide move, a wide DELETE or a
   rollback,
 - a region changed between wide and narrow while commands for it wait,

@@ -699,6 +699,95 @@ async def test_wide_device_errors(dut):
     bench.finish()
 
 
+@cocotb.test()
+async def test_wide_write_faults(dut):
+    """The parity flag on each device write of a pair that the other device
+    error tests leave out: the tail's WRITE_DATA, the tail's WRITE_MASK_VALID
+    and the head's WRITE_DATA of an INSERT into a free pair, and the tail's and
+    the head's WRITE_DATA of the duplicate pair of a move. Each INSERT
+    completes DEVICE_ERROR, the writes stop at the failed one, both slots of
+    the target pair are invalidated in either order, a move's source pair
+    stays valid, and the region is neither degraded nor fail-closed."""
+    bench = CommandBench(dut, "test_wide_write_faults", latency=5, seed=306)
+    env = bench.env
+    rng = bench.rng
+    variants = (
+        ("tail WRITE_DATA of an insert, discarded", "insert", 0, False),
+        ("tail WRITE_MASK_VALID of an insert, performed", "insert", 1, True),
+        ("head WRITE_DATA of an insert, performed", "insert", 2, True),
+        ("tail WRITE_DATA of the duplicate, performed", "move", 0, True),
+        ("head WRITE_DATA of the duplicate, discarded", "move", 2, False),
+    )
+    regions = [wide_region(r, base=64 * r, size=8) for r in range(len(variants))]
+    fills = [[wide_rule(spec.region, 3700 + 10 * spec.region + p, p, rng.getrandbits(WIDE_WIDTH),
+                        WIDE_KEY_MASK, 0x37000000 + 0x100 * spec.region + p) for p in range(1, 5)]
+             for spec in regions]
+    news = [wide_rule(spec.region, 3790 + spec.region, 0 if kind == "move" else 2,
+                      rng.getrandbits(WIDE_WIDTH), WIDE_KEY_MASK, 0x37900000 + spec.region)
+            for spec, (_, kind, _, _) in zip(regions, variants)]
+    everything = flat(fills) + news
+    pool = wide_pool(everything, rng=rng)
+    await bench.bring_up(regions)
+    pool_keys(bench, everything)
+    bench.enable_op_checks()
+    await bench.run(flat(rule.insert_entries() for rule in flat(fills)), pool=pool, label="fill")
+    await bench.check_device()
+
+    # Free the pair of priority 2 for an insert, or the last pair for a move
+    for spec, rules, (label, kind, _, _) in zip(regions, fills, variants):
+        gone = rules[1] if kind == "insert" else rules[3]
+        await bench.run([gone.delete()], pool=pool, label=f"{label}: free a pair")
+
+    for spec, rules, new, (label, kind, step, perform) in zip(regions, fills, news, variants):
+        entries = new.insert_entries()
+        free, plans, _ = bench.model.insert_plans(spec.region, wide_command(*entries))
+        if kind == "insert":
+            bench.expect(len(free) == 1 and not plans, f"{label}: free {free}, plans {plans}")
+            target = free[0] if free else 0
+            before_fault = []
+            expected_moves = 0
+        else:
+            bench.expect(len(plans) == 1 and len(plans[0].moves) == 3 and plans[0].direction == "up",
+                         f"{label}: plans {[(p.direction, len(p.moves)) for p in plans]}")
+            (first_source, first_target), (_, target) = plans[0].moves[0], plans[0].moves[1]
+            before_fault = pair_write(first_target) + pair_invalidate(first_source)
+            expected_moves = 1
+        fault_op, fault_slot = pair_write(target)[step]
+        searched = wide_pool(rules + [new], rng=rng)
+
+        def arm(device, fault_op=fault_op, fault_slot=fault_slot, perform=perform):
+            return device.force_parity(op=fault_op, perform=perform, index=fault_slot)
+
+        bench.log.info("%s: parity flag on %s of slot %d", label, fault_op.name, fault_slot)
+        cpls, delta, faults, ops = await faulted_wide_insert(bench, entries, searched, arm, label)
+        seen = [(op.op, op.index) for op in ops]
+        bench.expect(cpls[0].reason == Reason.DEVICE_ERROR and cpls[0].moves == expected_moves,
+                     f"{label}: {cpls[0]}, expected DEVICE_ERROR with {expected_moves} moves")
+        written = before_fault + pair_write(target)[:step + 1]
+        rest = seen[len(written):]
+        bench.expect(seen[:len(written)] == written,
+                     f"{label}: device ops {seen[:len(written)]}, expected {written}")
+        bench.expect(sorted(rest) == sorted(pair_invalidate(target)),
+                     f"{label}: rollback ops {rest}, expected INVALIDATE of {target} and {target + 1}")
+        if len(cpls) > 1:
+            check_pair_completions(bench, label, cpls[0], cpls[1], cpls[0].index + 1)
+        bench.expect(delta[Counter.UPDATE_DEVICE_ERROR] == 1 and
+                     delta[Counter.MOVES] == expected_moves,
+                     f"{label}: UPDATE_DEVICE_ERROR {delta[Counter.UPDATE_DEVICE_ERROR]}, MOVES "
+                     f"{delta[Counter.MOVES]}, expected 1 and {expected_moves}")
+        codes = [record.code for record in faults]
+        bench.expect(codes == [FaultCode.UPDATE_DEVICE_ERROR],
+                     f"{label}: fault records {[str(record) for record in faults]}")
+        status = await env.region_status(spec.region)
+        bench.expect(status & (REGION_DEGRADED | REGION_FAIL_CLOSED) == 0,
+                     f"{label}: REGION_STATUS 0x{status:x}")
+        await bench.check_device()
+        await bench.check_usage([spec.region])
+        await bench.read_all(label=f"{label}: READ of every handle")
+        await wide_search(bench, searched, 300, f"{label}: searches after")
+    bench.finish()
+
+
 # ----------------------------------------------------------------------------
 # Scrub and shadow soft errors
 
