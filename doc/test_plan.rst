@@ -1984,6 +1984,60 @@ its reason. A name in the third column stands for every bin below it.
      - ``atc_tb_cover.cover_reset_in_move``,
        ``atc_tb_cover.cover_reset_in_flush``,
        ``atc_tb_cover.cover_reset_in_repair``
+   * - Framing cases of a wide request: a lone second beat (lost first
+       beat), a held first beat ended by another first beat (two first beats
+       in a row), table and tag mismatches, and a pair on a narrow and on a
+       disabled table
+     - test_framing_cases, test_reset_between_beats (a lone second beat),
+       test_wide_region_cfg and the wide reset tests (a disabled table)
+     - ``atc_tb_cover.wide_framing_cg.cause`` (the case that the pairing
+       table gives each accepted beat, worked out from the ports and the
+       region registers)
+   * - Lost second beat: a held first beat ended by the next request's first
+       beat, which then completes a good pair
+     - test_framing_cases, test_wide_device_faults
+     - ``atc_tb_cover.cover_wide_lost_second_beat``
+   * - Reset while a first beat is held
+     - test_reset_between_beats, test_wide_reset_in_move,
+       test_wide_reset_in_repair
+     - ``atc_tb_cover.cover_wide_reset_between_beats``
+   * - Good pair with the reserved cycle or a gap between its beats
+     - test_mixed_full_rate_l2, test_mixed_full_rate_l7,
+       test_mixed_full_rate_l12, test_deny_above_permit_delete_reinsert and
+       the wide command tests, whose search pools leave gaps
+     - ``atc_tb_cover.cover_wide_pair_split``
+   * - SEARCH_WIDE hit and miss, and the parity flag and a missing response
+       on SEARCH_WIDE and on LOAD_KEY
+     - hits and misses in most wide tests, the errors in
+       test_wide_device_faults
+     - ``atc_tb_cover.wide_search_cg.search_wide``,
+       ``atc_tb_cover.wide_search_cg.load_key`` (a wrong tag counts as a
+       missing response)
+   * - EXTENSION cases of a wide INSERT and of a wide READ: a good pair,
+       MISSING_EXTENSION, EXTENSION_MISMATCH and a fetch error on the
+       EXTENSION entry. A lone EXTENSION: ORPHAN_EXTENSION, and FETCH_ERROR
+       after a fetch error on the command before it
+     - test_wide_extension_cases, and good pairs in every wide test
+     - ``atc_tb_cover.extension_cg.insert``,
+       ``atc_tb_cover.extension_cg.read``,
+       ``atc_tb_cover.extension_cg.lone``
+   * - Pair moves toward lower and toward higher slots
+     - test_wide_moves_every_band, test_wide_device_faults, and toward
+       higher slots in most wide tests
+     - ``atc_tb_cover.pair_move_cg.direction``
+   * - Device error on each write of a pair (tail data, tail mask, head data,
+       head mask), in an INSERT and in a move
+     - test_wide_device_errors (the mask writes of a move and the INSERT's
+       head mask), test_wide_write_faults (the others)
+     - ``atc_tb_cover.pair_write_error_cg.insert``,
+       ``atc_tb_cover.pair_write_error_cg.move`` (the action write at the
+       head is no device op, so no device error can meet it)
+   * - Scrub repair of the head and of the tail of a live pair, and of a free
+       pair
+     - test_wide_scrub_repairs, and the live halves also in
+       test_deny_above_permit_scrub_repair
+     - ``atc_tb_cover.wide_repair_cg.live``,
+       ``atc_tb_cover.wide_repair_cg.free``
 
 Not covered yet
 ---------------
@@ -2011,9 +2065,6 @@ These are not covered by a top-level test:
   command reads first.
 - A reset of the block alone after QUIESCE and IDLE, because the testbench
   resets host memory with the block.
-- Cover points for double-slot entries. None is defined yet, so the framing
-  cases, the EXTENSION reasons, pair moves and pair write faults are counted
-  only by the tests that aim at them.
 
 Known weakness
 --------------
