@@ -215,9 +215,13 @@ class AtcModel:
         # the last entry's fetch failed
         self.held = None
         self.last_fetch_error = False
-        # Rules whose wide DELETE failed after the head INVALIDATE: READ may
-        # still return them until FLUSH_REGION
-        self.loose_reads = {}
+        # Rules whose wide DELETE failed at the tail after a clean head
+        # INVALIDATE: they no longer match, but the block keeps their record
+        # (READ returns them, the handle stays taken) until FLUSH_REGION
+        self.unmatched = {}
+        # Head slot of the pair move whose source tail INVALIDATE failed four
+        # times after a clean head, for the next failed wide INSERT
+        self.stuck_tail = None
 
     # Snapshots and answer cache
 
@@ -683,9 +687,9 @@ class AtcModel:
         if cfg.degraded and opcode != Opcode.READ:
             return {Reason.REGION_DEGRADED}
         if opcode != Opcode.INSERT:
-            if desc.handle not in self.handle_region:
+            rule = self.known_rule(desc.handle)
+            if rule is None:
                 return {Reason.UNKNOWN_HANDLE}
-            rule = self.rules[self.handle_region[desc.handle]][desc.handle]
             if not cfg.holds_slot(rule.slot):
                 return {Reason.HANDLE_REGION}
             return {Reason.OK}
@@ -718,12 +722,10 @@ class AtcModel:
         if cfg.degraded and opcode != Opcode.READ:
             return {Reason.REGION_DEGRADED}
         if opcode == Opcode.READ:
-            if command.handle not in self.handle_region:
-                # A rule whose wide DELETE failed after its head INVALIDATE
-                if command.handle in self.loose_reads:
-                    return {Reason.UNKNOWN_HANDLE, Reason.OK}
+            rule = self.known_rule(command.handle)
+            if rule is None:
                 return {Reason.UNKNOWN_HANDLE}
-            if not cfg.holds_slot(self._rule_of(command.handle).slot):
+            if not cfg.holds_slot(rule.slot):
                 return {Reason.HANDLE_REGION}
             return {Reason.OK}
         return self._insert_precedence(WideCommand.join(command, extension), cfg)
@@ -736,7 +738,7 @@ class AtcModel:
             return {Reason.MASK_NONCONTIG}
         if desc.key & ~desc.mask:
             return {Reason.KEY_OUTSIDE_MASK}
-        if desc.handle in self.handle_region:
+        if self.known_rule(desc.handle) is not None:
             return {Reason.DUPLICATE_HANDLE}
         if cfg.unit == 2:
             if not self.free_units(desc.table):
@@ -863,6 +865,11 @@ class AtcModel:
         start, end = command.start, max(command.end, entry.end)
         wide = WideCommand.join(desc, extension)
         where = f"commands {command.index} and {entry.index} ({wide})"
+        stuck_tail, self.stuck_tail = self.stuck_tail, None
+        if stuck_tail is not None and (desc.opcode != Opcode.INSERT
+                                       or cpl.reason != Reason.DEVICE_ERROR):
+            return [f"{where}: reason {reason_name(cpl.reason)}, expected DEVICE_ERROR after the "
+                    f"source tail INVALIDATE of the pair move from {stuck_tail} failed"]
         reasons = self.expected_reasons(desc, device_fault=device_fault and desc.opcode == Opcode.INSERT,
                                         ecc_fault=ecc_fault, extension=extension)
         if cpl.reason not in reasons:
@@ -880,7 +887,8 @@ class AtcModel:
             # Moves finished before the failure stay
             if cpl.reason == Reason.DEVICE_ERROR or cpl.moves:
                 errors += [f"{where}: {e}" for e in
-                           self._apply_failed_insert(wide, cpl.moves, start, end, moves_seen)]
+                           self._apply_failed_insert(wide, cpl.moves, start, end, moves_seen,
+                                                     stuck_tail)]
             return errors
         errors += [f"{where}: {e}" for e in
                    self._apply_insert(wide, cpl.slot, start, end, cpl.moves, moves_seen)]
@@ -908,7 +916,7 @@ class AtcModel:
             errors.append("EXTENSION completion carries priority or action")
         read_ok = desc.opcode == Opcode.READ and cpl.reason == Reason.OK
         if read_ok:
-            rule = self.rule_by_handle(desc.handle) or self.loose_reads[desc.handle]
+            rule = self.known_rule(desc.handle)
             key_head, key_tail = split_wide(rule.key)
             mask_head, mask_tail = split_wide(rule.mask)
             expected = (rule.priority, rule.action, key_head, mask_head, key_tail, mask_tail)
@@ -997,8 +1005,8 @@ class AtcModel:
         end = float("inf") if end is None else end
         for handle in list(self.rules[region]):
             del self.handle_region[handle]
-        self.loose_reads = {handle: rule for handle, rule in self.loose_reads.items()
-                            if rule.table != region}
+        self.unmatched = {handle: rule for handle, rule in self.unmatched.items()
+                          if rule.table != region}
         self.rules[region] = {}
         self.stuck[region] = set()
         self.regions[region] = replace(
@@ -1287,13 +1295,19 @@ class AtcModel:
         errors += self.ordering_errors(region, [rule] + [new for _, new in changed])
         return errors
 
-    def _apply_failed_insert(self, desc, moves, start, end, moves_seen):
-        """A failed INSERT keeps the moves it finished and adds no rule."""
+    def _apply_failed_insert(self, desc, moves, start, end, moves_seen, stuck_tail=None):
+        """A failed INSERT keeps the moves it finished and adds no rule.
+        stuck_tail: head slot of the pair move whose source tail INVALIDATE
+        failed four times after a clean head; that move is done and counted,
+        and its tail slot stays used."""
         region = desc.table
         self.failed_move = None
         free, plans, _ = self.insert_plans(region, desc)
         if free or not plans:
-            return [f"moves {moves} in a failed insert that needed none"] if moves else []
+            errors = [f"moves {moves} in a failed insert that needed none"] if moves else []
+            if stuck_tail is not None:
+                errors.append(f"no pair move from {stuck_tail} in an insert that needed none")
+            return errors
         if moves_seen is not None:
             plans = [p for p in plans if p.moves[:len(moves_seen)] == tuple(moves_seen)]
         if len({p.moves[:moves] for p in plans}) != 1:
@@ -1302,11 +1316,17 @@ class AtcModel:
         plan = plans[0]
         if moves > len(plan.moves):
             return [f"moves {moves}, the plan has {len(plan.moves)}"]
-        # The copy the failed move wrote may have been valid for a while (and
-        # stays valid when its source could not be invalidated), so the rule may
-        # be hit at the failed move's target too
+        errors = []
         stranded = []
-        if moves < len(plan.moves):
+        if stuck_tail is not None:
+            if not moves or plan.moves[moves - 1][0] != stuck_tail:
+                errors.append(f"moves {moves} ({list(plan.moves[:moves])}): the pair move from "
+                              f"{stuck_tail}, whose source head was invalidated, must be the "
+                              "last move counted")
+        elif moves < len(plan.moves):
+            # The copy the failed move wrote may have been valid for a while
+            # (and stays valid when its source could not be invalidated), so the
+            # rule may be hit at the failed move's target too
             self.failed_move = plan.moves[moves]
             source, target = self.failed_move
             rule = next((r for r in self.rules[region].values() if r.slot == source), None)
@@ -1320,7 +1340,9 @@ class AtcModel:
         self._push_version(start, end, f"moves of failed INSERT handle {desc.handle}", region,
                            touched)
         self._widen_moved(region, stranded)
-        return self.ordering_errors(region, [new for _, new in changed])
+        if stuck_tail is not None:
+            self.strand_copy(region, stuck_tail + 1)
+        return errors + self.ordering_errors(region, [new for _, new in changed])
 
     def strand_copy(self, region, slot):
         """Account a slot as used with no rule: a move's source that could not be
@@ -1345,10 +1367,11 @@ class AtcModel:
 
     def wide_delete_failed(self, handle, head_invalidated, start=None, end=None):
         """A wide DELETE that completed DEVICE_ERROR after an INVALIDATE failed
-        four times. With the head invalidated cleanly the rule no longer
-        matches, its tail slot stays used and READ may return the rule or
-        UNKNOWN_HANDLE until FLUSH_REGION. Otherwise the rule stays as it was.
-        The caller degrades and fail-closes the region (set_region_flags)."""
+        four times. The block keeps its record of the rule, and both slots
+        stay used. With the head invalidated cleanly the rule no longer
+        matches, but READ still returns it and its handle stays taken until
+        FLUSH_REGION. Otherwise the rule stays as it was. The caller degrades
+        and fail-closes the region (set_region_flags)."""
         if not head_invalidated:
             return
         start = float("-inf") if start is None else start
@@ -1359,10 +1382,21 @@ class AtcModel:
         del new_rules[handle]
         self.rules[region] = new_rules
         del self.handle_region[handle]
-        self.loose_reads[handle] = rule
-        self.stuck[region].add(rule.slot + 1)
+        self.unmatched[handle] = rule
+        self.strand_copy(region, rule.slot)
         self._push_version(start, end, f"wide DELETE handle {handle} failed at its tail", region,
                            (rule,))
+
+    def expect_stuck_source_tail(self, region, head):
+        """The next wide INSERT's pair move from head will have its source head
+        invalidated cleanly and its source tail INVALIDATE fail four times.
+        Its step then expects DEVICE_ERROR with that move done and counted as
+        the last one, and keeps the tail slot used. The caller degrades and
+        fail-closes the region (set_region_flags)."""
+        cfg = self.regions[region]
+        if not cfg.acl_wide or (head - cfg.base) % 2:
+            raise ModelError(f"slot {head} is not a head slot of a wide region")
+        self.stuck_tail = head
 
     def clear_stuck(self, region):
         self.stuck[region] = set()
@@ -1440,3 +1474,7 @@ class AtcModel:
         if handle not in self.handle_region:
             return None
         return self._rule_of(handle)
+
+    def known_rule(self, handle):
+        """The rule the block keeps for a handle, matching or not, or None."""
+        return self.rule_by_handle(handle) or self.unmatched.get(handle)

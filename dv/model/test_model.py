@@ -1085,20 +1085,100 @@ def test_failed_wide_delete_after_the_head_invalidate():
     delete = Descriptor.delete(WIDE, 9)
     assert model.step(delete, completion(delete, Reason.DEVICE_ERROR, 2, slot=WIDE_BASE + 2), 2,
                       device_fault=True) == []
-    model.wide_delete_failed(9, head_invalidated=True)
-    model.set_region_flags(WIDE, degraded=True, fail_closed=True)
-    assert model.region_used(WIDE) == 1
+    model.wide_delete_failed(9, head_invalidated=True, start=100, end=200)
+
+    # The pair no longer matches, and both of its slots stay used
+    assert model.expect_lookup(WIDE, key) == {(0, 0xD2, Status.OK, 0)}
+    model.set_region_flags(WIDE, start=100, end=200, degraded=True, fail_closed=True)
+    assert model.region_used(WIDE) == 2
+    assert model.free_units(WIDE) == [WIDE_BASE + n for n in range(0, WIDE_SIZE, 2) if n != 2]
     assert model.expect_lookup(WIDE, key) == {(0, 0xF2, Status.FAIL_CLOSED, 0)}
 
-    # READ may return the rule or UNKNOWN_HANDLE
+    # READ returns the rule at its head slot, and never UNKNOWN_HANDLE
     read, read_ext = Descriptor.wide_read(WIDE, 9)
-    assert model.expected_reasons(read, extension=read_ext) == {Reason.OK, Reason.UNKNOWN_HANDLE}
-    assert run_wide(model, (read, read_ext), Reason.UNKNOWN_HANDLE, index=3) == []
-    assert run_wide(model, (read, read_ext), slot=WIDE_BASE + 2, index=5,
+    assert model.expected_reasons(read, extension=read_ext) == {Reason.OK}
+    assert run_wide(model, (read, read_ext), slot=WIDE_BASE + 2, index=3,
                     read=(2, 0x99, key, WIDE_FULL)) == []
+    assert run_wide(model, (read, read_ext), Reason.UNKNOWN_HANDLE, index=5)
+    assert run_wide(model, (read, read_ext), slot=WIDE_BASE + 4, index=7,
+                    read=(2, 0x99, key, WIDE_FULL))
+
+    # The handle stays taken in every region, and its own region refuses the rest
+    assert model.expected_reasons(Descriptor.insert(ACL, 9, 0, 0, 1)) == {Reason.DUPLICATE_HANDLE}
+    assert model.expected_reasons(Descriptor.delete(ACL, 9)) == {Reason.HANDLE_REGION}
+    assert model.expected_reasons(delete) == {Reason.REGION_DEGRADED}
 
     # A flush forgets it
     flush = Descriptor.flush(WIDE)
-    assert model.step(flush, completion(flush, index=7), 7) == []
+    assert model.step(flush, completion(flush, index=9), 9) == []
     assert model.expected_reasons(read, extension=read_ext) == {Reason.UNKNOWN_HANDLE}
+    assert model.expected_reasons(Descriptor.insert(ACL, 9, 0, 0, 1)) == {Reason.OK}
     assert model.region_used(WIDE) == 0
+
+
+def test_failed_wide_delete_at_the_head():
+    model = make_wide_model()
+    key = (0x6 << 140) | 0x7
+    assert run_wide(model, wide_rule(10, key, WIDE_FULL, 0xAB, 1), slot=WIDE_BASE + 4) == []
+    delete = Descriptor.delete(WIDE, 10)
+    assert model.step(delete, completion(delete, Reason.DEVICE_ERROR, 2), 2, device_fault=True) == []
+    model.wide_delete_failed(10, head_invalidated=False)
+    assert model.expect_lookup(WIDE, key) == {(1, 0xAB, Status.OK, WIDE_BASE + 4)}
+    assert model.region_used(WIDE) == 2
+    model.set_region_flags(WIDE, degraded=True, fail_closed=True)
+    assert run_wide(model, Descriptor.wide_read(WIDE, 10), slot=WIDE_BASE + 4, index=3,
+                    read=(1, 0xAB, key, WIDE_FULL)) == []
+
+
+def pair_move_table(size=12):
+    """Priorities 0, 1, 2 at 128, 130, 132, a free pair at 134, and 3, 4 at
+    136, 138: a priority 0 insert moves 132 to 134, then 130 to 132."""
+    model = make_wide_model(size=size)
+    for n, (priority, slot) in enumerate(((0, 128), (1, 130), (2, 132), (3, 136), (4, 138))):
+        assert run_wide(model, wide_rule(50 + n, n + 1, 0xFF, 0x50 + n, priority), slot=slot,
+                        index=2 * n) == []
+    return model
+
+
+def test_stuck_source_tail_of_a_pair_move():
+    model = pair_move_table()
+    late = wide_rule(60, 0, 0, 0x60, 0)
+    command, extension = late
+
+    # The second move's source head is invalidated, its tail fails four
+    # times: both moves are done and counted, and the tail slot stays used
+    model.expect_stuck_source_tail(WIDE, 130)
+    errors = run_wide(model, late, Reason.DEVICE_ERROR, index=20, moves=2, device_fault=True,
+                      moves_seen=[(132, 134), (130, 132)])
+    assert errors == []
+    assert {r.handle: r.slot for r in model.rules[WIDE].values()} == {
+        50: 128, 51: 132, 52: 134, 53: 136, 54: 138}
+    assert model.rule_by_handle(60) is None
+    assert model.failed_move is None and model.last_moves == ((132, 134), (130, 132))
+    assert model.moves_done == 2
+    assert model.stuck[WIDE] == {131}
+    assert model.region_used(WIDE) == 11
+    assert model.expect_lookup(WIDE, 2) == {(1, 0x51, Status.OK, 132)}
+    # The pair with a stuck tail is not free, so no pair is left
+    assert model.free_units(WIDE) == []
+    assert model.expected_reasons(*wide_rule(61, 0, 0, 1, 9)[:1],
+                                  extension=wide_rule(61, 0, 0, 1, 9)[1]) == {Reason.REGION_FULL}
+
+    # The move must be counted
+    uncounted = pair_move_table()
+    uncounted.expect_stuck_source_tail(WIDE, 130)
+    errors = run_wide(uncounted, late, Reason.DEVICE_ERROR, index=20, moves=1, device_fault=True)
+    assert any("must be the last move counted" in e for e in errors)
+
+    # And the command must fail
+    done = pair_move_table()
+    done.expect_stuck_source_tail(WIDE, 130)
+    errors = run_wide(done, late, slot=130, index=20, moves=2, device_fault=True)
+    assert any("expected DEVICE_ERROR" in e for e in errors)
+    assert done.stuck_tail is None
+    try:
+        done.expect_stuck_source_tail(WIDE, 131)
+    except Exception as error:
+        assert "head slot" in str(error)
+    else:
+        raise AssertionError("a tail slot must be refused")

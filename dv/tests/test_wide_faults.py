@@ -241,28 +241,17 @@ async def check_status(bench, label, region, flags):
 
 
 def check_rollback(bench, label, rest, head, failed_slot=None):
-    """The ops after a failed pair write: both target slots invalidated, in
-    either order. A slot whose INVALIDATE fails every attempt gets exactly
-    four discarded attempts, and its partner at most one clean INVALIDATE."""
-    shown = [op_name((op.op, op.index)) for op in rest]
-    if failed_slot is None:
-        seen = sorted((op.op, op.index, op.performed) for op in rest)
-        wanted = sorted((op, slot, True) for op, slot in pair_invalidate(head))
-        bench.expect(seen == wanted, f"{label}: rollback ops {shown}, expected INVALIDATE of "
-                     f"{head} and {head + 1}, both taken")
-        return
-    partner = failed_slot ^ 1
-    at_failed = [(op.op, op.performed) for op in rest if op.index == failed_slot]
-    at_partner = [(op.op, op.performed) for op in rest if op.index == partner]
-    elsewhere = [op for op in rest if op.index not in (failed_slot, partner)]
-    bench.expect(at_failed == [(TcamOp.INVALIDATE, False)] * ATTEMPTS,
-                 f"{label}: ops at slot {failed_slot} in the rollback {at_failed}, expected four "
-                 "discarded INVALIDATEs")
-    bench.expect(at_partner in ([], [(TcamOp.INVALIDATE, True)]),
-                 f"{label}: ops at slot {partner} in the rollback {at_partner}, expected at most one "
-                 "clean INVALIDATE")
-    bench.expect(not elsewhere, f"{label}: rollback ops at other slots {shown}")
-    bench.log.info("%s: rollback ops %s", label, shown)
+    """The ops after a failed pair write: the target's tail and then its head
+    invalidated, each with the retry rule. A slot whose INVALIDATE fails
+    every attempt gets exactly four discarded attempts, and the head's
+    INVALIDATE still follows four failed tail attempts."""
+    tries = {head + 1: [True], head: [True]}
+    if failed_slot is not None:
+        tries[failed_slot] = [False] * ATTEMPTS
+    wanted = [(TcamOp.INVALIDATE, slot, taken) for slot in (head + 1, head) for taken in tries[slot]]
+    seen = [(op.op, op.index, op.performed) for op in rest]
+    bench.expect(seen == wanted, f"{label}: rollback ops {seen}, expected {wanted}")
+    bench.log.info("%s: rollback ops %s", label, [op_name((op.op, op.index)) for op in rest])
 
 
 async def flush_and_refill(bench, case, pool, label):
@@ -349,12 +338,12 @@ async def test_wide_pair_write_faults(dut):
     """A parity error on WRITE_DATA of the tail and of the head of a wide
     INSERT's pair and of a pair move's target, and on the tail's
     WRITE_MASK_VALID of an INSERT, taken by the device or not. The pair is
-    written in its order up to the failed op, then both target slots are
-    invalidated with no read-back, the command and its EXTENSION complete
-    DEVICE_ERROR (a move keeps the moves finished before it, and its source
-    pair stays valid), one UPDATE_DEVICE_ERROR is counted and queued, no
-    search ever hits the target pair, the region stays healthy and the same
-    INSERT then goes in."""
+    written in its order up to the failed op, then the target's tail and
+    then its head are invalidated with no read-back, the command and its
+    EXTENSION complete DEVICE_ERROR (a move keeps the moves finished before
+    it, and its source pair stays valid), one UPDATE_DEVICE_ERROR is counted
+    and queued, no search ever hits the target pair, the region stays
+    healthy and the same INSERT then goes in."""
     bench = FaultBench(dut, "test_wide_pair_write_faults", latency=7, seed=321, budget=4_000_000)
     cases = make_cases(bench, len(PAIR_WRITE_VARIANTS), 2000, 0x52000000)
     await bring_up_cases(bench, cases)
@@ -454,16 +443,17 @@ async def source_invalidate_case(bench, case, label, half):
     def arm(device):
         return device.force_parity(op=TcamOp.INVALIDATE, perform=False, count=ATTEMPTS, index=slot)
 
+    # Tell the model that a stuck tail after a clean head leaves the move
+    # done and counted, with the tail slot used
+    if half:
+        bench.model.expect_stuck_source_tail(region, source)
     run = await faulted_run(bench, case.top.insert_entries(), pool, arm, label, degrade(bench, region))
     command, ext = run.completions
 
-    # A failed source head leaves the move uncounted. After a clean head the
-    # pair no longer matches, and whether that move counts is not given, so
-    # either count passes and is logged.
-    moves = (1,) if not half else (1, 2)
-    bench.expect(command.reason == Reason.DEVICE_ERROR and command.moves in moves,
-                 f"{label}: {command}, expected DEVICE_ERROR with {' or '.join(map(str, moves))} moves")
-    bench.log.info("%s: the failed move %s counted", label, "is" if command.moves == 2 else "is not")
+    # Count the move only when its source head was invalidated
+    moves = 1 + half
+    bench.expect(command.reason == Reason.DEVICE_ERROR and command.moves == moves,
+                 f"{label}: {command}, expected DEVICE_ERROR with {moves} moves")
     check_pair_completions(bench, label, command, ext, command.index + 1)
     expected = pair_write(first_target) + pair_invalidate(first_source) + pair_write(target)
     expected += [(TcamOp.INVALIDATE, source)] * (1 if half else 0)
@@ -474,19 +464,19 @@ async def source_invalidate_case(bench, case, label, half):
     bench.expect(seen == wanted, f"{label}: device ops {seen}, expected {wanted}")
     check_fired(bench, label, run, [TcamOp.INVALIDATE] * ATTEMPTS)
     check_counters(bench, label, run, {Counter.COMMANDS_FAILED: 2, Counter.UPDATE_DEVICE_ERROR: ATTEMPTS,
-                                       Counter.MOVES: command.moves})
+                                       Counter.MOVES: moves})
     check_records(bench, label, run, region, [(TcamOp.INVALIDATE, slot)] * ATTEMPTS, slot)
 
-    # The rule is whole at the target and, with a failed head, still at the
-    # source. READ tells which slot the block names.
+    # Read the rule, whole at the target and, with a failed head, still at
+    # the source, so that READ may name either
+    if half:
+        await read_named_slot(bench, mover, (target,), label)
+        return pool
     named = await read_named_slot(bench, mover, (source, target), label)
     if named is not None:
         if bench.model.rule_by_handle(mover.handle).slot != named:
             bench.model.set_rule_slot(mover.handle, named)
-        if half and named == target:
-            bench.model.strand_copy(region, source + 1)
-        else:
-            bench.model.strand_copy(region, target if named == source else source)
+        bench.model.strand_copy(region, target if named == source else source)
     return pool
 
 
@@ -520,16 +510,12 @@ async def delete_case(bench, case, label, half):
                                        Counter.MOVES: 0})
     check_records(bench, label, run, region, [(TcamOp.INVALIDATE, slot)] * ATTEMPTS, slot)
 
-    # READ: the rule, or (with its head invalidated) the rule or UNKNOWN_HANDLE
+    # Read the rule, kept also once its head is invalidated (the model
+    # checks the fields, and USED with both slots)
     cpls = await bench.run(rule.read_entries(), pool=pool, label=f"{label}: READ of the handle")
     bench.log.info("%s: READ gives %s", label, [str(cpl) for cpl in cpls])
-    if not half:
-        bench.expect(cpls[0].reason == Reason.OK and cpls[0].slot == head,
-                     f"{label}: READ {cpls[0]}, expected the rule at slot {head}")
-    elif cpls[0].reason == Reason.OK:
-        # The block still holds the rule, so USED counts it as two slots
-        bench.model.strand_copy(region, head)
-        bench.log.info("%s: the rule is kept until the flush, its pair counted in USED", label)
+    bench.expect(all(cpl.reason == Reason.OK and cpl.slot == head for cpl in cpls),
+                 f"{label}: READ {[str(cpl) for cpl in cpls]}, expected the rule at slot {head}")
     return pool
 
 
@@ -619,8 +605,10 @@ async def test_wide_invalidate_fails_four_times(dut):
     INVALIDATE_FAILED naming the slot, and degrades and fail-closes its region
     with USED counting the slots the device may still hold: both pairs for a
     failed source head (the move not counted), the slot for a failed source
-    tail, the whole target pair for a failed rollback. The region refuses
-    inserts until FLUSH_REGION recovers it."""
+    tail (the move done and counted, READ naming the target), the rule's pair
+    for a failed DELETE (READ returning the rule), the whole target pair for
+    a failed rollback (the head invalidated after the tail's four attempts).
+    The region refuses inserts until FLUSH_REGION recovers it."""
     bench = FaultBench(dut, "test_wide_invalidate_fails_four_times", latency=10, seed=322,
                        budget=5_000_000)
     cases = make_cases(bench, len(INVALIDATE_VARIANTS), 2100, 0x53000000)
