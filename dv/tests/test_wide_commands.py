@@ -572,10 +572,12 @@ def pair_invalidate(head):
 async def test_wide_device_errors(dut):
     """Device parity errors on a wide move and insert: the tail's and the
     head's WRITE_MASK_VALID of a duplicate pair (taken or not) roll the move
-    back with the source pair valid, a failed first INVALIDATE of the source's
-    head or tail is reissued, and the insert's own committing head
-    WRITE_MASK_VALID completes OK when the read-back shows it took effect and
-    DEVICE_ERROR with the pair invalidated when it did not."""
+    back, invalidating the target's tail and then its head, with the source
+    pair valid, a failed first INVALIDATE of the source's head or tail is
+    reissued, and the insert's own committing head WRITE_MASK_VALID completes
+    OK with no further write when the read-back shows it took effect and
+    DEVICE_ERROR with the tail and then the head invalidated when it did
+    not."""
     bench = CommandBench(dut, "test_wide_device_errors", latency=7, seed=305)
     env = bench.env
     rng = bench.rng
@@ -633,9 +635,10 @@ async def test_wide_device_errors(dut):
             rest = seen[len(head):]
             bench.expect(seen[:len(head)] == head,
                          f"{label}: device ops {seen[:len(head)]}, expected {head}")
-            bench.expect(sorted(rest) == sorted(pair_invalidate(target)),
+            rollback = [(TcamOp.INVALIDATE, target + 1), (TcamOp.INVALIDATE, target)]
+            bench.expect(rest == rollback,
                          f"{label}: rollback ops {rest}, expected INVALIDATE of {target + 1} and "
-                         f"{target}")
+                         f"then {target}")
             expected_moves = 1
             updates = 1
         else:
@@ -686,13 +689,11 @@ async def test_wide_device_errors(dut):
         seen = [(op.op, op.index) for op in ops]
         bench.expect(seen[:4] == pair_write(head), f"{label}: device ops {seen[:4]}, expected "
                      f"{pair_write(head)}")
-        if not perform:
-            # The head reads back invalid; its tail must go, the head's own
-            # INVALIDATE is allowed
-            bench.expect((TcamOp.INVALIDATE, head + 1) in seen[4:] and
-                         set(seen[4:]) <= set(pair_invalidate(head)),
-                         f"{label}: ops after the failed commit {seen[4:]}, expected the tail "
-                         "invalidated")
+        # The head reads back invalid and the pair is rolled back, tail first,
+        # or it reads back valid and nothing follows
+        rollback = [] if perform else [(TcamOp.INVALIDATE, head + 1), (TcamOp.INVALIDATE, head)]
+        bench.expect(seen[4:] == rollback,
+                     f"{label}: ops after the failed commit {seen[4:]}, expected {rollback}")
         await bench.check_device()
         await bench.check_usage([spec.region])
         await wide_search(bench, searched, 300, f"{label}: searches after")

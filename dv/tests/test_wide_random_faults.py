@@ -4,7 +4,7 @@ import random
 from collections import Counter as Tally
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, Event, FallingEdge
 
 from atc_defs import (FAULT_FRAMING, DeviceOp, Csr, Descriptor, Opcode, Reason, RegionCsr,
                       Status, region_cfg_word, region_csr, split_wide)
@@ -637,6 +637,199 @@ async def test_wide_region_type_change(dut):
     bench.finish()
 
 
+# The syntax check takes a command in the second cycle after the beat that
+# ends its fetch, when nothing holds it back, and the type write lands in the
+# cycle after that
+TAKE_AFTER_FETCH = 2
+CHANGE_AFTER_FETCH = TAKE_AFTER_FETCH + 1
+
+
+def high(signal):
+    return str(signal.value) == "1"
+
+
+class HandshakeLog:
+    """Edges of the last beats of descriptor fetches and of CSR writes.
+
+    Each falling edge is sampled for the rising edge that follows it, so an
+    edge number names the rising edge at which a handshake is taken. A CSR
+    write is placed at the later of its address and data handshakes, before
+    which its value cannot have changed a register.
+    """
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.edge = 0
+        self.last_beats = []
+        self.csr_writes = []
+        self._waits = []
+        self._task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        self._task.cancel()
+
+    async def _run(self):
+        dut = self.dut
+        address = data = None
+        while True:
+            await FallingEdge(dut.clk)
+            self.edge += 1
+            if high(dut.m_axi_rvalid) and high(dut.m_axi_rready) and high(dut.m_axi_rlast):
+                self.last_beats.append(self.edge)
+            if high(dut.s_axil_awvalid) and high(dut.s_axil_awready):
+                address = self.edge
+            if high(dut.s_axil_wvalid) and high(dut.s_axil_wready):
+                data = self.edge
+            if address is not None and data is not None:
+                self.csr_writes.append(max(address, data))
+                address = data = None
+            for item in [item for item in self._waits if item[0] <= self.edge]:
+                self._waits.remove(item)
+                item[1].set()
+
+    async def until(self, edge):
+        """Return at the falling edge before rising edge `edge`."""
+        if edge <= self.edge:
+            return
+        event = Event()
+        self._waits.append((edge, event))
+        await event.wait()
+
+    async def last_beat(self, count, limit=20_000):
+        """Edge of the count-th fetch's last beat since the log started."""
+        deadline = self.edge + limit
+        while len(self.last_beats) < count:
+            if self.edge > deadline:
+                raise AssertionError(f"{len(self.last_beats)} of {count} descriptor fetches ended "
+                                     f"within {limit} cycles")
+            await self.until(self.edge + 1)
+        return self.last_beats[count - 1]
+
+
+async def placed_write(bench, log, addr, value, label, edge=None):
+    """A CSR write started at the falling edge before rising edge `edge`
+    (the next one if None, at once if that falling edge has passed); returns
+    the edge of its handshake and how many edges after the start it came."""
+    start = log.edge + 1 if edge is None else edge
+    await log.until(start)
+    writes = len(log.csr_writes)
+    resp = await bench.csr_write(addr, value)
+    if len(log.csr_writes) != writes + 1:
+        raise AssertionError(f"{label}: {len(log.csr_writes) - writes} write handshakes seen")
+    landed = log.csr_writes[-1]
+    bench.log.info("%s: REGION_CFG 0x%x, response %d, handshake at edge %d, %d after its start",
+                   label, value, resp, landed, landed - start)
+    return landed, landed - start
+
+
+async def change_at_take(bench, log, lead, fetches, wide, label):
+    """Write the changing region's new type so that its handshake comes in
+    the cycle after the syntax check takes the entry whose fetch is the
+    `fetches`-th since the log started. lead: edges from a write's start to
+    its handshake. Returns the edges from the fetch's last beat to the type
+    write's handshake."""
+    cfg = region_csr(WIDE_REGION.region, RegionCsr.CFG)
+    width = WIDE_KEY_WIDTH if wide else ACL.key_width
+    fetched = await log.last_beat(fetches)
+    start = max(fetched + CHANGE_AFTER_FETCH - lead, log.edge)
+    landed, _ = await placed_write(bench, log, cfg, region_cfg_word(False, True, width, wide),
+                                   f"{label}: type", start)
+    after = landed - fetched
+    bench.log.info("%s: fetch ended at edge %d, taken at %d, type written at %d (%d after the fetch)",
+                   label, fetched, fetched + TAKE_AFTER_FETCH, landed, after)
+    bench.expect(after > TAKE_AFTER_FETCH,
+                 f"{label}: the type write's handshake came {after} cycles after the fetch ended, "
+                 f"not after the syntax check took the command in cycle {TAKE_AFTER_FETCH}")
+    await placed_write(bench, log, cfg, region_cfg_word(True, True, width, wide), f"{label}: enable")
+    return after
+
+
+@cocotb.test()
+async def test_wide_region_type_change_at_take(dut):
+    """The region changes type in the cycle after the syntax check takes the
+    command, by the timing of the Wide commands section: the second cycle
+    after the beat that ends the command's fetch. The region is disabled
+    beforehand, so that the type write alone lands then. A wide INSERT that
+    waits for its EXTENSION, made a narrow ACL region: both entries complete
+    TABLE_INVALID. A narrow INSERT right behind a running FLUSH_REGION of
+    another region, made ACL_WIDE: TABLE_INVALID, and the wide INSERT after
+    it succeeds. Searches of the table in each state against the model."""
+    bench = WideBench(dut, "test_wide_region_type_change_at_take", latency=6, seed=424,
+                      budget=2_000_000)
+    rng = bench.rng
+    env = bench.env
+    table = WIDE_REGION.region
+    cfg = region_csr(table, RegionCsr.CFG)
+    await bench.bring_up(list(REGIONS), global_fail_action=GLOBAL_FAIL_ACTION)
+    await bench.enable_interrupts()
+    wide_rules = wide_candidates(rng, 2, 760)
+    narrow_rule = acl_rule(table, 770, 2, rng.getrandbits(ACL.key_width), 0x77000000, (1 << 64) - 1)
+    wide_keys = [rule.probe_key for rule in wide_rules] + [rng.getrandbits(WIDE_KEY_WIDTH)]
+    narrow_keys = [narrow_rule.probe_key, rng.getrandbits(ACL.key_width)]
+    pool = type_pool(rng, wide_keys, narrow_keys)
+    bench.model.set_key_pool([(table, key) for key in wide_keys + narrow_keys]
+                             + [(entry.table, entry.key) for entry in pool if entry.table == ROUTE.region])
+    routes = route_candidates(rng, 12, 780)
+    await bench.run([rule.insert() for rule in routes], label="route rules")
+
+    # Disable the wide region, timing the write's handshake from its start
+    log = HandshakeLog(dut)
+    _, lead = await placed_write(bench, log, cfg, region_cfg_word(False, True, WIDE_KEY_WIDTH, True),
+                                 "wide INSERT: disable")
+
+    # Post a wide INSERT and make the region narrow once it is taken
+    label = "wide INSERT"
+    entries = wide_rules[0].insert_entries()
+    indices = bench.next_indices(2)
+    submit_cycle = env.cycle
+    fetches = len(log.last_beats)
+    await env.submit(entries[:1])
+    first = await change_at_take(bench, log, lead, fetches + 1, False, label)
+    await type_phase(bench, "narrow ACL, empty", pool, 200, {(NARROW, "OK"), (FRAMING, "FRAMING")})
+    prod = await env.csr_read(Csr.CPL_PROD)
+    bench.expect(prod == env.cpl_cons, f"{label}: CPL_PROD {prod} moved before the EXTENSION was posted")
+    await env.submit(entries[1:])
+    completions = await env.collect(2)
+    check_taken(bench, entries, indices, completions, submit_cycle, env.cycle, [True, None])
+    reasons = [Reason(c.reason).name for c in completions]
+    bench.expect(reasons == ["TABLE_INVALID"] * 2, f"{label}: taken as wide, then narrow: {reasons}")
+    bench.log.info("%s: taken as wide, region narrow at execution: %s", label, reasons)
+
+    # Disable the narrow region again
+    label = "narrow INSERT behind FLUSH_REGION"
+    _, lead = await placed_write(bench, log, cfg, region_cfg_word(False, True, ACL.key_width, False),
+                                 f"{label}: disable")
+
+    # Post a FLUSH_REGION and a narrow INSERT, and make the region wide once
+    # the INSERT is taken, while the flush runs
+    narrow_entry = narrow_rule.insert()
+    wide_entries = wide_rules[1].insert_entries()
+    descriptors = [Descriptor.flush(ROUTE.region), narrow_entry] + wide_entries
+    indices = bench.next_indices(4)
+    submit_cycle = env.cycle
+    fetches = len(log.last_beats)
+    await env.submit(descriptors[:2])
+    second = await change_at_take(bench, log, lead, fetches + 2, True, label)
+    prod = await env.csr_read(Csr.CPL_PROD)
+    bench.expect(prod == env.cpl_cons, f"{label}: FLUSH_REGION completed before the region changed")
+    log.stop()
+    await env.submit(wide_entries)
+    completions = await env.collect(4)
+    check_taken(bench, descriptors, indices, completions, submit_cycle, env.cycle, [None, False, None, None])
+    reasons = [Reason(c.reason).name for c in completions]
+    bench.expect(reasons == ["OK", "TABLE_INVALID", "OK", "OK"],
+                 f"{label}: taken as narrow, then wide: {reasons}")
+    bench.log.info("%s: FLUSH_REGION, narrow INSERT taken as narrow with the region now wide, wide "
+                   "INSERT: %s", label, reasons)
+    await type_phase(bench, "ACL_WIDE with a rule", pool, 300, {(WIDE, "OK"), (FRAMING, "FRAMING")})
+    bench.log.info("type writes came %d and %d cycles after the fetches ended", first, second)
+    await bench.read_all()
+    await bench.check_device()
+    await bench.check_usage([spec.region for spec in REGIONS])
+    bench.report()
+    bench.finish()
+
+
 # ----------------------------------------------------------------------------
 # Unreadable shadow entries past the eight remembered
 
@@ -661,8 +854,8 @@ async def read_rule(bench, rule, label):
 async def test_wide_shadow_unreadable_limit(dut):
     """Ten wide rules with one shadow entry each (heads and tails in turn)
     made uncorrectable, read by wide READs with the scrub off. The first
-    eight are reported by ECC_SHADOW at their first read only, the ninth and
-    tenth at every read while eight are remembered. A remembered entry
+    eight are reported by one ECC_SHADOW record at their first read only, the
+    ninth and tenth by one record at every read while eight are remembered. A remembered entry
     written back clean and read frees a place, which the ninth takes at its
     next read. FLUSH_REGION recovers the region."""
     bench = WideBench(dut, "test_wide_shadow_unreadable_limit", latency=5, seed=423, budget=3_000_000)
@@ -684,16 +877,17 @@ async def test_wide_shadow_unreadable_limit(dut):
         rows[rule.handle] = bench.model.rule_by_handle(rule.handle).slot + number % 2
         await bench.ram_double(RamAccess.SHADOW, rows[rule.handle], every_word=False)
 
-    def check(label, rule, reason, records, events, reported, exact=True):
+    def check(label, rule, reason, records, events, reported):
         row = rows.get(rule.handle)
         bench.expect(reason == ("ECC_ERROR" if row is not None and bench_row_bad[row] else "OK"),
                      f"{label}: READ completed {reason}")
         bench.expect(events >= (1 if reason == "ECC_ERROR" else 0) and (reason == "ECC_ERROR" or events == 0),
                      f"{label}: ECC_UNCORRECTABLE moved by {events}")
+        # A wide READ reads its unreadable entry once, the tail only after a
+        # readable head, so a reported entry gives exactly one record
         count = len(records)
-        wanted = (count == 1) if (reported and exact) else (count >= 1 if reported else count == 0)
-        bench.expect(wanted, f"{label}: {count} ECC_SHADOW records, expected "
-                             f"{('one' if exact else 'at least one') if reported else 'none'}")
+        bench.expect(count == (1 if reported else 0),
+                     f"{label}: {count} ECC_SHADOW records, expected {'one' if reported else 'none'}")
         bench.expect(all(r.region_valid and r.region == WIDE_REGION.region and r.slot == row and r.detail & 1
                          for r in records), f"{label}: records {[str(r) for r in records]}")
         bench.log.info("%s: %s, ECC_UNCORRECTABLE +%d, %d ECC_SHADOW records", label, reason, events, count)
@@ -704,7 +898,7 @@ async def test_wide_shadow_unreadable_limit(dut):
     for number, rule in enumerate(bad):
         label = f"first READ of rule {number} (slot {rows[rule.handle]})"
         reason, records, events = await read_rule(bench, rule, label)
-        check(label, rule, reason, records, events, reported=True, exact=number < 8)
+        check(label, rule, reason, records, events, reported=True)
         if number == 0:
             status = await env.region_status(WIDE_REGION.region)
             bench.expect(status & 1, f"REGION_STATUS 0x{status:x} not degraded after an unreadable entry")
@@ -714,7 +908,7 @@ async def test_wide_shadow_unreadable_limit(dut):
     for number, rule in enumerate(bad):
         label = f"second READ of rule {number}"
         reason, records, events = await read_rule(bench, rule, label)
-        check(label, rule, reason, records, events, reported=number >= 8, exact=False)
+        check(label, rule, reason, records, events, reported=number >= 8)
     label = "READ of a rule with clean entries"
     reason, records, events = await read_rule(bench, rules[10], label)
     check(label, rules[10], reason, records, events, reported=False)
@@ -726,11 +920,11 @@ async def test_wide_shadow_unreadable_limit(dut):
     reason, records, events = await read_rule(bench, first, "READ of rule 0 made readable")
     check("READ of rule 0 made readable", first, reason, records, events, reported=False)
     reason, records, events = await read_rule(bench, bad[8], "third READ of rule 8")
-    check("third READ of rule 8", bad[8], reason, records, events, reported=True, exact=False)
+    check("third READ of rule 8", bad[8], reason, records, events, reported=True)
     reason, records, events = await read_rule(bench, bad[8], "fourth READ of rule 8")
     check("fourth READ of rule 8, now remembered", bad[8], reason, records, events, reported=False)
     reason, records, events = await read_rule(bench, bad[9], "third READ of rule 9")
-    check("third READ of rule 9, no place left", bad[9], reason, records, events, reported=True, exact=False)
+    check("third READ of rule 9, no place left", bad[9], reason, records, events, reported=True)
     overflow = await env.csr_read(Csr.FAULT_OVERFLOW)
     bench.expect(overflow == 0, f"{overflow} fault records dropped")
 
