@@ -138,6 +138,18 @@ Model self-tests
    * - test_ring_register_rules
      - LOG2_SIZE range, ring base and size refused while their ring is
        enabled, and START kept once written
+   * - test_failed_wide_delete_after_the_head_invalidate
+     - A wide DELETE stuck at its tail after a clean head: the rule no longer
+       matches, USED keeps both slots, READ returns the rule at its head slot
+       and UNKNOWN_HANDLE is refused, the handle stays taken in other
+       regions, and FLUSH_REGION forgets it
+   * - test_failed_wide_delete_at_the_head
+     - A wide DELETE stuck at its head keeps the rule matching, counted and
+       readable
+   * - test_stuck_source_tail_of_a_pair_move
+     - A pair move whose source tail is stuck after a clean head is done and
+       counted as the last move, its tail slot stays used, and an uncounted
+       move or a completion other than DEVICE_ERROR is refused
 
 .. list-table::
    :header-rows: 1
@@ -1667,12 +1679,13 @@ top level, test_wide_moves_every_band covers it.
    * - test_wide_device_errors
      - In a move, the tail's and the head's WRITE_MASK_VALID of the
        duplicate pair with the parity flag, taken or not: the move is rolled
-       back (both target slots invalidated, in either order) with the source
-       pair valid. A failed first INVALIDATE of the source's head or tail is
-       reissued. The insert's own head WRITE_MASK_VALID with the parity
-       flag completes OK when the read-back shows it took effect, and
-       DEVICE_ERROR with the pair invalidated when it did not, which is the
-       message model's first counterexample.
+       back with the source pair valid, and the rollback is exactly an
+       INVALIDATE of the target's tail and then one of its head. A failed
+       first INVALIDATE of the source's head or tail is reissued. The
+       insert's own head WRITE_MASK_VALID with the parity flag completes OK
+       with no op after it when the read-back shows it took effect, and
+       DEVICE_ERROR with exactly the tail and then the head invalidated when
+       it did not, which is the message model's first counterexample.
      - 1, 3, 5
      -
    * - test_wide_scrub_repairs
@@ -1729,7 +1742,7 @@ top level, test_wide_moves_every_band covers it.
 
 The module ``dv/tests/test_wide_random_faults.py`` (``make
 top-test_wide_random_faults``) holds a long random run that meets wide
-searches with device faults and framing beats, and two directed tests.
+searches with device faults and framing beats, and three directed tests.
 
 The random run keeps a wide ACL region of 32 pairs, a narrow ACL region of
 64 slots and a route region of 64 slots between 80% and 95% full with 40
@@ -1778,32 +1791,36 @@ discarded.
        entries complete TABLE_INVALID. A narrow INSERT fetched behind a
        running FLUSH_REGION of another region while its region is narrow,
        which is then made ACL_WIDE: TABLE_INVALID, and the wide INSERT
-       after it succeeds. Searches of the table in each state against the
-       model, with the kinds and statuses each state must give.
+       after it succeeds. Each change comes 300 cycles after the command's
+       fetch. Searches of the table in each state against the model, with
+       the kinds and statuses each state must give.
+     - 1, 5
+     -
+   * - test_wide_region_type_change_at_take
+     - The two cases above with the type write placed in the cycle after
+       the syntax check takes the command, which is the second cycle after
+       the R beat that ends its fetch (Wide commands). The region is
+       disabled before the command is posted, and the test watches the R
+       channel and the CSR write handshakes, starts the type write so that
+       its handshake comes in that cycle, and fails if it came any earlier.
+       The wide INSERT must complete TABLE_INVALID on both entries, and the
+       narrow INSERT behind the running FLUSH_REGION TABLE_INVALID with the
+       wide INSERT after it OK. Searches of the table after each change
+       against the model.
      - 1, 5
      -
    * - test_wide_shadow_unreadable_limit
      - Ten wide rules with one uncorrectable shadow entry each (heads and
        tails in turn), read by wide READs with the scrub off. The first
        eight give one ECC_SHADOW record each at their first read and none
-       later, the ninth and tenth give records at every read. A remembered
+       later, the ninth and tenth exactly one record at every read, since a
+       wide READ reads each of its entries once (ECC). A remembered
        entry made readable and read clean frees a place, the ninth takes it
        at its next read and is then silent, and the tenth is still reported.
        Every READ completes ECC_ERROR and counts ECC_UNCORRECTABLE, and
        FLUSH_REGION recovers the region.
      - 1, 5
      -
-
-Three of these tests are looser than the specification. For an entry
-reported at each read, test_wide_shadow_unreadable_limit requires at least one
-record per READ, although the specification (ECC) lists the reads of a shadow
-entry, one per entry for a wide READ. The region type change behind a flush
-comes 300 cycles after the fetch of the INSERT right behind the FLUSH_REGION
-in the execute stage, while the specification (Wide commands) has the syntax
-check take that INSERT in the second cycle after its fetch ends.
-test_wide_device_errors takes the two INVALIDATEs of a rolled-back target
-pair in either order, while the specification (Device errors during
-execution) gives the tail first.
 
 The tests of ``test_wide_faults`` each use six regions of four pairs, filled
 with one rule of each priority 1 to 4 and with the top pair then freed, so a
@@ -1831,8 +1848,8 @@ and op of every fault record, REGION_STATUS and USED, and the device contents.
        WRITE_MASK_VALID of an INSERT (discarded and taken), and on WRITE_DATA
        of the tail (taken) and of the head (discarded) of the second pair
        move of a priority 0 INSERT. The pair is written in its order up to
-       the failed op, both target slots are then invalidated in either order
-       with no read-back, both entries complete DEVICE_ERROR with the moves
+       the failed op, then exactly the target's tail and then its head are
+       invalidated, with no read-back, both entries complete DEVICE_ERROR with the moves
        finished before (0 or 1), one UPDATE_DEVICE_ERROR is counted and
        queued with its slot and op, no search for the rule being written hits
        the target pair, the source pair of a move stays valid and the region
@@ -1852,14 +1869,13 @@ and op of every fault record, REGION_STATUS and USED, and the device contents.
        and fail-closed from within the command's window. A failed source head
        leaves the move uncounted in the completion and in MOVES, READ names
        the source or the target pair and both pairs count in USED. A failed
-       source tail leaves its slot counted. The specification does not say
-       whether that move counts, so 1 or 2 moves pass (the block reports 2
-       and counts it in MOVES). A failed DELETE head keeps the rule, which
-       READ returns. After a failed DELETE tail READ may give the rule or
-       UNKNOWN_HANDLE, and USED counts the pair while the block still
-       returns the rule and the tail slot alone once it does not (the block
-       returns the rule). A failed rollback keeps the whole target pair
-       counted. The degraded region then refuses INSERT with REGION_DEGRADED
+       source tail after a clean head leaves that move done: 2 moves in the
+       completion and in MOVES, no write of the INSERT's own rule, READ
+       naming the target pair, and the tail slot counted in USED. A failed
+       DELETE, at the head or at the tail after a clean head, keeps the
+       rule: READ returns it at its head slot and USED counts both slots
+       until the flush. A failed rollback keeps the whole target pair
+       counted, and the head's INVALIDATE follows the tail's four attempts. The degraded region then refuses INSERT with REGION_DEGRADED
        and fails every search closed, and FLUSH_REGION recovers it with USED
        0, after which the rules go in again.
      - 1, 3, 4, 5
