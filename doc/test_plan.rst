@@ -1806,7 +1806,13 @@ discarded.
        The wide INSERT must complete TABLE_INVALID on both entries, and the
        narrow INSERT behind the running FLUSH_REGION TABLE_INVALID with the
        wide INSERT after it OK. Searches of the table after each change
-       against the model.
+       against the model. The specification does not give the cycle in
+       which a register write takes effect after its handshake, so a take
+       later than the specified cycle fails the test only once it comes
+       after the write has taken effect. A run outside the suite with the
+       handshake one cycle before the take still saw both commands taken
+       under the old type, so the block leaves at least that one cycle
+       unseen.
      - 1, 5
      -
    * - test_wide_shadow_unreadable_limit
