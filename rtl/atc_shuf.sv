@@ -48,6 +48,7 @@ module atc_shuf
     SHUF_REPAIR,
     SHUF_STUCK_RECORD,
     SHUF_ROLLBACK,
+    SHUF_KEEP_TARGET,
     SHUF_COMPLETE
   } shuf_state_e;
 
@@ -102,6 +103,8 @@ module atc_shuf
   // Trie insert of a route rule, answered while the moves and install run
   logic rollback_sent_q;
   logic stuck_q;
+  logic keep_target_q;
+  shuf_state_e rollback_next;
   logic trie_seen;
   logic trie_good;
   logic trie_full;
@@ -125,6 +128,7 @@ module atc_shuf
   logic commit_trie_start;
   logic commit_insert_start;
   logic commit_rollback_start;
+  logic commit_keep_start;
   logic commit_trie_answer;
   logic commit_trie_uncorrectable;
   logic commit_delete_start;
@@ -309,10 +313,16 @@ module atc_shuf
           if (trie_good && !acl_q) begin
             commit_rollback_start = 1'b1;
           end else begin
-            state_d = stuck_q ? SHUF_STUCK_RECORD : SHUF_COMPLETE;
+            state_d = rollback_next;
           end
         end else if (rollback_sent_q && commit_done) begin
-          state_d = stuck_q ? SHUF_STUCK_RECORD : SHUF_COMPLETE;
+          state_d = rollback_next;
+        end
+      end
+
+      SHUF_KEEP_TARGET: begin
+        if (commit_done) begin
+          state_d = SHUF_STUCK_RECORD;
         end
       end
 
@@ -511,15 +521,23 @@ module atc_shuf
     if (!rst_n) begin
       rollback_sent_q <= 1'b0;
       stuck_q <= 1'b0;
+      keep_target_q <= 1'b0;
     end else begin
       if (state_q != SHUF_ROLLBACK) begin
         rollback_sent_q <= 1'b0;
         stuck_q <= (state_q == SHUF_MOVES) ? move_stuck : ops_invalidate_failed;
+        keep_target_q <= (state_q == SHUF_INSTALL) && ops_invalidate_failed;
       end else if (commit_rollback_start) begin
         rollback_sent_q <= 1'b1;
       end
     end
   end
+
+  // Hold an install target that failed its last INVALIDATE in the free map, as a move holds its
+  // target, because the device may still hold part of the rule there
+  assign rollback_next = keep_target_q ? SHUF_KEEP_TARGET
+      : (stuck_q ? SHUF_STUCK_RECORD : SHUF_COMPLETE);
+  assign commit_keep_start = (state_q == SHUF_ROLLBACK) && (state_d == SHUF_KEEP_TARGET);
 
   // Move, flush and repair loops
   atc_shuf_route #(
@@ -574,6 +592,7 @@ module atc_shuf
       .insert_slot              (plan.target),
       .commit_insert_start      (commit_insert_start),
       .commit_rollback_start    (commit_rollback_start),
+      .commit_keep_start        (commit_keep_start),
       .commit_delete_start      (commit_delete_start),
       .commit_modify_start      (commit_modify_start),
       .commit_done              (commit_done),
