@@ -640,5 +640,58 @@ module atc_shuf_order_chk
     $error("failed pair write not taken back on both slots");
   end
 
+  // Follow a rollback INVALIDATE that fails every attempt, and the ALLOC that keeps its target
+  localparam int ATTEMPT_W = $clog2(INVALIDATE_ATTEMPTS + 1);
+  logic [ATTEMPT_W-1:0] rollback_fails_q;
+  logic [   SLOT_W-1:0] rollback_fail_slot_q;
+  logic                 rollback_stuck_q;
+  logic [   SLOT_W-1:0] rollback_stuck_slot_q;
+  logic                 target_kept_q;
+  logic                 rollback_fail;
+  logic                 rollback_fail_again;
+
+  assign rollback_fail = write_failed_q && dev_rsp_valid && dev_outstanding_q && dev_rsp_error
+      && (dev_op_q == TCAM_INVALIDATE);
+  assign rollback_fail_again = rollback_fail && (dev_slot_q == rollback_fail_slot_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rollback_fails_q <= '0;
+      rollback_fail_slot_q <= '0;
+      rollback_stuck_q <= 1'b0;
+      rollback_stuck_slot_q <= '0;
+      target_kept_q <= 1'b0;
+    end else if (cpl_taken || !write_failed_q) begin
+      rollback_fails_q <= '0;
+      rollback_stuck_q <= 1'b0;
+      target_kept_q <= 1'b0;
+    end else begin
+      if (rollback_fail) begin
+        rollback_fails_q <= rollback_fail_again ? rollback_fails_q + 1'b1 : ATTEMPT_W'(1);
+        rollback_fail_slot_q <= dev_slot_q;
+      end else if (invalidate_clean) begin
+        rollback_fails_q <= '0;
+      end
+      if (rollback_fail_again && (rollback_fails_q == ATTEMPT_W'(INVALIDATE_ATTEMPTS - 1))) begin
+        rollback_stuck_q <= 1'b1;
+        rollback_stuck_slot_q <= dev_slot_q;
+      end
+      if (free_req_valid && free_req_ready && (free_req_op == FREE_ALLOC) && rollback_stuck_q
+          && ((free_req_slot == rollback_stuck_slot_q) || (pair_cmd_q && same_pair(
+              free_req_slot, rollback_stuck_slot_q
+          )))) begin
+        target_kept_q <= 1'b1;
+      end
+    end
+  end
+
+  // A target that the rollback could not invalidate stays allocated, its whole pair for a pair
+  a_rollback_stuck_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_taken && rollback_stuck_q |-> target_kept_q)
+  else begin
+    failures++;
+    $error("target left free after its rollback INVALIDATE failed every attempt");
+  end
+
 
 endmodule
