@@ -1848,13 +1848,14 @@ and op of every fault record, REGION_STATUS and USED, and the device contents.
        and fail-closed from within the command's window. A failed source head
        leaves the move uncounted in the completion and in MOVES, READ names
        the source or the target pair and both pairs count in USED. A failed
-       source tail leaves its slot counted. The specification does not say
-       whether that move counts, so 1 or 2 moves pass (the block reports 2
-       and counts it in MOVES). A failed DELETE head keeps the rule, which
-       READ returns. After a failed DELETE tail READ may give the rule or
-       UNKNOWN_HANDLE, and USED counts the pair while the block still
-       returns the rule and the tail slot alone once it does not (the block
-       returns the rule). A failed rollback keeps the whole target pair
+       source tail leaves its slot counted. The specification counts that
+       move, but the test passes 1 or 2 moves (the block reports 2 and
+       counts it in MOVES). A failed DELETE head keeps the rule, which READ
+       returns. The specification keeps the rule after a failed DELETE tail
+       too, but the test takes READ giving the rule or UNKNOWN_HANDLE, with
+       USED counting the pair while the block still returns the rule and the
+       tail slot alone once it does not (the block returns the rule). A
+       failed rollback keeps the whole target pair
        counted. The degraded region then refuses INSERT with REGION_DEGRADED
        and fails every search closed, and FLUSH_REGION recovers it with USED
        0, after which the rules go in again.
@@ -1866,8 +1867,7 @@ and op of every fault record, REGION_STATUS and USED, and the device contents.
        fails all four attempts, with the checks above: DEVICE_ERROR on both
        entries, five UPDATE_DEVICE_ERROR records, one INVALIDATE_FAILED, the
        region degraded and fail-closed with the whole target pair counted in
-       USED, and recovered by FLUSH_REGION. Known failure: USED leaves the
-       target pair out (6 where 8 are expected).
+       USED, and recovered by FLUSH_REGION.
      - 1, 3, 5
      -
 
