@@ -1230,10 +1230,11 @@ effect, so the block commits nothing on such an outcome.
   stops and completes DEVICE_ERROR. Moves finished before it stay, because
   each left every search result unchanged. The completion's ``moves`` gives
   the moves finished.
-- The target of a failed move is not invalidated in four attempts: the region
-  is degraded and fail-closed, and the target stays accounted as used, since
-  the device may hold a partial or whole copy there. Its shadow entry stays
-  clear, the source keeps the rule, and FLUSH_REGION invalidates the target.
+- The target of a failed INSERT or move is not invalidated in four attempts:
+  the region is degraded and fail-closed, and the target stays accounted as
+  used, since the device may hold a partial or whole copy there. Its shadow
+  entry stays clear, the source of a move keeps the rule, and FLUSH_REGION
+  invalidates the target.
 - The INVALIDATE of a move's source fails four times: the region is degraded
   and fail-closed, and the block keeps both copies accounted as used, since
   both may be valid in the device. That move is not counted in the
@@ -1253,11 +1254,14 @@ A wide rule follows the same rules, applied to its pair:
 - The source head's INVALIDATE of a move fails four times: the region is
   degraded and fail-closed, both pairs stay counted as used and the move is
   not counted. The source tail's INVALIDATE fails four times after a clean
-  head INVALIDATE: the pair no longer matches, and the region is degraded and
-  fail-closed with the tail slot counted as used.
-- A wide DELETE stops at an INVALIDATE that fails four times. If the head was
-  invalidated cleanly, the rule no longer matches, and READ of its handle may
-  return the rule or UNKNOWN_HANDLE until FLUSH_REGION.
+  head INVALIDATE: the source pair no longer matches, so the rule has moved.
+  The move is counted in the completion's ``moves`` and in MOVES, READ names
+  the target, and the region is degraded and fail-closed with the source's
+  tail slot counted as used.
+- A wide DELETE stops at an INVALIDATE that fails four times and, as a narrow
+  DELETE does, keeps the rule. READ of its handle returns it and its whole
+  pair stays counted as used until FLUSH_REGION. If the head was invalidated
+  cleanly, the rule no longer matches.
 
 Every failed device op of an update command counts ``UPDATE_DEVICE_ERROR``
 and queues fault ``UPDATE_DEVICE_ERROR``, once per attempt, so a DELETE whose
