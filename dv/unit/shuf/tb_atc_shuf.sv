@@ -1490,9 +1490,16 @@ module tb_atc_shuf #(
     for (int i = 0; i < invalidate_failures + 1 && i < INVALIDATE_ATTEMPTS; i++) begin
       exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
     end
+
+    // A target that could not be invalidated stays counted used
+    if (invalidate_failures >= INVALIDATE_ATTEMPTS) begin
+      exp.push_back(mk(LG_FREE, FREE_ALLOC, c.slot, WW'({c.region, 8'h00})));
+    end
     check_log(exp, "slow trie failure: no WRITE_MASK_VALID, target invalidated");
-    check(!sh_entry[c.slot].valid && !hm_mapped[c.handle] && !used[c.slot],
-          "slow trie failure: nothing committed");
+    check(
+        !sh_entry[c.slot].valid && !hm_mapped[c.handle]
+          && (used[c.slot] == (invalidate_failures >= INVALIDATE_ATTEMPTS)),
+        "slow trie failure: nothing committed, a stuck target counted used");
     check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + invalidate_failures,
           "slow trie failure: update device errors counted");
     check(event_count[EV_COMMANDS_OK] == ok_before, "slow trie failure: not counted OK");
@@ -1566,8 +1573,10 @@ module tb_atc_shuf #(
       exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
     end
     if (!after_trie_full) exp.push_back(mk(LG_TRIE, TRIE_DELETE, 0, WW'(node)));
+    exp.push_back(mk(LG_FREE, FREE_ALLOC, c.slot, WW'({c.region, 8'h00})));
     check_log(exp, "insert taken back, INVALIDATE stuck");
-    check(!sh_entry[c.slot].valid && !hm_mapped[c.handle] && !used[c.slot], "nothing committed");
+    check(!sh_entry[c.slot].valid && !hm_mapped[c.handle], "nothing committed");
+    check(used[c.slot], "stuck target counted used");
     check(degraded_seen == REGION_COUNT'(1 << c.region), "region degraded");
     check(fail_closed_seen == REGION_COUNT'(1 << c.region), "region fail-closed");
     check(
@@ -1734,13 +1743,18 @@ module tb_atc_shuf #(
     int choice;
     int outcomes[4];
     int random_moves;
+    int open_slots;
     $display("[%0d] test: %0d random commands", cycle, RANDOM_COMMANDS);
     random_moves = 0;
     clear_models();
     handle_next = 1000;
     for (int n = 0; n < RANDOM_COMMANDS; n++) begin
       choice = main_rand(100);
-      if (choice < 15 && live.num() > 0 && live.num() < SC - 8) begin
+
+      // Count the slots a new rule may take. A stuck target stays used with no live rule.
+      open_slots = 0;
+      for (int s = 0; s < SC; s++) if (!used[s] && !live.exists(s)) open_slots++;
+      if (choice < 15 && live.num() > 0 && open_slots > 8) begin
         // Insert behind up to four moves of live rules of one region type, maybe with a failed write
         int pool[$];
         int srcs[$];
@@ -1826,7 +1840,7 @@ module tb_atc_shuf #(
           outcomes[1]++;
         end
         random_moves += done_moves;
-      end else if ((choice < 40 || live.num() == 0) && live.num() < SC - 8) begin
+      end else if ((choice < 40 || live.num() == 0) && open_slots > 8) begin
         // Insert into a free slot, maybe with an injected error
         int slot;
         int fault_kind;
@@ -2944,6 +2958,11 @@ module tb_atc_shuf #(
     if (!committed) begin
       expect_invalidates(exp, d + 1, (kind == WI_TAIL_STUCK) ? INVALIDATE_ATTEMPTS : 1);
       expect_invalidates(exp, d, (kind == WI_HEAD_STUCK) ? INVALIDATE_ATTEMPTS : 1);
+
+      // A stuck slot keeps its whole pair counted used
+      if (kind == WI_TAIL_STUCK || kind == WI_HEAD_STUCK) begin
+        exp.push_back(mk(LG_FREE, FREE_ALLOC, d, free_value(c, 1'b1, 1'b0)));
+      end
     end else begin
       expect_wide_insert_commit(exp, c, d);
     end
@@ -2965,8 +2984,8 @@ module tb_atc_shuf #(
       check(r.reason == RSN_DEVICE_ERROR && r.slot == 0, "failed pair insert");
       check(!sh_entry[d].valid && !sh_entry[d+1].valid && !hm_mapped[c.handle],
             "failed pair insert commits nothing");
-      check(!used[d] && !used[d+1], "failed pair insert allocates nothing");
       if (kind == WI_TAIL_STUCK || kind == WI_HEAD_STUCK) begin
+        check(used[d] && used[d+1], "stuck pair take-back keeps the pair counted used");
         check(
             degraded_seen == REGION_COUNT'(1 << WIDE_REGION)
               && fail_closed_seen == REGION_COUNT'(1 << WIDE_REGION),
@@ -2978,6 +2997,7 @@ module tb_atc_shuf #(
         check(!dv_valid[(kind == WI_TAIL_STUCK) ? d : d + 1],
               "the other slot is taken back after a stuck one");
       end else begin
+        check(!used[d] && !used[d+1], "failed pair insert allocates nothing");
         check(!dv_valid[d] && !dv_valid[d+1], "pair taken back on both slots");
         check(degraded_seen == '0, "rolled-back pair insert degrades nothing");
         check(rec_log.size() + drop_count == rec_before + errors_expected,
