@@ -1914,8 +1914,7 @@ and op of every fault record, REGION_STATUS and USED, and the device contents.
        fails all four attempts, with the checks above: DEVICE_ERROR on both
        entries, five UPDATE_DEVICE_ERROR records, one INVALIDATE_FAILED, the
        region degraded and fail-closed with the whole target pair counted in
-       USED, and recovered by FLUSH_REGION. Known failure: USED leaves the
-       target pair out (6 where 8 are expected).
+       USED, and recovered by FLUSH_REGION.
      - 1, 3, 5
      -
 
