@@ -1182,3 +1182,65 @@ def test_stuck_source_tail_of_a_pair_move():
         assert "head slot" in str(error)
     else:
         raise AssertionError("a tail slot must be refused")
+
+
+def narrow_acl_model(size):
+    model = AtcModel()
+    for reg, value in (
+        (RegionCsr.BASE, 64),
+        (RegionCsr.SIZE, size),
+        (RegionCsr.DEFAULT_ACTION, 0xD1),
+        (RegionCsr.FAIL_ACTION, 0xF1),
+        (RegionCsr.CFG, region_cfg_word(True, True, 104)),
+    ):
+        assert model.csr_write(region_csr(ACL, reg), value, RESP_OKAY) == []
+    return model
+
+
+def test_stuck_narrow_insert_target():
+    model = narrow_acl_model(size=2)
+    assert run(model, Descriptor.insert(ACL, 1, 0x12, 0xFF, 0xA1, priority=1), slot=64) == []
+
+    # The failed INSERT adds no rule, and its target stays used
+    late = Descriptor.insert(ACL, 2, 0x34, 0xFF, 0xA2, priority=2)
+    failed = Completion(index=1, opcode=late.opcode, reason=Reason.DEVICE_ERROR, handle=2)
+    assert model.step(late, failed, 1, start=100, end=200, device_fault=True) == []
+    model.strand_copy(ACL, 65)
+    model.set_region_flags(ACL, start=100, end=200, degraded=True, fail_closed=True)
+    assert model.rule_by_handle(2) is None and model.stuck[ACL] == {65}
+    assert model.region_used(ACL) == 2
+    assert model.used_slots(ACL) == {64, 65}
+
+    # Degraded: READ only, searches fail closed, the disable refused
+    assert model.expected_reasons(Descriptor.read(ACL, 2)) == {Reason.UNKNOWN_HANDLE}
+    assert model.expected_reasons(Descriptor.read(ACL, 1)) == {Reason.OK}
+    assert model.expected_reasons(late) == {Reason.REGION_DEGRADED}
+    assert model.expected_reasons(Descriptor.delete(ACL, 1)) == {Reason.REGION_DEGRADED}
+    assert model.expect_lookup(ACL, 0x12) == {(0, 0xF1, Status.FAIL_CLOSED, 0)}
+    cfg = region_csr(ACL, RegionCsr.CFG)
+    assert model.csr_write_responses(cfg, region_cfg_word(False, True, 104)) == {RESP_SLVERR}
+
+    # A flush frees the target and recovers the region
+    flush = Descriptor.flush(ACL)
+    assert run(model, flush, index=2, start=300, end=400) == []
+    assert model.region_used(ACL) == 0 and model.stuck[ACL] == set()
+    assert model.csr_write_responses(cfg, region_cfg_word(False, True, 104)) == {RESP_OKAY}
+    assert model.expected_reasons(late) == {Reason.OK}
+    assert run(model, late, slot=65, index=3) == []
+
+    # A region of one slot, held by the stuck target alone, cannot be disabled
+    lone = narrow_acl_model(size=1)
+    rule = Descriptor.insert(ACL, 3, 0x56, 0xFF, 0xA3)
+    failed = Completion(index=0, opcode=rule.opcode, reason=Reason.DEVICE_ERROR, handle=3)
+    assert lone.step(rule, failed, 0, device_fault=True) == []
+    lone.strand_copy(ACL, 64)
+    assert lone.rules[ACL] == {} and lone.region_used(ACL) == 1
+    assert lone.csr_write_responses(cfg, region_cfg_word(False, True, 104)) == {RESP_SLVERR}
+
+    # Before the region is marked degraded, the stuck slot alone fills it
+    assert lone.expected_reasons(rule) == {Reason.REGION_FULL}
+    lone.set_region_flags(ACL, degraded=True, fail_closed=True)
+    assert lone.expected_reasons(rule) == {Reason.REGION_DEGRADED}
+    assert run(lone, flush, index=1) == []
+    assert lone.region_used(ACL) == 0
+    assert lone.csr_write_responses(cfg, region_cfg_word(False, True, 104)) == {RESP_OKAY}
