@@ -150,6 +150,12 @@ Model self-tests
      - A pair move whose source tail is stuck after a clean head is done and
        counted as the last move, its tail slot stays used, and an uncounted
        move or a completion other than DEVICE_ERROR is refused
+   * - test_stuck_narrow_insert_target
+     - A failed narrow INSERT whose target stays used adds no rule, counts
+       the target in USED, refuses the disable (also in a region of one slot
+       that holds nothing else), gives REGION_FULL while the slot fills the
+       region and REGION_DEGRADED once degraded, and FLUSH_REGION frees the
+       slot so that the disable and the same INSERT are accepted
 
 .. list-table::
    :header-rows: 1
@@ -386,6 +392,48 @@ device contents.
        say whether they count the command or each attempt.
      - 1, 5
      - R6 (INVALIDATE below four failures)
+
+The stuck target tests are in ``dv/tests/test_insert_stuck_target.py``
+(``make top-test_insert_stuck_target``). Each case fills a small region and
+deletes one rule, so that the slot it frees is the only free slot of the new
+rule's window (the model's plan is checked first). One armed fault then
+discards the INSERT's WRITE_DATA and all four INVALIDATE attempts at that
+slot with the parity flag, while searches of the region run at full rate.
+Each case checks the completion (DEVICE_ERROR, no slot, no move), the five
+discarded ops at the slot and nothing else, each after the response of the one
+before, the counters (five UPDATE_DEVICE_ERROR, one COMMANDS_FAILED,
+SEARCHES and FAIL_CLOSED_RESULTS equal to the results seen, no other), five
+UPDATE_DEVICE_ERROR records in op order and one INVALIDATE_FAILED with the
+slot and detail 4, IRQ_STATUS.FAULT, that no search hit the slot, and
+REGION_STATUS degraded and fail-closed with the target counted in USED. The
+degraded region must then answer READ (UNKNOWN_HANDLE for the failed handle),
+refuse INSERT and DELETE with REGION_DEGRADED, fail every search closed and
+refuse the disable with SLVERR. FLUSH_REGION must invalidate every slot of the
+region and complete OK with the flags clear and USED 0, after which the
+disable and enable are accepted and the rules and the failed rule go in again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_acl_insert_stuck_target
+     - An 8-slot ACL region of priorities 1 to 4 (a catch-all at 4, a masked
+       rule at 3 over the new key) with a priority 2 rule deleted, and a
+       priority 2 INSERT into its slot (L = 9). Then an empty ACL region of
+       one slot, where the stuck target alone holds USED at 1 and keeps the
+       disable refused.
+     - 1, 2, 3, 5
+     - R6
+   * - test_route_insert_stuck_target
+     - An 8-slot route region of a /4 over two nested chains (/8, /16, /24,
+       /28 and /8, /16, /24) with the first /16 deleted, and a /20 INSERT
+       between its /8 and its /24 (L = 5). The stuck target fills the region
+       (USED 8).
+     - 1, 2, 3, 5
+     - R6
 
 Move tests
 ----------
@@ -1948,7 +1996,8 @@ Design review cases
      - test_region_degraded_refuses_commands, the device error tests for the
        writes of an insert and INVALIDATE retries, test_move_device_errors,
        test_flush_degraded_by_move_source, test_flush_failing_invalidate,
-       test_error_rows_update, test_move_target_kept_after_failed_invalidate
+       test_error_rows_update, test_move_target_kept_after_failed_invalidate,
+       test_acl_insert_stuck_target, test_route_insert_stuck_target
        and the random long tests
    * - R7 AXI transactions in flight at reset
      - test_reset_under_traffic (lookup-path tests) and the reset tests
