@@ -1766,7 +1766,11 @@ module tb_atc_shuf #(
           pool.delete(pick);
         end
         first = main_rand(SC);
-        while (used[first] || live.exists(first)) first = (first + 1) % SC;
+        // Stop the run when no slot is left, since the search would never end
+        for (int tries = 0; used[first] || live.exists(first); tries++) begin
+          if (tries == SC) $fatal(1, "random: no free slot is left for the moves");
+          first = (first + 1) % SC;
+        end
         for (int i = 0; i < m; i++) begin
           dsts.push_back((i == 0) ? first : srcs[i-1]);
           move_list[i] = SW'(srcs[i]);
@@ -1832,7 +1836,10 @@ module tb_atc_shuf #(
         int fault_kind;
         int node;
         slot = main_rand(SC);
-        while (used[slot] || live.exists(slot)) slot = (slot + 1) % SC;
+        for (int tries = 0; used[slot] || live.exists(slot); tries++) begin
+          if (tries == SC) $fatal(1, "random: no free slot is left for the insert");
+          slot = (slot + 1) % SC;
+        end
         c = main_rand(2) ? acl_rule(slot, handle_next, main_rand(256)) :
             route_rule(slot, handle_next, main_rand(KW + 1));
         handle_next++;
