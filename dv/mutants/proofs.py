@@ -1,4 +1,4 @@
-"""Sequential equivalence proofs for faults that only change a reset value."""
+"""Sequential equivalence proofs for faults that eqy cannot take, most of them in a reset value."""
 
 import json
 import re
@@ -6,7 +6,7 @@ import subprocess
 import time
 from dataclasses import dataclass, field
 
-# Longest that one proof may take, preparation included
+# Longest that one proof may take, preparation included, unless its row names more
 PROOF_SECONDS = 120
 
 
@@ -23,6 +23,13 @@ class Proof:
     parameters: dict = field(default_factory=dict)
     # Harness lines of the row's own, for an environment and its invariants
     extra: str = ""
+    # Let the front end flatten the whole module. Where submodules share an interface port,
+    # each drives only some of its outputs, and a net cut or flattened one module at a time
+    # then has a second, undriven source. Small arrays become registers, since a memory cell
+    # cut at its ports would leave its read clock undriven.
+    whole: bool = False
+    # Longest that the proof may take, preparation included
+    seconds: int = PROOF_SECONDS
     # What the proof shows, as the report prints it
     kind: str = ""
 
@@ -99,16 +106,69 @@ PROOFS = {
         registers={"ops_clean_q": "{original:ops_finished_q}"},
         kind="proved equal at every output",
     ),
+    # The count's sum is cut back to the count's own width either way. eqy ran for minutes on
+    # the free map without an answer, so every register is compared here instead.
+    "M74": Proof(
+        module="atc_free",
+        seconds=600,
+        kind="proved equal at every output",
+    ),
+    # The search's pair flag is only taken up with a valid search, and the pipeline takes the
+    # search's slot only at a FIND, whose search is valid in the same stage
+    "M75": Proof(
+        module="atc_free",
+        kept=["atc_free_find", "atc_free_find_first"],
+        seconds=600,
+        registers={
+            "u_find.summary_pair": "!reset_seen_q || {original:u_find.summary_valid}",
+            "u_find.pick_pair": "!reset_seen_q || {original:u_find.pick_valid}",
+            "u_find.word_bits": "!reset_seen_q || {original:u_find.word_valid}",
+        },
+        extra="""
+  // Keep the search's stages in step with the pipeline's, once a reset has cleared both
+  reg reset_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!{input:rst_n}) begin
+      reset_seen_q <= 1'b1;
+    end
+  end
+
+  always @* begin
+    if (reset_seen_q) begin
+      assert ({original:u_find.summary_valid} == ({original:s2_valid} && ({original:s2_op} == 4'd0)));
+      assert ({original:u_find.pick_valid} == ({original:s3_valid} && ({original:s3_op} == 4'd0)));
+      assert ({original:u_find.word_valid} == ({original:s4_valid} && ({original:s4_op} == 4'd0)));
+    end
+  end
+""",
+        kind="proved equal at every output",
+    ),
+    # The plan's extended flag is written as a command is taken, which is the only way out of
+    # idle, and the update engine reads it only from a valid plan
+    "M76": Proof(
+        module="atc_top",
+        kept=["atc_plan", "atc_shuf", "atc_shuf_cmd"],
+        registers={"u_plan.extended_q": "{original:u_plan.state} != 5'd0"},
+        kind="proved equal at every output",
+    ),
+    # The move takes the tail flag of a failed op only with the ops' done, which reset clears
+    "M84": Proof(
+        module="atc_shuf_route",
+        whole=True,
+        seconds=300,
+        registers={"u_ops.failed_on_tail": "{original:u_ops.done}"},
+        kind="proved equal at every output",
+    ),
 }
 
 # Each copy is flattened, the modules not kept become ports (their inputs are outputs to
 # compare, their outputs inputs shared by both copies) and every register becomes an output
-PREPARE = """read_slang --allow-toplevel-iface-ports --keep-hierarchy {macros} {files} --top {module} {parameters}
+PREPARE = """read_slang --allow-toplevel-iface-ports {hierarchy}{macros} {files} --top {module} {parameters}
 hierarchy -top {module}
 blackbox A:top %n {keep}
 prep -top {module}
 flatten
-select -write {side}.registers t:$*dff* %co:+[Q] w:* %i
+{memories}select -write {side}.registers t:$*dff* %co:+[Q] w:* %i
 expose -evert c:*
 expose -dff
 rename -top {side}
@@ -244,10 +304,12 @@ def run_proof(ident, folder, gold, gate, macros, log):
     for side, files in [("original", gold), ("mutant", gate)]:
         script = folder / f"{side}.ys"
         parameters = " ".join(f"-G {name}={value}" for name, value in proof.parameters.items())
-        script.write_text(PREPARE.format(macros=macros, files=" ".join(files), module=proof.module,
-                                         parameters=parameters, keep=keep, side=side))
+        script.write_text(PREPARE.format(hierarchy="" if proof.whole else "--keep-hierarchy ",
+                                         memories="memory_map\n" if proof.whole else "", macros=macros,
+                                         files=" ".join(files), module=proof.module, parameters=parameters,
+                                         keep=keep, side=side))
         result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", f"{side}.ys"], cwd=folder,
-                                capture_output=True, text=True, timeout=PROOF_SECONDS)
+                                capture_output=True, text=True, timeout=proof.seconds)
         if result.returncode != 0:
             log.append(f"{side}: preparation failed\n{result.stdout}{result.stderr}")
             return False
@@ -258,7 +320,7 @@ def run_proof(ident, folder, gold, gate, macros, log):
         return False
     (folder / "harness.v").write_text(harness(ident, proof, original_ports, registers))
 
-    remaining = max(1, int(PROOF_SECONDS - (time.monotonic() - start)))
+    remaining = max(1, int(proof.seconds - (time.monotonic() - start)))
     (folder / "proof.sby").write_text(PROOF_CONFIG.format(timeout=remaining))
     result = subprocess.run(["sby", "-f", "proof.sby"], cwd=folder, capture_output=True, text=True,
                             timeout=remaining + 10)

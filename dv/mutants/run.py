@@ -143,7 +143,8 @@ def run_row(work, row):
     # Keep the copy's build inside the copy, even where the caller's BUILD is an absolute path
     result = subprocess.run(["make", "-s", "BUILD=build", test], cwd=copy, capture_output=True, text=True)
     (copy / "run.log").write_text(result.stdout + result.stderr)
-    # A fault in a reset value has a proof of its own, since eqy matches the faulted register
+    # A fault in a reset value has a proof of its own, since eqy matches the faulted register, and
+    # so has a fault on a module too large for eqy to finish
     if result.returncode == 0 and ident in proofs.PROOFS:
         gold, gate = design_files(ROOT), design_files(copy)
         log = []
