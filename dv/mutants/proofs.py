@@ -148,6 +148,7 @@ PROOFS = {
     "M76": Proof(
         module="atc_top",
         kept=["atc_plan", "atc_shuf", "atc_shuf_cmd"],
+        seconds=300,
         registers={"u_plan.extended_q": "{original:u_plan.state} != 5'd0"},
         kind="proved equal at every output",
     ),
