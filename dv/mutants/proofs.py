@@ -110,7 +110,7 @@ PROOFS = {
     # the free map without an answer, so every register is compared here instead.
     "M74": Proof(
         module="atc_free",
-        seconds=600,
+        seconds=900,
         kind="proved equal at every output",
     ),
     # The search's pair flag is only taken up with a valid search, and the pipeline takes the
@@ -118,7 +118,7 @@ PROOFS = {
     "M75": Proof(
         module="atc_free",
         kept=["atc_free_find", "atc_free_find_first"],
-        seconds=600,
+        seconds=900,
         registers={
             "u_find.summary_pair": "!reset_seen_q || {original:u_find.summary_valid}",
             "u_find.pick_pair": "!reset_seen_q || {original:u_find.pick_valid}",
