@@ -31,6 +31,17 @@ BUILD_FLAGS = ["--timing", "--assert", "--coverage-line", "--coverage-user"]
 # of CPU time at -O1, so it gets -O1.
 # The top is built once for about a hundred long runs.
 UNIT_OPTIMIZATION = {"trie": "-O1"}
+# Unit testbenches built and run in parts that run at once, each part a build of its own with
+# the top-level parameters given. Together the parts build the whole testbench, which
+# check_parts() confirms from the names that each part's log says it left out. Each of the free
+# map's five test environments is a part of its own, since its C++ build takes longer than its run.
+FREE_ENVS = {"free4096": "FULL_ENV", "free16": "SMALL_ENV", "free16slow": "SLOW_ENV", "wide4096": "WIDE_ENV",
+             "wide16": "WIDE_SMALL_ENV"}
+UNIT_PARTS = {
+    "free": {name: [f"-G{other}={int(other == parameter)}" for other in FREE_ENVS.values()]
+             for name, parameter in FREE_ENVS.items()},
+}
+LEFT_OUT = re.compile(r"^(\S+): left out of this run$", re.M)
 TOP_MAKEFLAGS = ["-MAKEFLAGS", "OPT_FAST=-O2 OPT_GLOBAL=-O2"]
 ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 KINDS = ARMS | {"block"}
@@ -39,7 +50,11 @@ HEADER = """\
 Line and branch coverage of the shipped RTL under {version}
 
 Sources of the data: each unit testbench in dv/unit is built with verilator --binary {flags}
-and run once with +verilator+seed+{seed}. Each top-level cocotb test in dv/tests runs in its own
+and run once with +verilator+seed+{seed}. The free map's testbench is built and run in five
+parts, each with top-level parameters that leave out all but one of its five test
+environments. Together they run all five, as one run of make unit-free does, and the report
+fails if an environment ran in no part.
+Each top-level cocotb test in dv/tests runs in its own
 simulation of one build of atc_tb with the same flags and cocotb's Verilator main, in which only
 the signals of atc_tb are public. The tests listed in dv/tests/known_failures.txt are not run.
 Only runs that passed (exit status 0 and a PASS line, or every cocotb test passed and exit
@@ -142,8 +157,12 @@ def write_timings(path, timings, header=""):
 def every_run():
     """Names of every build and run that a full coverage call makes."""
     names = {"top build"}
-    names.update(f"unit {os.path.basename(os.path.dirname(path))}"
-                 for path in glob.glob(os.path.join(ROOT, "dv", "unit", "*", "tb.f")))
+    for path in glob.glob(os.path.join(ROOT, "dv", "unit", "*", "tb.f")):
+        unit = os.path.basename(os.path.dirname(path))
+        if unit in UNIT_PARTS:
+            names.update(f"unit {unit} {part}" for part in UNIT_PARTS[unit])
+        else:
+            names.add(f"unit {unit}")
     skipped = excluded_runs(EXCLUSIONS)
     for path in glob.glob(os.path.join(ROOT, "dv", "tests", "test_*.py")):
         module = os.path.splitext(os.path.basename(path))[0]
@@ -153,10 +172,11 @@ def every_run():
     return names
 
 
-def run_unit(unit, out, args):
-    """Build and run one unit testbench; return (name, error or None, data file, files read)."""
-    name = f"unit {unit}"
-    build = os.path.join(out, "unit", unit)
+def run_unit(unit, part, parameters, out, args):
+    """Build and run one unit testbench, or one part of it; return (name, error or None, data
+    file, files read)."""
+    name = f"unit {unit} {part}" if part else f"unit {unit}"
+    build = os.path.join(out, "unit", unit, part) if part else os.path.join(out, "unit", unit)
     os.makedirs(build, exist_ok=True)
     data = os.path.join(build, "coverage.dat")
     if os.path.exists(data):
@@ -166,8 +186,9 @@ def run_unit(unit, out, args):
     log(f"build {name}")
     level = UNIT_OPTIMIZATION.get(unit, "-O0")
     makeflags = ["-MAKEFLAGS", f"OPT_FAST={level} OPT_SLOW=-O0 OPT_GLOBAL={level}"]
-    command = ["verilator", "--binary", *BUILD_FLAGS, *makeflags, LINT_WAIVERS, "-f", f"dv/unit/{unit}/tb.f",
-               "--top-module", f"tb_atc_{unit}", "--Mdir", build, "-o", "sim", "-j", str(args.build_jobs)]
+    command = ["verilator", "--binary", *BUILD_FLAGS, *makeflags, *parameters, LINT_WAIVERS, "-f",
+               f"dv/unit/{unit}/tb.f", "--top-module", f"tb_atc_{unit}", "--Mdir", build, "-o", "sim", "-j",
+               str(args.build_jobs)]
     status = execute(command, os.path.join(build, "build.log"), args.timeout)
     if status != 0:
         return name, failure("build", status, os.path.join(build, "build.log"), args.timeout), None, set()
@@ -184,6 +205,19 @@ def run_unit(unit, out, args):
     if not os.path.exists(data):
         return name, "passed but wrote no coverage data", None, set()
     return name, None, data, read_files(build)
+
+
+def check_parts(unit, out):
+    """Problems with the parts of a split unit testbench: an environment that every part left out."""
+    left_out = None
+    for part in UNIT_PARTS[unit]:
+        path = os.path.join(out, "unit", unit, part, "sim.log")
+        if not os.path.exists(path):
+            return [f"unit {unit}: no log of part {part}"]
+        names = set(LEFT_OUT.findall(open(path, errors="replace").read()))
+        left_out = names if left_out is None else left_out & names
+    return [f"unit {unit}: {name} ran in none of the parts {' '.join(UNIT_PARTS[unit])}"
+            for name in sorted(left_out or ())]
 
 
 def build_top(out, args):
@@ -329,7 +363,9 @@ def run_jobs(units, modules, out, args, timings, started):
         log("build top atc_tb")
         add(True, "top build", build_top, out, args)
     for unit in units:
-        add(False, f"unit {unit}", run_unit, unit, out, args)
+        for part, parameters in UNIT_PARTS.get(unit, {None: []}).items():
+            add(False, f"unit {unit} {part}" if part else f"unit {unit}", run_unit, unit, part, parameters, out,
+                args)
 
     try:
         while waiting or running:
@@ -593,6 +629,9 @@ def main():
         with open(runs_path, "w") as handle:
             json.dump([(name, error, data, sorted(read)) for name, error, data, read in results], handle)
     results.sort(key=lambda result: result[0])
+    for unit in units:
+        if unit in UNIT_PARTS and all(not result[1] for result in results if result[0].split()[1] == unit):
+            problems += check_parts(unit, out)
     failures = [result for result in results if result[1]]
     data_files = [result[2] for result in results if result[2]]
     read = set().union(*(result[3] for result in results if not result[1]))
