@@ -66,6 +66,8 @@ bind atc_shuf atc_shuf_chk #(
     .repair_req_ready(repair.req_ready),
     .repair_done_valid(repair.done_valid),
     .move_active(u_route.move_active),
+    .ops_state(u_route.u_ops.state_q),
+    .ops_slot(u_route.u_ops.op_slot),
     .fault_rec_valid(fault.rec_valid),
     .fault_rec_ready(fault.rec_ready),
     .fault_rec(fault.rec)
@@ -102,6 +104,7 @@ bind atc_shuf atc_shuf_order_chk #(
     .free_q_busy(free.q_busy),
     .repair_req_valid(repair.req_valid),
     .repair_req_ready(repair.req_ready),
+    .repair_req_slot(repair.req_slot),
     .repair_done_valid(repair.done_valid),
     .repair_pair(u_route.repair_pair),
     .move_active(u_route.move_active),

@@ -91,6 +91,10 @@ module atc_shuf_chk
     // Move under work, from the move loop
     input logic move_active,
 
+    // Op sequencer state, by its code, and the slot it names
+    input logic [       3:0] ops_state,
+    input logic [SLOT_W-1:0] ops_slot,
+
     // Fault source
     input logic       fault_rec_valid,
     input logic       fault_rec_ready,
@@ -357,6 +361,40 @@ module atc_shuf_chk
   else begin
     failures++;
     $error("device response with no op outstanding");
+  end
+
+  // The op sequencer waits for a response exactly while its own op is the one outstanding. The
+  // states are named by their codes, because the sequencer's enum is local to it.
+  localparam logic [3:0] OPS_DATA_RSP = 4'd3;
+  localparam logic [3:0] OPS_MASK_RSP = 4'd5;
+  localparam logic [3:0] OPS_READ_RSP = 4'd7;
+  localparam logic [3:0] OPS_INVALIDATE_RSP = 4'd9;
+  localparam logic [3:0] OPS_PROBE_RSP = 4'd12;
+  localparam logic [3:0] OPS_SWEEP = 4'd13;
+
+  logic         ops_waiting;
+  atc_tcam_op_e ops_wait_op;
+
+  assign ops_waiting = (ops_state == OPS_DATA_RSP) || (ops_state == OPS_MASK_RSP)
+      || (ops_state == OPS_READ_RSP) || (ops_state == OPS_INVALIDATE_RSP)
+      || (ops_state == OPS_PROBE_RSP);
+
+  always_comb begin
+    unique case (ops_state)
+      OPS_DATA_RSP: ops_wait_op = TCAM_WRITE_DATA;
+      OPS_MASK_RSP: ops_wait_op = TCAM_WRITE_MASK_VALID;
+      OPS_INVALIDATE_RSP: ops_wait_op = TCAM_INVALIDATE;
+      default: ops_wait_op = TCAM_READ;
+    endcase
+  end
+
+  a_ops_wait_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ops_state != OPS_SWEEP) |-> (dev_outstanding_q == ops_waiting) && (!ops_waiting
+      || ((dev_count_q == 2'd1) && (dev_op_q == ops_wait_op) && (dev_slot_q == ops_slot))))
+  else begin
+    failures++;
+    $error("device op outstanding does not match the op sequencer's wait");
   end
 
   // One completion per accepted plan, then exec done

@@ -42,10 +42,11 @@ module atc_shuf_order_chk
     input logic                      free_q_busy,
 
     // Scrub repairs, and the pair a repair rewrites
-    input logic repair_req_valid,
-    input logic repair_req_ready,
-    input logic repair_done_valid,
-    input logic repair_pair,
+    input logic              repair_req_valid,
+    input logic              repair_req_ready,
+    input logic [SLOT_W-1:0] repair_req_slot,
+    input logic              repair_done_valid,
+    input logic              repair_pair,
 
     // Move under work, from the move loop
     input logic              move_active,
@@ -581,6 +582,47 @@ module atc_shuf_order_chk
   else begin
     failures++;
     $error("pair tail invalidated before a clean INVALIDATE of its head");
+  end
+
+  // Follow the slot a repair was asked for, and a failed write of the repair until its rollback
+  // has invalidated the head
+  logic [SLOT_W-1:0] repair_slot_q;
+  logic              repair_rollback_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repair_slot_q <= '0;
+      repair_rollback_q <= 1'b0;
+    end else if (repair_req_valid && repair_req_ready) begin
+      repair_slot_q <= repair_req_slot;
+      repair_rollback_q <= 1'b0;
+    end else if (repair_open_q && dev_rsp_valid && dev_outstanding_q && dev_rsp_error
+                 && ((dev_op_q == TCAM_WRITE_DATA) || (dev_op_q == TCAM_WRITE_MASK_VALID))) begin
+      repair_rollback_q <= 1'b1;
+    end else if (invalidate_clean && !dev_slot_q[0]) begin
+      repair_rollback_q <= 1'b0;
+    end
+  end
+
+  // A repair touches only its own slot, or the other slot of its pair when it rewrites the pair
+  a_repair_own_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) dev_taken && repair_open_q |-> same_pair(
+      dev_req_index, repair_slot_q
+  ) && (repair_pair || (dev_req_index == repair_slot_q)))
+  else begin
+    failures++;
+    $error("repair op outside the slot or pair under repair");
+  end
+
+  // A repair takes a pair out head first, except in the rollback of a failed write
+  a_repair_pair_head_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_taken && (dev_req_op == TCAM_INVALIDATE) && repair_open_q && repair_pair
+      && dev_req_index[0] && !repair_rollback_q
+      |-> head_gone_q && (head_gone_slot_q == (dev_req_index ^ SLOT_W'(1))))
+  else begin
+    failures++;
+    $error("repair invalidated a pair's tail before a clean INVALIDATE of its head");
   end
 
   // Pairs whose head WRITE_MASK_VALID has gone out in this command, until they are invalidated.
