@@ -19,6 +19,11 @@ move_prove_wide_source_latency2
 move_prove_wide_writes_latency2
 move_prove_wide_close_latency2
 move_cover_wide
+move_prove_wide_flush
+move_prove_wide_repair
+move_cover_wide_flush
+move_cover_wide_repair
+move_prove_wide_help_latency2
 prove
 
 [options]
@@ -46,6 +51,13 @@ move_prove_wide_writes_latency2: mode prove
 move_prove_wide_close_latency2: mode prove
 move_cover_wide: mode cover
 move_cover_wide: depth 36
+move_prove_wide_flush: mode prove
+move_prove_wide_repair: mode prove
+move_cover_wide_flush: mode cover
+move_cover_wide_flush: depth 30
+move_cover_wide_repair: mode cover
+move_cover_wide_repair: depth 60
+move_prove_wide_help_latency2: mode prove
 prove: mode prove
 
 [engines]
@@ -67,6 +79,11 @@ move_prove_wide_source_latency2: abc pdr
 move_prove_wide_writes_latency2: abc pdr
 move_prove_wide_close_latency2: abc pdr
 move_cover_wide: smtbmc yices
+move_prove_wide_flush: abc pdr
+move_prove_wide_repair: abc pdr
+move_cover_wide_flush: smtbmc yices
+move_cover_wide_repair: smtbmc yices
+move_prove_wide_help_latency2: abc pdr
 prove: abc pdr
 
 [script]
@@ -82,10 +99,15 @@ move_prove_wide_source: read_slang -D MOVE_ENV -D MOVE_WIDE -D PROVE_SOURCE --to
 move_prove_wide_writes: read_slang -D MOVE_ENV -D MOVE_WIDE -D PROVE_WRITES --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_wide_close: read_slang -D MOVE_ENV -D MOVE_WIDE -D PROVE_CLOSE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_wide_quarantine_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D PROVE_QUARANTINE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
-move_prove_wide_source_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D PROVE_SOURCE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
-move_prove_wide_writes_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D PROVE_WRITES --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_source_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D HELP_DEVICE -D HELP_ASSUME -D PROVE_SOURCE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_writes_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D HELP_DEVICE -D HELP_ASSUME -D PROVE_WRITES --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_wide_close_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D PROVE_CLOSE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_wide: read_slang -D MOVE_ENV -D MOVE_WIDE -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_flush: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_FLUSH -D PROVE_UPKEEP --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_repair: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_REPAIR -D PROVE_UPKEEP --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_cover_wide_flush: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_FLUSH -D PROVE_UPKEEP -D COVER_UPKEEP --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_cover_wide_repair: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_REPAIR -D PROVE_UPKEEP -D COVER_UPKEEP --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_wide_help_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D HELP_DEVICE -D PROVE_HELPERS --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover: read_slang -D MOVE_ENV -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_long: read_slang -D MOVE_ENV -D COVER -D COVER_LONG --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_longest: read_slang -D MOVE_ENV -D COVER -D COVER_LONG -D COVER_LONGEST --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f

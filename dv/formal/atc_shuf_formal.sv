@@ -1,7 +1,10 @@
 // Update engine formal harness
 
 // Pick the properties of a run: the quarantine rule, the source order, the write order or the
-// close of a pair. A run that names none of them proves them all.
+// close of a pair. A run that names none of them proves them all. The flush and repair runs of
+// pairs name PROVE_UPKEEP alone, and the run that proves the device helpers names PROVE_HELPERS.
+`ifndef PROVE_UPKEEP
+`ifndef PROVE_HELPERS
 `ifndef PROVE_QUARANTINE
 `ifndef PROVE_SOURCE
 `ifndef PROVE_WRITES
@@ -10,6 +13,8 @@
 `define PROVE_SOURCE
 `define PROVE_WRITES
 `define PROVE_CLOSE
+`endif
+`endif
 `endif
 `endif
 `endif
@@ -457,6 +462,106 @@ module atc_shuf_formal
 
 `endif
 
+`ifdef PROVE_UPKEEP
+  // Follow the job of the op sequencer through flushes and repairs: the open repair and the slot
+  // it was asked for, the pair kind of the job, the tail last set valid since the job started,
+  // and a failed write of a repair until its rollback has invalidated the head
+  logic              repair_taken;
+  logic              repair_open_q;
+  logic [SLOT_W-1:0] repair_slot_q;
+  logic              job_pair;
+  logic              job_tail_valid_q;
+  logic [SLOT_W-1:0] job_tail_slot_q;
+  logic              repair_rollback_q;
+
+  assign repair_taken = repair.req_valid && repair.req_ready;
+
+  // Take a repair's pair kind from the repair unit, as the checker does
+  assign job_pair = repair_open_q ? u_dut.u_route.repair_pair : pair_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repair_open_q <= 1'b0;
+      repair_slot_q <= '0;
+    end else if (repair_taken) begin
+      repair_open_q <= 1'b1;
+      repair_slot_q <= repair.req_slot;
+    end else if (repair.done_valid) begin
+      repair_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_dut.plan_start || repair_taken) begin
+      job_tail_valid_q <= 1'b0;
+      job_tail_slot_q <= '0;
+      repair_rollback_q <= 1'b0;
+    end else if (dev_taken) begin
+      if ((dev.req_index == job_tail_slot_q) &&
+          ((dev.req_op == TCAM_WRITE_DATA) || (dev.req_op == TCAM_INVALIDATE))) begin
+        job_tail_valid_q <= 1'b0;
+      end
+    end else if (dev.rsp_valid) begin
+      if (!dev.rsp_error && (last_op_q == TCAM_WRITE_MASK_VALID) && last_slot_q[0]) begin
+        job_tail_valid_q <= 1'b1;
+        job_tail_slot_q  <= last_slot_q;
+      end
+      if (repair_open_q && dev.rsp_error &&
+          ((last_op_q == TCAM_WRITE_DATA) || (last_op_q == TCAM_WRITE_MASK_VALID))) begin
+        repair_rollback_q <= 1'b1;
+      end else if (!dev.rsp_error && (last_op_q == TCAM_INVALIDATE) && !last_slot_q[0]) begin
+        repair_rollback_q <= 1'b0;
+      end
+    end
+  end
+`endif
+
+`ifdef HELP_DEVICE
+  // Tie the response window to the op sequencer: at most one op is out, exactly while the
+  // sequencer waits for its response, and it is the op of that wait at the sequencer's slot. The
+  // run that names PROVE_HELPERS proves these; a run that names HELP_ASSUME takes them as proved.
+  // The op sequencer's states are named by their codes.
+  localparam logic [3:0] OPS_DATA_RSP = 4'd3;
+  localparam logic [3:0] OPS_MASK_RSP = 4'd5;
+  localparam logic [3:0] OPS_READ_RSP = 4'd7;
+  localparam logic [3:0] OPS_INVALIDATE_RSP = 4'd9;
+  localparam logic [3:0] OPS_PROBE_RSP = 4'd12;
+  localparam logic [3:0] OPS_SWEEP = 4'd13;
+
+  logic [3:0] ops_state;
+  logic       ops_waiting;
+
+  assign ops_state = u_dut.u_route.u_ops.state_q;
+  assign ops_waiting = (ops_state == OPS_DATA_RSP) || (ops_state == OPS_MASK_RSP) ||
+      (ops_state == OPS_READ_RSP) || (ops_state == OPS_INVALIDATE_RSP) ||
+      (ops_state == OPS_PROBE_RSP);
+
+  always_comb begin
+    if (!first_cycle && rst_n) begin
+`ifdef HELP_ASSUME
+      assume (((dev_due_q & (dev_due_q - 1'b1)) == '0));
+      assume ((ops_state == OPS_SWEEP) || ((dev_due_q != '0) == ops_waiting));
+      assume (!ops_waiting || (last_slot_q == u_dut.u_route.u_ops.op_slot));
+      assume ((ops_state != OPS_DATA_RSP) || (last_op_q == TCAM_WRITE_DATA));
+      assume ((ops_state != OPS_MASK_RSP) || (last_op_q == TCAM_WRITE_MASK_VALID));
+      assume (((ops_state != OPS_READ_RSP) && (ops_state != OPS_PROBE_RSP)) ||
+              (last_op_q == TCAM_READ));
+      assume ((ops_state != OPS_INVALIDATE_RSP) || (last_op_q == TCAM_INVALIDATE));
+`else
+      h_one_out : assert (((dev_due_q & (dev_due_q - 1'b1)) == '0));
+      h_out_while_waiting : assert ((ops_state == OPS_SWEEP) || ((dev_due_q != '0) == ops_waiting));
+      h_out_slot : assert (!ops_waiting || (last_slot_q == u_dut.u_route.u_ops.op_slot));
+      h_out_data : assert ((ops_state != OPS_DATA_RSP) || (last_op_q == TCAM_WRITE_DATA));
+      h_out_mask : assert ((ops_state != OPS_MASK_RSP) || (last_op_q == TCAM_WRITE_MASK_VALID));
+      h_out_read :
+      assert (((ops_state != OPS_READ_RSP) && (ops_state != OPS_PROBE_RSP)) ||
+              (last_op_q == TCAM_READ));
+      h_out_invalidate : assert ((ops_state != OPS_INVALIDATE_RSP) || (last_op_q == TCAM_INVALIDATE));
+`endif
+    end
+  end
+`endif
+
   // The written pair, whose rollback may touch either slot
   function automatic logic in_written(logic [SLOT_W-1:0] slot);
     return written_valid_q && ((slot == written_slot_q) || (pair_q && same_pair(slot, written_slot_q)));
@@ -755,5 +860,84 @@ module atc_shuf_formal
 `endif
     end
   end
+
+`ifdef PROVE_UPKEEP
+`ifdef COVER_UPKEEP
+  // Let the cover reach a flush and a repair quickly: the bus is granted at once, no slot is in
+  // quarantine and the shadow reads clean
+  always_comb begin
+    if (rst_n) begin
+      assume (dev.req_ready && !free.q_busy && !shadow.entry_rsp_uncorrectable);
+`ifdef MOVE_REPAIR
+      // Let the repair cover run repairs alone, with no device error
+      assume (!plan.valid && !dev.rsp_error);
+`endif
+    end
+  end
+`endif
+
+  // Flush and repair properties of pairs
+  always_comb begin
+    if (!first_cycle && rst_n) begin
+      // A slot is written only once out of quarantine, and a pair only once both of its slots
+      // are, whether a command or a repair writes it
+      if (dev_taken && ((dev.req_op == TCAM_WRITE_DATA) ||
+                        (dev.req_op == TCAM_WRITE_MASK_VALID))) begin
+        a_job_write_released :
+        assert (cleared(dev.req_index) && (!job_pair || cleared(dev.req_index ^ SLOT_W'(1))));
+      end
+      if (action.wr_valid) begin
+        a_job_action_released :
+        assert (cleared(action.wr_slot) && (!job_pair ||
+                (!repair_open_q && (u_dut.opcode_q == OPC_MODIFY_ACTION)) ||
+                (!action.wr_slot[0] && cleared(action.wr_slot | SLOT_W'(1)))));
+      end
+
+      // A pair's head is written only while its tail is valid
+      if (dev_taken && job_pair && !dev.req_index[0] &&
+          ((dev.req_op == TCAM_WRITE_DATA) || (dev.req_op == TCAM_WRITE_MASK_VALID))) begin
+        a_job_tail_first :
+        assert (job_tail_valid_q && (job_tail_slot_q == (dev.req_index | SLOT_W'(1))));
+      end
+
+`ifdef MOVE_REPAIR
+      // A repair touches only the slot asked for, or the other slot of its pair when it rewrites
+      // the pair
+      if (dev_taken && repair_open_q) begin
+        a_repair_own_pair :
+        assert (same_pair(dev.req_index, repair_slot_q) &&
+                (job_pair || (dev.req_index == repair_slot_q)));
+      end
+
+      // A repair invalidates the tail of a pair only after a clean INVALIDATE of its head, with
+      // only retries of the tail since, except in the rollback of a failed write
+      if (dev_taken && (dev.req_op == TCAM_INVALIDATE) && repair_open_q && job_pair &&
+          dev.req_index[0] && !repair_rollback_q) begin
+        a_repair_pair_head_first :
+        assert (head_gone_q && (head_gone_slot_q == (dev.req_index ^ SLOT_W'(1))));
+      end
+`endif
+
+`ifdef COVER_UPKEEP
+`ifdef MOVE_FLUSH
+      // Flush a wide region of at least one pair cleanly
+      c_wide_flush :
+      cover (u_dut.u_route.flush_done && u_dut.u_route.flush_clean &&
+             region.cfg[u_dut.region_q].acl && region.cfg[u_dut.region_q].wide &&
+             (region.cfg[u_dut.region_q].size >= 13'd2));
+`endif
+`ifdef MOVE_REPAIR
+      // Rewrite a live pair whole from a repair of its head and from one of its tail
+      c_repair_pair_head :
+      cover (repair.done_valid && (repair.done_result == REPAIR_REWRITTEN) &&
+             u_dut.u_route.repair_pair && !repair_slot_q[0]);
+      c_repair_pair_tail :
+      cover (repair.done_valid && (repair.done_result == REPAIR_REWRITTEN) &&
+             u_dut.u_route.repair_pair && repair_slot_q[0]);
+`endif
+`endif
+    end
+  end
+`endif
 
 endmodule
