@@ -493,8 +493,8 @@ module atc_shuf_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n || u_dut.plan_start || repair_taken) begin
-      job_tail_valid_q <= 1'b0;
-      job_tail_slot_q <= '0;
+      job_tail_valid_q  <= 1'b0;
+      job_tail_slot_q   <= '0;
       repair_rollback_q <= 1'b0;
     end else if (dev_taken) begin
       if ((dev.req_index == job_tail_slot_q) &&
@@ -556,7 +556,8 @@ module atc_shuf_formal
       h_out_read :
       assert (((ops_state != OPS_READ_RSP) && (ops_state != OPS_PROBE_RSP)) ||
               (last_op_q == TCAM_READ));
-      h_out_invalidate : assert ((ops_state != OPS_INVALIDATE_RSP) || (last_op_q == TCAM_INVALIDATE));
+      h_out_invalidate :
+      assert ((ops_state != OPS_INVALIDATE_RSP) || (last_op_q == TCAM_INVALIDATE));
 `endif
     end
   end
