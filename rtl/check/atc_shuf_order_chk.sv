@@ -611,10 +611,12 @@ module atc_shuf_order_chk
     end
   end
 
-  // The head's WRITE_MASK_VALID is the last write of a pair until the pair is invalidated
+  // The head's WRITE_MASK_VALID is the last write of a pair until the pair is invalidated, its
+  // action write included
   a_pair_head_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dev_write_taken && pair_job |-> !head_set_q[dev_req_index[SLOT_W-1:1]])
+      pair_job |-> !(dev_write_taken && head_set_q[dev_req_index[SLOT_W-1:1]])
+      && !(action_wr_valid && head_set_q[action_wr_slot[SLOT_W-1:1]]))
   else begin
     failures++;
     $error("pair written after its head WRITE_MASK_VALID");
