@@ -403,16 +403,12 @@ module atc_shuf_formal
 
 `ifdef MOVE_WIDE
   // Follow a pair's writes: the tail last set valid, the head last invalidated cleanly with only
-  // retries of its tail after it, the pairs whose head WRITE_MASK_VALID has gone out, and the
-  // slots of a failed pair invalidated by its rollback
-  localparam int PAIR_COUNT = SLOT_COUNT / 2;
-
-  logic                  tail_valid_q;
-  logic [    SLOT_W-1:0] tail_slot_q;
-  logic                  head_gone_q;
-  logic [    SLOT_W-1:0] head_gone_slot_q;
-  logic [PAIR_COUNT-1:0] head_set_q;
-  logic [           1:0] rollback_slots_q;
+  // retries of its tail after it, and the slots of a failed pair invalidated by its rollback
+  logic              tail_valid_q;
+  logic [SLOT_W-1:0] tail_slot_q;
+  logic              head_gone_q;
+  logic [SLOT_W-1:0] head_gone_slot_q;
+  logic [       1:0] rollback_slots_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || u_dut.plan_start) begin
@@ -420,7 +416,6 @@ module atc_shuf_formal
       tail_slot_q <= '0;
       head_gone_q <= 1'b0;
       head_gone_slot_q <= '0;
-      head_set_q <= '0;
       rollback_slots_q <= '0;
     end else begin
       if (dev_taken) begin
@@ -431,12 +426,6 @@ module atc_shuf_formal
         if (!((dev.req_op == TCAM_INVALIDATE) &&
               (dev.req_index == (head_gone_slot_q | SLOT_W'(1))))) begin
           head_gone_q <= 1'b0;
-        end
-        if ((dev.req_op == TCAM_WRITE_MASK_VALID) && !dev.req_index[0] && pair_q) begin
-          head_set_q[dev.req_index[SLOT_W-1:1]] <= 1'b1;
-        end
-        if (dev.req_op == TCAM_INVALIDATE) begin
-          head_set_q[dev.req_index[SLOT_W-1:1]] <= 1'b0;
         end
         if (write_failed_q && (dev.req_op == TCAM_INVALIDATE) &&
             same_pair(dev.req_index, write_failed_slot_q)) begin
@@ -455,6 +444,59 @@ module atc_shuf_formal
     end
   end
 
+`endif
+
+`ifdef MOVE_WIDE
+`ifdef PROVE_CLOSE
+  // Watch one pair for the close of a pair, picked freely in reset and then held. Every pair may
+  // be the watched one, so a_pair_head_last on it stands for all eight. CLOSE_HEAD or
+  // CLOSE_ROLLBACK keeps one of the two close properties in a run.
+  logic [SLOT_W-2:0] close_pick;
+  logic [SLOT_W-2:0] close_pair_q;
+  logic              close_head_q;
+  logic              close_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      close_pair_q <= close_pick;
+    end
+  end
+
+  // Note the watched pair's head WRITE_MASK_VALID in this command, until an INVALIDATE of the pair
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_dut.plan_start) begin
+      close_head_q <= 1'b0;
+    end else if (dev_taken && (dev.req_index[SLOT_W-1:1] == close_pair_q)) begin
+      if ((dev.req_op == TCAM_WRITE_MASK_VALID) && !dev.req_index[0] && pair_q) begin
+        close_head_q <= 1'b1;
+      end else if (dev.req_op == TCAM_INVALIDATE) begin
+        close_head_q <= 1'b0;
+      end
+    end
+  end
+
+  // Find any write of the watched pair: action, data or mask
+  assign close_write = pair_q && ((dev_taken && (dev.req_index[SLOT_W-1:1] == close_pair_q) &&
+      ((dev.req_op == TCAM_WRITE_DATA) || (dev.req_op == TCAM_WRITE_MASK_VALID))) ||
+      (action.wr_valid && (action.wr_slot[SLOT_W-1:1] == close_pair_q)));
+
+  // Let the planner name the last source of a move list as the target, where the new rule goes.
+  // The cover run of the close keeps this too, so that its traces lie inside the proof's bound.
+`ifndef COVER
+`define CLOSE_TARGET_RULE
+`elsif COVER_CLOSE
+`define CLOSE_TARGET_RULE
+`endif
+`ifdef CLOSE_TARGET_RULE
+  always_comb begin
+    if (rst_n && plan.valid && (plan.opcode == OPC_INSERT) && (plan.reason == RSN_OK) &&
+        (plan.move_count != '0) &&
+        (MOVE_COUNT_W'(plan.move_index) == (plan.move_count - MOVE_COUNT_W'(1)))) begin
+      assume (plan.move_src == plan.target);
+    end
+  end
+`endif
+`endif
 `endif
 
   // The written pair, whose rollback may touch either slot
@@ -638,11 +680,12 @@ module atc_shuf_formal
 `ifdef MOVE_WIDE
 `ifdef PROVE_CLOSE
 
+`ifndef CLOSE_ROLLBACK
       // The head's WRITE_MASK_VALID is the last write of a pair until the pair is invalidated
-      if (dev_taken && pair_q && ((dev.req_op == TCAM_WRITE_DATA) ||
-                                  (dev.req_op == TCAM_WRITE_MASK_VALID))) begin
-        a_pair_head_last : assert (!head_set_q[dev.req_index[SLOT_W-1:1]]);
+      if (close_write) begin
+        a_pair_head_last : assert (!close_head_q);
       end
+`endif
 `endif
 `endif
 
@@ -669,10 +712,12 @@ module atc_shuf_formal
 
 `ifdef MOVE_WIDE
 `ifdef PROVE_CLOSE
+`ifndef CLOSE_HEAD
       // A failed pair write is taken back on both slots of its pair
       if (cpl.valid && insert_q && pair_q && write_failed_q && (cpl.cpl.reason != RSN_OK)) begin
         a_pair_rollback_both : assert (rollback_slots_q == 2'b11);
       end
+`endif
 `endif
 `endif
 
