@@ -21,6 +21,7 @@ move_prove_wide_close_latency2
 move_bmc_wide_head_last
 move_bmc_wide_rollback
 move_cover_wide_close
+move_cover_wide_close_deep
 move_cover_wide
 prove
 
@@ -48,11 +49,13 @@ move_prove_wide_source_latency2: mode prove
 move_prove_wide_writes_latency2: mode prove
 move_prove_wide_close_latency2: mode prove
 move_bmc_wide_head_last: mode bmc
-move_bmc_wide_head_last: depth 30
+move_bmc_wide_head_last: depth 40
 move_bmc_wide_rollback: mode bmc
-move_bmc_wide_rollback: depth 30
+move_bmc_wide_rollback: depth 40
 move_cover_wide_close: mode cover
 move_cover_wide_close: depth 30
+move_cover_wide_close_deep: mode cover
+move_cover_wide_close_deep: depth 40
 move_cover_wide: mode cover
 move_cover_wide: depth 36
 prove: mode prove
@@ -75,9 +78,10 @@ move_prove_wide_quarantine_latency2: abc pdr
 move_prove_wide_source_latency2: abc pdr
 move_prove_wide_writes_latency2: abc pdr
 move_prove_wide_close_latency2: abc pdr
-move_bmc_wide_head_last: smtbmc yices
+move_bmc_wide_head_last: smtbmc bitwuzla
 move_bmc_wide_rollback: smtbmc bitwuzla
 move_cover_wide_close: smtbmc yices
+move_cover_wide_close_deep: smtbmc yices
 move_cover_wide: smtbmc yices
 prove: abc pdr
 
@@ -100,6 +104,7 @@ move_prove_wide_close_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATE
 move_bmc_wide_head_last: read_slang -D MOVE_ENV -D MOVE_WIDE -D PROVE_CLOSE -D CLOSE_HEAD --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_bmc_wide_rollback: read_slang -D MOVE_ENV -D MOVE_WIDE -D PROVE_CLOSE -D CLOSE_ROLLBACK --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_wide_close: read_slang -D MOVE_ENV -D MOVE_WIDE -D COVER -D COVER_CLOSE --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_cover_wide_close_deep: read_slang -D MOVE_ENV -D MOVE_WIDE -D COVER -D COVER_CLOSE -D COVER_CLOSE_DEEP --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_wide: read_slang -D MOVE_ENV -D MOVE_WIDE -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover: read_slang -D MOVE_ENV -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_long: read_slang -D MOVE_ENV -D COVER -D COVER_LONG --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f

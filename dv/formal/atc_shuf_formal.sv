@@ -480,6 +480,18 @@ module atc_shuf_formal
       ((dev.req_op == TCAM_WRITE_DATA) || (dev.req_op == TCAM_WRITE_MASK_VALID))) ||
       (action.wr_valid && (action.wr_slot[SLOT_W-1:1] == close_pair_q)));
 
+  // Note an insert whose first failed write is a pair head's WRITE_MASK_VALID, the last write
+  logic close_head_failed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_dut.plan_start) begin
+      close_head_failed_q <= 1'b0;
+    end else if (dev.rsp_valid && dev.rsp_error && insert_q && !write_failed_q && pair_q &&
+                 (last_op_q == TCAM_WRITE_MASK_VALID) && !last_slot_q[0]) begin
+      close_head_failed_q <= 1'b1;
+    end
+  end
+
   // Let the planner name the last source of a move list as the target, where the new rule goes.
   // The cover run of the close keeps this too, so that its traces lie inside the proof's bound.
 `ifndef COVER
@@ -742,6 +754,18 @@ module atc_shuf_formal
       c_pair_install_rollback :
       cover (insert_done && pair_q && write_failed_q && (rollback_slots_q == 2'b11) &&
              !u_dut.moves_valid_q);
+`ifdef COVER_CLOSE_DEEP
+
+      // Complete an insert whose pair move sent all four writes of its target, failed on the
+      // head's WRITE_MASK_VALID and was taken back on both slots, and write the new rule's head
+      // WRITE_MASK_VALID after a whole pair move
+      c_pair_move_head_rollback :
+      cover (insert_done && pair_q && close_head_failed_q && (rollback_slots_q == 2'b11) &&
+             u_dut.moves_valid_q && (u_dut.moves_done == '0));
+      c_pair_move_then_head :
+      cover (dev_taken && (dev.req_op == TCAM_WRITE_MASK_VALID) && !dev.req_index[0] && pair_q &&
+             insert_q && (u_dut.moves_done == MOVE_COUNT_W'(1)));
+`endif
 `else
 `ifndef COVER_LONG
       // Complete an insert whose move failed on a write of its target, after every INVALIDATE
