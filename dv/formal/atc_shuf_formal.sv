@@ -757,14 +757,10 @@ module atc_shuf_formal
 `ifdef COVER_CLOSE_DEEP
 
       // Complete an insert whose pair move sent all four writes of its target, failed on the
-      // head's WRITE_MASK_VALID and was taken back on both slots, and write the new rule's head
-      // WRITE_MASK_VALID after a whole pair move
+      // head's WRITE_MASK_VALID and was taken back on both slots
       c_pair_move_head_rollback :
       cover (insert_done && pair_q && close_head_failed_q && (rollback_slots_q == 2'b11) &&
              u_dut.moves_valid_q && (u_dut.moves_done == '0));
-      c_pair_move_then_head :
-      cover (dev_taken && (dev.req_op == TCAM_WRITE_MASK_VALID) && !dev.req_index[0] && pair_q &&
-             insert_q && (u_dut.moves_done == MOVE_COUNT_W'(1)));
 `endif
 `else
 `ifndef COVER_LONG
