@@ -298,9 +298,79 @@ module atc_tb_cover
     end
   end
 
+  // Find the moves that each plan makes
+  logic plan_moves;
+  logic plan_to_higher;
+
+  assign plan_moves = rst_n && plan_valid && plan_ready && (plan_move_count != '0);
+  assign plan_to_higher = plan_first_dst > plan_target;
+
+  // Register every event that a covergroup below samples, with its values.
+  // The coverage build samples a covergroup among the clocked updates without ordering it
+  // against the signals that it reads, so some can already hold their values from after the
+  // edge. Each covergroup samples these flops instead, a cycle after the event and only while
+  // rst_n is high, because the flops hold no value before their first edge. An event in the
+  // cycle before a reset is not counted. Cover properties read the values from before the edge
+  // and need no copies.
+  logic                             completion_event_q;
+  logic         [     OPCODE_W-1:0] completion_opcode_q;
+  logic         [     REASON_W-1:0] completion_reason_q;
+  logic                             result_event_q;
+  logic         [     STATUS_W-1:0] result_status_q;
+  logic                             prefix_event_q;
+  logic         [              7:0] prefix_len_q;
+  logic                             move_event_q;
+  logic                             move_acl_q;
+  logic                             move_higher_q;
+  logic                             move_error_event_q;
+  atc_tcam_op_e                     move_error_op_q;
+  logic                             cmd_wrap_event_q;
+  logic         [              3:0] cmd_wrap_size_q;
+  logic                             cpl_wrap_event_q;
+  logic         [              3:0] cpl_wrap_size_q;
+  logic                             fetch_beat_event_q;
+  logic         [       BEAT_W-1:0] fetch_beat_q;
+  logic                             fetch_response_event_q;
+  logic         [              1:0] fetch_response_q;
+  logic                             repair_request_event_q;
+  logic         [SCRUB_CAUSE_W-1:0] repair_cause_q;
+  logic                             repair_done_event_q;
+  atc_repair_e                      repair_result_q;
+
+  always_ff @(posedge clk) begin
+    completion_event_q <= rst_n && cpl_taken;
+    completion_opcode_q <= cpl.opcode;
+    completion_reason_q <= cpl.reason;
+    result_event_q <= rst_n && result_valid;
+    result_status_q <= result_status;
+    prefix_event_q <= rst_n && cmd_taken && !cmd_acl && (cmd_opcode == OPC_INSERT) && (cmd_reason == RSN_OK);
+    prefix_len_q <= cmd_prefix_len;
+    move_event_q <= plan_moves;
+    move_acl_q <= plan_acl;
+    move_higher_q <= plan_to_higher;
+    move_error_event_q <= rst_n && move_active && dev_rsp_valid && dev_rsp_error;
+    move_error_op_q <= dev_op_q;
+    cmd_wrap_event_q <= rst_n && cmd_cons_advance &&
+        ((cmd_cons & ((RING_INDEX_W'(1) << cmd_log2_size) - 1'b1)) ==
+         ((RING_INDEX_W'(1) << cmd_log2_size) - 1'b1));
+    cmd_wrap_size_q <= cmd_log2_size;
+    cpl_wrap_event_q <= rst_n && cpl_prod_advance &&
+        ((cpl_prod & ((RING_INDEX_W'(1) << cpl_log2_size) - 1'b1)) ==
+         ((RING_INDEX_W'(1) << cpl_log2_size) - 1'b1));
+    cpl_wrap_size_q <= cpl_log2_size;
+    fetch_beat_event_q <= rst_n && r_taken && r_bad && (bursts_open != '0);
+    fetch_beat_q <= r_beat;
+    fetch_response_event_q <= rst_n && r_taken && r_bad;
+    fetch_response_q <= m_axi_rresp;
+    repair_request_event_q <= rst_n && repair_req_valid && repair_req_ready;
+    repair_cause_q <= repair_req_cause;
+    repair_done_event_q <= rst_n && repair_done_valid;
+    repair_result_q <= repair_done_result;
+  end
+
   // Sample the completion, result and prefix fields
   covergroup completion_cg @(posedge clk);
-    opcode: coverpoint cpl.opcode iff (rst_n && cpl_taken) {
+    opcode: coverpoint completion_opcode_q iff (rst_n && completion_event_q) {
       bins insert = {OPC_INSERT};
       bins delete = {OPC_DELETE};
       bins modify_action = {OPC_MODIFY_ACTION};
@@ -308,7 +378,7 @@ module atc_tb_cover
       bins flush_region = {OPC_FLUSH_REGION};
       bins fence = {OPC_FENCE};
     }
-    reason: coverpoint cpl.reason iff (rst_n && cpl_taken) {
+    reason: coverpoint completion_reason_q iff (rst_n && completion_event_q) {
       bins ok = {RSN_OK};
       bins reserved_bits = {RSN_RESERVED_BITS};
       bins unknown_opcode = {RSN_UNKNOWN_OPCODE};
@@ -331,7 +401,7 @@ module atc_tb_cover
   endgroup
 
   covergroup result_cg @(posedge clk);
-    status: coverpoint result_status iff (rst_n && result_valid) {
+    status: coverpoint result_status_q iff (rst_n && result_event_q) {
       bins ok = {ST_OK};
       bins key_parity = {ST_KEY_PARITY};
       bins device_error = {ST_DEVICE_ERROR};
@@ -342,8 +412,7 @@ module atc_tb_cover
   endgroup
 
   covergroup prefix_cg @(posedge clk);
-    length: coverpoint cmd_prefix_len
-        iff (rst_n && cmd_taken && !cmd_acl && (cmd_opcode == OPC_INSERT) && (cmd_reason == RSN_OK)) {
+    length: coverpoint prefix_len_q iff (rst_n && prefix_event_q) {
       bins zero = {0};
       bins ipv4 = {[1:31]};
       bins full_ipv4 = {32};
@@ -353,21 +422,15 @@ module atc_tb_cover
   endgroup
 
   // Sample the move direction in each kind of region
-  logic plan_moves;
-  logic plan_to_higher;
-
-  assign plan_moves = rst_n && plan_valid && plan_ready && (plan_move_count != '0);
-  assign plan_to_higher = plan_first_dst > plan_target;
-
   covergroup move_cg @(posedge clk);
-    region_kind: coverpoint plan_acl iff (plan_moves) {bins route = {1'b0}; bins acl = {1'b1};}
-    direction: coverpoint plan_to_higher iff (plan_moves) {bins to_lower = {1'b0}; bins to_higher = {1'b1};}
+    region_kind: coverpoint move_acl_q iff (rst_n && move_event_q) {bins route = {1'b0}; bins acl = {1'b1};}
+    direction: coverpoint move_higher_q iff (rst_n && move_event_q) {bins to_lower = {1'b0}; bins to_higher = {1'b1};}
     kind_direction: cross region_kind, direction;
   endgroup
 
   // Sample device errors during a move by the op they answer
   covergroup move_error_cg @(posedge clk);
-    op: coverpoint dev_op_q iff (rst_n && move_active && dev_rsp_valid && dev_rsp_error) {
+    op: coverpoint move_error_op_q iff (rst_n && move_error_event_q) {
       bins write_data = {TCAM_WRITE_DATA};
       bins write_mask_valid = {TCAM_WRITE_MASK_VALID};
       bins invalidate = {TCAM_INVALIDATE};
@@ -376,18 +439,12 @@ module atc_tb_cover
 
   // Sample ring wraps by ring size
   covergroup ring_wrap_cg @(posedge clk);
-    command: coverpoint cmd_log2_size
-        iff (rst_n && cmd_cons_advance &&
-             ((cmd_cons & ((RING_INDEX_W'(1) << cmd_log2_size) - 1'b1)) ==
-              ((RING_INDEX_W'(1) << cmd_log2_size) - 1'b1))) {
+    command: coverpoint cmd_wrap_size_q iff (rst_n && cmd_wrap_event_q) {
       bins entries_16 = {4};
       bins entries_32 = {5};
       bins entries_64 = {6};
     }
-    completion: coverpoint cpl_log2_size
-        iff (rst_n && cpl_prod_advance &&
-             ((cpl_prod & ((RING_INDEX_W'(1) << cpl_log2_size) - 1'b1)) ==
-              ((RING_INDEX_W'(1) << cpl_log2_size) - 1'b1))) {
+    completion: coverpoint cpl_wrap_size_q iff (rst_n && cpl_wrap_event_q) {
       bins entries_16 = {4};
       bins entries_32 = {5};
       bins entries_64 = {6};
@@ -396,11 +453,11 @@ module atc_tb_cover
 
   // Sample fetch errors by beat and response
   covergroup fetch_error_cg @(posedge clk);
-    beat: coverpoint r_beat iff (rst_n && r_taken && r_bad && (bursts_open != '0)) {
+    beat: coverpoint fetch_beat_q iff (rst_n && fetch_beat_event_q) {
       bins first = {0};
       bins last = {DESC_BEATS - 1};
     }
-    response: coverpoint m_axi_rresp iff (rst_n && r_taken && r_bad) {
+    response: coverpoint fetch_response_q iff (rst_n && fetch_response_event_q) {
       bins slverr = {AXI_RESP_SLVERR};
       bins decerr = {AXI_RESP_DECERR};
     }
@@ -408,19 +465,19 @@ module atc_tb_cover
 
   // Sample scrub repairs by cause and outcome
   covergroup repair_cg @(posedge clk);
-    data: coverpoint repair_req_cause[CAUSE_DATA] iff (rst_n && repair_req_valid && repair_req_ready) {
+    data: coverpoint repair_cause_q[CAUSE_DATA] iff (rst_n && repair_request_event_q) {
       bins set = {1'b1};
     }
-    mask: coverpoint repair_req_cause[CAUSE_MASK] iff (rst_n && repair_req_valid && repair_req_ready) {
+    mask: coverpoint repair_cause_q[CAUSE_MASK] iff (rst_n && repair_request_event_q) {
       bins set = {1'b1};
     }
-    valid: coverpoint repair_req_cause[CAUSE_VALID] iff (rst_n && repair_req_valid && repair_req_ready) {
+    valid: coverpoint repair_cause_q[CAUSE_VALID] iff (rst_n && repair_request_event_q) {
       bins set = {1'b1};
     }
-    parity: coverpoint repair_req_cause[CAUSE_PARITY] iff (rst_n && repair_req_valid && repair_req_ready) {
+    parity: coverpoint repair_cause_q[CAUSE_PARITY] iff (rst_n && repair_request_event_q) {
       bins set = {1'b1};
     }
-    outcome: coverpoint repair_done_result iff (rst_n && repair_done_valid) {
+    outcome: coverpoint repair_result_q iff (rst_n && repair_done_event_q) {
       bins agreed = {REPAIR_AGREED};
       bins invalidated = {REPAIR_INVALIDATED};
       bins rewritten = {REPAIR_REWRITTEN};
@@ -758,9 +815,9 @@ module atc_tb_cover
     end
   end
 
-  // Register every double-slot event, so that each covergroup samples flops of this module only.
+  // Register every double-slot event as the events above are registered.
   // Sampled straight from the lookup pipeline's response tap, clean runs under the coverage build
-  // counted missing responses, and a registered event reads the same on either side of the edge.
+  // counted missing responses.
   logic       framing_event_q;
   logic [2:0] framing_case_q;
   logic       lost_second_beat_q;
