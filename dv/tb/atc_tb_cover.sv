@@ -815,7 +815,8 @@ module atc_tb_cover
     end
   end
 
-  // Register every double-slot event as the events above are registered.
+  // Register every double-slot event as the events above are registered, and count each only
+  // while rst_n is high, except the reset between beats.
   // Sampled straight from the lookup pipeline's response tap, clean runs under the coverage build
   // counted missing responses.
   logic       framing_event_q;
@@ -865,7 +866,7 @@ module atc_tb_cover
 
   // Sample the framing cases of wide requests
   covergroup wide_framing_cg @(posedge clk);
-    cause: coverpoint framing_case_q iff (framing_event_q) {
+    cause: coverpoint framing_case_q iff (rst_n && framing_event_q) {
       bins lone_second_beat = {FRAMING_LONE_SECOND};
       bins two_first_beats = {FRAMING_FIRST_ENDED};
       bins table_mismatch = {FRAMING_TABLE};
@@ -877,21 +878,21 @@ module atc_tb_cover
 
   // A good pair behind a lost second beat, a pair split in time, and a reset between beats
   cover_wide_lost_second_beat :
-  cover property (@(posedge clk) lost_second_beat_q);
+  cover property (@(posedge clk) disable iff (!rst_n) lost_second_beat_q);
   cover_wide_pair_split :
-  cover property (@(posedge clk) pair_split_q);
+  cover property (@(posedge clk) disable iff (!rst_n) pair_split_q);
   cover_wide_reset_between_beats :
   cover property (@(posedge clk) reset_between_beats_q);
 
   // Sample each SEARCH_WIDE and LOAD_KEY response
   covergroup wide_search_cg @(posedge clk);
-    search_wide: coverpoint search_response_q iff (search_wide_event_q) {
+    search_wide: coverpoint search_response_q iff (rst_n && search_wide_event_q) {
       bins hit = {RESPONSE_HIT};
       bins miss = {RESPONSE_MISS};
       bins parity_error = {RESPONSE_PARITY};
       bins missing = {RESPONSE_MISSING};
     }
-    load_key: coverpoint search_response_q iff (load_key_event_q) {
+    load_key: coverpoint search_response_q iff (rst_n && load_key_event_q) {
       bins parity_error = {RESPONSE_PARITY};
       bins missing = {RESPONSE_MISSING};
     }
@@ -899,19 +900,19 @@ module atc_tb_cover
 
   // Sample the EXTENSION cases of wide INSERTs and READs, and lone EXTENSIONs
   covergroup extension_cg @(posedge clk);
-    insert: coverpoint extension_case_q iff (extension_event_q && (extension_opcode_q == OPC_INSERT)) {
+    insert: coverpoint extension_case_q iff (rst_n && extension_event_q && (extension_opcode_q == OPC_INSERT)) {
       bins pair_ok = {EXTENSION_PAIR_OK};
       bins missing_extension = {EXTENSION_MISSING};
       bins extension_mismatch = {EXTENSION_MISMATCH};
       bins fetch_error_extension = {EXTENSION_FETCH_EXTENSION};
     }
-    read: coverpoint extension_case_q iff (extension_event_q && (extension_opcode_q == OPC_READ)) {
+    read: coverpoint extension_case_q iff (rst_n && extension_event_q && (extension_opcode_q == OPC_READ)) {
       bins pair_ok = {EXTENSION_PAIR_OK};
       bins missing_extension = {EXTENSION_MISSING};
       bins extension_mismatch = {EXTENSION_MISMATCH};
       bins fetch_error_extension = {EXTENSION_FETCH_EXTENSION};
     }
-    lone: coverpoint extension_case_q iff (extension_event_q && (extension_opcode_q == OPC_EXTENSION)) {
+    lone: coverpoint extension_case_q iff (rst_n && extension_event_q && (extension_opcode_q == OPC_EXTENSION)) {
       bins orphan_extension = {EXTENSION_ORPHAN};
       bins fetch_error_command = {EXTENSION_FETCH_COMMAND};
     }
@@ -919,7 +920,7 @@ module atc_tb_cover
 
   // Sample pair moves by direction
   covergroup pair_move_cg @(posedge clk);
-    direction: coverpoint pair_move_higher_q iff (pair_move_event_q) {
+    direction: coverpoint pair_move_higher_q iff (rst_n && pair_move_event_q) {
       bins to_lower = {1'b0};
       bins to_higher = {1'b1};
     }
@@ -927,13 +928,13 @@ module atc_tb_cover
 
   // Sample device errors on each write of a pair, in an INSERT and in a move
   covergroup pair_write_error_cg @(posedge clk);
-    insert: coverpoint pair_step_q iff (pair_write_error_q && (pair_write_job_q == JOB_INSERT)) {
+    insert: coverpoint pair_step_q iff (rst_n && pair_write_error_q && (pair_write_job_q == JOB_INSERT)) {
       bins tail_data = {2'b00};
       bins tail_mask = {2'b01};
       bins head_data = {2'b10};
       bins head_mask = {2'b11};
     }
-    move: coverpoint pair_step_q iff (pair_write_error_q && (pair_write_job_q == JOB_MOVE)) {
+    move: coverpoint pair_step_q iff (rst_n && pair_write_error_q && (pair_write_job_q == JOB_MOVE)) {
       bins tail_data = {2'b00};
       bins tail_mask = {2'b01};
       bins head_data = {2'b10};
@@ -943,11 +944,11 @@ module atc_tb_cover
 
   // Sample scrub repairs of each half, of a live pair and of a free one
   covergroup wide_repair_cg @(posedge clk);
-    live: coverpoint repair_tail_q iff (repair_live_q) {
+    live: coverpoint repair_tail_q iff (rst_n && repair_live_q) {
       bins head = {1'b0};
       bins tail = {1'b1};
     }
-    free: coverpoint repair_tail_q iff (repair_free_q) {
+    free: coverpoint repair_tail_q iff (rst_n && repair_free_q) {
       bins head = {1'b0};
       bins tail = {1'b1};
     }
