@@ -298,9 +298,79 @@ module atc_tb_cover
     end
   end
 
+  // Find the moves that each plan makes
+  logic plan_moves;
+  logic plan_to_higher;
+
+  assign plan_moves = rst_n && plan_valid && plan_ready && (plan_move_count != '0);
+  assign plan_to_higher = plan_first_dst > plan_target;
+
+  // Register every event that a covergroup below samples, with its values.
+  // The coverage build samples a covergroup among the clocked updates without ordering it
+  // against the signals that it reads, so some can already hold their values from after the
+  // edge. Each covergroup samples these flops instead, a cycle after the event and only while
+  // rst_n is high, because the flops hold no value before their first edge. An event in the
+  // cycle before a reset is not counted. Cover properties read the values from before the edge
+  // and need no copies.
+  logic                             completion_event_q;
+  logic         [     OPCODE_W-1:0] completion_opcode_q;
+  logic         [     REASON_W-1:0] completion_reason_q;
+  logic                             result_event_q;
+  logic         [     STATUS_W-1:0] result_status_q;
+  logic                             prefix_event_q;
+  logic         [              7:0] prefix_len_q;
+  logic                             move_event_q;
+  logic                             move_acl_q;
+  logic                             move_higher_q;
+  logic                             move_error_event_q;
+  atc_tcam_op_e                     move_error_op_q;
+  logic                             cmd_wrap_event_q;
+  logic         [              3:0] cmd_wrap_size_q;
+  logic                             cpl_wrap_event_q;
+  logic         [              3:0] cpl_wrap_size_q;
+  logic                             fetch_beat_event_q;
+  logic         [       BEAT_W-1:0] fetch_beat_q;
+  logic                             fetch_response_event_q;
+  logic         [              1:0] fetch_response_q;
+  logic                             repair_request_event_q;
+  logic         [SCRUB_CAUSE_W-1:0] repair_cause_q;
+  logic                             repair_done_event_q;
+  atc_repair_e                      repair_result_q;
+
+  always_ff @(posedge clk) begin
+    completion_event_q <= rst_n && cpl_taken;
+    completion_opcode_q <= cpl.opcode;
+    completion_reason_q <= cpl.reason;
+    result_event_q <= rst_n && result_valid;
+    result_status_q <= result_status;
+    prefix_event_q <= rst_n && cmd_taken && !cmd_acl && (cmd_opcode == OPC_INSERT) && (cmd_reason == RSN_OK);
+    prefix_len_q <= cmd_prefix_len;
+    move_event_q <= plan_moves;
+    move_acl_q <= plan_acl;
+    move_higher_q <= plan_to_higher;
+    move_error_event_q <= rst_n && move_active && dev_rsp_valid && dev_rsp_error;
+    move_error_op_q <= dev_op_q;
+    cmd_wrap_event_q <= rst_n && cmd_cons_advance &&
+        ((cmd_cons & ((RING_INDEX_W'(1) << cmd_log2_size) - 1'b1)) ==
+         ((RING_INDEX_W'(1) << cmd_log2_size) - 1'b1));
+    cmd_wrap_size_q <= cmd_log2_size;
+    cpl_wrap_event_q <= rst_n && cpl_prod_advance &&
+        ((cpl_prod & ((RING_INDEX_W'(1) << cpl_log2_size) - 1'b1)) ==
+         ((RING_INDEX_W'(1) << cpl_log2_size) - 1'b1));
+    cpl_wrap_size_q <= cpl_log2_size;
+    fetch_beat_event_q <= rst_n && r_taken && r_bad && (bursts_open != '0);
+    fetch_beat_q <= r_beat;
+    fetch_response_event_q <= rst_n && r_taken && r_bad;
+    fetch_response_q <= m_axi_rresp;
+    repair_request_event_q <= rst_n && repair_req_valid && repair_req_ready;
+    repair_cause_q <= repair_req_cause;
+    repair_done_event_q <= rst_n && repair_done_valid;
+    repair_result_q <= repair_done_result;
+  end
+
   // Sample the completion, result and prefix fields
   covergroup completion_cg @(posedge clk);
-    opcode: coverpoint cpl.opcode iff (rst_n && cpl_taken) {
+    opcode: coverpoint completion_opcode_q iff (rst_n && completion_event_q) {
       bins insert = {OPC_INSERT};
       bins delete = {OPC_DELETE};
       bins modify_action = {OPC_MODIFY_ACTION};
@@ -308,7 +378,7 @@ module atc_tb_cover
       bins flush_region = {OPC_FLUSH_REGION};
       bins fence = {OPC_FENCE};
     }
-    reason: coverpoint cpl.reason iff (rst_n && cpl_taken) {
+    reason: coverpoint completion_reason_q iff (rst_n && completion_event_q) {
       bins ok = {RSN_OK};
       bins reserved_bits = {RSN_RESERVED_BITS};
       bins unknown_opcode = {RSN_UNKNOWN_OPCODE};
@@ -331,7 +401,7 @@ module atc_tb_cover
   endgroup
 
   covergroup result_cg @(posedge clk);
-    status: coverpoint result_status iff (rst_n && result_valid) {
+    status: coverpoint result_status_q iff (rst_n && result_event_q) {
       bins ok = {ST_OK};
       bins key_parity = {ST_KEY_PARITY};
       bins device_error = {ST_DEVICE_ERROR};
@@ -342,8 +412,7 @@ module atc_tb_cover
   endgroup
 
   covergroup prefix_cg @(posedge clk);
-    length: coverpoint cmd_prefix_len
-        iff (rst_n && cmd_taken && !cmd_acl && (cmd_opcode == OPC_INSERT) && (cmd_reason == RSN_OK)) {
+    length: coverpoint prefix_len_q iff (rst_n && prefix_event_q) {
       bins zero = {0};
       bins ipv4 = {[1:31]};
       bins full_ipv4 = {32};
@@ -353,21 +422,15 @@ module atc_tb_cover
   endgroup
 
   // Sample the move direction in each kind of region
-  logic plan_moves;
-  logic plan_to_higher;
-
-  assign plan_moves = rst_n && plan_valid && plan_ready && (plan_move_count != '0);
-  assign plan_to_higher = plan_first_dst > plan_target;
-
   covergroup move_cg @(posedge clk);
-    region_kind: coverpoint plan_acl iff (plan_moves) {bins route = {1'b0}; bins acl = {1'b1};}
-    direction: coverpoint plan_to_higher iff (plan_moves) {bins to_lower = {1'b0}; bins to_higher = {1'b1};}
+    region_kind: coverpoint move_acl_q iff (rst_n && move_event_q) {bins route = {1'b0}; bins acl = {1'b1};}
+    direction: coverpoint move_higher_q iff (rst_n && move_event_q) {bins to_lower = {1'b0}; bins to_higher = {1'b1};}
     kind_direction: cross region_kind, direction;
   endgroup
 
   // Sample device errors during a move by the op they answer
   covergroup move_error_cg @(posedge clk);
-    op: coverpoint dev_op_q iff (rst_n && move_active && dev_rsp_valid && dev_rsp_error) {
+    op: coverpoint move_error_op_q iff (rst_n && move_error_event_q) {
       bins write_data = {TCAM_WRITE_DATA};
       bins write_mask_valid = {TCAM_WRITE_MASK_VALID};
       bins invalidate = {TCAM_INVALIDATE};
@@ -376,18 +439,12 @@ module atc_tb_cover
 
   // Sample ring wraps by ring size
   covergroup ring_wrap_cg @(posedge clk);
-    command: coverpoint cmd_log2_size
-        iff (rst_n && cmd_cons_advance &&
-             ((cmd_cons & ((RING_INDEX_W'(1) << cmd_log2_size) - 1'b1)) ==
-              ((RING_INDEX_W'(1) << cmd_log2_size) - 1'b1))) {
+    command: coverpoint cmd_wrap_size_q iff (rst_n && cmd_wrap_event_q) {
       bins entries_16 = {4};
       bins entries_32 = {5};
       bins entries_64 = {6};
     }
-    completion: coverpoint cpl_log2_size
-        iff (rst_n && cpl_prod_advance &&
-             ((cpl_prod & ((RING_INDEX_W'(1) << cpl_log2_size) - 1'b1)) ==
-              ((RING_INDEX_W'(1) << cpl_log2_size) - 1'b1))) {
+    completion: coverpoint cpl_wrap_size_q iff (rst_n && cpl_wrap_event_q) {
       bins entries_16 = {4};
       bins entries_32 = {5};
       bins entries_64 = {6};
@@ -396,11 +453,11 @@ module atc_tb_cover
 
   // Sample fetch errors by beat and response
   covergroup fetch_error_cg @(posedge clk);
-    beat: coverpoint r_beat iff (rst_n && r_taken && r_bad && (bursts_open != '0)) {
+    beat: coverpoint fetch_beat_q iff (rst_n && fetch_beat_event_q) {
       bins first = {0};
       bins last = {DESC_BEATS - 1};
     }
-    response: coverpoint m_axi_rresp iff (rst_n && r_taken && r_bad) {
+    response: coverpoint fetch_response_q iff (rst_n && fetch_response_event_q) {
       bins slverr = {AXI_RESP_SLVERR};
       bins decerr = {AXI_RESP_DECERR};
     }
@@ -408,19 +465,19 @@ module atc_tb_cover
 
   // Sample scrub repairs by cause and outcome
   covergroup repair_cg @(posedge clk);
-    data: coverpoint repair_req_cause[CAUSE_DATA] iff (rst_n && repair_req_valid && repair_req_ready) {
+    data: coverpoint repair_cause_q[CAUSE_DATA] iff (rst_n && repair_request_event_q) {
       bins set = {1'b1};
     }
-    mask: coverpoint repair_req_cause[CAUSE_MASK] iff (rst_n && repair_req_valid && repair_req_ready) {
+    mask: coverpoint repair_cause_q[CAUSE_MASK] iff (rst_n && repair_request_event_q) {
       bins set = {1'b1};
     }
-    valid: coverpoint repair_req_cause[CAUSE_VALID] iff (rst_n && repair_req_valid && repair_req_ready) {
+    valid: coverpoint repair_cause_q[CAUSE_VALID] iff (rst_n && repair_request_event_q) {
       bins set = {1'b1};
     }
-    parity: coverpoint repair_req_cause[CAUSE_PARITY] iff (rst_n && repair_req_valid && repair_req_ready) {
+    parity: coverpoint repair_cause_q[CAUSE_PARITY] iff (rst_n && repair_request_event_q) {
       bins set = {1'b1};
     }
-    outcome: coverpoint repair_done_result iff (rst_n && repair_done_valid) {
+    outcome: coverpoint repair_result_q iff (rst_n && repair_done_event_q) {
       bins agreed = {REPAIR_AGREED};
       bins invalidated = {REPAIR_INVALIDATED};
       bins rewritten = {REPAIR_REWRITTEN};
@@ -758,9 +815,10 @@ module atc_tb_cover
     end
   end
 
-  // Register every double-slot event, so that each covergroup samples flops of this module only.
+  // Register every double-slot event as the events above are registered, and count each only
+  // while rst_n is high, except the reset between beats.
   // Sampled straight from the lookup pipeline's response tap, clean runs under the coverage build
-  // counted missing responses, and a registered event reads the same on either side of the edge.
+  // counted missing responses.
   logic       framing_event_q;
   logic [2:0] framing_case_q;
   logic       lost_second_beat_q;
@@ -808,7 +866,7 @@ module atc_tb_cover
 
   // Sample the framing cases of wide requests
   covergroup wide_framing_cg @(posedge clk);
-    cause: coverpoint framing_case_q iff (framing_event_q) {
+    cause: coverpoint framing_case_q iff (rst_n && framing_event_q) {
       bins lone_second_beat = {FRAMING_LONE_SECOND};
       bins two_first_beats = {FRAMING_FIRST_ENDED};
       bins table_mismatch = {FRAMING_TABLE};
@@ -820,21 +878,21 @@ module atc_tb_cover
 
   // A good pair behind a lost second beat, a pair split in time, and a reset between beats
   cover_wide_lost_second_beat :
-  cover property (@(posedge clk) lost_second_beat_q);
+  cover property (@(posedge clk) disable iff (!rst_n) lost_second_beat_q);
   cover_wide_pair_split :
-  cover property (@(posedge clk) pair_split_q);
+  cover property (@(posedge clk) disable iff (!rst_n) pair_split_q);
   cover_wide_reset_between_beats :
   cover property (@(posedge clk) reset_between_beats_q);
 
   // Sample each SEARCH_WIDE and LOAD_KEY response
   covergroup wide_search_cg @(posedge clk);
-    search_wide: coverpoint search_response_q iff (search_wide_event_q) {
+    search_wide: coverpoint search_response_q iff (rst_n && search_wide_event_q) {
       bins hit = {RESPONSE_HIT};
       bins miss = {RESPONSE_MISS};
       bins parity_error = {RESPONSE_PARITY};
       bins missing = {RESPONSE_MISSING};
     }
-    load_key: coverpoint search_response_q iff (load_key_event_q) {
+    load_key: coverpoint search_response_q iff (rst_n && load_key_event_q) {
       bins parity_error = {RESPONSE_PARITY};
       bins missing = {RESPONSE_MISSING};
     }
@@ -842,19 +900,19 @@ module atc_tb_cover
 
   // Sample the EXTENSION cases of wide INSERTs and READs, and lone EXTENSIONs
   covergroup extension_cg @(posedge clk);
-    insert: coverpoint extension_case_q iff (extension_event_q && (extension_opcode_q == OPC_INSERT)) {
+    insert: coverpoint extension_case_q iff (rst_n && extension_event_q && (extension_opcode_q == OPC_INSERT)) {
       bins pair_ok = {EXTENSION_PAIR_OK};
       bins missing_extension = {EXTENSION_MISSING};
       bins extension_mismatch = {EXTENSION_MISMATCH};
       bins fetch_error_extension = {EXTENSION_FETCH_EXTENSION};
     }
-    read: coverpoint extension_case_q iff (extension_event_q && (extension_opcode_q == OPC_READ)) {
+    read: coverpoint extension_case_q iff (rst_n && extension_event_q && (extension_opcode_q == OPC_READ)) {
       bins pair_ok = {EXTENSION_PAIR_OK};
       bins missing_extension = {EXTENSION_MISSING};
       bins extension_mismatch = {EXTENSION_MISMATCH};
       bins fetch_error_extension = {EXTENSION_FETCH_EXTENSION};
     }
-    lone: coverpoint extension_case_q iff (extension_event_q && (extension_opcode_q == OPC_EXTENSION)) {
+    lone: coverpoint extension_case_q iff (rst_n && extension_event_q && (extension_opcode_q == OPC_EXTENSION)) {
       bins orphan_extension = {EXTENSION_ORPHAN};
       bins fetch_error_command = {EXTENSION_FETCH_COMMAND};
     }
@@ -862,7 +920,7 @@ module atc_tb_cover
 
   // Sample pair moves by direction
   covergroup pair_move_cg @(posedge clk);
-    direction: coverpoint pair_move_higher_q iff (pair_move_event_q) {
+    direction: coverpoint pair_move_higher_q iff (rst_n && pair_move_event_q) {
       bins to_lower = {1'b0};
       bins to_higher = {1'b1};
     }
@@ -870,13 +928,13 @@ module atc_tb_cover
 
   // Sample device errors on each write of a pair, in an INSERT and in a move
   covergroup pair_write_error_cg @(posedge clk);
-    insert: coverpoint pair_step_q iff (pair_write_error_q && (pair_write_job_q == JOB_INSERT)) {
+    insert: coverpoint pair_step_q iff (rst_n && pair_write_error_q && (pair_write_job_q == JOB_INSERT)) {
       bins tail_data = {2'b00};
       bins tail_mask = {2'b01};
       bins head_data = {2'b10};
       bins head_mask = {2'b11};
     }
-    move: coverpoint pair_step_q iff (pair_write_error_q && (pair_write_job_q == JOB_MOVE)) {
+    move: coverpoint pair_step_q iff (rst_n && pair_write_error_q && (pair_write_job_q == JOB_MOVE)) {
       bins tail_data = {2'b00};
       bins tail_mask = {2'b01};
       bins head_data = {2'b10};
@@ -886,11 +944,11 @@ module atc_tb_cover
 
   // Sample scrub repairs of each half, of a live pair and of a free one
   covergroup wide_repair_cg @(posedge clk);
-    live: coverpoint repair_tail_q iff (repair_live_q) {
+    live: coverpoint repair_tail_q iff (rst_n && repair_live_q) {
       bins head = {1'b0};
       bins tail = {1'b1};
     }
-    free: coverpoint repair_tail_q iff (repair_free_q) {
+    free: coverpoint repair_tail_q iff (rst_n && repair_free_q) {
       bins head = {1'b0};
       bins tail = {1'b1};
     }
