@@ -28,6 +28,11 @@ class Proof:
     # then has a second, undriven source. Small arrays become registers, since a memory cell
     # cut at its ports would leave its read clock undriven.
     whole: bool = False
+    # Keep the hierarchy, and take the port flag off every output of a kept module that the
+    # module itself never drives. Submodules that share an interface port each get every output
+    # of its modport, and an undriven one would clash with the real driver when flattened. Small
+    # arrays become registers here too.
+    drop_undriven: bool = False
     # Longest that the proof may take, preparation included
     seconds: int = PROOF_SECONDS
     # What the proof shows, as the report prints it
@@ -106,6 +111,34 @@ PROOFS = {
         registers={"ops_clean_q": "{original:ops_finished_q}"},
         kind="proved equal at every output",
     ),
+    # The written flag only clears places of the report's list of unreadable entries, and in
+    # the first cycle after reset that list is empty and no read outcome is valid. The handle
+    # map shares the entry store's interface ports, so it is kept too, and the flush, walk and
+    # action bank, which have ports of their own, are cut.
+    "M72": Proof(
+        module="atc_shadow",
+        kept=["atc_shadow_entry", "atc_shadow_handle", "atc_shadow_report"],
+        drop_undriven=True,
+        registers={"u_entry.ecc_written": "!after_reset_q"},
+        extra="""
+  // Mark the first cycle after a reset
+  reg after_reset_q = 1'b0;
+  always @(posedge clk) begin
+    after_reset_q <= !{input:rst_n};
+  end
+
+  // Reset has emptied the list and cleared the read outcome by then
+  always @* begin
+    if (after_reset_q) begin
+      assert ({original:u_report.lost_valid_q} == 0);
+      assert (!{original:u_entry.ecc_valid});
+      assert (!{original:u_entry.ecc_written});
+      assert ({mutant:u_entry.ecc_written});
+    end
+  end
+""",
+        kind="proved equal at every output",
+    ),
     # The count's sum is cut back to the count's own width either way. eqy ran for minutes on
     # the free map without an answer, so every register is compared here instead.
     "M74": Proof(
@@ -164,11 +197,22 @@ PROOFS = {
 
 # Each copy is flattened, the modules not kept become ports (their inputs are outputs to
 # compare, their outputs inputs shared by both copies) and every register becomes an output
-PREPARE = """read_slang --allow-toplevel-iface-ports {hierarchy}{macros} {files} --top {module} {parameters}
+READ = """read_slang --allow-toplevel-iface-ports {hierarchy}{macros} {files} --top {module} {parameters}
 hierarchy -top {module}
 blackbox A:top %n {keep}
 prep -top {module}
-flatten
+"""
+
+# The kept modules as read, for a row that drops their undriven outputs
+READ_SAVE = """write_rtlil {side}_read.il
+write_json {side}_read.json
+"""
+
+READ_AGAIN = """read_rtlil {side}_read.il
+{drops}hierarchy -top {module}
+"""
+
+PREPARE = """flatten
 {memories}select -write {side}.registers t:$*dff* %co:+[Q] w:* %i
 expose -evert c:*
 expose -dff
@@ -199,6 +243,11 @@ harness.v
 """
 
 
+def local_wire(port):
+    # Quote a wire name for a Yosys selection
+    return port.replace("\\", "\\\\").replace("[", "\\[").replace("]", "\\]")
+
+
 def local_name(port):
     # Turn a flattened port name into a plain identifier
     return re.sub(r"[^A-Za-z0-9_]", "_", port)
@@ -226,6 +275,29 @@ def signal(text, ports, inputs):
             raise ValueError(f"no output or register {name}")
         return f"{copy}_{local_name(name)}"
     return re.sub(r"\{(original|mutant|input):([^}]+)\}", replace, text)
+
+
+def undriven_outputs(path, top):
+    # Name every output wire of a module below the top that no cell and no constant drives
+    modules = json.loads(path.read_text())["modules"]
+    names = []
+    for name, module in modules.items():
+        if name == top or module.get("attributes", {}).get("blackbox"):
+            continue
+        driven = set()
+        for port in module["ports"].values():
+            if port["direction"] == "input":
+                driven.update(bit for bit in port["bits"] if isinstance(bit, int))
+        for cell in module["cells"].values():
+            for port, bits in cell["connections"].items():
+                if cell.get("port_directions", {}).get(port) == "output":
+                    driven.update(bit for bit in bits if isinstance(bit, int))
+        # The front end ties an output that nothing assigns to x
+        for port, info in module["ports"].items():
+            if info["direction"] == "output" and all(bit == "x" or (isinstance(bit, int) and bit not in driven)
+                                                     for bit in info["bits"]):
+                names.append((name, port))
+    return names
 
 
 def harness(ident, proof, ports, registers):
@@ -303,17 +375,27 @@ def run_proof(ident, folder, gold, gate, macros, log):
     start = time.monotonic()
     keep = " ".join(f"{name} %d {name}$* %d" for name in [proof.module] + proof.kept)
     for side, files in [("original", gold), ("mutant", gate)]:
-        script = folder / f"{side}.ys"
         parameters = " ".join(f"-G {name}={value}" for name, value in proof.parameters.items())
-        script.write_text(PREPARE.format(hierarchy="" if proof.whole else "--keep-hierarchy ",
-                                         memories="memory_map\n" if proof.whole else "", macros=macros,
-                                         files=" ".join(files), module=proof.module, parameters=parameters,
-                                         keep=keep, side=side))
-        result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", f"{side}.ys"], cwd=folder,
-                                capture_output=True, text=True, timeout=proof.seconds)
-        if result.returncode != 0:
-            log.append(f"{side}: preparation failed\n{result.stdout}{result.stderr}")
-            return False
+        read = READ.format(hierarchy="" if proof.whole else "--keep-hierarchy ", macros=macros,
+                           files=" ".join(files), module=proof.module, parameters=parameters, keep=keep)
+        prepare = PREPARE.format(memories="memory_map\n" if proof.whole or proof.drop_undriven else "",
+                                 side=side)
+        steps = [(f"{side}.ys", read + prepare)]
+        if proof.drop_undriven:
+            steps = [(f"{side}_read.ys", read + READ_SAVE.format(side=side)), (f"{side}.ys", None)]
+        for script, text in steps:
+            if text is None:
+                # Take the port flag off the outputs that their own module leaves undriven
+                drops = undriven_outputs(folder / f"{side}_read.json", proof.module)
+                lines = "".join(f"delete -output {module}/{local_wire(port)}\n" for module, port in drops)
+                text = READ_AGAIN.format(side=side, module=proof.module, drops=lines) + prepare
+            (folder / script).write_text(text)
+            result = subprocess.run(["yosys", "-q", "-l", f"{script[:-3]}.log", script], cwd=folder,
+                                    capture_output=True, text=True,
+                                    timeout=max(1, proof.seconds - (time.monotonic() - start)))
+            if result.returncode != 0:
+                log.append(f"{side}: preparation failed\n{result.stdout}{result.stderr}")
+                return False
     original_ports, registers = port_list(folder, "original")
     mutant_ports, _ = port_list(folder, "mutant")
     if original_ports != mutant_ports:
