@@ -119,6 +119,7 @@ PROOFS = {
         module="atc_shadow",
         kept=["atc_shadow_entry", "atc_shadow_handle", "atc_shadow_report"],
         drop_undriven=True,
+        seconds=180,
         registers={"u_entry.ecc_written": "!after_reset_q"},
         extra="""
   // Mark the first cycle after a reset
