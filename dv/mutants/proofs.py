@@ -37,6 +37,9 @@ class Proof:
     seconds: int = PROOF_SECONDS
     # What the proof shows, as the report prints it
     kind: str = ""
+    # What the row assumes of the inputs beyond start-up. Such a proof shows less than
+    # equivalence, so it closes nothing and its row stays a survivor.
+    assumes: str = ""
 
 
 # Signals are named {original:NAME}, {mutant:NAME} or {input:NAME}, with NAME a port or a
@@ -139,6 +142,166 @@ PROOFS = {
   end
 """,
         kind="proved equal at every output",
+    ),
+    # The partner flag is read only in the pair decision, which follows the partner's fetch,
+    # and the commit sequencer serves the repair alone from the slot's fetch to the partner's.
+    # No other loop or command starts a job while a repair runs, but a flush's releases could
+    # outlast the flush if the device answered ops that were never taken, so the row assumes
+    # the arbiter's answers and closes nothing.
+    "M81": Proof(
+        module="atc_shuf",
+        kept=["atc_shuf_route", "atc_shuf_repair", "atc_shuf_commit", "atc_shuf_move", "atc_shuf_flush",
+              "atc_shuf_ops"],
+        drop_undriven=True,
+        seconds=300,
+        assumes="the device port answers only ops that it took",
+        registers={"u_route.u_repair.partner_valid_q": "!reset_seen_q || partner_seen_q"},
+        extra="""
+  // States of the engine and its sequencers
+  localparam [3:0] REPAIR_IDLE = 4'd0;
+  localparam [3:0] REPAIR_DECIDE = 4'd4;
+  localparam [3:0] REPAIR_PARTNER = 4'd5;
+  localparam [3:0] REPAIR_PAIR_DECIDE = 4'd6;
+  localparam [3:0] REPAIR_CLOSE = 4'd10;
+  localparam [4:0] COMMIT_IDLE = 5'd0;
+  localparam [4:0] COMMIT_FETCH_REQ = 5'd1;
+  localparam [4:0] COMMIT_FETCH_RSP = 5'd2;
+  localparam [3:0] SHUF_MOVES = 4'd3;
+  localparam [3:0] SHUF_FLUSH = 4'd10;
+  localparam [3:0] SHUF_REPAIR = 4'd11;
+  localparam [3:0] SHUF_STUCK_RECORD = 4'd12;
+  localparam [1:0] FLUSH_IDLE = 2'd0;
+  localparam [1:0] FLUSH_SWEEP = 2'd1;
+  localparam [1:0] FLUSH_TABLES = 2'd2;
+  localparam [3:0] OPS_DATA_RSP = 4'd3;
+  localparam [3:0] OPS_MASK_RSP = 4'd5;
+  localparam [3:0] OPS_READ_RSP = 4'd7;
+  localparam [3:0] OPS_INVALIDATE_RSP = 4'd9;
+  localparam [3:0] OPS_PROBE_RSP = 4'd12;
+  localparam [3:0] OPS_SWEEP = 4'd13;
+
+  // Note a reset, and the partner fetch that writes the flag after it
+  wire [3:0] repair_state = {original:u_route.u_repair.state_q};
+  wire [4:0] commit_state = {original:u_route.u_commit.state_q};
+  wire commit_done = {original:u_route.u_commit.done};
+  wire start_pending = {original:u_route.u_repair.start_pending_q};
+  wire capture = (commit_state == COMMIT_FETCH_RSP) && {input:shadow.entry_rsp_valid};
+  wire [1:0] flush_state = {original:u_route.u_flush.state_q};
+  wire [2:0] release_count = {original:u_route.u_flush.release_count_q};
+  wire release_pending = {original:u_route.u_flush.release_pending_q};
+  wire tables_start = {original:u_route.u_flush.commit_tables_start};
+
+  reg reset_seen_q = 1'b0;
+  reg partner_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!{input:rst_n}) begin
+      reset_seen_q <= 1'b1;
+      partner_seen_q <= 1'b0;
+    end else if ((repair_state == REPAIR_PARTNER) && capture) begin
+      partner_seen_q <= 1'b1;
+    end
+  end
+
+  // Count the device ops in flight, and let the arbiter answer only ops that it took
+  wire [3:0] ops_state = {original:u_route.u_ops.state_q};
+  wire dev_taken = {original:dev.req_valid} && {input:dev.req_ready};
+  reg [3:0] outstanding_q = 4'd0;
+  always @(posedge clk) begin
+    if (!{input:rst_n}) begin
+      outstanding_q <= 4'd0;
+    end else begin
+      outstanding_q <= outstanding_q + dev_taken - {input:dev.rsp_valid};
+    end
+  end
+  always @* begin
+    if (reset_seen_q) begin
+      assume (!{input:dev.rsp_valid} || (outstanding_q != 0));
+    end
+  end
+
+  // Tie the ops in flight to the op sequencer's state and the flush's rings
+  wire [2:0] issue_count = {original:u_route.u_flush.issue_count_q};
+  wire [2:0] answer_count = {original:u_route.u_flush.answer_count_q};
+  always @* begin
+    if (reset_seen_q) begin
+      assert (issue_count + answer_count + release_count <= 2);
+      if (ops_state == OPS_SWEEP) begin
+        assert (outstanding_q == answer_count);
+      end else if ((ops_state == OPS_DATA_RSP) || (ops_state == OPS_MASK_RSP) || (ops_state == OPS_READ_RSP)
+                   || (ops_state == OPS_INVALIDATE_RSP) || (ops_state == OPS_PROBE_RSP)) begin
+        assert (outstanding_q == 1);
+        assert (answer_count == 0);
+      end else begin
+        assert (answer_count == 0);
+        assert (outstanding_q == 0);
+        assert (ops_state <= OPS_SWEEP);
+      end
+      if (flush_state != FLUSH_SWEEP) begin
+        assert ((issue_count == 0) && (answer_count == 0));
+      end
+    end
+  end
+
+  always @* begin
+    if (reset_seen_q) begin
+      assert (repair_state <= REPAIR_CLOSE);
+      assert (!{original:u_route.u_repair.finish} || (repair_state == REPAIR_IDLE));
+
+      // The commit sequencer is idle when it reports a job done
+      assert (!commit_done || (commit_state == COMMIT_IDLE));
+
+      // From the slot's fetch to the partner's, only the repair's own fetch runs
+      if (repair_state == REPAIR_DECIDE) begin
+        assert (!start_pending && !commit_done);
+        assert ((commit_state == COMMIT_IDLE) || (commit_state == COMMIT_FETCH_REQ));
+      end
+      if ((repair_state == REPAIR_PARTNER) && start_pending) begin
+        assert (!commit_done);
+        assert (commit_state <= COMMIT_FETCH_RSP);
+      end
+      if ((repair_state == REPAIR_PARTNER) && !start_pending) begin
+        assert (((commit_state == COMMIT_FETCH_REQ) || (commit_state == COMMIT_FETCH_RSP)) && !commit_done
+                || (commit_state == COMMIT_IDLE) && commit_done);
+      end
+      if (!partner_seen_q) begin
+        assert (repair_state != REPAIR_PAIR_DECIDE);
+        assert (!((repair_state == REPAIR_PARTNER) && commit_done));
+      end
+
+      // No loop or command starts a job while a repair runs
+      if (repair_state != REPAIR_IDLE) begin
+        assert (({original:state_q} == SHUF_REPAIR) || ({original:state_q} == SHUF_STUCK_RECORD));
+      end
+      assert (!{original:u_route.u_move.running_q} || ({original:state_q} == SHUF_MOVES));
+      assert (!{original:u_route.u_move.done} || !{original:u_route.u_move.running_q});
+      assert ((flush_state == FLUSH_IDLE) || ({original:state_q} == SHUF_FLUSH));
+      assert (!{original:u_route.u_flush.done} || (flush_state == FLUSH_IDLE));
+
+      // A flush leaves at most one release behind, and only in its last cycle is it not yet sent
+      assert (flush_state <= FLUSH_TABLES);
+      assert (!release_pending || (release_count != 0));
+      if (flush_state == FLUSH_TABLES) begin
+        assert ((release_count <= 1) || release_pending);
+      end
+      if (flush_state == FLUSH_IDLE) begin
+        assert (release_count <= 1);
+        assert (!tables_start);
+        assert (ops_state != OPS_SWEEP);
+        if ((release_count != 0) && !release_pending) begin
+          assert ({original:state_q} == SHUF_FLUSH);
+          assert ({original:u_route.u_flush.done});
+        end
+      end
+      if (ops_state == OPS_SWEEP) begin
+        assert ((flush_state == FLUSH_SWEEP) || (flush_state == FLUSH_TABLES) && tables_start);
+      end
+      if ((flush_state == FLUSH_TABLES) && tables_start) begin
+        assert ((release_count <= 1) && !release_pending);
+      end
+    end
+  end
+""",
+        kind="proved equal at every output, assuming that the device answers only ops it took",
     ),
     # The count's sum is cut back to the count's own width either way. eqy ran for minutes on
     # the free map without an answer, so every register is compared here instead.

@@ -153,6 +153,10 @@ def run_row(work, row):
         # A waived row's proof is weaker than equivalence, so it backs the waiver and closes nothing
         if proved and ident in WAIVED:
             return "waived", f"{ident} {unit} {kind}: survived {test}, waived, {proofs.PROOFS[ident].kind}"
+        # A proof that assumes more of the inputs than start-up does is less than equivalence
+        if proved and proofs.PROOFS[ident].assumes:
+            return "survived", (f"{ident} {unit} {kind}: SURVIVED ({test}), {proofs.PROOFS[ident].kind}, "
+                                f"which closes nothing, see {copy / 'proof.log'}")
         if proved:
             return "proved", f"{ident} {unit} {kind}: survived {test}, {proofs.PROOFS[ident].kind}"
         return "survived", f"{ident} {unit} {kind}: SURVIVED ({test}), not proved, see {copy / 'proof.log'}"
