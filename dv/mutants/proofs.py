@@ -28,10 +28,18 @@ class Proof:
     # then has a second, undriven source. Small arrays become registers, since a memory cell
     # cut at its ports would leave its read clock undriven.
     whole: bool = False
+    # Keep the hierarchy, and take the port flag off every output of a kept module that the
+    # module itself never drives. Submodules that share an interface port each get every output
+    # of its modport, and an undriven one would clash with the real driver when flattened. Small
+    # arrays become registers here too.
+    drop_undriven: bool = False
     # Longest that the proof may take, preparation included
     seconds: int = PROOF_SECONDS
     # What the proof shows, as the report prints it
     kind: str = ""
+    # What the row assumes of the inputs beyond start-up. Such a proof shows less than
+    # equivalence, so it closes nothing and its row stays a survivor.
+    assumes: str = ""
 
 
 # Signals are named {original:NAME}, {mutant:NAME} or {input:NAME}, with NAME a port or a
@@ -106,6 +114,195 @@ PROOFS = {
         registers={"ops_clean_q": "{original:ops_finished_q}"},
         kind="proved equal at every output",
     ),
+    # The written flag only clears places of the report's list of unreadable entries, and in
+    # the first cycle after reset that list is empty and no read outcome is valid. The handle
+    # map shares the entry store's interface ports, so it is kept too, and the flush, walk and
+    # action bank, which have ports of their own, are cut.
+    "M72": Proof(
+        module="atc_shadow",
+        kept=["atc_shadow_entry", "atc_shadow_handle", "atc_shadow_report"],
+        drop_undriven=True,
+        seconds=180,
+        registers={"u_entry.ecc_written": "!after_reset_q"},
+        extra="""
+  // Mark the first cycle after a reset
+  reg after_reset_q = 1'b0;
+  always @(posedge clk) begin
+    after_reset_q <= !{input:rst_n};
+  end
+
+  // Reset has emptied the list and cleared the read outcome by then
+  always @* begin
+    if (after_reset_q) begin
+      assert ({original:u_report.lost_valid_q} == 0);
+      assert (!{original:u_entry.ecc_valid});
+      assert (!{original:u_entry.ecc_written});
+      assert ({mutant:u_entry.ecc_written});
+    end
+  end
+""",
+        kind="proved equal at every output",
+    ),
+    # The partner flag is read only in the pair decision, which follows the partner's fetch,
+    # and the commit sequencer serves the repair alone from the slot's fetch to the partner's.
+    # No other loop or command starts a job while a repair runs, but a flush's releases could
+    # outlast the flush if the device answered ops that were never taken, so the row assumes
+    # the arbiter's answers and closes nothing.
+    "M81": Proof(
+        module="atc_shuf",
+        kept=["atc_shuf_route", "atc_shuf_repair", "atc_shuf_commit", "atc_shuf_move", "atc_shuf_flush",
+              "atc_shuf_ops"],
+        drop_undriven=True,
+        seconds=300,
+        assumes="the device port answers only ops that it took",
+        registers={"u_route.u_repair.partner_valid_q": "!reset_seen_q || partner_seen_q"},
+        extra="""
+  // States of the engine and its sequencers
+  localparam [3:0] REPAIR_IDLE = 4'd0;
+  localparam [3:0] REPAIR_DECIDE = 4'd4;
+  localparam [3:0] REPAIR_PARTNER = 4'd5;
+  localparam [3:0] REPAIR_PAIR_DECIDE = 4'd6;
+  localparam [3:0] REPAIR_CLOSE = 4'd10;
+  localparam [4:0] COMMIT_IDLE = 5'd0;
+  localparam [4:0] COMMIT_FETCH_REQ = 5'd1;
+  localparam [4:0] COMMIT_FETCH_RSP = 5'd2;
+  localparam [3:0] SHUF_MOVES = 4'd3;
+  localparam [3:0] SHUF_FLUSH = 4'd10;
+  localparam [3:0] SHUF_REPAIR = 4'd11;
+  localparam [3:0] SHUF_STUCK_RECORD = 4'd12;
+  localparam [1:0] FLUSH_IDLE = 2'd0;
+  localparam [1:0] FLUSH_SWEEP = 2'd1;
+  localparam [1:0] FLUSH_TABLES = 2'd2;
+  localparam [3:0] OPS_DATA_RSP = 4'd3;
+  localparam [3:0] OPS_MASK_RSP = 4'd5;
+  localparam [3:0] OPS_READ_RSP = 4'd7;
+  localparam [3:0] OPS_INVALIDATE_RSP = 4'd9;
+  localparam [3:0] OPS_PROBE_RSP = 4'd12;
+  localparam [3:0] OPS_SWEEP = 4'd13;
+
+  // Note a reset, and the partner fetch that writes the flag after it
+  wire [3:0] repair_state = {original:u_route.u_repair.state_q};
+  wire [4:0] commit_state = {original:u_route.u_commit.state_q};
+  wire commit_done = {original:u_route.u_commit.done};
+  wire start_pending = {original:u_route.u_repair.start_pending_q};
+  wire capture = (commit_state == COMMIT_FETCH_RSP) && {input:shadow.entry_rsp_valid};
+  wire [1:0] flush_state = {original:u_route.u_flush.state_q};
+  wire [2:0] release_count = {original:u_route.u_flush.release_count_q};
+  wire release_pending = {original:u_route.u_flush.release_pending_q};
+  wire tables_start = {original:u_route.u_flush.commit_tables_start};
+
+  reg reset_seen_q = 1'b0;
+  reg partner_seen_q = 1'b0;
+  always @(posedge clk) begin
+    if (!{input:rst_n}) begin
+      reset_seen_q <= 1'b1;
+      partner_seen_q <= 1'b0;
+    end else if ((repair_state == REPAIR_PARTNER) && capture) begin
+      partner_seen_q <= 1'b1;
+    end
+  end
+
+  // Count the device ops in flight, and let the arbiter answer only ops that it took
+  wire [3:0] ops_state = {original:u_route.u_ops.state_q};
+  wire dev_taken = {original:dev.req_valid} && {input:dev.req_ready};
+  reg [3:0] outstanding_q = 4'd0;
+  always @(posedge clk) begin
+    if (!{input:rst_n}) begin
+      outstanding_q <= 4'd0;
+    end else begin
+      outstanding_q <= outstanding_q + dev_taken - {input:dev.rsp_valid};
+    end
+  end
+  always @* begin
+    if (reset_seen_q) begin
+      assume (!{input:dev.rsp_valid} || (outstanding_q != 0));
+    end
+  end
+
+  // Tie the ops in flight to the op sequencer's state and the flush's rings
+  wire [2:0] issue_count = {original:u_route.u_flush.issue_count_q};
+  wire [2:0] answer_count = {original:u_route.u_flush.answer_count_q};
+  always @* begin
+    if (reset_seen_q) begin
+      assert (issue_count + answer_count + release_count <= 2);
+      if (ops_state == OPS_SWEEP) begin
+        assert (outstanding_q == answer_count);
+      end else if ((ops_state == OPS_DATA_RSP) || (ops_state == OPS_MASK_RSP) || (ops_state == OPS_READ_RSP)
+                   || (ops_state == OPS_INVALIDATE_RSP) || (ops_state == OPS_PROBE_RSP)) begin
+        assert (outstanding_q == 1);
+        assert (answer_count == 0);
+      end else begin
+        assert (answer_count == 0);
+        assert (outstanding_q == 0);
+        assert (ops_state <= OPS_SWEEP);
+      end
+      if (flush_state != FLUSH_SWEEP) begin
+        assert ((issue_count == 0) && (answer_count == 0));
+      end
+    end
+  end
+
+  always @* begin
+    if (reset_seen_q) begin
+      assert (repair_state <= REPAIR_CLOSE);
+      assert (!{original:u_route.u_repair.finish} || (repair_state == REPAIR_IDLE));
+
+      // The commit sequencer is idle when it reports a job done
+      assert (!commit_done || (commit_state == COMMIT_IDLE));
+
+      // From the slot's fetch to the partner's, only the repair's own fetch runs
+      if (repair_state == REPAIR_DECIDE) begin
+        assert (!start_pending && !commit_done);
+        assert ((commit_state == COMMIT_IDLE) || (commit_state == COMMIT_FETCH_REQ));
+      end
+      if ((repair_state == REPAIR_PARTNER) && start_pending) begin
+        assert (!commit_done);
+        assert (commit_state <= COMMIT_FETCH_RSP);
+      end
+      if ((repair_state == REPAIR_PARTNER) && !start_pending) begin
+        assert (((commit_state == COMMIT_FETCH_REQ) || (commit_state == COMMIT_FETCH_RSP)) && !commit_done
+                || (commit_state == COMMIT_IDLE) && commit_done);
+      end
+      if (!partner_seen_q) begin
+        assert (repair_state != REPAIR_PAIR_DECIDE);
+        assert (!((repair_state == REPAIR_PARTNER) && commit_done));
+      end
+
+      // No loop or command starts a job while a repair runs
+      if (repair_state != REPAIR_IDLE) begin
+        assert (({original:state_q} == SHUF_REPAIR) || ({original:state_q} == SHUF_STUCK_RECORD));
+      end
+      assert (!{original:u_route.u_move.running_q} || ({original:state_q} == SHUF_MOVES));
+      assert (!{original:u_route.u_move.done} || !{original:u_route.u_move.running_q});
+      assert ((flush_state == FLUSH_IDLE) || ({original:state_q} == SHUF_FLUSH));
+      assert (!{original:u_route.u_flush.done} || (flush_state == FLUSH_IDLE));
+
+      // A flush leaves at most one release behind, and only in its last cycle is it not yet sent
+      assert (flush_state <= FLUSH_TABLES);
+      assert (!release_pending || (release_count != 0));
+      if (flush_state == FLUSH_TABLES) begin
+        assert ((release_count <= 1) || release_pending);
+      end
+      if (flush_state == FLUSH_IDLE) begin
+        assert (release_count <= 1);
+        assert (!tables_start);
+        assert (ops_state != OPS_SWEEP);
+        if ((release_count != 0) && !release_pending) begin
+          assert ({original:state_q} == SHUF_FLUSH);
+          assert ({original:u_route.u_flush.done});
+        end
+      end
+      if (ops_state == OPS_SWEEP) begin
+        assert ((flush_state == FLUSH_SWEEP) || (flush_state == FLUSH_TABLES) && tables_start);
+      end
+      if ((flush_state == FLUSH_TABLES) && tables_start) begin
+        assert ((release_count <= 1) && !release_pending);
+      end
+    end
+  end
+""",
+        kind="proved equal at every output, assuming that the device answers only ops it took",
+    ),
     # The count's sum is cut back to the count's own width either way. eqy ran for minutes on
     # the free map without an answer, so every register is compared here instead.
     "M74": Proof(
@@ -164,11 +361,22 @@ PROOFS = {
 
 # Each copy is flattened, the modules not kept become ports (their inputs are outputs to
 # compare, their outputs inputs shared by both copies) and every register becomes an output
-PREPARE = """read_slang --allow-toplevel-iface-ports {hierarchy}{macros} {files} --top {module} {parameters}
+READ = """read_slang --allow-toplevel-iface-ports {hierarchy}{macros} {files} --top {module} {parameters}
 hierarchy -top {module}
 blackbox A:top %n {keep}
 prep -top {module}
-flatten
+"""
+
+# The kept modules as read, for a row that drops their undriven outputs
+READ_SAVE = """write_rtlil {side}_read.il
+write_json {side}_read.json
+"""
+
+READ_AGAIN = """read_rtlil {side}_read.il
+{drops}hierarchy -top {module}
+"""
+
+PREPARE = """flatten
 {memories}select -write {side}.registers t:$*dff* %co:+[Q] w:* %i
 expose -evert c:*
 expose -dff
@@ -199,6 +407,11 @@ harness.v
 """
 
 
+def local_wire(port):
+    # Quote a wire name for a Yosys selection
+    return port.replace("\\", "\\\\").replace("[", "\\[").replace("]", "\\]")
+
+
 def local_name(port):
     # Turn a flattened port name into a plain identifier
     return re.sub(r"[^A-Za-z0-9_]", "_", port)
@@ -226,6 +439,29 @@ def signal(text, ports, inputs):
             raise ValueError(f"no output or register {name}")
         return f"{copy}_{local_name(name)}"
     return re.sub(r"\{(original|mutant|input):([^}]+)\}", replace, text)
+
+
+def undriven_outputs(path, top):
+    # Name every output wire of a module below the top that no cell and no constant drives
+    modules = json.loads(path.read_text())["modules"]
+    names = []
+    for name, module in modules.items():
+        if name == top or module.get("attributes", {}).get("blackbox"):
+            continue
+        driven = set()
+        for port in module["ports"].values():
+            if port["direction"] == "input":
+                driven.update(bit for bit in port["bits"] if isinstance(bit, int))
+        for cell in module["cells"].values():
+            for port, bits in cell["connections"].items():
+                if cell.get("port_directions", {}).get(port) == "output":
+                    driven.update(bit for bit in bits if isinstance(bit, int))
+        # The front end ties an output that nothing assigns to x
+        for port, info in module["ports"].items():
+            if info["direction"] == "output" and all(bit == "x" or (isinstance(bit, int) and bit not in driven)
+                                                     for bit in info["bits"]):
+                names.append((name, port))
+    return names
 
 
 def harness(ident, proof, ports, registers):
@@ -303,17 +539,27 @@ def run_proof(ident, folder, gold, gate, macros, log):
     start = time.monotonic()
     keep = " ".join(f"{name} %d {name}$* %d" for name in [proof.module] + proof.kept)
     for side, files in [("original", gold), ("mutant", gate)]:
-        script = folder / f"{side}.ys"
         parameters = " ".join(f"-G {name}={value}" for name, value in proof.parameters.items())
-        script.write_text(PREPARE.format(hierarchy="" if proof.whole else "--keep-hierarchy ",
-                                         memories="memory_map\n" if proof.whole else "", macros=macros,
-                                         files=" ".join(files), module=proof.module, parameters=parameters,
-                                         keep=keep, side=side))
-        result = subprocess.run(["yosys", "-q", "-l", f"{side}.log", f"{side}.ys"], cwd=folder,
-                                capture_output=True, text=True, timeout=proof.seconds)
-        if result.returncode != 0:
-            log.append(f"{side}: preparation failed\n{result.stdout}{result.stderr}")
-            return False
+        read = READ.format(hierarchy="" if proof.whole else "--keep-hierarchy ", macros=macros,
+                           files=" ".join(files), module=proof.module, parameters=parameters, keep=keep)
+        prepare = PREPARE.format(memories="memory_map\n" if proof.whole or proof.drop_undriven else "",
+                                 side=side)
+        steps = [(f"{side}.ys", read + prepare)]
+        if proof.drop_undriven:
+            steps = [(f"{side}_read.ys", read + READ_SAVE.format(side=side)), (f"{side}.ys", None)]
+        for script, text in steps:
+            if text is None:
+                # Take the port flag off the outputs that their own module leaves undriven
+                drops = undriven_outputs(folder / f"{side}_read.json", proof.module)
+                lines = "".join(f"delete -output {module}/{local_wire(port)}\n" for module, port in drops)
+                text = READ_AGAIN.format(side=side, module=proof.module, drops=lines) + prepare
+            (folder / script).write_text(text)
+            result = subprocess.run(["yosys", "-q", "-l", f"{script[:-3]}.log", script], cwd=folder,
+                                    capture_output=True, text=True,
+                                    timeout=max(1, proof.seconds - (time.monotonic() - start)))
+            if result.returncode != 0:
+                log.append(f"{side}: preparation failed\n{result.stdout}{result.stderr}")
+                return False
     original_ports, registers = port_list(folder, "original")
     mutant_ports, _ = port_list(folder, "mutant")
     if original_ports != mutant_ports:
