@@ -214,7 +214,8 @@ module atc_shuf_route
   logic repair_stuck;
   logic [REGION_W-1:0] repair_region;
   logic repair_posted_q;
-
+  logic repair_active_q;
+  logic [SLOT_W-1:0] quarantine_slot;
 
   // Device op sequencer
   atc_shuf_ops #(
@@ -315,8 +316,29 @@ module atc_shuf_route
       .free              (free)
   );
 
-  // Ask about quarantine for the slot the op sequencer writes
-  assign free.q_slot = ops_slot;
+  // Ask about quarantine for the slot the op sequencer writes. The repair's select comes a cycle
+  // late here, to keep its widely fanned-out decode off the path through the action write to
+  // the shadow RAMs. The op sequencer waits on quarantine only inside a repair's rewrite, never
+  // in the first or the last cycle of a repair, and never for a flush, which only sweeps, so
+  // this names the same slot as the op route below.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repair_active_q <= 1'b0;
+    end else begin
+      repair_active_q <= repair_active;
+    end
+  end
+
+  always_comb begin
+    quarantine_slot = work_slot;
+    if (move_running) begin
+      quarantine_slot = move_target;
+    end else if (repair_active_q) begin
+      quarantine_slot = repair_work_slot;
+    end
+  end
+
+  assign free.q_slot = quarantine_slot;
 
   // A repaired slot that should be free may already be free in the map, so it is released the way
   // a flush releases its slots
