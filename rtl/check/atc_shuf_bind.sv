@@ -68,6 +68,7 @@ bind atc_shuf atc_shuf_chk #(
     .move_active(u_route.move_active),
     .ops_state(u_route.u_ops.state_q),
     .ops_slot(u_route.u_ops.op_slot),
+    .quarantine_slot(free.q_slot),
     .fault_rec_valid(fault.rec_valid),
     .fault_rec_ready(fault.rec_ready),
     .fault_rec(fault.rec)

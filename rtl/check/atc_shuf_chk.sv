@@ -94,6 +94,7 @@ module atc_shuf_chk
     // Op sequencer state, by its code, and the slot it names
     input logic [       3:0] ops_state,
     input logic [SLOT_W-1:0] ops_slot,
+    input logic [SLOT_W-1:0] quarantine_slot,
 
     // Fault source
     input logic       fault_rec_valid,
@@ -365,6 +366,7 @@ module atc_shuf_chk
 
   // The op sequencer waits for a response exactly while its own op is the one outstanding. The
   // states are named by their codes, because the sequencer's enum is local to it.
+  localparam logic [3:0] OPS_QUARANTINE = 4'd1;
   localparam logic [3:0] OPS_DATA_RSP = 4'd3;
   localparam logic [3:0] OPS_MASK_RSP = 4'd5;
   localparam logic [3:0] OPS_READ_RSP = 4'd7;
@@ -395,6 +397,16 @@ module atc_shuf_chk
   else begin
     failures++;
     $error("device op outstanding does not match the op sequencer's wait");
+  end
+
+  // The quarantine query names the slot the op sequencer waits to write
+  a_quarantine_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ops_state == OPS_QUARANTINE) |-> (quarantine_slot == ops_slot))
+  else begin
+    failures++;
+    $error("quarantine query slot %0d is not the op sequencer's slot %0d", quarantine_slot,
+           ops_slot);
   end
 
   // One completion per accepted plan, then exec done
