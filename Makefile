@@ -182,10 +182,11 @@ model-%:
 
 # Prove the free map, arbiter and update engine properties at small sizes
 FORMAL_BUILD := $(abspath $(BUILD))/formal
+ARB_ORDER_LATENCY_RUNS := $(foreach latency,2 3 4 5 6 7 8 9 10 11 12,atc_arb.order_shipped_latency$(latency))
 FORMAL_RUNS := atc_free.quarantine atc_free.quarantine_depth2 atc_free.count atc_free.response \
   atc_free.find atc_free.band_row atc_free.band_query atc_free.find_first atc_free.walk \
   atc_shadow.walk atc_trie.walk \
-  atc_arb.order atc_arb.order_period16 atc_arb.progress atc_arb.progress_period4 \
+  atc_arb.order atc_arb.order_period16 $(ARB_ORDER_LATENCY_RUNS) atc_arb.progress atc_arb.progress_period4 \
   atc_arb.progress_period16 atc_arb.progress_cover atc_lkp.pairing atc_lkp.pairing_latency3 \
   atc_lkp.pairing_latency12 atc_lkp.pairing_cover atc_lkp.pairing_cover_latency3 \
   atc_shuf.bmc atc_shuf.cover \

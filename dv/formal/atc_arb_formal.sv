@@ -7,6 +7,7 @@ module atc_arb_formal
     parameter  int KEY_WIDTH          = 4,
     parameter  int SLOT_PERIOD        = 2,
     parameter  int DEVICE_LATENCY_MAX = 2,
+    parameter  int DEVICE_LATENCY     = DEVICE_LATENCY_MAX,
     parameter  int WAIT_BOUND         = 2 * SLOT_PERIOD,
     localparam int SLOT_W             = $clog2(SLOT_COUNT),
     localparam int WORD_W             = KEY_WIDTH + TABLE_W + 1
@@ -44,7 +45,8 @@ module atc_arb_formal
 );
 
   // An op chosen in cycle t is on the bus in t+1, answered in t+1+L and reported in t+2+L
-  localparam int RSP_DELAY = DEVICE_LATENCY_MAX + 2;
+  localparam int RSP_DELAY = DEVICE_LATENCY + 2;
+  localparam int DUE_W = DEVICE_LATENCY_MAX + 2;
   localparam int WAIT_W = $clog2(WAIT_BOUND + 2);
 
   logic                  tcam_cmd_valid;
@@ -138,6 +140,7 @@ module atc_arb_formal
 
   // Keep the environment's side of each port
   logic started_q;
+  logic in_reset_q;
   logic shuf_wait_q;
   logic scrub_wait_q;
   logic [TCAM_OP_W-1:0] shuf_op_q;
@@ -147,6 +150,7 @@ module atc_arb_formal
 
   always_ff @(posedge clk) begin
     started_q <= rst_n && started;
+    in_reset_q <= !rst_n;
     shuf_wait_q <= rst_n && shuf_req_valid && !shuf_port.req_ready;
     scrub_wait_q <= rst_n && scrub_req_valid && !scrub_port.req_ready;
     shuf_op_q <= shuf_req_op;
@@ -157,9 +161,17 @@ module atc_arb_formal
 
   always_comb begin
     if (rst_n) begin
-      // START stays set until the next reset
+      // START is clear in the first cycle after reset and stays set until the next reset
+      if (in_reset_q) begin
+        assume (!started);
+      end
       if (started_q) begin
         assume (started);
+      end
+
+      // The latency register holds the configured latency until START
+      if (!started) begin
+        assume (device_latency == LATENCY_W'(DEVICE_LATENCY));
       end
 
       // The lookup pipeline offers a lookup op only in an open slot after start-up, and only
@@ -185,10 +197,10 @@ module atc_arb_formal
   logic                  search_take;
   logic                  shuf_take;
   logic                  scrub_take;
-  logic [ RSP_DELAY-1:0] search_due_q;
-  logic [ RSP_DELAY-1:0] shuf_due_q;
-  logic [ RSP_DELAY-1:0] scrub_due_q;
-  logic [TCAM_TAG_W-1:0] issued_tag_q       [RSP_DELAY];
+  logic [     DUE_W-1:0] search_due_q;
+  logic [     DUE_W-1:0] shuf_due_q;
+  logic [     DUE_W-1:0] scrub_due_q;
+  logic [TCAM_TAG_W-1:0] issued_tag_q       [DUE_W];
   logic                  search_on_bus_q;
   logic [ TCAM_OP_W-1:0] search_op_q;
   logic [    WORD_W-1:0] search_word_q;
@@ -213,9 +225,9 @@ module atc_arb_formal
       search_on_bus_q <= 1'b0;
       shuf_on_bus_q <= 1'b0;
     end else begin
-      search_due_q <= {search_due_q[RSP_DELAY-2:0], search_take};
-      shuf_due_q <= {shuf_due_q[RSP_DELAY-2:0], shuf_take};
-      scrub_due_q <= {scrub_due_q[RSP_DELAY-2:0], scrub_take};
+      search_due_q <= {search_due_q[DUE_W-2:0], search_take};
+      shuf_due_q <= {shuf_due_q[DUE_W-2:0], shuf_take};
+      scrub_due_q <= {scrub_due_q[DUE_W-2:0], scrub_take};
       search_on_bus_q <= search_take;
       shuf_on_bus_q <= shuf_take;
     end
@@ -224,12 +236,12 @@ module atc_arb_formal
 
     // The tag is known once the op is on the bus
     issued_tag_q[0] <= tcam_cmd_tag;
-    for (int k = 1; k < RSP_DELAY; k++) begin
+    for (int k = 1; k < DUE_W; k++) begin
       issued_tag_q[k] <= issued_tag_q[k-1];
     end
 
     // Register the device answer in its due cycle
-    matched_q <= tcam_rsp_valid && (tcam_rsp_tag == issued_tag_q[DEVICE_LATENCY_MAX-1]);
+    matched_q <= tcam_rsp_valid && (tcam_rsp_tag == issued_tag_q[DEVICE_LATENCY-1]);
     rsp_parity_error_q <= tcam_rsp_parity_error;
     rsp_hit_q <= tcam_rsp_hit;
     rsp_index_q <= tcam_rsp_index;
@@ -269,6 +281,14 @@ module atc_arb_formal
         a_bus_quiet_in_reset : assert (!tcam_cmd_valid);
       end
 
+`ifdef PROVE_ORDER
+      // Exactly one response per op, to its owner, at its fixed time, so in order, and none in
+      // reset after its first cycle
+      a_search_rsp_once : assert (search.rsp_valid == search_due_q[RSP_DELAY-1]);
+      a_shuf_rsp_once : assert (shuf_port.rsp_valid == shuf_due_q[RSP_DELAY-1]);
+      a_scrub_rsp_once : assert (scrub_port.rsp_valid == scrub_due_q[RSP_DELAY-1]);
+`endif
+
       if (rst_n) begin
 `ifdef PROVE_ORDER
         // A lookup op goes on the bus in the next cycle with its own op, never delayed by updates
@@ -289,11 +309,6 @@ module atc_arb_formal
         if (tcam_cmd_valid) begin
           a_cmd_parity : assert (tcam_cmd_parity == ^{tcam_cmd_op, tcam_cmd_index, tcam_cmd_data});
         end
-
-        // Exactly one response per op, to its owner, at its fixed time, so in order
-        a_search_rsp_once : assert (search.rsp_valid == search_due_q[RSP_DELAY-1]);
-        a_shuf_rsp_once : assert (shuf_port.rsp_valid == shuf_due_q[RSP_DELAY-1]);
-        a_scrub_rsp_once : assert (scrub_port.rsp_valid == scrub_due_q[RSP_DELAY-1]);
 
         // A response carries the device answer, or the missing flag when it was absent or mistagged
         if (search.rsp_valid) begin
@@ -323,9 +338,13 @@ module atc_arb_formal
           end
         end
 
-        // Helpers for induction: the latency is pinned, and the expectation line holds the ops
-        // recorded here
-        assert (u_dut.latency_q == LATENCY_W'(DEVICE_LATENCY_MAX));
+        // Helpers for induction: the latency is pinned from the second cycle after reset, and
+        // the expectation line holds the ops recorded here
+        if (in_reset_q) begin
+          assert ((u_dut.u_expect.line_valid_q == '0) && !u_dut.u_expect.out_valid);
+        end else begin
+          assert (u_dut.latency_q == LATENCY_W'(DEVICE_LATENCY));
+        end
         for (int k = 0; k <= DEVICE_LATENCY_MAX; k++) begin
           assert ((u_dut.u_expect.line_valid_q[k] && u_dut.u_expect.line_q[k].owner[0]) ==
                   search_due_q[k]);
