@@ -38,8 +38,12 @@ class Proof:
     # What the proof shows, as the report prints it
     kind: str = ""
     # What the row assumes of the inputs beyond start-up. Such a proof shows less than
-    # equivalence, so it closes nothing and its row stays a survivor.
+    # equivalence, so it closes nothing and its row stays a survivor, unless every formal run
+    # named below passes and its guarantee implies the assumption.
     assumes: str = ""
+    # Formal runs (file.task, as the Makefile's formal runs name them) that prove what the
+    # neighbouring unit guarantees at the shipped configuration
+    discharged_by: list = field(default_factory=list)
 
 
 # Signals are named {original:NAME}, {mutant:NAME} or {input:NAME}, with NAME a port or a
@@ -147,7 +151,10 @@ PROOFS = {
     # and the commit sequencer serves the repair alone from the slot's fetch to the partner's.
     # No other loop or command starts a job while a repair runs, but a flush's releases could
     # outlast the flush if the device answered ops that were never taken, so the row assumes
-    # the arbiter's answers and closes nothing.
+    # the arbiter's answers. The arbiter's order runs prove at the shipped configuration, for
+    # every configured latency, that the port answers each taken op exactly once, the latency
+    # plus two cycles after the take, and never otherwise. An answer at t then has its take
+    # at t - delay, within the last delay cycles, which the count below still holds.
     "M81": Proof(
         module="atc_shuf",
         kept=["atc_shuf_route", "atc_shuf_repair", "atc_shuf_commit", "atc_shuf_move", "atc_shuf_flush",
@@ -155,6 +162,7 @@ PROOFS = {
         drop_undriven=True,
         seconds=300,
         assumes="the device port answers only ops that it took",
+        discharged_by=[f"atc_arb.order_shipped_latency{latency}" for latency in range(2, 13)],
         registers={"u_route.u_repair.partner_valid_q": "!reset_seen_q || partner_seen_q"},
         extra="""
   // States of the engine and its sequencers

@@ -7,6 +7,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 from functools import partial
 from pathlib import Path
@@ -96,6 +97,29 @@ def proved_equivalent(copy, path):
     return False
 
 
+def discharged(folder, runs, log):
+    # Run each formal run that proves the neighbour's guarantee, on the unmodified project and
+    # with the Makefile's limit. A missing tool, a time-out or an undecided run discharges nothing.
+    passed = bool(runs)
+    folder.mkdir(parents=True, exist_ok=True)
+    for run in runs:
+        name, task = run.split(".", 1)
+        print(f"formal run {run}", flush=True)
+        start = time.monotonic()
+        try:
+            result = subprocess.run(["timeout", "900", "sby", "-f", "-d", str(folder / run), f"{name}.sby", task],
+                                    cwd=ROOT / "dv" / "formal", capture_output=True, text=True)
+            text = result.stdout + result.stderr
+            ok = result.returncode == 0 and re.search(r"DONE \(PASS, rc=0\)", text) is not None
+        except OSError as error:
+            text, ok = str(error), False
+        (folder / f"{run}.log").write_text(text)
+        log.append(f"formal run {run}: {'pass' if ok else 'FAIL'} in {time.monotonic() - start:.0f} s, "
+                   f"see {folder / (run + '.log')}")
+        passed = passed and ok
+    return passed
+
+
 def unit_passes(work, unit):
     # Run the unit's own test on the unmodified project, in a build folder of its own
     own = work / "own"
@@ -149,14 +173,22 @@ def run_row(work, row):
         gold, gate = design_files(ROOT), design_files(copy)
         log = []
         proved = proofs.prove(ident, copy / "proof", gold, gate, macro_options(gold), log)
+        runs = proofs.PROOFS[ident].discharged_by
+        # Prove the neighbour's guarantee that implies the row's assumption
+        covered = proved and bool(runs) and discharged(copy / "discharge", runs, log)
         (copy / "proof.log").write_text("\n".join(log))
         # A waived row's proof is weaker than equivalence, so it backs the waiver and closes nothing
         if proved and ident in WAIVED:
             return "waived", f"{ident} {unit} {kind}: survived {test}, waived, {proofs.PROOFS[ident].kind}"
-        # A proof that assumes more of the inputs than start-up does is less than equivalence
+        # A proof that assumes more of the inputs than start-up does is equivalence in the block
+        # only where proved runs of the neighbour discharge the assumption
+        if covered and proofs.PROOFS[ident].assumes:
+            return "proved", (f"{ident} {unit} {kind}: survived {test}, {proofs.PROOFS[ident].kind}, "
+                              f"which {len(runs)} formal runs of the neighbour discharge")
         if proved and proofs.PROOFS[ident].assumes:
+            reason = "a formal run of the neighbour failed" if runs else "which closes nothing"
             return "survived", (f"{ident} {unit} {kind}: SURVIVED ({test}), {proofs.PROOFS[ident].kind}, "
-                                f"which closes nothing, see {copy / 'proof.log'}")
+                                f"{reason}, see {copy / 'proof.log'}")
         if proved:
             return "proved", f"{ident} {unit} {kind}: survived {test}, {proofs.PROOFS[ident].kind}"
         return "survived", f"{ident} {unit} {kind}: SURVIVED ({test}), not proved, see {copy / 'proof.log'}"
