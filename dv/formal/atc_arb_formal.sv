@@ -141,6 +141,7 @@ module atc_arb_formal
   // Keep the environment's side of each port
   logic started_q;
   logic in_reset_q;
+  logic [LATENCY_W-1:0] latency_before_q;
   logic shuf_wait_q;
   logic scrub_wait_q;
   logic [TCAM_OP_W-1:0] shuf_op_q;
@@ -151,6 +152,7 @@ module atc_arb_formal
   always_ff @(posedge clk) begin
     started_q <= rst_n && started;
     in_reset_q <= !rst_n;
+    latency_before_q <= device_latency;
     shuf_wait_q <= rst_n && shuf_req_valid && !shuf_port.req_ready;
     scrub_wait_q <= rst_n && scrub_req_valid && !scrub_port.req_ready;
     shuf_op_q <= shuf_req_op;
@@ -169,13 +171,22 @@ module atc_arb_formal
         assume (started);
       end
 
-      // The latency register holds the configured latency until START
-      if (!started) begin
-        assume (device_latency == LATENCY_W'(DEVICE_LATENCY));
+      // The latency register holds a value that clamps to the configured latency in the cycle
+      // before START, and is free in every other cycle
+      if (started && !started_q) begin
+        if (DEVICE_LATENCY == DEVICE_LATENCY_MIN) begin
+          assume (latency_before_q <= LATENCY_W'(DEVICE_LATENCY));
+        end else if (DEVICE_LATENCY == DEVICE_LATENCY_MAX) begin
+          assume (latency_before_q >= LATENCY_W'(DEVICE_LATENCY));
+        end else begin
+          assume (latency_before_q == LATENCY_W'(DEVICE_LATENCY));
+        end
       end
 
+`ifndef PROVE_ORDER
       // The lookup pipeline offers a lookup op only in an open slot after start-up, and only
-      // SEARCH, LOAD_KEY or SEARCH_WIDE
+      // SEARCH, LOAD_KEY or SEARCH_WIDE. The order runs leave every requester free, so these
+      // rules and the two below bind the progress runs alone.
       if (search_req_valid) begin
         assume (search.slot_open && init.arb_done);
         assume ((search_req_op == TCAM_SEARCH) || (search_req_op == TCAM_LOAD_KEY) ||
@@ -190,6 +201,7 @@ module atc_arb_formal
       if (scrub_wait_q) begin
         assume (scrub_req_valid);
       end
+`endif
     end
   end
 
@@ -213,7 +225,7 @@ module atc_arb_formal
   logic                  rsp_entry_valid_q;
   logic [    WAIT_W-1:0] shuf_wait_count_q;
 
-  assign search_take = search_req_valid;
+  assign search_take = search_req_valid && init.arb_done;
   assign shuf_take   = shuf_req_valid && shuf_port.req_ready;
   assign scrub_take  = scrub_req_valid && scrub_port.req_ready;
 
@@ -247,6 +259,27 @@ module atc_arb_formal
     rsp_index_q <= tcam_rsp_index;
     rsp_data_q <= tcam_rsp_data;
     rsp_entry_valid_q <= tcam_rsp_entry_valid;
+  end
+
+  // Count the update ops taken and not yet answered
+  localparam int OUTSTANDING_W = $clog2(DUE_W + 1);
+  logic [OUTSTANDING_W-1:0] shuf_outstanding_q;
+  logic [OUTSTANDING_W-1:0] shuf_due_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shuf_outstanding_q <= '0;
+    end else begin
+      shuf_outstanding_q <= shuf_outstanding_q + OUTSTANDING_W'(shuf_take) -
+          OUTSTANDING_W'(shuf_port.rsp_valid);
+    end
+  end
+
+  always_comb begin
+    shuf_due_count = '0;
+    for (int k = 0; k < RSP_DELAY; k++) begin
+      shuf_due_count = shuf_due_count + OUTSTANDING_W'(shuf_due_q[k]);
+    end
   end
 
   // Remember whether the scrub took the last reserved slot from a waiting update
@@ -287,6 +320,10 @@ module atc_arb_formal
       a_search_rsp_once : assert (search.rsp_valid == search_due_q[RSP_DELAY-1]);
       a_shuf_rsp_once : assert (shuf_port.rsp_valid == shuf_due_q[RSP_DELAY-1]);
       a_scrub_rsp_once : assert (scrub_port.rsp_valid == scrub_due_q[RSP_DELAY-1]);
+
+      // The update port is answered only while one of its ops is unanswered
+      a_shuf_rsp_taken : assert (!shuf_port.rsp_valid || (shuf_outstanding_q != '0));
+      assert (shuf_outstanding_q == shuf_due_count);
 `endif
 
       if (rst_n) begin
@@ -338,11 +375,14 @@ module atc_arb_formal
           end
         end
 
-        // Helpers for induction: the latency is pinned from the second cycle after reset, and
-        // the expectation line holds the ops recorded here
-        if (in_reset_q) begin
+        // Helpers for induction: no op is in flight until START, the latency is pinned from
+        // START on, and the expectation line holds the ops recorded here
+        if (!started_q) begin
           assert ((u_dut.u_expect.line_valid_q == '0) && !u_dut.u_expect.out_valid);
-        end else begin
+          // The front end cannot name a submodule's enum here, so the idle state is given by value
+          assert (u_dut.u_sweep.state_q == 3'd0);
+        end
+        if (started) begin
           assert (u_dut.latency_q == LATENCY_W'(DEVICE_LATENCY));
         end
         for (int k = 0; k <= DEVICE_LATENCY_MAX; k++) begin

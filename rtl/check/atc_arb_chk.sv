@@ -242,6 +242,23 @@ module atc_arb_chk
   a_scrub_response :
   assert property (scrub_rsp_valid == (due_owner == OWNER_SCRUB));
 
+  // Count the update ops taken and not yet answered
+  localparam int OUTSTANDING_W = $clog2(HISTORY_DEPTH + 1);
+  logic [OUTSTANDING_W-1:0] shuf_outstanding_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shuf_outstanding_q <= '0;
+    end else begin
+      shuf_outstanding_q <= shuf_outstanding_q + OUTSTANDING_W'(shuf_req_valid && shuf_req_ready) -
+          OUTSTANDING_W'(shuf_rsp_valid);
+    end
+  end
+
+  // Answer the update port only while one of its ops is unanswered
+  a_shuf_rsp_taken :
+  assert property (!shuf_rsp_valid || (shuf_outstanding_q != '0));
+
   // Track the tags on the bus and how long an update op waits
   logic [TCAM_TAG_W-1:0] tag_history_q[DEVICE_LATENCY_MAX];
   logic [TCAM_TAG_W-1:0] due_tag;
