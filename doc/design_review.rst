@@ -124,8 +124,9 @@ First review
      - The TCAM device model's unit testbench and the full-rate lookup tests.
        ``make formal`` runs the proofs of the free map, the arbiter and the
        update engine at 16 slots and a device latency of 2. The arbiter's
-       proofs also run at the shipped slot period of 16, and Formal proofs
-       gives each run's method and depth.
+       proofs also run at the shipped slot period of 16, and its order proof
+       at the shipped configuration for every latency from 2 to 12. Formal
+       proofs gives each run's method and depth.
    * - R13
      - The ECC walk covered only two of five RAMs, so a second upset in the
        others became uncorrectable.
