@@ -154,7 +154,9 @@ PROOFS = {
     # the arbiter's answers. The arbiter's order runs prove at the shipped configuration, for
     # every configured latency, that the port answers each taken op exactly once, the latency
     # plus two cycles after the take, and never otherwise. An answer at t then has its take
-    # at t - delay, within the last delay cycles, which the count below still holds.
+    # at t - delay, within the last delay cycles, which the count below still holds. The
+    # same runs also prove this assumption itself (a_shuf_rsp_taken) with a counter of the
+    # same width and reset.
     "M81": Proof(
         module="atc_shuf",
         kept=["atc_shuf_route", "atc_shuf_repair", "atc_shuf_commit", "atc_shuf_move", "atc_shuf_flush",
