@@ -180,7 +180,7 @@ model-%:
 	@grep -q 'No error found' $(BUILD)/model/$*.log || { tail -40 $(BUILD)/model/$*.log; exit 1; }
 	@grep -E 'states' $(BUILD)/model/$*.log
 
-# Prove the free map, arbiter and update engine properties at small sizes
+# Prove the free map, arbiter and update engine properties, most of them at small sizes
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 ARB_ORDER_LATENCY_RUNS := $(foreach latency,2 3 4 5 6 7 8 9 10 11 12,atc_arb.order_shipped_latency$(latency))
 FORMAL_RUNS := atc_free.quarantine atc_free.quarantine_depth2 atc_free.count atc_free.response \
