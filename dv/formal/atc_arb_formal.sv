@@ -7,6 +7,7 @@ module atc_arb_formal
     parameter  int KEY_WIDTH          = 4,
     parameter  int SLOT_PERIOD        = 2,
     parameter  int DEVICE_LATENCY_MAX = 2,
+    parameter  int DEVICE_LATENCY     = DEVICE_LATENCY_MAX,
     parameter  int WAIT_BOUND         = 2 * SLOT_PERIOD,
     localparam int SLOT_W             = $clog2(SLOT_COUNT),
     localparam int WORD_W             = KEY_WIDTH + TABLE_W + 1
@@ -44,7 +45,8 @@ module atc_arb_formal
 );
 
   // An op chosen in cycle t is on the bus in t+1, answered in t+1+L and reported in t+2+L
-  localparam int RSP_DELAY = DEVICE_LATENCY_MAX + 2;
+  localparam int RSP_DELAY = DEVICE_LATENCY + 2;
+  localparam int DUE_W = DEVICE_LATENCY_MAX + 2;
   localparam int WAIT_W = $clog2(WAIT_BOUND + 2);
 
   logic                  tcam_cmd_valid;
@@ -138,6 +140,8 @@ module atc_arb_formal
 
   // Keep the environment's side of each port
   logic started_q;
+  logic in_reset_q;
+  logic [LATENCY_W-1:0] latency_before_q;
   logic shuf_wait_q;
   logic scrub_wait_q;
   logic [TCAM_OP_W-1:0] shuf_op_q;
@@ -147,6 +151,8 @@ module atc_arb_formal
 
   always_ff @(posedge clk) begin
     started_q <= rst_n && started;
+    in_reset_q <= !rst_n;
+    latency_before_q <= device_latency;
     shuf_wait_q <= rst_n && shuf_req_valid && !shuf_port.req_ready;
     scrub_wait_q <= rst_n && scrub_req_valid && !scrub_port.req_ready;
     shuf_op_q <= shuf_req_op;
@@ -157,13 +163,30 @@ module atc_arb_formal
 
   always_comb begin
     if (rst_n) begin
-      // START stays set until the next reset
+      // START is clear in the first cycle after reset and stays set until the next reset
+      if (in_reset_q) begin
+        assume (!started);
+      end
       if (started_q) begin
         assume (started);
       end
 
+      // The latency register holds a value that clamps to the configured latency in the cycle
+      // before START, and is free in every other cycle
+      if (started && !started_q) begin
+        if (DEVICE_LATENCY == DEVICE_LATENCY_MIN) begin
+          assume (latency_before_q <= LATENCY_W'(DEVICE_LATENCY));
+        end else if (DEVICE_LATENCY == DEVICE_LATENCY_MAX) begin
+          assume (latency_before_q >= LATENCY_W'(DEVICE_LATENCY));
+        end else begin
+          assume (latency_before_q == LATENCY_W'(DEVICE_LATENCY));
+        end
+      end
+
+`ifndef PROVE_ORDER
       // The lookup pipeline offers a lookup op only in an open slot after start-up, and only
-      // SEARCH, LOAD_KEY or SEARCH_WIDE
+      // SEARCH, LOAD_KEY or SEARCH_WIDE. The order runs leave every requester free, so these
+      // rules and the two below bind the progress runs alone.
       if (search_req_valid) begin
         assume (search.slot_open && init.arb_done);
         assume ((search_req_op == TCAM_SEARCH) || (search_req_op == TCAM_LOAD_KEY) ||
@@ -178,6 +201,7 @@ module atc_arb_formal
       if (scrub_wait_q) begin
         assume (scrub_req_valid);
       end
+`endif
     end
   end
 
@@ -185,10 +209,10 @@ module atc_arb_formal
   logic                  search_take;
   logic                  shuf_take;
   logic                  scrub_take;
-  logic [ RSP_DELAY-1:0] search_due_q;
-  logic [ RSP_DELAY-1:0] shuf_due_q;
-  logic [ RSP_DELAY-1:0] scrub_due_q;
-  logic [TCAM_TAG_W-1:0] issued_tag_q       [RSP_DELAY];
+  logic [     DUE_W-1:0] search_due_q;
+  logic [     DUE_W-1:0] shuf_due_q;
+  logic [     DUE_W-1:0] scrub_due_q;
+  logic [TCAM_TAG_W-1:0] issued_tag_q       [DUE_W];
   logic                  search_on_bus_q;
   logic [ TCAM_OP_W-1:0] search_op_q;
   logic [    WORD_W-1:0] search_word_q;
@@ -201,7 +225,7 @@ module atc_arb_formal
   logic                  rsp_entry_valid_q;
   logic [    WAIT_W-1:0] shuf_wait_count_q;
 
-  assign search_take = search_req_valid;
+  assign search_take = search_req_valid && init.arb_done;
   assign shuf_take   = shuf_req_valid && shuf_port.req_ready;
   assign scrub_take  = scrub_req_valid && scrub_port.req_ready;
 
@@ -213,9 +237,9 @@ module atc_arb_formal
       search_on_bus_q <= 1'b0;
       shuf_on_bus_q <= 1'b0;
     end else begin
-      search_due_q <= {search_due_q[RSP_DELAY-2:0], search_take};
-      shuf_due_q <= {shuf_due_q[RSP_DELAY-2:0], shuf_take};
-      scrub_due_q <= {scrub_due_q[RSP_DELAY-2:0], scrub_take};
+      search_due_q <= {search_due_q[DUE_W-2:0], search_take};
+      shuf_due_q <= {shuf_due_q[DUE_W-2:0], shuf_take};
+      scrub_due_q <= {scrub_due_q[DUE_W-2:0], scrub_take};
       search_on_bus_q <= search_take;
       shuf_on_bus_q <= shuf_take;
     end
@@ -224,17 +248,38 @@ module atc_arb_formal
 
     // The tag is known once the op is on the bus
     issued_tag_q[0] <= tcam_cmd_tag;
-    for (int k = 1; k < RSP_DELAY; k++) begin
+    for (int k = 1; k < DUE_W; k++) begin
       issued_tag_q[k] <= issued_tag_q[k-1];
     end
 
     // Register the device answer in its due cycle
-    matched_q <= tcam_rsp_valid && (tcam_rsp_tag == issued_tag_q[DEVICE_LATENCY_MAX-1]);
+    matched_q <= tcam_rsp_valid && (tcam_rsp_tag == issued_tag_q[DEVICE_LATENCY-1]);
     rsp_parity_error_q <= tcam_rsp_parity_error;
     rsp_hit_q <= tcam_rsp_hit;
     rsp_index_q <= tcam_rsp_index;
     rsp_data_q <= tcam_rsp_data;
     rsp_entry_valid_q <= tcam_rsp_entry_valid;
+  end
+
+  // Count the update ops taken and not yet answered
+  localparam int OUTSTANDING_W = $clog2(DUE_W + 1);
+  logic [OUTSTANDING_W-1:0] shuf_outstanding_q;
+  logic [OUTSTANDING_W-1:0] shuf_due_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shuf_outstanding_q <= '0;
+    end else begin
+      shuf_outstanding_q <= shuf_outstanding_q + OUTSTANDING_W'(shuf_take) -
+          OUTSTANDING_W'(shuf_port.rsp_valid);
+    end
+  end
+
+  always_comb begin
+    shuf_due_count = '0;
+    for (int k = 0; k < RSP_DELAY; k++) begin
+      shuf_due_count = shuf_due_count + OUTSTANDING_W'(shuf_due_q[k]);
+    end
   end
 
   // Remember whether the scrub took the last reserved slot from a waiting update
@@ -269,6 +314,18 @@ module atc_arb_formal
         a_bus_quiet_in_reset : assert (!tcam_cmd_valid);
       end
 
+`ifdef PROVE_ORDER
+      // Exactly one response per op, to its owner, at its fixed time, so in order, and none in
+      // reset after its first cycle
+      a_search_rsp_once : assert (search.rsp_valid == search_due_q[RSP_DELAY-1]);
+      a_shuf_rsp_once : assert (shuf_port.rsp_valid == shuf_due_q[RSP_DELAY-1]);
+      a_scrub_rsp_once : assert (scrub_port.rsp_valid == scrub_due_q[RSP_DELAY-1]);
+
+      // The update port is answered only while one of its ops is unanswered
+      a_shuf_rsp_taken : assert (!shuf_port.rsp_valid || (shuf_outstanding_q != '0));
+      assert (shuf_outstanding_q == shuf_due_count);
+`endif
+
       if (rst_n) begin
 `ifdef PROVE_ORDER
         // A lookup op goes on the bus in the next cycle with its own op, never delayed by updates
@@ -289,11 +346,6 @@ module atc_arb_formal
         if (tcam_cmd_valid) begin
           a_cmd_parity : assert (tcam_cmd_parity == ^{tcam_cmd_op, tcam_cmd_index, tcam_cmd_data});
         end
-
-        // Exactly one response per op, to its owner, at its fixed time, so in order
-        a_search_rsp_once : assert (search.rsp_valid == search_due_q[RSP_DELAY-1]);
-        a_shuf_rsp_once : assert (shuf_port.rsp_valid == shuf_due_q[RSP_DELAY-1]);
-        a_scrub_rsp_once : assert (scrub_port.rsp_valid == scrub_due_q[RSP_DELAY-1]);
 
         // A response carries the device answer, or the missing flag when it was absent or mistagged
         if (search.rsp_valid) begin
@@ -323,9 +375,16 @@ module atc_arb_formal
           end
         end
 
-        // Helpers for induction: the latency is pinned, and the expectation line holds the ops
-        // recorded here
-        assert (u_dut.latency_q == LATENCY_W'(DEVICE_LATENCY_MAX));
+        // Helpers for induction: no op is in flight until START, the latency is pinned from
+        // START on, and the expectation line holds the ops recorded here
+        if (!started_q) begin
+          assert ((u_dut.u_expect.line_valid_q == '0) && !u_dut.u_expect.out_valid);
+          // The front end cannot name a submodule's enum here, so the idle state is given by value
+          assert (u_dut.u_sweep.state_q == 3'd0);
+        end
+        if (started) begin
+          assert (u_dut.latency_q == LATENCY_W'(DEVICE_LATENCY));
+        end
         for (int k = 0; k <= DEVICE_LATENCY_MAX; k++) begin
           assert ((u_dut.u_expect.line_valid_q[k] && u_dut.u_expect.line_q[k].owner[0]) ==
                   search_due_q[k]);
