@@ -2311,5 +2311,11 @@ README. To check that the checks can fail, copies of the command-path tests
 and the model were run with single faults of their own: longest match turned
 into shortest, a command window closed at either end, a wrong READ priority,
 an illegal ring index expected to be accepted, and DEVICE_LATENCY writable
-after START. Each one failed the tests it concerns. No such run is recorded
-for the tests added since.
+after START. Each one failed the tests it concerns. For the double-slot
+tests, three such runs are recorded: test_wide_invalidate_fails_four_times
+with the degraded region left out of the model's expectations failed on
+fail-closed results, test_insert_stuck_target with the stuck slot left out of
+the model failed on USED and on the disable answer, and the netlist test of
+``make gate-xreset`` failed with a wrong expected latency, status, tag, slot,
+action or completion index. No such run is recorded for the other tests
+added since release 1.0.
