@@ -2315,7 +2315,7 @@ after START. Each one failed the tests it concerns. For the double-slot
 tests, three such runs are recorded: test_wide_invalidate_fails_four_times
 with the degraded region left out of the model's expectations failed on
 fail-closed results, test_insert_stuck_target with the stuck slot left out of
-the model failed on USED and on the disable answer, and the netlist test of
-``make gate-xreset`` failed with a wrong expected latency, status, tag, slot,
-action or completion index. No such run is recorded for the other tests
+the model failed on USED and on the disable answer, and the testbench of
+``make gate-xreset``, run on the RTL with a wrong expected latency, status,
+tag, slot, action or completion index, failed each time. No such run is recorded for the other tests
 added since release 1.0.
