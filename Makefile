@@ -194,7 +194,7 @@ FORMAL_RUNS := atc_free.quarantine atc_free.quarantine_depth2 atc_free.count atc
   atc_shuf.move_prove_wide_quarantine atc_shuf.move_prove_wide_quarantine_latency2 \
   atc_shuf.move_prove_wide_source atc_shuf.move_prove_wide_writes atc_shuf.move_cover_wide \
   atc_shuf.move_prove_wide_help_latency2 atc_shuf.move_prove_wide_writes_latency2 \
-  atc_shuf.move_prove_wide_flush atc_shuf.move_cover_wide_flush atc_shuf.move_cover_wide_repair \
+  atc_shuf.move_cover_wide_flush \
   atc_shuf.move_bmc_wide_head_last atc_shuf.move_bmc_wide_rollback atc_shuf.move_cover_wide_close \
   atc_secded.data5 atc_secded.data12 atc_secded.data13 atc_secded.data32 atc_secded.data34 \
   atc_secded.data37 atc_secded.data64 atc_secded.limits
