@@ -1743,7 +1743,7 @@ top level, test_wide_moves_every_band covers it.
        (performed) and the head's WRITE_DATA (not performed) of the duplicate
        pair of a move. The INSERT completes DEVICE_ERROR with the moves done
        before the fault, the writes stop at the failed one, both target slots
-       are invalidated in either order, a move's source pair stays valid, one
+       are invalidated, the tail first, a move's source pair stays valid, one
        UPDATE_DEVICE_ERROR is counted and reported, and the region is neither
        degraded nor fail-closed.
      - 1, 3, 5

@@ -769,8 +769,9 @@ async def test_wide_write_faults(dut):
         rest = seen[len(written):]
         bench.expect(seen[:len(written)] == written,
                      f"{label}: device ops {seen[:len(written)]}, expected {written}")
-        bench.expect(sorted(rest) == sorted(pair_invalidate(target)),
-                     f"{label}: rollback ops {rest}, expected INVALIDATE of {target} and {target + 1}")
+        rollback = [(TcamOp.INVALIDATE, target + 1), (TcamOp.INVALIDATE, target)]
+        bench.expect(rest == rollback,
+                     f"{label}: rollback ops {rest}, expected INVALIDATE of {target + 1} and then {target}")
         if len(cpls) > 1:
             check_pair_completions(bench, label, cpls[0], cpls[1], cpls[0].index + 1)
         bench.expect(delta[Counter.UPDATE_DEVICE_ERROR] == 1 and
