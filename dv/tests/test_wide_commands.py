@@ -569,6 +569,27 @@ def pair_invalidate(head):
     return [(TcamOp.INVALIDATE, head), (TcamOp.INVALIDATE, head + 1)]
 
 
+async def check_one_update_error(bench, region, label, cpls, delta, faults, expected_moves, searched):
+    """Check a wide INSERT that met one update device error and left its region healthy: the
+    completions, the counters and fault record, the region status, the device, the usage, a
+    READ of every handle and searches of the region's rules."""
+    if len(cpls) > 1:
+        check_pair_completions(bench, label, cpls[0], cpls[1], cpls[0].index + 1)
+    bench.expect(delta[Counter.UPDATE_DEVICE_ERROR] == 1 and delta[Counter.MOVES] == expected_moves,
+                 f"{label}: UPDATE_DEVICE_ERROR {delta[Counter.UPDATE_DEVICE_ERROR]}, MOVES "
+                 f"{delta[Counter.MOVES]}, expected 1 and {expected_moves}")
+    codes = [record.code for record in faults]
+    bench.expect(codes == [FaultCode.UPDATE_DEVICE_ERROR],
+                 f"{label}: fault records {[str(record) for record in faults]}")
+    status = await bench.env.region_status(region)
+    bench.expect(status & (REGION_DEGRADED | REGION_FAIL_CLOSED) == 0,
+                 f"{label}: REGION_STATUS 0x{status:x}")
+    await bench.check_device()
+    await bench.check_usage([region])
+    await bench.read_all(label=f"{label}: READ of every handle")
+    await wide_search(bench, searched, 300, f"{label}: searches after")
+
+
 @cocotb.test()
 async def test_wide_device_errors(dut):
     """Device parity errors on a wide move and insert: the tail's and the
@@ -641,7 +662,6 @@ async def test_wide_device_errors(dut):
                          f"{label}: rollback ops {rest}, expected INVALIDATE of {target + 1} and "
                          f"then {target}")
             expected_moves = 1
-            updates = 1
         else:
             bench.expect(cpls[0].reason == Reason.OK and cpls[0].moves == 3,
                          f"{label}: {cpls[0]}, expected OK with 3 moves")
@@ -650,23 +670,8 @@ async def test_wide_device_errors(dut):
             bench.expect(len(repeats) == 2, f"{label}: {len(repeats)} INVALIDATEs of slot {failed}, "
                          "expected a failed one and its reissue")
             expected_moves = 3
-            updates = 1
-        if len(cpls) > 1:
-            check_pair_completions(bench, label, cpls[0], cpls[1], cpls[0].index + 1)
-        bench.expect(delta[Counter.UPDATE_DEVICE_ERROR] == updates and
-                     delta[Counter.MOVES] == expected_moves,
-                     f"{label}: UPDATE_DEVICE_ERROR {delta[Counter.UPDATE_DEVICE_ERROR]}, MOVES "
-                     f"{delta[Counter.MOVES]}, expected {updates} and {expected_moves}")
-        codes = [record.code for record in faults]
-        bench.expect(codes == [FaultCode.UPDATE_DEVICE_ERROR],
-                     f"{label}: fault records {[str(record) for record in faults]}")
-        status = await env.region_status(spec.region)
-        bench.expect(status & (REGION_DEGRADED | REGION_FAIL_CLOSED) == 0,
-                     f"{label}: REGION_STATUS 0x{status:x}")
-        await bench.check_device()
-        await bench.check_usage([spec.region])
-        await bench.read_all(label=f"{label}: READ of every handle")
-        await wide_search(bench, searched, 300, f"{label}: searches after")
+        await check_one_update_error(bench, spec.region, label, cpls, delta, faults, expected_moves,
+                                     searched)
 
     # The insert's own committing head write, taken by the device or not
     for spec, rules, perform in ((regions[6], fills[6], True), (regions[7], fills[7], False)):
@@ -708,7 +713,7 @@ async def test_wide_write_faults(dut):
     and the head's WRITE_DATA of an INSERT into a free pair, and the tail's and
     the head's WRITE_DATA of the duplicate pair of a move. Each INSERT
     completes DEVICE_ERROR, the writes stop at the failed one, both slots of
-    the target pair are invalidated in either order, a move's source pair
+    the target pair are invalidated, the tail first, a move's source pair
     stays valid, and the region is neither degraded nor fail-closed."""
     bench = CommandBench(dut, "test_wide_write_faults", latency=5, seed=306)
     env = bench.env
@@ -772,22 +777,8 @@ async def test_wide_write_faults(dut):
         rollback = [(TcamOp.INVALIDATE, target + 1), (TcamOp.INVALIDATE, target)]
         bench.expect(rest == rollback,
                      f"{label}: rollback ops {rest}, expected INVALIDATE of {target + 1} and then {target}")
-        if len(cpls) > 1:
-            check_pair_completions(bench, label, cpls[0], cpls[1], cpls[0].index + 1)
-        bench.expect(delta[Counter.UPDATE_DEVICE_ERROR] == 1 and
-                     delta[Counter.MOVES] == expected_moves,
-                     f"{label}: UPDATE_DEVICE_ERROR {delta[Counter.UPDATE_DEVICE_ERROR]}, MOVES "
-                     f"{delta[Counter.MOVES]}, expected 1 and {expected_moves}")
-        codes = [record.code for record in faults]
-        bench.expect(codes == [FaultCode.UPDATE_DEVICE_ERROR],
-                     f"{label}: fault records {[str(record) for record in faults]}")
-        status = await env.region_status(spec.region)
-        bench.expect(status & (REGION_DEGRADED | REGION_FAIL_CLOSED) == 0,
-                     f"{label}: REGION_STATUS 0x{status:x}")
-        await bench.check_device()
-        await bench.check_usage([spec.region])
-        await bench.read_all(label=f"{label}: READ of every handle")
-        await wide_search(bench, searched, 300, f"{label}: searches after")
+        await check_one_update_error(bench, spec.region, label, cpls, delta, faults, expected_moves,
+                                     searched)
     bench.finish()
 
 
