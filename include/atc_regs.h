@@ -16,6 +16,7 @@
 #define ATC_STATUS             0x00Cu
 #define ATC_DEVICE_LATENCY     0x010u
 #define ATC_GLOBAL_FAIL_ACTION 0x014u
+#define ATC_TABLE_MAP          0x018u
 #define ATC_CMD_BASE_LO        0x020u
 #define ATC_CMD_BASE_HI        0x024u
 #define ATC_CMD_LOG2_SIZE      0x028u
@@ -149,6 +150,8 @@
 #define ATC_REGION_STATUS_FAIL_CLOSED_MASK    0x00000002u
 #define ATC_REGION_STATUS_FLUSH_ACTIVE_SHIFT  2
 #define ATC_REGION_STATUS_FLUSH_ACTIVE_MASK   0x00000004u
+#define ATC_REGION_STATUS_BATCH_ERROR_SHIFT   3
+#define ATC_REGION_STATUS_BATCH_ERROR_MASK    0x00000008u
 #define ATC_REGION_STATUS_USED_SHIFT          16
 #define ATC_REGION_STATUS_USED_MASK           0x1FFF0000u
 
@@ -209,6 +212,7 @@
 #define ATC_OPC_FLUSH_REGION   0x05u
 #define ATC_OPC_FENCE          0x06u
 #define ATC_OPC_EXTENSION      0x07u
+#define ATC_OPC_SWAP           0x08u
 
 /* Completion reason codes (completion word 0 bits 31:24) */
 #define ATC_RSN_OK                0x00u
@@ -230,6 +234,9 @@
 #define ATC_RSN_MISSING_EXTENSION  0x10u
 #define ATC_RSN_ORPHAN_EXTENSION   0x11u
 #define ATC_RSN_EXTENSION_MISMATCH 0x12u
+#define ATC_RSN_BAD_TABLE_MAP      0x13u
+#define ATC_RSN_STALE_TABLE_MAP    0x14u
+#define ATC_RSN_BATCH_FAILED       0x15u
 #define ATC_RSN_DEVICE_ERROR      0x20u
 #define ATC_RSN_ECC_ERROR         0x21u
 
@@ -324,5 +331,17 @@ typedef struct {
   uint64_t key[3];
   uint64_t mask[3];
 } atc_cpl_t;
+
+/* TABLE_MAP and the maps of a SWAP: 3 bits per lookup table t, naming its region */
+#define ATC_TABLE_MAP_ENTRY_BITS     3u
+#define ATC_TABLE_MAP_ENTRY_MASK     0x7u
+#define ATC_TABLE_MAP_SHIFT(t)       (3u * (uint32_t)(t))
+#define ATC_TABLE_MAP_IDENTITY       0x00FAC688u
+
+/* SWAP descriptor, second 64-bit word: new map in bits 23:0, commit set (one bit per table) in
+   bits 31:24, expected map in bits 55:32; every other descriptor bit is reserved */
+#define ATC_SWAP_NEW_MAP_SHIFT       0
+#define ATC_SWAP_COMMIT_SHIFT        24
+#define ATC_SWAP_EXPECTED_MAP_SHIFT  32
 
 #endif /* ATC_REGS_H */

@@ -18,6 +18,7 @@ rtl/interfaces/atc_override_if.sv
 rtl/interfaces/atc_usage_if.sv
 rtl/interfaces/atc_walk_if.sv
 rtl/interfaces/atc_repair_if.sv
+rtl/interfaces/atc_swap_if.sv
 rtl/ram/atc_ram_1p_flops.sv
 rtl/ram/atc_ram_1p_macros.sv
 rtl/ram/atc_ram_1p.sv

@@ -499,6 +499,7 @@ module atc_check_state
   assign cmd.prefix        = out_prefix_q;
   assign cmd.prefix_len    = out_prefix_len_q;
   assign cmd.slot          = out_slot_q;
+  assign cmd.table_map     = cur_action_q[SWAP_NEW_MAP_LSB+:SWAP_MAP_W];
 
   assign exec.busy         = busy_q;
   assign exec.region       = exec_region_q;

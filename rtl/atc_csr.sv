@@ -32,6 +32,7 @@ module atc_csr
            atc_init_if.sink                       init,
            atc_usage_if.sink                      usage,
            atc_override_if.unit                   override,
+           atc_swap_if.csr                        swap,
            atc_fault_if.sink                      fault_arb,
            atc_fault_if.sink                      fault_lkp,
            atc_fault_if.sink                      fault_shadow,
@@ -238,5 +239,9 @@ module atc_csr
   // Override bits other than flush are read by the lookup path only
   logic unused_override;
   assign unused_override = ^{override.repair, override.busy_valid, override.busy_slot, usage.free_nodes};
+
+  // Table map and batch-error flags
+  assign region.table_map = TABLE_MAP_IDENTITY;
+  assign region.batch_error = '0;
 
 endmodule

@@ -96,7 +96,8 @@ package atc_pkg;
     OPC_READ          = 8'h04,
     OPC_FLUSH_REGION  = 8'h05,
     OPC_FENCE         = 8'h06,
-    OPC_EXTENSION     = 8'h07
+    OPC_EXTENSION     = 8'h07,
+    OPC_SWAP          = 8'h08
   } atc_opcode_e;
 
   // Completion reason codes
@@ -120,6 +121,9 @@ package atc_pkg;
     RSN_MISSING_EXTENSION  = 8'h10,
     RSN_ORPHAN_EXTENSION   = 8'h11,
     RSN_EXTENSION_MISMATCH = 8'h12,
+    RSN_BAD_TABLE_MAP      = 8'h13,
+    RSN_STALE_TABLE_MAP    = 8'h14,
+    RSN_BATCH_FAILED       = 8'h15,
     RSN_DEVICE_ERROR       = 8'h20,
     RSN_ECC_ERROR          = 8'h21
   } atc_reason_e;
@@ -252,6 +256,19 @@ package atc_pkg;
     logic [ACTION_W-1:0]    fail_action;
   } atc_region_cfg_t;
 
+  // Table map: entry t names the region that lookup table t searches
+  typedef logic [REGION_COUNT-1:0][REGION_W-1:0] atc_table_map_t;
+
+  localparam atc_table_map_t TABLE_MAP_IDENTITY = {3'd7, 3'd6, 3'd5, 3'd4, 3'd3, 3'd2, 3'd1, 3'd0};
+
+  // SWAP descriptor fields: the new map and commit set in the action word, the expected map in
+  // the low bits of the word's reserved half
+  localparam int SWAP_MAP_W = REGION_COUNT * REGION_W;
+  localparam int SWAP_NEW_MAP_LSB = 0;
+  localparam int SWAP_COMMIT_LSB = 24;
+  localparam int SWAP_EXPECTED_MAP_LSB = 0;
+  localparam int SWAP_ACTION_RESERVED_LSB = 24;
+
   // Fault record
   typedef struct packed {
     atc_fault_code_e           code;
@@ -314,6 +331,7 @@ package atc_pkg;
   localparam logic [11:0] CSR_STATUS = 12'h00C;
   localparam logic [11:0] CSR_DEVICE_LATENCY = 12'h010;
   localparam logic [11:0] CSR_GLOBAL_FAIL_ACTION = 12'h014;
+  localparam logic [11:0] CSR_TABLE_MAP = 12'h018;
   localparam logic [11:0] CSR_CMD_BASE_LO = 12'h020;
   localparam logic [11:0] CSR_CMD_BASE_HI = 12'h024;
   localparam logic [11:0] CSR_CMD_LOG2_SIZE = 12'h028;
@@ -361,6 +379,10 @@ package atc_pkg;
   localparam int ERR_CPL_CONS_ILLEGAL = 1;
   localparam int ERR_CPL_WRITE_ERROR = 2;
   localparam int ERR_FETCH_ERROR = 3;
+  localparam int REGION_STATUS_DEGRADED = 0;
+  localparam int REGION_STATUS_FAIL_CLOSED = 1;
+  localparam int REGION_STATUS_FLUSH_ACTIVE = 2;
+  localparam int REGION_STATUS_BATCH_ERROR = 3;
   localparam int IRQ_COMPLETION = 0;
   localparam int IRQ_FAULT = 1;
 
@@ -370,6 +392,16 @@ package atc_pkg;
     check_w = 1;
     while ((1 << check_w) < data_w + check_w + 1) check_w++;
     return check_w;
+  endfunction
+
+  // Every region named exactly once
+  function automatic logic atc_map_is_permutation(atc_table_map_t map);
+    logic [REGION_COUNT-1:0] seen;
+    seen = '0;
+    for (int entry = 0; entry < REGION_COUNT; entry++) begin
+      seen[map[entry]] = 1'b1;
+    end
+    return &seen;
   endfunction
 
   // Even parity of a search request

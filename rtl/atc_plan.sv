@@ -66,6 +66,7 @@ module atc_plan
   logic        [ CMD_INDEX_W-1:0] ext_index_q;
   logic        [   KEY_WIDTH-1:0] tail_key_q;
   logic        [   KEY_WIDTH-1:0] tail_mask_q;
+  atc_table_map_t                   table_map_q;
   logic        [    PREFIX_W-1:0] prefix_q;
   logic        [PREFIX_LEN_W-1:0] prefix_len_q;
   logic        [      SLOT_W-1:0] slot_q;
@@ -249,6 +250,7 @@ module atc_plan
       ext_index_q <= '0;
       tail_key_q <= '0;
       tail_mask_q <= '0;
+      table_map_q <= TABLE_MAP_IDENTITY;
       pair_q <= 1'b0;
       prefix_q <= '0;
       prefix_len_q <= '0;
@@ -301,6 +303,7 @@ module atc_plan
             ext_index_q <= cmd.ext_index;
             tail_key_q <= cmd.tail_key;
             tail_mask_q <= cmd.tail_mask;
+            table_map_q <= cmd.table_map;
             pair_q <= cmd.wide && cmd.acl;
             prefix_q <= cmd.prefix;
             prefix_len_q <= cmd.prefix_len;
@@ -686,6 +689,7 @@ module atc_plan
   assign plan.ext_index = ext_index_q;
   assign plan.tail_key = tail_key_q;
   assign plan.tail_mask = tail_mask_q;
+  assign plan.table_map = table_map_q;
   assign plan.key = key_q;
   assign plan.mask = mask_q;
   assign plan.prefix = prefix_q;

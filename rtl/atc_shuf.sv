@@ -21,6 +21,7 @@ module atc_shuf
     atc_free_if.client   free,
     atc_override_if.shuf override,
     atc_repair_if.shuf   repair,
+    atc_swap_if.shuf     swap,
     atc_fault_if.source  fault
 );
 
@@ -657,5 +658,11 @@ module atc_shuf
       .recover_region(region_q),
       .fault         (fault)
   );
+
+  // Table swap
+  assign swap.commit = 1'b0;
+  assign swap.table_map = TABLE_MAP_IDENTITY;
+  assign swap.batch_set = '0;
+  assign swap.batch_clear = '0;
 
 endmodule

@@ -119,6 +119,7 @@ module atc_top
   atc_ring_if ring ();
   atc_exec_if exec ();
   atc_override_if override ();
+  atc_swap_if swap ();
   atc_desc_if desc ();
   atc_cpl_if cpl ();
   atc_usage_if #(.SLOT_COUNT(SLOT_COUNT)) usage ();
@@ -228,6 +229,7 @@ module atc_top
       .init          (init),
       .usage         (usage),
       .override      (override),
+      .swap          (swap),
       .fault_arb     (fault_arb),
       .fault_lkp     (fault_lkp),
       .fault_shadow  (fault_shadow),
@@ -334,6 +336,7 @@ module atc_top
       .free    (shuf_free),
       .override(override),
       .repair  (repair),
+      .swap    (swap),
       .fault   (fault_shuf)
   );
 

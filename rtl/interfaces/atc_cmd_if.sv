@@ -11,31 +11,34 @@ interface atc_cmd_if
   localparam int PREFIX_W = (KEY_WIDTH < ROUTE_KEY_MAX) ? KEY_WIDTH : ROUTE_KEY_MAX;
   localparam int PREFIX_LEN_W = $clog2(PREFIX_W + 1);
 
-  logic                           valid;
-  logic                           ready;
-  logic        [ CMD_INDEX_W-1:0] index;
-  atc_opcode_e                    opcode;
-  atc_reason_e                    reason;
-  logic        [    REGION_W-1:0] region;
-  logic                           acl;
-  logic        [            15:0] handle_field;
-  logic        [    HANDLE_W-1:0] handle;
-  logic        [  PRIORITY_W-1:0] rule_priority;
-  logic        [    ACTION_W-1:0] action;
-  logic        [   KEY_WIDTH-1:0] key;
-  logic        [   KEY_WIDTH-1:0] mask;
+  logic                              valid;
+  logic                              ready;
+  logic           [ CMD_INDEX_W-1:0] index;
+  atc_opcode_e                       opcode;
+  atc_reason_e                       reason;
+  logic           [    REGION_W-1:0] region;
+  logic                              acl;
+  logic           [            15:0] handle_field;
+  logic           [    HANDLE_W-1:0] handle;
+  logic           [  PRIORITY_W-1:0] rule_priority;
+  logic           [    ACTION_W-1:0] action;
+  logic           [   KEY_WIDTH-1:0] key;
+  logic           [   KEY_WIDTH-1:0] mask;
 
   // A wide rule: key and mask hold the head halves, tail_key and tail_mask the tail halves.
   // extended: the command took the next ring entry as its EXTENSION, whose own completion
   // carries ext_index.
-  logic                           wide;
-  logic                           extended;
-  logic        [ CMD_INDEX_W-1:0] ext_index;
-  logic        [   KEY_WIDTH-1:0] tail_key;
-  logic        [   KEY_WIDTH-1:0] tail_mask;
-  logic        [    PREFIX_W-1:0] prefix;
-  logic        [PREFIX_LEN_W-1:0] prefix_len;
-  logic        [      SLOT_W-1:0] slot;
+  logic                              wide;
+  logic                              extended;
+  logic           [ CMD_INDEX_W-1:0] ext_index;
+  logic           [   KEY_WIDTH-1:0] tail_key;
+  logic           [   KEY_WIDTH-1:0] tail_mask;
+  logic           [    PREFIX_W-1:0] prefix;
+  logic           [PREFIX_LEN_W-1:0] prefix_len;
+  logic           [      SLOT_W-1:0] slot;
+
+  // SWAP: the map that the command installs
+  atc_table_map_t                    table_map;
 
   // reason != RSN_OK marks a rejected command that must change nothing
   modport source(
@@ -59,7 +62,8 @@ interface atc_cmd_if
       output tail_mask,
       output prefix,
       output prefix_len,
-      output slot
+      output slot,
+      output table_map
   );
 
   modport sink(
@@ -83,7 +87,8 @@ interface atc_cmd_if
       input tail_mask,
       input prefix,
       input prefix_len,
-      input slot
+      input slot,
+      input table_map
   );
 
 endinterface

@@ -12,39 +12,42 @@ interface atc_plan_if
   localparam int PREFIX_LEN_W = $clog2(PREFIX_W + 1);
   localparam int MOVE_INDEX_W = $clog2(MOVE_MAX);
 
-  logic                           valid;
-  logic                           ready;
-  logic        [ CMD_INDEX_W-1:0] index;
-  atc_opcode_e                    opcode;
-  atc_reason_e                    reason;
-  logic        [    REGION_W-1:0] region;
-  logic                           acl;
-  logic        [            15:0] handle_field;
-  logic        [    HANDLE_W-1:0] handle;
-  logic        [  PRIORITY_W-1:0] rule_priority;
-  logic        [    ACTION_W-1:0] action;
-  logic        [   KEY_WIDTH-1:0] key;
-  logic        [   KEY_WIDTH-1:0] mask;
+  logic                              valid;
+  logic                              ready;
+  logic           [ CMD_INDEX_W-1:0] index;
+  atc_opcode_e                       opcode;
+  atc_reason_e                       reason;
+  logic           [    REGION_W-1:0] region;
+  logic                              acl;
+  logic           [            15:0] handle_field;
+  logic           [    HANDLE_W-1:0] handle;
+  logic           [  PRIORITY_W-1:0] rule_priority;
+  logic           [    ACTION_W-1:0] action;
+  logic           [   KEY_WIDTH-1:0] key;
+  logic           [   KEY_WIDTH-1:0] mask;
 
   // A wide rule: key and mask hold the head halves, tail_key and tail_mask the tail halves.
   // extended: the command took the next ring entry as its EXTENSION, whose own completion
   // carries ext_index.
-  logic                           wide;
-  logic                           extended;
-  logic        [ CMD_INDEX_W-1:0] ext_index;
-  logic        [   KEY_WIDTH-1:0] tail_key;
-  logic        [   KEY_WIDTH-1:0] tail_mask;
-  logic        [    PREFIX_W-1:0] prefix;
-  logic        [PREFIX_LEN_W-1:0] prefix_len;
-  logic        [      SLOT_W-1:0] slot;
+  logic                              wide;
+  logic                              extended;
+  logic           [ CMD_INDEX_W-1:0] ext_index;
+  logic           [   KEY_WIDTH-1:0] tail_key;
+  logic           [   KEY_WIDTH-1:0] tail_mask;
+  logic           [    PREFIX_W-1:0] prefix;
+  logic           [PREFIX_LEN_W-1:0] prefix_len;
+  logic           [      SLOT_W-1:0] slot;
+
+  // SWAP: the map that the command installs
+  atc_table_map_t                    table_map;
 
   // Insert placement: the new rule lands in target; with move_count > 0 the moves run in list
   // order, move i copying move_src[i] into the slot that move i-1 left (move 0 into first_dst)
-  logic        [      SLOT_W-1:0] target;
-  logic        [MOVE_COUNT_W-1:0] move_count;
-  logic        [      SLOT_W-1:0] first_dst;
-  logic        [MOVE_INDEX_W-1:0] move_index;
-  logic        [      SLOT_W-1:0] move_src;
+  logic           [      SLOT_W-1:0] target;
+  logic           [MOVE_COUNT_W-1:0] move_count;
+  logic           [      SLOT_W-1:0] first_dst;
+  logic           [MOVE_INDEX_W-1:0] move_index;
+  logic           [      SLOT_W-1:0] move_src;
 
   modport source(
       output valid,
@@ -68,6 +71,7 @@ interface atc_plan_if
       output prefix,
       output prefix_len,
       output slot,
+      output table_map,
       output target,
       output move_count,
       output first_dst,
@@ -97,6 +101,7 @@ interface atc_plan_if
       input prefix,
       input prefix_len,
       input slot,
+      input table_map,
       input target,
       input move_count,
       input first_dst,

@@ -11,6 +11,8 @@ interface atc_region_if
   logic                               scrub_enable;
   logic            [REGION_COUNT-1:0] degraded;
   logic            [REGION_COUNT-1:0] fail_closed;
+  logic            [REGION_COUNT-1:0] batch_error;
+  atc_table_map_t                     table_map;
 
   modport csr(
       output cfg,
@@ -19,7 +21,9 @@ interface atc_region_if
       output started,
       output scrub_enable,
       output degraded,
-      output fail_closed
+      output fail_closed,
+      output batch_error,
+      output table_map
   );
 
   modport unit(
@@ -29,7 +33,9 @@ interface atc_region_if
       input started,
       input scrub_enable,
       input degraded,
-      input fail_closed
+      input fail_closed,
+      input batch_error,
+      input table_map
   );
 
 endinterface
