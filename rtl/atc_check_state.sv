@@ -503,5 +503,6 @@ module atc_check_state
 
   assign exec.busy         = busy_q;
   assign exec.region       = exec_region_q;
+  assign exec.swap         = 1'b0;
 
 endmodule

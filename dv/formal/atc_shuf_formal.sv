@@ -68,6 +68,7 @@ module atc_shuf_formal
   ) trie ();
   atc_free_if #(.SLOT_COUNT(SLOT_COUNT)) free ();
   atc_override_if override ();
+  atc_swap_if swap ();
   atc_repair_if #(.SLOT_COUNT(SLOT_COUNT)) repair ();
   atc_fault_if fault ();
 
@@ -88,6 +89,7 @@ module atc_shuf_formal
       .trie    (trie.client),
       .free    (free.client),
       .override(override.shuf),
+      .swap    (swap.shuf),
       .repair  (repair.shuf),
       .fault   (fault.source)
   );

@@ -9,8 +9,11 @@ interface atc_exec_if
   logic                done;
   logic                hold;
 
-  modport check(output busy, output region, input done, input hold);
+  // A SWAP holds the execute stage, so no region may be disabled until it has committed
+  logic                swap;
+
+  modport check(output busy, output region, output swap, input done, input hold);
   modport shuf(input busy, output done, output hold);
-  modport csr(input busy, input region);
+  modport csr(input busy, input region, input swap);
 
 endinterface

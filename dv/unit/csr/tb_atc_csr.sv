@@ -53,6 +53,7 @@ module tb_atc_csr;
   atc_init_if init ();
   atc_usage_if usage ();
   atc_override_if override ();
+  atc_swap_if swap ();
   atc_fault_if fault_arb ();
   atc_fault_if fault_lkp ();
   atc_fault_if fault_shadow ();
@@ -92,6 +93,7 @@ module tb_atc_csr;
       .init          (init),
       .usage         (usage),
       .override      (override),
+      .swap          (swap),
       .fault_arb     (fault_arb),
       .fault_lkp     (fault_lkp),
       .fault_shadow  (fault_shadow),
@@ -402,6 +404,7 @@ module tb_atc_csr;
     ring.fetch_error = 1'b0;
     exec.busy = 1'b0;
     exec.region = '0;
+    exec.swap = 1'b0;
     exec.done = 1'b0;
     init.arb_done = 1'b0;
     init.arb_error = 1'b0;

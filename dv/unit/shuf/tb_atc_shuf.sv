@@ -108,6 +108,7 @@ module tb_atc_shuf #(
   ) trie ();
   atc_free_if #(.SLOT_COUNT(SC)) free ();
   atc_override_if override ();
+  atc_swap_if swap ();
   atc_fault_if fault ();
 
   atc_repair_if #(.SLOT_COUNT(SC)) repair ();
@@ -129,6 +130,7 @@ module tb_atc_shuf #(
       .trie    (trie),
       .free    (free),
       .override(override),
+      .swap    (swap),
       .repair  (repair),
       .fault   (fault)
   );
