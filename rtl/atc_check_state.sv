@@ -500,6 +500,7 @@ module atc_check_state
   assign cmd.prefix_len    = out_prefix_len_q;
   assign cmd.slot          = out_slot_q;
   assign cmd.table_map     = cur_action_q[SWAP_NEW_MAP_LSB+:SWAP_MAP_W];
+  assign cmd.batch_named   = 1'b0;
 
   assign exec.busy         = busy_q;
   assign exec.region       = exec_region_q;

@@ -47,102 +47,103 @@ module atc_plan
     P_OUTPUT
   } plan_state_e;
 
-  plan_state_e                    state;
+  plan_state_e                       state;
 
   // Command held for the whole placement
-  logic        [ CMD_INDEX_W-1:0] index_q;
-  atc_opcode_e                    opcode_q;
-  atc_reason_e                    reason_q;
-  logic        [    REGION_W-1:0] region_q;
-  logic                           acl_q;
-  logic        [            15:0] handle_field_q;
-  logic        [    HANDLE_W-1:0] handle_q;
-  logic        [  PRIORITY_W-1:0] priority_q;
-  logic        [    ACTION_W-1:0] action_q;
-  logic        [   KEY_WIDTH-1:0] key_q;
-  logic        [   KEY_WIDTH-1:0] mask_q;
-  logic                           wide_q;
-  logic                           extended_q;
-  logic        [ CMD_INDEX_W-1:0] ext_index_q;
-  logic        [   KEY_WIDTH-1:0] tail_key_q;
-  logic        [   KEY_WIDTH-1:0] tail_mask_q;
-  atc_table_map_t                   table_map_q;
-  logic        [    PREFIX_W-1:0] prefix_q;
-  logic        [PREFIX_LEN_W-1:0] prefix_len_q;
-  logic        [      SLOT_W-1:0] slot_q;
-  logic        [      BASE_W-1:0] base_q;
-  logic        [      SIZE_W-1:0] size_q;
-  logic        [ KEY_WIDTH_W-1:0] key_width_q;
+  logic           [ CMD_INDEX_W-1:0] index_q;
+  atc_opcode_e                       opcode_q;
+  atc_reason_e                       reason_q;
+  logic           [    REGION_W-1:0] region_q;
+  logic                              acl_q;
+  logic           [            15:0] handle_field_q;
+  logic           [    HANDLE_W-1:0] handle_q;
+  logic           [  PRIORITY_W-1:0] priority_q;
+  logic           [    ACTION_W-1:0] action_q;
+  logic           [   KEY_WIDTH-1:0] key_q;
+  logic           [   KEY_WIDTH-1:0] mask_q;
+  logic                              wide_q;
+  logic                              extended_q;
+  logic           [ CMD_INDEX_W-1:0] ext_index_q;
+  logic           [   KEY_WIDTH-1:0] tail_key_q;
+  logic           [   KEY_WIDTH-1:0] tail_mask_q;
+  atc_table_map_t                    table_map_q;
+  logic                              batch_named_q;
+  logic           [    PREFIX_W-1:0] prefix_q;
+  logic           [PREFIX_LEN_W-1:0] prefix_len_q;
+  logic           [      SLOT_W-1:0] slot_q;
+  logic           [      BASE_W-1:0] base_q;
+  logic           [      SIZE_W-1:0] size_q;
+  logic           [ KEY_WIDTH_W-1:0] key_width_q;
 
   // A wide ACL rule is placed by aligned pairs, named by their head slots
-  logic                           pair_q;
+  logic                              pair_q;
 
   // Spread target
-  logic                           target_ready;
-  logic        [     BOUND_W-1:0] target_slot;
+  logic                              target_ready;
+  logic           [     BOUND_W-1:0] target_slot;
 
   // Exclusive window and the region's bounds
-  logic                           window_lo_valid_q;
-  logic        [      SLOT_W-1:0] window_lo_q;
-  logic                           window_hi_valid_q;
-  logic        [      SLOT_W-1:0] window_hi_q;
-  logic        [     BOUND_W-1:0] region_end_q;
-  logic        [     BOUND_W-1:0] command_end;
+  logic                              window_lo_valid_q;
+  logic           [      SLOT_W-1:0] window_lo_q;
+  logic                              window_hi_valid_q;
+  logic           [      SLOT_W-1:0] window_hi_q;
+  logic           [     BOUND_W-1:0] region_end_q;
+  logic           [     BOUND_W-1:0] command_end;
 
   // Free slot searches on both sides of a base, first from the target during the walk
-  logic                           find_req_valid;
-  logic        [      SLOT_W-1:0] find_req_lo;
-  logic        [      SLOT_W-1:0] find_req_hi;
-  logic                           find_req_first;
-  logic                           find_busy;
-  logic                           find_done;
-  logic                           find_up_found;
-  logic        [      SLOT_W-1:0] find_up_slot;
-  logic                           find_down_found;
-  logic        [      SLOT_W-1:0] find_down_slot;
-  logic                           find_uncorrectable;
-  logic                           find_usable;
-  logic                           find_up_placed;
-  logic                           find_down_placed;
+  logic                              find_req_valid;
+  logic           [      SLOT_W-1:0] find_req_lo;
+  logic           [      SLOT_W-1:0] find_req_hi;
+  logic                              find_req_first;
+  logic                              find_busy;
+  logic                              find_done;
+  logic                              find_up_found;
+  logic           [      SLOT_W-1:0] find_up_slot;
+  logic                              find_down_found;
+  logic           [      SLOT_W-1:0] find_down_slot;
+  logic                              find_uncorrectable;
+  logic                              find_usable;
+  logic                              find_up_placed;
+  logic                              find_down_placed;
 
   // Nearest free slots and the cost of each direction
-  logic                           up_found_q;
-  logic        [      SLOT_W-1:0] up_slot_q;
-  logic                           down_found_q;
-  logic        [      SLOT_W-1:0] down_slot_q;
-  logic        [MOVE_COUNT_W-1:0] chain_count;
-  logic        [MOVE_COUNT_W-1:0] up_count_q;
-  logic        [MOVE_COUNT_W-1:0] down_count_q;
-  logic                           down_capped_q;
-  logic        [      SLOT_W-1:0] up_target_q;
-  logic        [      SLOT_W-1:0] down_target_q;
-  logic        [MOVE_COUNT_W-1:0] desc_room;
-  logic                           choose_up;
+  logic                              up_found_q;
+  logic           [      SLOT_W-1:0] up_slot_q;
+  logic                              down_found_q;
+  logic           [      SLOT_W-1:0] down_slot_q;
+  logic           [MOVE_COUNT_W-1:0] chain_count;
+  logic           [MOVE_COUNT_W-1:0] up_count_q;
+  logic           [MOVE_COUNT_W-1:0] down_count_q;
+  logic                              down_capped_q;
+  logic           [      SLOT_W-1:0] up_target_q;
+  logic           [      SLOT_W-1:0] down_target_q;
+  logic           [MOVE_COUNT_W-1:0] desc_room;
+  logic                              choose_up;
 
   // ACL band walk
-  logic                           walk_up_q;
-  logic        [  PRIORITY_W-1:0] band_q;
-  logic        [      SLOT_W-1:0] band_lo_q;
-  logic        [      SLOT_W-1:0] band_hi_q;
-  logic                           band_beyond;
-  logic                           down_full;
-  plan_state_e                    walk_end_state;
+  logic                              walk_up_q;
+  logic           [  PRIORITY_W-1:0] band_q;
+  logic           [      SLOT_W-1:0] band_lo_q;
+  logic           [      SLOT_W-1:0] band_hi_q;
+  logic                              band_beyond;
+  logic                              down_full;
+  plan_state_e                       walk_end_state;
 
   // Result
-  logic        [      SLOT_W-1:0] placed_q;
-  logic        [      SLOT_W-1:0] first_dst_q;
-  logic        [MOVE_COUNT_W-1:0] move_count_q;
-  logic        [MOVE_INDEX_W-1:0] list_base_q;
-  logic        [MOVE_INDEX_W-1:0] scan_index_q;
-  logic                           list_descending_q;
+  logic           [      SLOT_W-1:0] placed_q;
+  logic           [      SLOT_W-1:0] first_dst_q;
+  logic           [MOVE_COUNT_W-1:0] move_count_q;
+  logic           [MOVE_INDEX_W-1:0] list_base_q;
+  logic           [MOVE_INDEX_W-1:0] scan_index_q;
+  logic                              list_descending_q;
 
   // Move list port
-  logic                           list_write;
-  logic        [MOVE_INDEX_W-1:0] list_write_index;
-  logic        [      SLOT_W-1:0] list_write_slot;
-  logic        [MOVE_INDEX_W-1:0] list_read_index;
-  logic        [      SLOT_W-1:0] list_read_slot;
-  logic        [      SLOT_W-1:0] scan_slot;
+  logic                              list_write;
+  logic           [MOVE_INDEX_W-1:0] list_write_index;
+  logic           [      SLOT_W-1:0] list_write_slot;
+  logic           [MOVE_INDEX_W-1:0] list_read_index;
+  logic           [      SLOT_W-1:0] list_read_slot;
+  logic           [      SLOT_W-1:0] scan_slot;
 
   // Take a command only when idle, and once the searches of the last one have answered
   assign cmd.ready = rst_n && (state == P_IDLE) && !find_busy;
@@ -251,6 +252,7 @@ module atc_plan
       tail_key_q <= '0;
       tail_mask_q <= '0;
       table_map_q <= TABLE_MAP_IDENTITY;
+      batch_named_q <= 1'b0;
       pair_q <= 1'b0;
       prefix_q <= '0;
       prefix_len_q <= '0;
@@ -304,6 +306,7 @@ module atc_plan
             tail_key_q <= cmd.tail_key;
             tail_mask_q <= cmd.tail_mask;
             table_map_q <= cmd.table_map;
+            batch_named_q <= cmd.batch_named;
             pair_q <= cmd.wide && cmd.acl;
             prefix_q <= cmd.prefix;
             prefix_len_q <= cmd.prefix_len;
@@ -435,7 +438,7 @@ module atc_plan
         // Count the ancestors below the free slot, nearest first
         P_SCAN: begin
           if ((up_count_q != chain_count) && (scan_slot < up_slot_q)) begin
-            up_count_q <= up_count_q + 1'b1;
+            up_count_q   <= up_count_q + 1'b1;
             scan_index_q <= scan_index_q - 1'b1;
           end else begin
             state <= down_found_q ? P_DESC_REQ : P_DECIDE;
@@ -690,6 +693,7 @@ module atc_plan
   assign plan.tail_key = tail_key_q;
   assign plan.tail_mask = tail_mask_q;
   assign plan.table_map = table_map_q;
+  assign plan.batch_named = batch_named_q;
   assign plan.key = key_q;
   assign plan.mask = mask_q;
   assign plan.prefix = prefix_q;

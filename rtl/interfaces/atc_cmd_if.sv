@@ -40,6 +40,10 @@ interface atc_cmd_if
   // SWAP: the map that the command installs
   atc_table_map_t                    table_map;
 
+  // A rejection or failure of the command sets the batch-error flag of its region: the
+  // table field is below 8 and the opcode is not READ, FENCE or SWAP
+  logic                              batch_named;
+
   // reason != RSN_OK marks a rejected command that must change nothing
   modport source(
       output valid,
@@ -63,7 +67,8 @@ interface atc_cmd_if
       output prefix,
       output prefix_len,
       output slot,
-      output table_map
+      output table_map,
+      output batch_named
   );
 
   modport sink(
@@ -88,7 +93,8 @@ interface atc_cmd_if
       input prefix,
       input prefix_len,
       input slot,
-      input table_map
+      input table_map,
+      input batch_named
   );
 
 endinterface

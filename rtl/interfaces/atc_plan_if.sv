@@ -41,6 +41,10 @@ interface atc_plan_if
   // SWAP: the map that the command installs
   atc_table_map_t                    table_map;
 
+  // A rejection or failure of the command sets the batch-error flag of its region: the
+  // table field is below 8 and the opcode is not READ, FENCE or SWAP
+  logic                              batch_named;
+
   // Insert placement: the new rule lands in target; with move_count > 0 the moves run in list
   // order, move i copying move_src[i] into the slot that move i-1 left (move 0 into first_dst)
   logic           [      SLOT_W-1:0] target;
@@ -72,6 +76,7 @@ interface atc_plan_if
       output prefix_len,
       output slot,
       output table_map,
+      output batch_named,
       output target,
       output move_count,
       output first_dst,
@@ -102,6 +107,7 @@ interface atc_plan_if
       input prefix_len,
       input slot,
       input table_map,
+      input batch_named,
       input target,
       input move_count,
       input first_dst,
