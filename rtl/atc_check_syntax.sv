@@ -47,7 +47,10 @@ module atc_check_syntax
   logic                          uses_handle;
   logic                          uses_action;
   logic                          uses_rule;
+  logic                          is_swap;
   logic                          reserved_set;
+  logic                          action_reserved_set;
+  logic                          map_bad;
   logic                          table_out_of_range;
   logic                          handle_out_of_range;
 
@@ -110,6 +113,7 @@ module atc_check_syntax
     uses_handle = 1'b0;
     uses_action = 1'b0;
     uses_rule = 1'b0;
+    is_swap = 1'b0;
     case (raw_desc_q.opcode)
       OPC_INSERT: begin
         uses_table  = 1'b1;
@@ -131,15 +135,23 @@ module atc_check_syntax
       end
       OPC_FENCE: begin
       end
+      OPC_SWAP: begin
+        uses_action = 1'b1;
+        is_swap = 1'b1;
+      end
       default: begin
         opcode_known = 1'b0;
       end
     endcase
   end
 
-  // Check reserved bits and unused fields
-  assign reserved_set = (raw_desc_q.word0_reserved != '0) ||
-      (raw_desc_q.action_reserved != '0) || (raw_desc_q.key_reserved != '0) ||
+  // Check reserved bits and unused fields. A SWAP keeps its expected map in the low bits of the
+  // action word's upper half.
+  assign action_reserved_set = is_swap ?
+      (raw_desc_q.action_reserved[31:SWAP_ACTION_RESERVED_LSB] != '0) :
+      (raw_desc_q.action_reserved != '0);
+  assign reserved_set = (raw_desc_q.word0_reserved != '0) || action_reserved_set ||
+      (raw_desc_q.key_reserved != '0) ||
       (raw_desc_q.mask_reserved != '0) || (!uses_table && (raw_desc_q.table_id != '0)) ||
       (!uses_handle && (raw_desc_q.handle != '0)) ||
       (!uses_action && (raw_desc_q.action != '0)) ||
@@ -149,12 +161,17 @@ module atc_check_syntax
   assign table_out_of_range = raw_desc_q.table_id[TABLE_FIELD_W-1:REGION_W] != '0;
   assign handle_out_of_range = raw_desc_q.handle[HANDLE_FIELD_W-1:HANDLE_W] != '0;
 
+  // Check that a SWAP names every region once in its new map
+  assign map_bad = !atc_map_is_permutation(raw_desc_q.action[SWAP_NEW_MAP_LSB+:SWAP_MAP_W]);
+
   // Pick the first rule broken by the entry itself
   always_comb begin
     if (!opcode_known) begin
       own_reason = RSN_UNKNOWN_OPCODE;
     end else if (reserved_set) begin
       own_reason = RSN_RESERVED_BITS;
+    end else if (is_swap && map_bad) begin
+      own_reason = RSN_BAD_TABLE_MAP;
     end else if (uses_table && table_out_of_range) begin
       own_reason = RSN_TABLE_INVALID;
     end else if (uses_handle && handle_out_of_range) begin
