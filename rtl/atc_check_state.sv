@@ -54,6 +54,13 @@ module atc_check_state
     DECODE_READY
   } decode_e;
 
+  // Region types that a SWAP must keep for each table it commits
+  typedef enum logic [1:0] {
+    TYPE_ROUTE,
+    TYPE_ACL,
+    TYPE_WIDE_ACL
+  } region_type_e;
+
   step_e                            step_q;
   decode_e                          decode_q;
   logic                             entry;
@@ -83,6 +90,11 @@ module atc_check_state
   logic                             entry_wide_changed;
   logic                             entry_reads_handle;
   logic                             entry_early_reject;
+  logic                             entry_swap;
+  logic                             entry_swap_field;
+  logic                             entry_batch_named;
+  logic                             cur_swap_q;
+  logic                             cur_batch_named_q;
 
   // Region registers used by the decode, and derived values
   logic        [   KEY_WIDTH_W-1:0] decode_key_width_q;
@@ -159,7 +171,7 @@ module atc_check_state
   logic                             unused_reserved;
   assign unused_reserved = ^{
       held_desc.word0_reserved,
-      held_desc.action_reserved,
+      held_desc.action_reserved[31:SWAP_ACTION_RESERVED_LSB],
       held_desc.key_reserved,
       held_desc.mask_reserved
   };
@@ -297,11 +309,73 @@ module atc_check_state
     end
   end
 
+  // SWAP checks against the map and the region flags at entry
+  atc_table_map_t                    swap_new_map;
+  atc_table_map_t                    swap_expected_map;
+  logic           [REGION_COUNT-1:0] swap_commit_set;
+  region_type_e   [REGION_COUNT-1:0] region_type;
+  logic           [REGION_COUNT-1:0] region_unfit;
+  logic           [REGION_COUNT-1:0] table_failed;
+  logic           [REGION_COUNT-1:0] swap_targets;
+  logic           [REGION_COUNT-1:0] region_enable;
+  logic                              swap_q;
+  logic                              swap_stale_q;
+  logic                              swap_failed_q;
+  logic           [REGION_COUNT-1:0] swap_targets_q;
+  logic                              swap_disabled_late;
+
+  // Split the SWAP's action word
+  assign swap_new_map = held_desc.action[SWAP_NEW_MAP_LSB+:SWAP_MAP_W];
+  assign swap_commit_set = held_desc.action[SWAP_COMMIT_LSB+:REGION_COUNT];
+  assign swap_expected_map = held_desc.action_reserved[SWAP_EXPECTED_MAP_LSB+:SWAP_MAP_W];
+  assign entry_swap = (held_desc.opcode == OPC_SWAP) && (held_reason == RSN_OK);
+
+  // Pass a SWAP's handle on as zero, since its completion carries none
+  assign entry_swap_field = (held_desc.opcode == OPC_SWAP) && (held_reason != RSN_FETCH_ERROR);
+
+  // Count a command against its region's batch unless it only reads or names no region
+  assign entry_batch_named = (held_desc.table_id < 8'(REGION_COUNT)) &&
+      !((held_desc.opcode == OPC_READ) || (held_desc.opcode == OPC_FENCE) ||
+        (held_desc.opcode == OPC_SWAP));
+
+  // Classify every region, and find those that cannot take a table
+  always_comb begin
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      region_enable[r] = region.cfg[r].enable;
+      region_unfit[r]  = !region.cfg[r].enable || region.degraded[r] || region.batch_error[r];
+      if (!region.cfg[r].acl) begin
+        region_type[r] = TYPE_ROUTE;
+      end else if (!region.cfg[r].wide) begin
+        region_type[r] = TYPE_ACL;
+      end else begin
+        region_type[r] = TYPE_WIDE_ACL;
+      end
+    end
+  end
+
+  // Judge each committed table by its new region, and by the old one where that is enabled
+  always_comb begin
+    swap_targets = '0;
+    for (int t = 0; t < REGION_COUNT; t++) begin
+      table_failed[t] = swap_commit_set[t] && (region_unfit[swap_new_map[t]] ||
+          (region_enable[region.table_map[t]] &&
+           (region_type[swap_new_map[t]] != region_type[region.table_map[t]])));
+      if (swap_commit_set[t]) begin
+        swap_targets[swap_new_map[t]] = 1'b1;
+      end
+    end
+  end
+
+  // Check the new regions' enables again in the decide cycle. A disable that lands at the
+  // end of the entry cycle is not refused, since exec.swap rises one cycle later.
+  assign swap_disabled_late = (swap_targets_q & ~region_enable) != '0;
+
   // Step through the checks, one command in the execute stage at a time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       step_q <= STEP_IDLE;
       busy_q <= 1'b0;
+      swap_q <= 1'b0;
       exec_region_q <= '0;
       handle_pending_q <= 1'b0;
       cmd_valid_q <= 1'b0;
@@ -311,6 +385,7 @@ module atc_check_state
           if (entry) begin
             step_q <= entry_reads_handle ? STEP_HANDLE : STEP_DECIDE;
             busy_q <= 1'b1;
+            swap_q <= entry_swap;
             exec_region_q <= held_region;
             handle_pending_q <= entry_reads_handle;
           end
@@ -334,6 +409,7 @@ module atc_check_state
         STEP_WAIT_DONE: begin
           if (exec.done) begin
             busy_q <= 1'b0;
+            swap_q <= 1'b0;
             step_q <= STEP_IDLE;
           end
         end
@@ -354,7 +430,9 @@ module atc_check_state
       cur_opcode_q <= atc_opcode_e'(held_desc.opcode);
       cur_reason_q <= held_reason;
       cur_region_q <= held_region;
-      cur_handle_q <= held_desc.handle;
+      cur_swap_q <= held_desc.opcode == OPC_SWAP;
+      cur_batch_named_q <= entry_batch_named;
+      cur_handle_q <= entry_swap_field ? '0 : held_desc.handle;
       cur_priority_q <= held_desc.rule_priority;
       cur_action_q <= held_desc.action;
       cur_key_q <= held_desc.key[KEY_WIDTH-1:0];
@@ -376,6 +454,9 @@ module atc_check_state
       noncontig_q <= decode_noncontig_q;
       prefix_q <= decode_prefix_q;
       prefix_len_q <= decode_prefix_len_q;
+      swap_stale_q <= region.table_map != swap_expected_map;
+      swap_failed_q <= table_failed != '0;
+      swap_targets_q <= swap_targets;
     end
   end
 
@@ -440,6 +521,12 @@ module atc_check_state
       decision = cur_reason_q;
     end else if (cur_opcode_q == OPC_FENCE) begin
       decision = RSN_OK;
+    end else if (cur_swap_q && swap_stale_q) begin
+      decision = RSN_STALE_TABLE_MAP;
+    end else if (cur_swap_q && (swap_failed_q || swap_disabled_late)) begin
+      decision = RSN_BATCH_FAILED;
+    end else if (cur_swap_q) begin
+      decision = RSN_OK;
     end else if (!enable_q || wide_changed_q) begin
       decision = RSN_TABLE_INVALID;
     end else if (degraded_q && (cur_opcode_q != OPC_READ) && (cur_opcode_q != OPC_FLUSH_REGION)) begin
@@ -500,10 +587,10 @@ module atc_check_state
   assign cmd.prefix_len    = out_prefix_len_q;
   assign cmd.slot          = out_slot_q;
   assign cmd.table_map     = cur_action_q[SWAP_NEW_MAP_LSB+:SWAP_MAP_W];
-  assign cmd.batch_named   = 1'b0;
+  assign cmd.batch_named   = cur_batch_named_q;
 
   assign exec.busy         = busy_q;
   assign exec.region       = exec_region_q;
-  assign exec.swap         = 1'b0;
+  assign exec.swap         = swap_q;
 
 endmodule
