@@ -9,6 +9,7 @@ bind atc_check atc_check_chk #(
     .cmd        (cmd),
     .shadow     (shadow),
     .exec       (exec),
+    .region     (region),
     .held_take  (held_valid && held_ready),
     .raw_waiting(u_syntax.raw_valid_q && u_syntax.raw_wide_q),
     .raw_move   (u_syntax.raw_move),

@@ -11,6 +11,7 @@ module atc_check_chk
           atc_cmd_if.source                      cmd,
           atc_shadow_if.client                   shadow,
           atc_exec_if.check                      exec,
+          atc_region_if.unit                     region,
     input logic                                  held_take,
     input logic                                  raw_waiting,
     input logic                                  raw_move,
@@ -26,15 +27,60 @@ module atc_check_chk
 
   // Ring entries taken and not yet handed on as a command or its EXTENSION
   typedef struct packed {
-    logic [CMD_INDEX_W-1:0] index;
-    logic                   fetch_error;
-    logic [OPCODE_W-1:0]    opcode;
-    logic [7:0]             table_id;
-    logic [15:0]            handle;
-    logic [KEY_WIDTH-1:0]   key;
-    logic [KEY_WIDTH-1:0]   mask;
-    logic                   extension_clean;
+    logic [CMD_INDEX_W-1:0]  index;
+    logic                    fetch_error;
+    logic [OPCODE_W-1:0]     opcode;
+    logic [7:0]              table_id;
+    logic [15:0]             handle;
+    logic [KEY_WIDTH-1:0]    key;
+    logic [KEY_WIDTH-1:0]    mask;
+    logic                    extension_clean;
+    logic                    swap_clean;
+    atc_table_map_t          new_map;
+    logic [REGION_COUNT-1:0] commit_set;
+    atc_table_map_t          expected_map;
   } entry_t;
+
+  // A SWAP that passes its syntax checks: every field but its maps and commit set is zero, and
+  // the new map names every region once
+  function automatic logic swap_syntax_ok(entry_t entry);
+    return !entry.fetch_error && (entry.opcode == OPC_SWAP) && entry.swap_clean &&
+        atc_map_is_permutation(entry.new_map);
+  endfunction
+
+  // Some committed table would reach a region that is disabled, degraded or has a failed batch,
+  // or one of another type than the enabled region it leaves
+  function automatic logic swap_batch_fails(
+      entry_t entry, atc_table_map_t current_map, atc_region_cfg_t [REGION_COUNT-1:0] cfg,
+      logic [REGION_COUNT-1:0] degraded, logic [REGION_COUNT-1:0] batch_error);
+    logic [REGION_W-1:0] new_region;
+    logic [REGION_W-1:0] old_region;
+    for (int t = 0; t < REGION_COUNT; t++) begin
+      new_region = entry.new_map[t];
+      old_region = current_map[t];
+      if (entry.commit_set[t]) begin
+        if (!cfg[new_region].enable || degraded[new_region] || batch_error[new_region]) begin
+          return 1'b1;
+        end
+        if (cfg[old_region].enable && ((cfg[new_region].acl != cfg[old_region].acl) ||
+                                       (cfg[new_region].acl &&
+                                        (cfg[new_region].wide != cfg[old_region].wide)))) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Regions that a SWAP's commit set moves tables to
+  function automatic logic [REGION_COUNT-1:0] swap_targets(entry_t entry);
+    logic [REGION_COUNT-1:0] targets;
+    targets = '0;
+    for (int t = 0; t < REGION_COUNT; t++) begin
+      if (entry.commit_set[t]) targets[entry.new_map[t]] = 1'b1;
+    end
+    return targets;
+  endfunction
 
   // Hold the checks off for two edges after a reset, since the disable condition
   // can be judged after the edge that ends a one-cycle reset
@@ -63,6 +109,23 @@ module atc_check_chk
   logic pair_clean;
   logic early_reason;
   logic map_reason;
+
+  // SWAP state at its entry into the execute stage
+  logic entry_swap_q;
+  logic entry_stale_q;
+  logic entry_failed_q;
+  logic [REGION_COUNT-1:0] entry_targets_q;
+  logic entry_after_q;
+  logic late_disabled_q;
+  logic [REGION_COUNT-1:0] region_enable;
+
+  // Note a SWAP whose fields outside its maps and commit set are clear
+  logic desc_swap_clean;
+  assign desc_swap_clean = (desc.desc.word0_reserved == '0) &&
+      (desc.desc.action_reserved[31:SWAP_ACTION_RESERVED_LSB] == '0) &&
+      (desc.desc.key_reserved == '0) && (desc.desc.mask_reserved == '0) &&
+      (desc.desc.table_id == '0) && (desc.desc.handle == '0) && (desc.desc.rule_priority == '0) &&
+      (desc.desc.key == '0) && (desc.desc.mask == '0);
 
   // Queue each entry taken, and remove one per command and one per EXTENSION it consumed
   assign desc_taken = desc.valid && desc.ready;
@@ -99,7 +162,11 @@ module atc_check_chk
             desc.desc.rule_priority == '0
             ) && (
             desc.desc.action == '0
-            )
+            ),
+            swap_clean: desc_swap_clean,
+            new_map: desc.desc.action[SWAP_NEW_MAP_LSB+:SWAP_MAP_W],
+            commit_set: desc.desc.action[SWAP_COMMIT_LSB+:REGION_COUNT],
+            expected_map: desc.desc.action_reserved[SWAP_EXPECTED_MAP_LSB+:SWAP_MAP_W]
         };
         entry_tail_q <= entry_tail_q + ENTRY_PTR_W'(1);
       end
@@ -139,6 +206,39 @@ module atc_check_chk
   assign map_reason = (cmd.reason inside {RSN_UNKNOWN_HANDLE, RSN_DUPLICATE_HANDLE,
       RSN_HANDLE_REGION}) || ((cmd.reason == RSN_OK) && (cmd.opcode inside {OPC_INSERT,
       OPC_DELETE, OPC_MODIFY_ACTION, OPC_READ}));
+
+  // Record the SWAP that enters, against the map and region registers of its entry cycle,
+  // and the enables one cycle later
+  always_comb begin
+    for (int r = 0; r < REGION_COUNT; r++) region_enable[r] = region.cfg[r].enable;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_swap_q  <= 1'b0;
+      entry_after_q <= 1'b0;
+    end else begin
+      entry_after_q <= held_take;
+      if (held_take) begin
+        entry_swap_q <= swap_syntax_ok(first);
+      end else if (exec.done) begin
+        entry_swap_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (held_take) begin
+      entry_stale_q <= region.table_map != first.expected_map;
+      entry_failed_q <= swap_batch_fails(
+          first, region.table_map, region.cfg, region.degraded, region.batch_error
+      );
+      entry_targets_q <= swap_targets(first);
+    end
+    if (entry_after_q) begin
+      late_disabled_q <= (entry_targets_q & ~region_enable) != '0;
+    end
+  end
 
   // Track the command handed on in this execute period
   always_ff @(posedge clk) begin
@@ -192,7 +292,9 @@ module atc_check_chk
         cmd.extended,
         cmd.ext_index,
         cmd.tail_key,
-        cmd.tail_mask
+        cmd.tail_mask,
+        cmd.table_map,
+        cmd.batch_named
       }
   ));
 
@@ -289,6 +391,56 @@ module atc_check_chk
   assert property (@(posedge clk) disable iff (checks_off) cmd.valid |-> !issued_q);
   a_enter_when_empty :
   assert property (@(posedge clk) disable iff (checks_off) held_take |-> !exec.busy);
+
+  // SWAP reasons
+  a_swap_bad_map :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && !first.fetch_error && first.opcode == OPC_SWAP |->
+      (cmd.reason == RSN_BAD_TABLE_MAP) ==
+      (first.swap_clean && !atc_map_is_permutation(
+      first.new_map
+  )));
+  a_bad_map_is_swap :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && cmd.reason == RSN_BAD_TABLE_MAP |-> !first.fetch_error &&
+      first.opcode == OPC_SWAP);
+  a_stale_map :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && cmd.reason == RSN_STALE_TABLE_MAP |-> swap_syntax_ok(
+      first
+  ) && entry_stale_q);
+  a_swap_ok :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && first.opcode == OPC_SWAP && cmd.reason == RSN_OK |-> swap_syntax_ok(
+      first
+  ) && atc_map_is_permutation(
+      cmd.table_map
+  ) && cmd.table_map == first.new_map && !entry_stale_q);
+  a_swap_batch :
+  assert property (@(posedge clk) disable iff (checks_off) cmd.valid && swap_syntax_ok(
+      first
+  ) && !entry_stale_q |-> (cmd.reason == RSN_BATCH_FAILED) == (entry_failed_q || late_disabled_q));
+  a_batch_failed_is_swap :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && cmd.reason == RSN_BATCH_FAILED |-> swap_syntax_ok(
+      first
+  ));
+  a_swap_no_handle :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && !first.fetch_error && first.opcode == OPC_SWAP |-> cmd.handle_field == '0);
+
+  // A command counts against the batch of the region it names, unless it only reads
+  a_batch_named :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && !first.fetch_error |-> cmd.batch_named ==
+      (first.table_id < 8'(REGION_COUNT) &&
+       !(first.opcode inside {OPC_READ, OPC_FENCE, OPC_SWAP})));
+
+  // exec.swap marks exactly the execute periods of a SWAP that passed its syntax checks
+  a_swap_only_busy :
+  assert property (@(posedge clk) disable iff (checks_off) exec.swap |-> exec.busy);
+  a_swap_marks_swap :
+  assert property (@(posedge clk) disable iff (checks_off) exec.busy |-> exec.swap == entry_swap_q);
 
   // Shadow use: handle map reads only, one at a time
   a_no_entry_port :
