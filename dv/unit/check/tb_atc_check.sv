@@ -144,8 +144,26 @@ module tb_atc_check;
   logic [REGION_COUNT-1:0][SLOT_BITS:0] used_count;
   logic [NODE_W:0] free_nodes;
   map_t map_model[HANDLE_COUNT];
+  atc_table_map_t current_map;
+  logic [REGION_COUNT-1:0] batch_error;
   assign region.cfg = cfg;
   assign region.degraded = degraded;
+  assign region.table_map = current_map;
+  assign region.batch_error = batch_error;
+
+  // Region state at a command's entry into the execute stage, and the enables one cycle later
+  atc_region_cfg_t [REGION_COUNT-1:0] entry_cfg;
+  logic [REGION_COUNT-1:0] entry_degraded;
+  logic [REGION_COUNT-1:0] entry_batch_error;
+  atc_table_map_t entry_map;
+  logic [REGION_COUNT-1:0] late_enable;
+  bit late_pending;
+
+  // SWAP outcomes and batch_named values seen
+  int swap_reasons_seen[atc_reason_e];
+  int named_seen[string];
+  int swap_periods;
+  bit churn;
   assign usage.used_count = used_count;
   assign usage.free_nodes = free_nodes;
 
@@ -169,6 +187,38 @@ module tb_atc_check;
     end
   end
 
+  // Take the region state at each entry, as the execute stage does
+  always @(posedge clk) begin
+    if (late_pending) begin
+      for (int r = 0; r < REGION_COUNT; r++) late_enable[r] = cfg[r].enable;
+      late_pending = 1'b0;
+    end
+    if (rst_n && dut.held_valid && dut.held_ready) begin
+      entry_cfg = cfg;
+      entry_degraded = degraded;
+      entry_batch_error = batch_error;
+      entry_map = current_map;
+      late_pending = 1'b1;
+    end
+  end
+
+  // Watch exec.swap: only with the stage busy, and steady for the whole execute period
+  always @(posedge clk) begin
+    bit busy_before;
+    bit swap_before;
+    if (rst_n) begin
+      if (exec.swap && !exec.busy) begin
+        check_true(1'b0, "exec.swap high with the execute stage empty");
+      end
+      if (exec.busy && busy_before && (exec.swap != swap_before)) begin
+        check_true(1'b0, "exec.swap changed within one execute period");
+      end
+      if (exec.swap && !swap_before) swap_periods++;
+    end
+    busy_before = rst_n && exec.busy;
+    swap_before = rst_n && exec.swap;
+  end
+
   task automatic check_true(bit condition, string what);
     checks++;
     if (!condition) begin
@@ -186,10 +236,12 @@ module tb_atc_check;
     uses_table = d.opcode inside {OPC_INSERT, OPC_DELETE, OPC_MODIFY_ACTION, OPC_READ,
                                   OPC_FLUSH_REGION};
     uses_handle = d.opcode inside {OPC_INSERT, OPC_DELETE, OPC_MODIFY_ACTION, OPC_READ};
-    uses_action = d.opcode inside {OPC_INSERT, OPC_MODIFY_ACTION};
+    uses_action = d.opcode inside {OPC_INSERT, OPC_MODIFY_ACTION, OPC_SWAP};
     uses_rule = d.opcode == OPC_INSERT;
-    if (d.word0_reserved != 0 || d.action_reserved != 0 || d.key_reserved != 0 ||
-        d.mask_reserved != 0) begin
+    if (d.word0_reserved != 0 || d.key_reserved != 0 || d.mask_reserved != 0) return 1'b1;
+    if (d.opcode == OPC_SWAP) begin
+      if (d.action_reserved[31:24] != 0) return 1'b1;
+    end else if (d.action_reserved != 0) begin
       return 1'b1;
     end
     if (!uses_table && d.table_id != 0) return 1'b1;
@@ -197,6 +249,64 @@ module tb_atc_check;
     if (!uses_action && d.action != 0) return 1'b1;
     if (!uses_rule && (d.rule_priority != 0 || d.key != 0 || d.mask != 0)) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // Every region named by exactly one table
+  function automatic bit names_each_region_once(logic [23:0] map);
+    int count[REGION_COUNT];
+    foreach (count[r]) count[r] = 0;
+    for (int t = 0; t < REGION_COUNT; t++) count[map[3*t+:3]]++;
+    foreach (count[r]) if (count[r] != 1) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Route 0, ACL 1, wide ACL 2
+  function automatic int type_of(atc_region_cfg_t value);
+    if (!value.acl) return 0;
+    return value.wide ? 2 : 1;
+  endfunction
+
+  // State checks of a SWAP, against the state at its entry and the enables one cycle later
+  function automatic atc_reason_e reference_swap(atc_desc_t d);
+    logic [23:0] new_map;
+    logic [7:0] commit_set;
+    logic [23:0] expected_map;
+    int new_region;
+    int old_region;
+    new_map = d.action[23:0];
+    commit_set = d.action[31:24];
+    expected_map = d.action_reserved[23:0];
+    if (expected_map != 24'(entry_map)) return RSN_STALE_TABLE_MAP;
+    for (int t = 0; t < REGION_COUNT; t++) begin
+      if (commit_set[t]) begin
+        new_region = int'(new_map[3*t+:3]);
+        old_region = int'(entry_map[t]);
+        if (!entry_cfg[new_region].enable || !late_enable[new_region] ||
+            entry_degraded[new_region] || entry_batch_error[new_region]) begin
+          return RSN_BATCH_FAILED;
+        end
+        if (entry_cfg[old_region].enable && type_of(
+                entry_cfg[new_region]
+            ) != type_of(
+                entry_cfg[old_region]
+            )) begin
+          return RSN_BATCH_FAILED;
+        end
+      end
+    end
+    return RSN_OK;
+  endfunction
+
+  function automatic string opcode_name(logic [OPCODE_W-1:0] opcode);
+    atc_opcode_e known;
+    if (!(opcode inside {[OPC_INSERT : OPC_SWAP]})) return "unknown";
+    known = atc_opcode_e'(opcode);
+    return known.name();
+  endfunction
+
+  // batch_named as the update engine expects it
+  function automatic bit named_in_batch(atc_desc_t d);
+    return d.table_id < REGION_COUNT && !(d.opcode inside {OPC_READ, OPC_FENCE, OPC_SWAP});
   endfunction
 
   function automatic expect_t reference(item_t item, bit after_fetch_error);
@@ -233,12 +343,17 @@ module tb_atc_check;
       result.reason = RSN_MISSING_EXTENSION;
       return result;
     end
-    if (!(d.opcode inside {[OPC_INSERT : OPC_FENCE]})) begin
+    if (!(d.opcode inside {[OPC_INSERT : OPC_FENCE], OPC_SWAP})) begin
       result.reason = RSN_UNKNOWN_OPCODE;
       return result;
     end
     if (reserved_broken(d)) begin
       result.reason = RSN_RESERVED_BITS;
+      return result;
+    end
+    if (d.opcode == OPC_SWAP) begin
+      result.reason = names_each_region_once(d.action[23:0]) ? reference_swap(d) :
+          RSN_BAD_TABLE_MAP;
       return result;
     end
     if (d.opcode != OPC_FENCE && d.table_id >= REGION_COUNT) begin
@@ -583,10 +698,12 @@ module tb_atc_check;
 
   // Score every command handed on, pairing a wide command with the entry behind it
   always @(posedge clk) begin
-    item_t   item;
-    item_t   next;
-    bit      paired;
-    expect_t expected;
+    item_t          item;
+    item_t          next;
+    bit             paired;
+    expect_t        expected;
+    bit             is_swap;
+    logic    [15:0] handle_field;
     if (rst_n && cmd.valid && cmd.ready) begin
       check_true(sent_q.size() != 0, "command with no descriptor sent");
       if (sent_q.size() != 0) begin
@@ -670,12 +787,29 @@ module tb_atc_check;
                    expected.prefix,
                    expected.prefix_len
                    ));
+        is_swap = !item.fetch_error && item.desc.opcode == OPC_SWAP;
+        handle_field = is_swap ? '0 : item.desc.handle;
         check_true(
             cmd.region == item.desc.table_id[2:0] &&
                        cmd.acl == cfg[item.desc.table_id[2:0]].acl &&
-                       cmd.handle_field == item.desc.handle &&
-                       cmd.handle == item.desc.handle[HANDLE_W-1:0],
+                       cmd.handle_field == handle_field &&
+                       cmd.handle == handle_field[HANDLE_W-1:0],
             $sformatf("%s: region, acl or handle fields", item.name));
+
+        // The SWAP's map, its mark in the execute stage, and the batch a command counts against
+        check_true(cmd.table_map == item.desc.action[23:0], $sformatf(
+                   "%s: table_map %h, expected %h", item.name, cmd.table_map, item.desc.action[23:0]
+                   ));
+        check_true(
+            exec.swap == (is_swap && (expected.reason inside {RSN_OK, RSN_STALE_TABLE_MAP,
+                                                                      RSN_BATCH_FAILED})),
+            $sformatf("%s: exec.swap %b", item.name, exec.swap));
+        if (is_swap) swap_reasons_seen[expected.reason]++;
+        if (!item.fetch_error) begin
+          check_true(cmd.batch_named == named_in_batch(item.desc), $sformatf(
+                     "%s: batch_named %b", item.name, cmd.batch_named));
+          named_seen[$sformatf("%s/%0d", opcode_name(item.desc.opcode), cmd.batch_named)]++;
+        end
         if (!item.fetch_error) begin
           check_true(
               cmd.key == item.desc.key && cmd.mask == item.desc.mask &&
@@ -1216,7 +1350,7 @@ module tb_atc_check;
       check_true(!desc.ready, "desc ready in reset");
     end
     @(posedge clk);
-    check_true(!cmd.valid && !exec.busy, "command or busy left in reset");
+    check_true(!cmd.valid && !exec.busy && !exec.swap, "command, busy or swap left in reset");
     #1 rst_n = 1'b1;
     pending_q.delete();
     sent_q.delete();
@@ -1233,8 +1367,8 @@ module tb_atc_check;
     add("fetch error", insert(0, 40, 32'h0A00_0000, top_mask(32, 8)), RSN_FETCH_ERROR, 1'b1);
     d = blank();
     add("opcode 0", d, RSN_UNKNOWN_OPCODE);
-    d.opcode = 8'h08;
-    add("opcode 8", d, RSN_UNKNOWN_OPCODE);
+    d.opcode = 8'h09;
+    add("opcode 9", d, RSN_UNKNOWN_OPCODE);
     d.opcode = OPC_EXTENSION;
     add("EXTENSION after no wide command", d, RSN_ORPHAN_EXTENSION);
     d.opcode = 8'hFF;
@@ -1446,6 +1580,436 @@ module tb_atc_check;
     end
   endtask
 
+
+  // Outcomes that the SWAP cases must reach
+  localparam atc_reason_e SWAP_REASONS[5] = '{
+      RSN_OK,
+      RSN_RESERVED_BITS,
+      RSN_BAD_TABLE_MAP,
+      RSN_STALE_TABLE_MAP,
+      RSN_BATCH_FAILED
+  };
+  localparam string NAMED_CASES[14] = '{
+      "OPC_INSERT/0",
+      "OPC_INSERT/1",
+      "OPC_DELETE/0",
+      "OPC_DELETE/1",
+      "OPC_MODIFY_ACTION/0",
+      "OPC_MODIFY_ACTION/1",
+      "OPC_READ/0",
+      "OPC_FLUSH_REGION/0",
+      "OPC_FLUSH_REGION/1",
+      "OPC_FENCE/0",
+      "OPC_EXTENSION/0",
+      "OPC_EXTENSION/1",
+      "OPC_SWAP/0",
+      "unknown/1"
+  };
+
+  // Opcodes and table fields of the batch_named cases
+  localparam logic [OPCODE_W-1:0] BATCH_OPCODES[11] = '{
+      OPC_NONE,
+      OPC_INSERT,
+      OPC_DELETE,
+      OPC_MODIFY_ACTION,
+      OPC_READ,
+      OPC_FLUSH_REGION,
+      OPC_FENCE,
+      OPC_EXTENSION,
+      OPC_SWAP,
+      8'h09,
+      8'hFF
+  };
+  localparam logic [7:0] BATCH_TABLES[4] = '{8'd0, 8'd6, 8'd8, 8'd200};
+
+  // SWAP descriptor builders
+  function automatic atc_desc_t swap(atc_table_map_t new_map, logic [7:0] commit_set,
+                                     atc_table_map_t expected_map);
+    atc_desc_t d;
+    d = '0;
+    d.opcode = OPC_SWAP;
+    d.action = {commit_set, 24'(new_map)};
+    d.action_reserved[23:0] = 24'(expected_map);
+    return d;
+  endfunction
+
+  function automatic atc_table_map_t exchanged(atc_table_map_t map, int first_table,
+                                               int second_table);
+    atc_table_map_t result;
+    result = map;
+    result[first_table] = map[second_table];
+    result[second_table] = map[first_table];
+    return result;
+  endfunction
+
+  function automatic atc_table_map_t random_permutation();
+    atc_table_map_t map;
+    int other;
+    map = TABLE_MAP_IDENTITY;
+    for (int t = REGION_COUNT - 1; t > 0; t--) begin
+      other = $urandom_range(0, t);
+      map   = exchanged(map, t, other);
+    end
+    return map;
+  endfunction
+
+  function automatic logic [7:0] tables(int first_table, int second_table = -1,
+                                        int third_table = -1, int fourth_table = -1);
+    logic [7:0] set;
+    set = '0;
+    set[first_table] = 1'b1;
+    if (second_table >= 0) set[second_table] = 1'b1;
+    if (third_table >= 0) set[third_table] = 1'b1;
+    if (fourth_table >= 0) set[fourth_table] = 1'b1;
+    return set;
+  endfunction
+
+  // Regions of every type for the SWAP cases: 3 is a disabled ACL region, 5 has a failed
+  // batch and 7 is degraded
+  task automatic set_up_swap();
+    atc_region_cfg_t value;
+    cfg[0] = region_of(1, 0, 32, 0, 64);
+    cfg[1] = region_of(1, 1, 140, 64, 32);
+    value = region_of(1, 1, 280, 96, 16);
+    value.wide = 1'b1;
+    cfg[2] = value;
+    cfg[3] = region_of(0, 1, 140, 112, 16);
+    cfg[4] = region_of(1, 0, 8, 200, 4);
+    cfg[5] = region_of(1, 1, 128, 300, 100);
+    value.base = 12'(400);
+    value.size = 13'(50);
+    cfg[6] = value;
+    cfg[7] = region_of(1, 0, 1, 500, 8);
+    degraded = 8'b1000_0000;
+    batch_error = 8'b0010_0000;
+    current_map = TABLE_MAP_IDENTITY;
+    used_count = '0;
+    free_nodes = FREE_NODES_PLENTY;
+    for (int handle = 0; handle < HANDLE_COUNT; handle++) map_model[handle] = '{0, '0, 0};
+    map_handle(10, 1, 5);
+  endtask
+
+  // Every SWAP reason in check order, and every batch check of a committed table
+  task automatic swap_directed();
+    atc_table_map_t identity;
+    atc_table_map_t moved;
+    atc_table_map_t bad_map;
+    atc_desc_t d;
+    identity = TABLE_MAP_IDENTITY;
+
+    // Fetch error first, then reserved bits in each field
+    add("SWAP with a failed fetch", swap(identity, '0, identity), RSN_FETCH_ERROR, 1'b1);
+    d = swap(identity, '0, identity);
+    d.table_id = 8'd1;
+    add("SWAP with table 1", d, RSN_RESERVED_BITS);
+    d.table_id = 8'd8;
+    add("SWAP with table 8", d, RSN_RESERVED_BITS);
+    d = swap(identity, '0, identity);
+    d.handle = 16'd1;
+    add("SWAP with handle 1", d, RSN_RESERVED_BITS);
+    d.handle = 16'h8000;
+    add("SWAP with handle 0x8000", d, RSN_RESERVED_BITS);
+    d = swap(identity, '0, identity);
+    d.rule_priority = 8'h80;
+    add("SWAP with a priority", d, RSN_RESERVED_BITS);
+    d = swap(identity, '0, identity);
+    d.word0_reserved[40] = 1'b1;
+    add("SWAP with word 0 bit 40", d, RSN_RESERVED_BITS);
+    d = swap(identity, '0, identity);
+    d.word0_reserved[63] = 1'b1;
+    add("SWAP with word 0 bit 63", d, RSN_RESERVED_BITS);
+    d = swap(identity, '0, identity);
+    d.action_reserved[24] = 1'b1;
+    add("SWAP with action word bit 56", d, RSN_RESERVED_BITS);
+    d = swap(identity, '0, identity);
+    d.action_reserved[31] = 1'b1;
+    add("SWAP with action word bit 63", d, RSN_RESERVED_BITS);
+    d = swap(identity, '0, identity);
+    d.key[0] = 1'b1;
+    add("SWAP with key bit 0", d, RSN_RESERVED_BITS);
+    d = swap(identity, '0, identity);
+    d.key[KW_MAX-1] = 1'b1;
+    add("SWAP with the top key bit", d, RSN_RESERVED_BITS);
+    d = swap(identity, '0, identity);
+    d.mask[0] = 1'b1;
+    add("SWAP with mask bit 0", d, RSN_RESERVED_BITS);
+    d = swap(identity, '0, identity);
+    d.mask[KW_MAX-1] = 1'b1;
+    add("SWAP with the top mask bit", d, RSN_RESERVED_BITS);
+    d = swap(identity, '0, identity);
+    d.key_reserved[12] = 1'b1;
+    add("SWAP with key word reserved bits", d, RSN_RESERVED_BITS);
+    d = swap(identity, '0, identity);
+    d.mask_reserved[63] = 1'b1;
+    add("SWAP with mask word reserved bits", d, RSN_RESERVED_BITS);
+    d = swap('0, 8'hFF, '0);
+    d.handle = 16'd2;
+    add("reserved bits before a bad map", d, RSN_RESERVED_BITS);
+
+    // New maps that name a region twice
+    add("SWAP to the all-zero map", swap('0, '0, identity), RSN_BAD_TABLE_MAP);
+    bad_map = identity;
+    bad_map[7] = 3'd0;
+    add("SWAP naming region 0 twice", swap(bad_map, tables(7), identity), RSN_BAD_TABLE_MAP);
+    add("bad map before a stale map", swap(bad_map, '0, exchanged(identity, 2, 6)),
+        RSN_BAD_TABLE_MAP);
+
+    // Expected maps that differ from the current one
+    add("stale expected map", swap(
+        exchanged(identity, 0, 4), tables(0, 4), exchanged(identity, 2, 6)), RSN_STALE_TABLE_MAP);
+    add("expected map that is not a permutation", swap(identity, '0, '0), RSN_STALE_TABLE_MAP);
+    add("stale map before a failed batch", swap(
+        exchanged(identity, 0, 1), tables(0), exchanged(identity, 0, 4)), RSN_STALE_TABLE_MAP);
+
+    // The new region of each committed table, with n equal to o
+    add("SWAP to the current map", swap(identity, '0, identity), RSN_OK);
+    add("current map, healthy tables committed", swap(
+        identity, tables(0, 1, 2, 4) | tables(6), identity), RSN_OK);
+    add("current map, disabled region committed", swap(identity, tables(3), identity),
+        RSN_BATCH_FAILED);
+    add("current map, region with a failed batch committed", swap(identity, tables(5), identity),
+        RSN_BATCH_FAILED);
+    add("current map, degraded region committed", swap(identity, tables(7), identity),
+        RSN_BATCH_FAILED);
+    add("current map, every table committed", swap(identity, 8'hFF, identity), RSN_BATCH_FAILED);
+
+    // Two route regions exchanged, and a degraded one
+    moved = exchanged(identity, 0, 4);
+    add("route tables exchanged", swap(moved, tables(0, 4), identity), RSN_OK);
+    add("route table 0 alone committed", swap(moved, tables(0), identity), RSN_OK);
+    moved = exchanged(identity, 4, 7);
+    add("table 4 onto the degraded region", swap(moved, tables(4), identity), RSN_BATCH_FAILED);
+    add("degraded region moved out, table 7 committed", swap(moved, tables(7), identity), RSN_OK);
+    add("degraded region moved, nothing committed", swap(moved, '0, identity), RSN_OK);
+
+    // Types: route against ACL, ACL against wide ACL, wide against wide
+    moved = exchanged(identity, 0, 1);
+    add("route table onto an ACL region", swap(moved, tables(0), identity), RSN_BATCH_FAILED);
+    add("ACL table onto a route region", swap(moved, tables(1), identity), RSN_BATCH_FAILED);
+    add("route and ACL exchanged, outside the commit set", swap(moved, tables(2), identity),
+        RSN_OK);
+    moved = exchanged(identity, 1, 2);
+    add("ACL table onto a wide ACL region", swap(moved, tables(1), identity), RSN_BATCH_FAILED);
+    add("wide ACL table onto an ACL region", swap(moved, tables(2), identity), RSN_BATCH_FAILED);
+    moved = exchanged(identity, 2, 6);
+    add("wide ACL tables exchanged", swap(moved, tables(2, 6), identity), RSN_OK);
+
+    // A disabled old region takes no type check, a disabled new one fails
+    moved = exchanged(identity, 0, 3);
+    add("table 3 from a disabled ACL region onto a route region", swap(moved, tables(3), identity),
+        RSN_OK);
+    add("table 0 onto the disabled region", swap(moved, tables(0), identity), RSN_BATCH_FAILED);
+
+    // The failed batch of region 5
+    moved = exchanged(identity, 1, 5);
+    add("ACL table onto the region with a failed batch", swap(moved, tables(1), identity),
+        RSN_BATCH_FAILED);
+    add("region with a failed batch moved out", swap(moved, tables(5), identity), RSN_OK);
+
+    // Several tables at once
+    moved = exchanged(exchanged(identity, 0, 4), 2, 6);
+    add("route and wide ACL pairs together", swap(moved, tables(0, 2, 4, 6), identity), RSN_OK);
+    add("two pairs and an unchanged table", swap(moved, tables(0, 1, 2, 4) | tables(6), identity),
+        RSN_OK);
+    add("two pairs and the degraded table", swap(moved, tables(0, 2, 4, 7), identity),
+        RSN_BATCH_FAILED);
+    moved = exchanged(exchanged(identity, 0, 4), 1, 2);
+    add("one bad table among three", swap(moved, tables(0, 4, 1), identity), RSN_BATCH_FAILED);
+    moved = identity;
+    moved[0] = 3'd4;
+    moved[4] = 3'd7;
+    moved[7] = 3'd0;
+    add("three tables rotated, table 0 committed", swap(moved, tables(0), identity), RSN_OK);
+    add("three tables rotated, table 4 committed", swap(moved, tables(4), identity),
+        RSN_BATCH_FAILED);
+
+    // EXTENSION and wide commands around a SWAP
+    add("EXTENSION after a SWAP", extension(2, 30), RSN_ORPHAN_EXTENSION);
+    add("wide INSERT before a SWAP", insert(2, 31, '0, '0), RSN_MISSING_EXTENSION);
+    add("SWAP behind a wide INSERT", swap(identity, '0, identity), RSN_OK);
+    d = swap(identity, '0, identity);
+    d.table_id = 8'd2;
+    add("SWAP naming a wide region", d, RSN_RESERVED_BITS);
+    add("EXTENSION after that SWAP", extension(2, 31), RSN_ORPHAN_EXTENSION);
+    add("failed fetch before a SWAP", insert(0, 32, '0, '0), RSN_FETCH_ERROR, 1'b1);
+    add("SWAP after a failed fetch", swap(identity, '0, identity), RSN_OK);
+    drain();
+
+    // Against a map that is not the identity, the old region is the current map's
+    current_map = exchanged(identity, 0, 4);
+    add("SWAP built from the identity", swap(identity, tables(0, 4), identity),
+        RSN_STALE_TABLE_MAP);
+    add("swap back at once", swap(identity, tables(0, 4), exchanged(identity, 0, 4)), RSN_OK);
+    drain();
+    current_map = exchanged(identity, 1, 3);
+    moved = exchanged(current_map, 0, 1);
+    add("table 1 leaves the disabled region for a route region", swap(moved, tables(1), current_map
+        ), RSN_OK);
+    add("table 0 onto the disabled region", swap(moved, tables(0), current_map), RSN_BATCH_FAILED);
+    add("table 3 from ACL region 1 onto route region 0", swap(
+        exchanged(current_map, 3, 0), tables(3), current_map), RSN_BATCH_FAILED);
+    drain();
+    current_map = identity;
+  endtask
+
+  // Hold a SWAP behind a blocker in the execute stage
+  task automatic queue_behind_blocker(string name, atc_desc_t d, atc_reason_e reason);
+    hold_done = 1'b1;
+    add({name, ", blocker"}, by_handle(OPC_READ, 0, 10), RSN_OK);
+    add(name, d, reason);
+    while (pending_q.size() != 0 || desc.valid || !exec.busy || !dut.held_valid) @(posedge clk);
+    wait_cycles(10);
+  endtask
+
+  // Release the blocker, and return just after the SWAP's entry edge
+  task automatic enter_swap_behind_blocker(string name, atc_desc_t d, atc_reason_e reason);
+    queue_behind_blocker(name, d, reason);
+    hold_done = 1'b0;
+    @(posedge clk);
+    while (!(dut.held_valid && dut.held_ready)) @(posedge clk);
+  endtask
+
+  // The checks use the state at entry, and the enables once more in the cycle after it
+  task automatic swap_entry_timing();
+    atc_table_map_t identity;
+    atc_table_map_t moved;
+    identity = TABLE_MAP_IDENTITY;
+    moved = exchanged(identity, 0, 4);
+
+    enter_swap_behind_blocker("region disabled at the entry edge", swap(moved, tables(0), identity),
+                              RSN_BATCH_FAILED);
+    #1 cfg[4].enable = 1'b0;
+    drain();
+    cfg[4].enable = 1'b1;
+
+    enter_swap_behind_blocker("region disabled a cycle after entry", swap(moved, tables(0), identity
+                              ), RSN_OK);
+    @(posedge clk);
+    check_true(exec.swap, "exec.swap low in the cycle after a SWAP's entry");
+    #1 cfg[4].enable = 1'b0;
+    drain();
+    cfg[4].enable = 1'b1;
+
+    enter_swap_behind_blocker("region degraded at the entry edge", swap(moved, tables(0), identity),
+                              RSN_OK);
+    #1 degraded[4] = 1'b1;
+    drain();
+    degraded[4] = 1'b0;
+
+    enter_swap_behind_blocker("failed batch flagged at the entry edge", swap(
+                              moved, tables(0), identity), RSN_OK);
+    #1 batch_error[4] = 1'b1;
+    drain();
+    batch_error[4] = 1'b0;
+
+    enter_swap_behind_blocker("map changed at the entry edge", swap(moved, tables(0), identity),
+                              RSN_OK);
+    #1 current_map = exchanged(identity, 2, 6);
+    drain();
+    current_map = identity;
+
+    // A flag raised or a map changed while the SWAP waits counts
+    queue_behind_blocker("failed batch flagged while queued", swap(moved, tables(0), identity),
+                         RSN_BATCH_FAILED);
+    batch_error[4] = 1'b1;
+    wait_cycles(2);
+    hold_done = 1'b0;
+    drain();
+    batch_error[4] = 1'b0;
+
+    queue_behind_blocker("map changed while queued", swap(moved, tables(0), identity),
+                         RSN_STALE_TABLE_MAP);
+    current_map = exchanged(identity, 2, 6);
+    wait_cycles(2);
+    hold_done = 1'b0;
+    drain();
+    current_map = identity;
+  endtask
+
+  // batch_named of every opcode, in and out of the table range
+  task automatic batch_named_cases();
+    atc_desc_t d;
+    item_t item;
+    foreach (BATCH_OPCODES[k]) begin
+      foreach (BATCH_TABLES[j]) begin
+        d = '0;
+        d.opcode = BATCH_OPCODES[k];
+        d.table_id = BATCH_TABLES[j];
+        item.fetch_error = 1'b0;
+        item.desc = d;
+        item.index = 16'(entries_added % index_span);
+        item.name = $sformatf("opcode %0h, table %0d", BATCH_OPCODES[k], BATCH_TABLES[j]);
+        item.has_reason = 1'b0;
+        item.reason = RSN_OK;
+        item.wide = 1'b0;
+        entries_added++;
+        pending_q.push_back(item);
+      end
+    end
+    drain();
+  endtask
+
+  // Random SWAPs among random commands, with the map and the batch flags changing meanwhile
+  task automatic random_swaps(int count);
+    item_t item;
+    atc_desc_t d;
+    atc_table_map_t new_map;
+    atc_table_map_t expected_map;
+    logic [7:0] commit_set;
+    int choice;
+    for (int index = 0; index < count; index++) begin
+      // Keep the queue short, so most expected maps are still current at entry
+      while (pending_q.size() > 2) @(posedge clk);
+      if ($urandom_range(0, 2) == 0) begin
+        random_commands(1);
+        continue;
+      end
+
+      // Pick the new map, the expected map and the commit set
+      choice = $urandom_range(0, 9);
+      if (choice < 4) new_map = random_permutation();
+      else if (choice < 7)
+        new_map = exchanged(current_map, $urandom_range(0, 7), $urandom_range(0, 7));
+      else if (choice < 8) new_map = current_map;
+      else new_map = atc_table_map_t'($urandom());
+      choice = $urandom_range(0, 9);
+      if (choice == 0) expected_map = random_permutation();
+      else if (choice == 1) expected_map = atc_table_map_t'($urandom());
+      else expected_map = current_map;
+      commit_set = ($urandom_range(0, 1) == 0) ? 8'($urandom()) : tables($urandom_range(0, 7));
+      d = swap(new_map, commit_set, expected_map);
+
+      // Set a reserved field now and then
+      choice = $urandom_range(0, 29);
+      if (choice == 0) d.table_id = 8'($urandom_range(1, 255));
+      else if (choice == 1) d.handle = 16'($urandom_range(1, 65535));
+      else if (choice == 2) d.word0_reserved[$urandom_range(40, 63)] = 1'b1;
+      else if (choice == 3) d.action_reserved[$urandom_range(24, 31)] = 1'b1;
+      else if (choice == 4) d.key[$urandom_range(0, KW_MAX-1)] = 1'b1;
+
+      item.fetch_error = ($urandom_range(0, 39) == 0);
+      item.desc = d;
+      item.index = 16'(entries_added % index_span);
+      item.name = $sformatf("random SWAP %0d", index);
+      item.has_reason = 1'b0;
+      item.reason = RSN_OK;
+      item.wide = 1'b0;
+      entries_added++;
+      pending_q.push_back(item);
+    end
+  endtask
+
+  // Change the map and the batch flags now and then while churn is set
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (churn) begin
+        if ($urandom_range(0, 299) == 0) current_map = random_permutation();
+        if ($urandom_range(0, 59) == 0) batch_error[$urandom_range(0, 7)] ^= 1'b1;
+      end
+    end
+  end
+
   initial begin
     checks = 0;
     errors = 0;
@@ -1461,6 +2025,11 @@ module tb_atc_check;
     degraded = '0;
     used_count = '0;
     free_nodes = '0;
+    current_map = TABLE_MAP_IDENTITY;
+    batch_error = '0;
+    late_pending = 1'b0;
+    churn = 1'b0;
+    swap_periods = 0;
     idle_shuf_port();
     wait_cycles(3);
     check_true(!desc.ready && !cmd.valid && !exec.busy, "outputs in reset");
@@ -1528,8 +2097,47 @@ module tb_atc_check;
     cmd_ready_percent = 60;
     done_delay_max = 6;
     random_wide(2000);
+
+    // Close the stream, since a wide command at its end would wait for an EXTENSION forever
+    add("FENCE after the random wide streams", blank() | OPC_FENCE, RSN_OK);
     drain();
     check_true(commands_seen > 0, "no command seen in the wide streams");
+
+    $display("check: SWAP reasons in check order, no backpressure");
+    index_span = 1 << CMD_INDEX_W;
+    reset_unit(1);
+    set_up_swap();
+    cmd_ready_percent = 100;
+    done_delay_max = 0;
+    swap_directed();
+
+    $display("check: SWAP reasons with backpressure and slow completion");
+    cmd_ready_percent = 30;
+    done_delay_max = 12;
+    swap_directed();
+
+    $display("check: SWAP checks against the state at entry");
+    cmd_ready_percent = 100;
+    done_delay_max = 0;
+    swap_entry_timing();
+
+    $display("check: batch_named of every opcode");
+    batch_named_cases();
+
+    $display("check: random SWAPs with the map and batch flags changing");
+    cmd_ready_percent = 60;
+    done_delay_max = 6;
+    churn = 1'b1;
+    random_swaps(3000);
+    drain();
+    churn = 1'b0;
+
+    $display("check: a SWAP first after a reset");
+    reset_unit(2);
+    set_up_swap();
+    add("SWAP first after a reset", swap(
+        exchanged(TABLE_MAP_IDENTITY, 0, 4), tables(0, 4), TABLE_MAP_IDENTITY), RSN_OK);
+    drain();
 
     // Report the pair outcomes, and require every one that a pair can have
     foreach (pairs_seen[reason])
@@ -1543,6 +2151,22 @@ module tb_atc_check;
     end
     check_true(singles_seen.exists(RSN_MISSING_EXTENSION) && singles_seen.exists(
                RSN_ORPHAN_EXTENSION), "no missing or orphan EXTENSION");
+
+    // Require every SWAP outcome, a marked execute period, and both batch_named values
+    foreach (swap_reasons_seen[reason]) begin
+      $display("check: SWAPs with %s: %0d", reason.name(), swap_reasons_seen[reason]);
+    end
+    foreach (SWAP_REASONS[k]) begin
+      check_true(swap_reasons_seen.exists(SWAP_REASONS[k]), $sformatf(
+                 "no SWAP with %s", SWAP_REASONS[k].name()));
+    end
+    check_true(swap_periods > 0, "exec.swap never rose");
+    foreach (NAMED_CASES[k]) begin
+      check_true(named_seen.exists(NAMED_CASES[k]), $sformatf(
+                 "no command with batch_named %s", NAMED_CASES[k]));
+    end
+    foreach (named_seen[key]) $display("check: batch_named %s: %0d", key, named_seen[key]);
+    $display("check: SWAP execute periods: %0d", swap_periods);
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
     end else begin
