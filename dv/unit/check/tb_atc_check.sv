@@ -704,6 +704,7 @@ module tb_atc_check;
     expect_t        expected;
     bit             is_swap;
     logic    [15:0] handle_field;
+    string          named_key;
     if (rst_n && cmd.valid && cmd.ready) begin
       check_true(sent_q.size() != 0, "command with no descriptor sent");
       if (sent_q.size() != 0) begin
@@ -808,7 +809,8 @@ module tb_atc_check;
         if (!item.fetch_error) begin
           check_true(cmd.batch_named == named_in_batch(item.desc), $sformatf(
                      "%s: batch_named %b", item.name, cmd.batch_named));
-          named_seen[$sformatf("%s/%0d", opcode_name(item.desc.opcode), cmd.batch_named)]++;
+          named_key = $sformatf("%s/%0d", opcode_name(item.desc.opcode), cmd.batch_named);
+          named_seen[named_key]++;
         end
         if (!item.fetch_error) begin
           check_true(
