@@ -409,6 +409,10 @@ module atc_check_chk
       cmd.valid && cmd.reason == RSN_STALE_TABLE_MAP |-> swap_syntax_ok(
       first
   ) && entry_stale_q);
+  a_stale_first :
+  assert property (@(posedge clk) disable iff (checks_off) cmd.valid && swap_syntax_ok(
+      first
+  ) && entry_stale_q |-> cmd.reason == RSN_STALE_TABLE_MAP);
   a_swap_ok :
   assert property (@(posedge clk) disable iff (checks_off)
       cmd.valid && first.opcode == OPC_SWAP && cmd.reason == RSN_OK |-> swap_syntax_ok(
