@@ -201,13 +201,20 @@ module atc_csr
       .used_count        (used_count),
       .exec_busy         (exec.busy),
       .exec_region       (exec.region),
+      .exec_swap         (exec.swap),
       .flush             (override.flush),
       .degrade_request   (degrade_request),
       .fail_close_request(fail_close_request),
       .recover_request   (recover_request),
+      .swap_commit       (swap.commit),
+      .swap_table_map    (swap.table_map),
+      .batch_set         (swap.batch_set),
+      .batch_clear       (swap.batch_clear),
       .cfg               (region.cfg),
       .degraded          (region.degraded),
-      .fail_closed       (region.fail_closed)
+      .fail_closed       (region.fail_closed),
+      .table_map         (region.table_map),
+      .batch_error       (region.batch_error)
   );
 
   // Fault queue and event counters
@@ -239,9 +246,5 @@ module atc_csr
   // Override bits other than flush are read by the lookup path only
   logic unused_override;
   assign unused_override = ^{override.repair, override.busy_valid, override.busy_slot, usage.free_nodes};
-
-  // Table map and batch-error flags
-  assign region.table_map = TABLE_MAP_IDENTITY;
-  assign region.batch_error = '0;
 
 endmodule

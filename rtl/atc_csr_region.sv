@@ -1,4 +1,4 @@
-// Region registers and interlocks
+// Region registers, table map and interlocks
 
 module atc_csr_region
   import atc_pkg::*;
@@ -14,13 +14,20 @@ module atc_csr_region
     input  logic            [REGION_COUNT-1:0][RING_INDEX_W-1:0] used_count,
     input  logic                                                 exec_busy,
     input  logic            [    REGION_W-1:0]                   exec_region,
+    input  logic                                                 exec_swap,
     input  logic            [REGION_COUNT-1:0]                   flush,
     input  logic            [REGION_COUNT-1:0]                   degrade_request,
     input  logic            [REGION_COUNT-1:0]                   fail_close_request,
     input  logic            [REGION_COUNT-1:0]                   recover_request,
+    input  logic                                                 swap_commit,
+    input  atc_table_map_t                                       swap_table_map,
+    input  logic            [REGION_COUNT-1:0]                   batch_set,
+    input  logic            [REGION_COUNT-1:0]                   batch_clear,
     output atc_region_cfg_t [REGION_COUNT-1:0]                   cfg,
     output logic            [REGION_COUNT-1:0]                   degraded,
-    output logic            [REGION_COUNT-1:0]                   fail_closed
+    output logic            [REGION_COUNT-1:0]                   fail_closed,
+    output atc_table_map_t                                       table_map,
+    output logic            [REGION_COUNT-1:0]                   batch_error
 );
 
   localparam int USED_W = RING_INDEX_W;
@@ -35,7 +42,9 @@ module atc_csr_region
   localparam int STATUS_DEGRADED = 0;
   localparam int STATUS_FAIL_CLOSED = 1;
   localparam int STATUS_FLUSH_ACTIVE = 2;
+  localparam int STATUS_BATCH_ERROR = REGION_STATUS_BATCH_ERROR;
   localparam int STATUS_USED_LSB = 16;
+  localparam int TABLE_MAP_W = $bits(atc_table_map_t);
   localparam logic [SIZE_W-1:0] SLOT_LIMIT = SIZE_W'(SLOT_COUNT);
   localparam logic [KEY_WIDTH_W-1:0] KEY_WIDTH_LIMIT = KEY_WIDTH_W'(KEY_WIDTH);
   localparam logic [KEY_WIDTH_W-1:0] WIDE_KEY_LIMIT = KEY_WIDTH_W'(WIDE_KEY_WIDTH);
@@ -80,7 +89,13 @@ module atc_csr_region
   logic                                         cfg_apply;
   logic                                         range_locked;
 
+  // Batch-error events
+  logic            [REGION_COUNT-1:0]           region_moved;
+  logic            [REGION_COUNT-1:0]           batch_set_any;
+  logic            [REGION_COUNT-1:0]           batch_clear_any;
+
   // Read decode
+  logic                                         read_table_map;
   logic                                         read_in_block;
   logic            [    REGION_W-1:0]           read_region;
   logic            [   REG_SEL_W-1:0]           read_sel;
@@ -141,7 +156,7 @@ module atc_csr_region
   assign enable_legal = (target_size != '0) && (region_end[write_region] <= {1'b0, SLOT_LIMIT}) &&
       (new_key_width != '0) && (new_key_width <= width_limit) && wide_legal && !overlap;
   assign disable_legal = (used_count[write_region] == '0) &&
-      !(exec_busy && exec_region == write_region);
+      !(exec_busy && exec_region == write_region) && !exec_swap;
 
   always_comb begin
     cfg_error = 1'b0;
@@ -199,9 +214,41 @@ module atc_csr_region
     end
   end
 
+  // Load the whole table map at a commit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_map <= TABLE_MAP_IDENTITY;
+    end else if (swap_commit) begin
+      table_map <= swap_table_map;
+    end
+  end
+
+  // Find the regions whose table the commit changes
+  always_comb begin
+    region_moved = '0;
+    for (int t = 0; t < REGION_COUNT; t++) begin
+      if (swap_table_map[t] != table_map[t]) begin
+        region_moved[table_map[t]] = 1'b1;
+      end
+    end
+  end
+
+  // Keep each batch-error flag until cleared, a set winning
+  assign batch_set_any   = batch_set | degrade_request;
+  assign batch_clear_any = batch_clear | (swap_commit ? region_moved : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      batch_error <= '0;
+    end else begin
+      batch_error <= batch_set_any | (batch_error & ~batch_clear_any);
+    end
+  end
+
   assign cfg = region_q;
 
-  // Read a region register
+  // Read the table map or a region register
+  assign read_table_map = read_addr == CSR_TABLE_MAP[AXIL_ADDR_W-1:2];
   assign read_in_block = read_addr[AXIL_ADDR_W-1:BLOCK_LSB] ==
       CSR_REGION_BASE_ADDR[AXIL_ADDR_W-1:BLOCK_LSB];
   assign read_region = read_addr[REGION_LSB+:REGION_W];
@@ -210,6 +257,9 @@ module atc_csr_region
 
   always_comb begin
     read_data = '0;
+    if (read_table_map) begin
+      read_data[TABLE_MAP_W-1:0] = table_map;
+    end
     if (read_in_block) begin
       unique case (read_sel)
         SEL_CFG: begin
@@ -226,6 +276,7 @@ module atc_csr_region
           read_data[STATUS_DEGRADED] = degraded[read_region];
           read_data[STATUS_FAIL_CLOSED] = fail_closed[read_region];
           read_data[STATUS_FLUSH_ACTIVE] = flush[read_region];
+          read_data[STATUS_BATCH_ERROR] = batch_error[read_region];
           read_data[STATUS_USED_LSB+:USED_W] = used_count[read_region];
         end
         default: ;
