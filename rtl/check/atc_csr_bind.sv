@@ -41,5 +41,22 @@ bind atc_csr atc_csr_chk u_atc_csr_chk (
     .record_pop(u_fault.pop),
     .fault_count(u_fault.count),
     .irq_status(u_ctrl.irq_status),
-    .region_cfg(region.cfg)
+    .region_cfg(region.cfg),
+    .exec_swap(exec.swap),
+    .table_map(region.table_map),
+    .swap_commit(swap.commit),
+    .swap_table_map(swap.table_map),
+    .batch_set(swap.batch_set),
+    .batch_clear(swap.batch_clear),
+    .unit_degrade({
+      fault_scrub.degrade,
+      fault_cmdq.degrade,
+      fault_shuf.degrade,
+      fault_free.degrade,
+      fault_trie.degrade,
+      fault_shadow.degrade,
+      fault_lkp.degrade,
+      fault_arb.degrade
+    }),
+    .batch_error(region.batch_error)
 );

@@ -3,38 +3,46 @@
 module atc_csr_chk
   import atc_pkg::*;
 (
-    input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic                                                     s_axil_awready,
-    input logic                                                     s_axil_wready,
-    input logic                                                     s_axil_bvalid,
-    input logic                                                     s_axil_bready,
-    input logic            [                  1:0]                  s_axil_bresp,
-    input logic                                                     s_axil_arready,
-    input logic                                                     s_axil_rvalid,
-    input logic                                                     s_axil_rready,
-    input logic            [      AXIL_DATA_W-1:0]                  s_axil_rdata,
-    input logic            [                  1:0]                  s_axil_rresp,
-    input logic                                                     irq_completion,
-    input logic                                                     irq_fault,
-    input logic                                                     cmd_enable,
-    input logic            [                  3:0]                  cmd_log2_size,
-    input logic            [     RING_INDEX_W-1:0]                  cmd_prod,
-    input logic            [     RING_INDEX_W-1:0]                  cmd_cons,
-    input logic                                                     cpl_enable,
-    input logic            [                  3:0]                  cpl_log2_size,
-    input logic            [     RING_INDEX_W-1:0]                  cpl_prod,
-    input logic            [     RING_INDEX_W-1:0]                  cpl_cons,
-    input logic            [                  7:0][EVENT_COUNT-1:0] unit_events,
-    input logic                                                     index_illegal,
-    input logic            [      EVENT_COUNT-1:0][           31:0] counter_value,
-    input logic            [      EVENT_COUNT-1:0]                  counter_clear,
-    input logic            [                  8:0]                  source_ready,
-    input logic                                                     record_push,
-    input logic                                                     record_pop,
-    input logic            [$clog2(FAULT_DEPTH):0]                  fault_count,
-    input logic            [                  1:0]                  irq_status,
-    input atc_region_cfg_t [     REGION_COUNT-1:0]                  region_cfg
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input logic                                                      s_axil_awready,
+    input logic                                                      s_axil_wready,
+    input logic                                                      s_axil_bvalid,
+    input logic                                                      s_axil_bready,
+    input logic            [                  1:0]                   s_axil_bresp,
+    input logic                                                      s_axil_arready,
+    input logic                                                      s_axil_rvalid,
+    input logic                                                      s_axil_rready,
+    input logic            [      AXIL_DATA_W-1:0]                   s_axil_rdata,
+    input logic            [                  1:0]                   s_axil_rresp,
+    input logic                                                      irq_completion,
+    input logic                                                      irq_fault,
+    input logic                                                      cmd_enable,
+    input logic            [                  3:0]                   cmd_log2_size,
+    input logic            [     RING_INDEX_W-1:0]                   cmd_prod,
+    input logic            [     RING_INDEX_W-1:0]                   cmd_cons,
+    input logic                                                      cpl_enable,
+    input logic            [                  3:0]                   cpl_log2_size,
+    input logic            [     RING_INDEX_W-1:0]                   cpl_prod,
+    input logic            [     RING_INDEX_W-1:0]                   cpl_cons,
+    input logic            [                  7:0][ EVENT_COUNT-1:0] unit_events,
+    input logic                                                      index_illegal,
+    input logic            [      EVENT_COUNT-1:0][            31:0] counter_value,
+    input logic            [      EVENT_COUNT-1:0]                   counter_clear,
+    input logic            [                  8:0]                   source_ready,
+    input logic                                                      record_push,
+    input logic                                                      record_pop,
+    input logic            [$clog2(FAULT_DEPTH):0]                   fault_count,
+    input logic            [                  1:0]                   irq_status,
+    input atc_region_cfg_t [     REGION_COUNT-1:0]                   region_cfg,
+    input logic                                                      exec_swap,
+    input atc_table_map_t                                            table_map,
+    input logic                                                      swap_commit,
+    input atc_table_map_t                                            swap_table_map,
+    input logic            [     REGION_COUNT-1:0]                   batch_set,
+    input logic            [     REGION_COUNT-1:0]                   batch_clear,
+    input logic            [                  7:0][REGION_COUNT-1:0] unit_degrade,
+    input logic            [     REGION_COUNT-1:0]                   batch_error
 );
 
   localparam logic [$clog2(FAULT_DEPTH):0] QUEUE_FULL = ($clog2(FAULT_DEPTH) + 1)'(FAULT_DEPTH);
@@ -187,6 +195,67 @@ module atc_csr_chk
           (int'(region_cfg[r].base) + int'(region_cfg[r].size) <= int'(region_cfg[q].base)) ||
           (int'(region_cfg[q].base) + int'(region_cfg[q].size) <= int'(region_cfg[r].base)));
     end
+  end
+
+  // Batch-error events, with the moved regions found from both maps' inverses
+  logic [REGION_COUNT-1:0][REGION_W-1:0] old_table_of;
+  logic [REGION_COUNT-1:0][REGION_W-1:0] new_table_of;
+  logic [REGION_COUNT-1:0]               flag_set;
+  logic [REGION_COUNT-1:0]               flag_clear;
+
+  always_comb begin
+    old_table_of = '0;
+    new_table_of = '0;
+    for (int t = 0; t < REGION_COUNT; t++) begin
+      old_table_of[table_map[t]] = REGION_W'(t);
+      new_table_of[swap_table_map[t]] = REGION_W'(t);
+    end
+    flag_set = batch_set;
+    for (int unit = 0; unit < 8; unit++) begin
+      flag_set |= unit_degrade[unit];
+    end
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      flag_clear[r] = batch_clear[r] || (swap_commit && old_table_of[r] != new_table_of[r]);
+    end
+  end
+
+  // Keep the map a permutation, changed only by a commit and then to its map
+  map_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) atc_map_is_permutation(table_map));
+  commit_permutation :
+  assert property (@(posedge clk) disable iff (!rst_n) swap_commit |-> atc_map_is_permutation(
+      swap_table_map
+  ));
+  map_step :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |=> table_map == ($past(
+      swap_commit
+  ) ? $past(
+      swap_table_map
+  ) : $past(
+      table_map
+  )));
+
+  for (genvar r = 0; r < REGION_COUNT; r++) begin : g_batch
+
+    // Raise a flag only on a set event, and keep it through a clear in the same cycle
+    flag_rise :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && !batch_error[r] && !flag_set[r] |=> !batch_error[r]);
+    flag_set_wins :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && flag_set[r] |=> batch_error[r]);
+
+    // Drop a flag only on a clear event or a commit that moves its region
+    flag_fall :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && batch_error[r] && !flag_clear[r] |=> batch_error[r]);
+    flag_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && flag_clear[r] && !flag_set[r] |=> !batch_error[r]);
+
+    // Keep every enabled region enabled while a SWAP holds the execute stage
+    swap_no_disable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && exec_swap && region_cfg[r].enable |=> region_cfg[r].enable);
   end
 
 endmodule
