@@ -338,7 +338,7 @@ module tb_atc_csr;
 
   // Expected SLVERR of a REGION_CFG write, applying it to the model when it is taken
   function automatic bit model_cfg_write(input int r, input logic [31:0] data, input int used,
-                                         input bit busy_here);
+                                         input bit disable_blocked);
     bit enable;
     bit acl;
     bit wide;
@@ -354,7 +354,7 @@ module tb_atc_csr;
         return 1'b1;
       end
       if (!enable) begin
-        if (used != 0 || busy_here) return 1'b1;
+        if (used != 0 || disable_blocked) return 1'b1;
         region_model[r].enable = 1'b0;
       end
       return 1'b0;
@@ -406,6 +406,10 @@ module tb_atc_csr;
     exec.region = '0;
     exec.swap = 1'b0;
     exec.done = 1'b0;
+    swap.commit = 1'b0;
+    swap.table_map = TABLE_MAP_IDENTITY;
+    swap.batch_set = '0;
+    swap.batch_clear = '0;
     init.arb_done = 1'b0;
     init.arb_error = 1'b0;
     init.shadow_done = 1'b0;
@@ -429,6 +433,7 @@ module tb_atc_csr;
   task automatic test_reset_values();
     $display("[%0d] reset values", cycle);
     rd_check(CSR_ID, ATC_ID_VALUE, "ID");
+    rd_check(CSR_TABLE_MAP, 32'h00FA_C688, "TABLE_MAP reset");
     rd_check(CSR_VERSION, ATC_VERSION_VALUE, "VERSION");
     rd_check(CSR_CTRL, 32'h0, "CTRL reset");
     rd_check(CSR_DEVICE_LATENCY, 32'd12, "DEVICE_LATENCY reset");
@@ -737,7 +742,7 @@ module tb_atc_csr;
     step(1);
     src_degrade[2] = '0;
     src_fail_close[5] = '0;
-    rd_check(region_addr(2, CSR_REGION_STATUS), 32'h3, "degraded and fail-closed");
+    rd_check(region_addr(2, CSR_REGION_STATUS), 32'hB, "degraded, fail-closed and batch error");
     rd_check(region_addr(3, CSR_REGION_STATUS), 32'h4, "flush active");
     check(region.degraded == 8'h04 && region.fail_closed == 8'h04, "flags to units");
     src_recover[5] = 8'h04;
@@ -745,12 +750,12 @@ module tb_atc_csr;
     step(1);
     src_recover[5] = '0;
     src_degrade[0] = '0;
-    rd_check(region_addr(2, CSR_REGION_STATUS), 32'h1, "set wins over recover");
+    rd_check(region_addr(2, CSR_REGION_STATUS), 32'h9, "set wins over recover");
     src_recover[6] = 8'h04;
     step(1);
     src_recover[6] = '0;
     override.flush = '0;
-    rd_check(region_addr(2, CSR_REGION_STATUS), 32'h0, "recovered");
+    rd_check(region_addr(2, CSR_REGION_STATUS), 32'h8, "recovered, batch error kept");
   endtask
 
   // Disable every region and put it in a known state for the reference
@@ -758,6 +763,7 @@ module tb_atc_csr;
     logic [31:0] data;
     usage.used_count = '0;
     exec.busy = 1'b0;
+    exec.swap = 1'b0;
     for (int r = 0; r < REGION_COUNT; r++) begin
       axil_read(region_addr(r, CSR_REGION_CFG), data);
       wr(region_addr(r, CSR_REGION_CFG), data & ~32'h1, 0);
@@ -771,9 +777,9 @@ module tb_atc_csr;
   // One REGION_CFG write scored by the reference
   task automatic cfg_write(input int r, input logic [31:0] data, input string what);
     bit expect_error;
-    bit busy_here;
-    busy_here = exec.busy && exec.region == REGION_W'(r);
-    expect_error = model_cfg_write(r, data, int'(usage.used_count[r]), busy_here);
+    bit disable_blocked;
+    disable_blocked = (exec.busy && exec.region == REGION_W'(r)) || exec.swap;
+    expect_error = model_cfg_write(r, data, int'(usage.used_count[r]), disable_blocked);
     wr(region_addr(r, CSR_REGION_CFG), data, expect_error);
     check_eq(
         region_cfg(
@@ -889,6 +895,7 @@ module tb_atc_csr;
       usage.used_count[r] = ($urandom_range(0, 3) == 0) ? USED_W'($urandom_range(1, 4)) : '0;
       exec.busy = ($urandom_range(0, 4) == 0);
       exec.region = REGION_W'($urandom_range(0, REGION_COUNT - 1));
+      exec.swap = ($urandom_range(0, 5) == 0);
       unique case ($urandom_range(
           0, 5
       ))
@@ -925,6 +932,7 @@ module tb_atc_csr;
     end
     usage.used_count = '0;
     exec.busy = 1'b0;
+    exec.swap = 1'b0;
     regions_to_rest();
   endtask
 
@@ -1060,6 +1068,325 @@ module tb_atc_csr;
     wr(CSR_IRQ_STATUS, 32'h1, 0);
   endtask
 
+  // Reference table map, batch-error flags and degraded bits
+  atc_table_map_t map_model;
+  logic [REGION_COUNT-1:0] flag_model;
+  logic [REGION_COUNT-1:0] degraded_model;
+
+  function automatic logic [31:0] map_word(input atc_table_map_t map);
+    return {8'h00, map};
+  endfunction
+
+  // Regions whose table differs between two maps, found from each map's inverse
+  function automatic logic [REGION_COUNT-1:0] moved_regions(input atc_table_map_t old_map,
+                                                            input atc_table_map_t new_map);
+    int old_table[REGION_COUNT];
+    int new_table[REGION_COUNT];
+    logic [REGION_COUNT-1:0] moved;
+    for (int t = 0; t < REGION_COUNT; t++) begin
+      old_table[old_map[t]] = t;
+      new_table[new_map[t]] = t;
+    end
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      moved[r] = old_table[r] != new_table[r];
+    end
+    return moved;
+  endfunction
+
+  function automatic atc_table_map_t random_map();
+    atc_table_map_t map;
+    int pick;
+    logic [REGION_W-1:0] held;
+    map = TABLE_MAP_IDENTITY;
+    for (int t = REGION_COUNT - 1; t > 0; t--) begin
+      pick = $urandom_range(0, t);
+      held = map[t];
+      map[t] = map[pick];
+      map[pick] = held;
+    end
+    return map;
+  endfunction
+
+  // Exchange the regions of two tables
+  function automatic atc_table_map_t exchange(input atc_table_map_t map, input int a, input int b);
+    logic [REGION_W-1:0] held;
+    held   = map[a];
+    map[a] = map[b];
+    map[b] = held;
+    return map;
+  endfunction
+
+  // One cycle on the swap channel and fault channels, scored against the reference
+  task automatic swap_cycle(input bit commit, input atc_table_map_t new_map,
+                            input logic [REGION_COUNT-1:0] set,
+                            input logic [REGION_COUNT-1:0] clear, input int degrade_source,
+                            input logic [REGION_COUNT-1:0] degrade,
+                            input logic [REGION_COUNT-1:0] recover, input string what);
+    logic [REGION_COUNT-1:0] clear_all;
+    swap.commit = commit;
+    swap.table_map = new_map;
+    swap.batch_set = set;
+    swap.batch_clear = clear;
+    src_degrade[degrade_source] = degrade;
+    src_recover[degrade_source] = recover;
+    #1;
+    check(region.table_map == map_model, {what, ": map held in the commit cycle"});
+
+    // Step the reference
+    clear_all = clear | (commit ? moved_regions(map_model, new_map) : '0);
+    flag_model = set | degrade | (flag_model & ~clear_all);
+    degraded_model = degrade | (degraded_model & ~recover);
+    if (commit) map_model = new_map;
+
+    step(1);
+    swap.commit = 1'b0;
+    swap.table_map = random_map();
+    swap.batch_set = '0;
+    swap.batch_clear = '0;
+    src_degrade[degrade_source] = '0;
+    src_recover[degrade_source] = '0;
+    check_eq(32'(region.table_map), map_word(map_model), {what, ": map to units"});
+    check_eq(32'(region.batch_error), 32'(flag_model), {what, ": flags to units"});
+    check_eq(32'(region.degraded), 32'(degraded_model), {what, ": degraded to units"});
+  endtask
+
+  task automatic commit_map(input atc_table_map_t new_map, input string what);
+    swap_cycle(1'b1, new_map, '0, '0, 0, '0, '0, what);
+  endtask
+
+  task automatic flag_event(input logic [REGION_COUNT-1:0] set,
+                            input logic [REGION_COUNT-1:0] clear, input string what);
+    swap_cycle(1'b0, random_map(), set, clear, 0, '0, '0, what);
+  endtask
+
+  task automatic degrade_event(input int source, input logic [REGION_COUNT-1:0] degrade,
+                               input string what);
+    swap_cycle(1'b0, random_map(), '0, '0, source, degrade, '0, what);
+  endtask
+
+  // Read TABLE_MAP and every REGION_STATUS against the reference
+  task automatic check_registers(input string what);
+    rd_check(CSR_TABLE_MAP, map_word(map_model), {what, ": TABLE_MAP"});
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      rd_check(region_addr(r, CSR_REGION_STATUS),
+               (32'(flag_model[r]) << REGION_STATUS_BATCH_ERROR) |
+                   (32'(degraded_model[r]) << REGION_STATUS_DEGRADED),
+               $sformatf("%s: REGION_STATUS %0d", what, r));
+    end
+  endtask
+
+  // Read TABLE_MAP with its address taken in the commit cycle or in the cycle after it
+  task automatic read_across_commit(input bit commit_after_address, input string what);
+    atc_table_map_t new_map;
+    logic [31:0] data;
+    new_map = random_map();
+    while (new_map == map_model) new_map = random_map();
+    check(s_axil_arready, {what, ": address channel free"});
+    s_axil_araddr  = CSR_TABLE_MAP;
+    s_axil_arvalid = 1'b1;
+    if (!commit_after_address) begin
+      swap.commit = 1'b1;
+      swap.table_map = new_map;
+    end
+    step(1);
+    s_axil_arvalid = 1'b0;
+    swap.commit = commit_after_address;
+    swap.table_map = new_map;
+    step(1);
+    swap.commit   = 1'b0;
+    s_axil_rready = 1'b1;
+    do @(negedge clk); while (!s_axil_rvalid);
+    data = s_axil_rdata;
+    @(posedge clk);
+    #1;
+    s_axil_rready = 1'b0;
+    check_eq(data, commit_after_address ? map_word(map_model) : map_word(new_map), what);
+    map_model = new_map;
+    check_eq(32'(region.table_map), map_word(map_model), {what, ": map after the commit"});
+  endtask
+
+  // Table map: reset value, read-only register, commits and nothing else
+  task automatic test_table_map();
+    atc_table_map_t new_map;
+    $display("[%0d] table map", cycle);
+    map_model = region.table_map;
+    flag_model = region.batch_error;
+    degraded_model = region.degraded;
+    check_eq(32'(region.table_map), 32'h00FA_C688, "identity map to units");
+    wr(CSR_TABLE_MAP, 32'hFFFF_FFFF, 0);
+    wr(CSR_TABLE_MAP, 32'h0005_3977, 0);
+    rd_check(CSR_TABLE_MAP, 32'h00FA_C688, "TABLE_MAP ignores writes");
+
+    // A new map on the channel without commit changes nothing
+    for (int n = 0; n < 20; n++) begin
+      swap_cycle(1'b0, random_map(), '0, '0, 0, '0, '0, "map offered without commit");
+    end
+
+    // Single commits, each checked at the register
+    commit_map(exchange(TABLE_MAP_IDENTITY, 0, 6), "tables 0 and 6 exchanged");
+    rd_check(CSR_TABLE_MAP, map_word(map_model), "TABLE_MAP after one exchange");
+    commit_map(map_model, "commit of the same map");
+    commit_map(exchange(map_model, 2, 7), "tables 2 and 7 exchanged");
+    commit_map(exchange(exchange(map_model, 1, 3), 4, 5), "two pairs in one commit");
+    rd_check(CSR_TABLE_MAP, map_word(map_model), "TABLE_MAP after two pairs");
+    wr(CSR_TABLE_MAP, 32'h00FA_C688, 0);
+    rd_check(CSR_TABLE_MAP, map_word(map_model), "write does not restore the identity");
+
+    // Back-to-back commits and a commit every few cycles
+    for (int n = 0; n < 300; n++) begin
+      new_map = random_map();
+      if ($urandom_range(0, 2) == 0) begin
+        swap_cycle(1'b0, new_map, '0, '0, 0, '0, '0, "idle between commits");
+      end
+      commit_map(new_map, $sformatf("random commit %0d", n));
+      if ((n % 25) == 0) begin
+        rd_check(CSR_TABLE_MAP, map_word(map_model), $sformatf("TABLE_MAP after commit %0d", n));
+      end
+    end
+
+    // A read returns the map of the cycle after its address is taken
+    read_across_commit(1'b0, "TABLE_MAP read with the address taken in the commit cycle");
+    read_across_commit(1'b1, "TABLE_MAP read with the commit in the next cycle");
+    check_registers("table map end");
+  endtask
+
+  // Batch-error flags: every event alone, collisions, all-region events and random traffic
+  task automatic test_batch_flags();
+    logic [REGION_COUNT-1:0] set;
+    logic [REGION_COUNT-1:0] clear;
+    logic [REGION_COUNT-1:0] degrade;
+    logic [REGION_COUNT-1:0] recover;
+    atc_table_map_t new_map;
+    int source;
+    $display("[%0d] batch-error flags", cycle);
+    map_model = region.table_map;
+    flag_model = region.batch_error;
+    degraded_model = region.degraded;
+    swap_cycle(1'b0, map_model, '0, '1, 0, '0, '1, "clear every flag and degrade");
+    check_registers("flags clear");
+
+    // Set and clear from the update engine, one region at a time
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      flag_event(8'(1) << r, '0, $sformatf("batch set %0d", r));
+      check_registers($sformatf("after batch set %0d", r));
+    end
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      flag_event('0, 8'(1) << r, $sformatf("batch clear %0d", r));
+    end
+    check_registers("after every batch clear");
+    flag_event('1, '0, "fetch error sets every flag");
+    check_registers("after a fetch error");
+    flag_event('0, '1, "clear of every flag");
+
+    // Degrade of one region from each fault channel, and of every region at once
+    for (int k = 0; k < SOURCES; k++) begin
+      degrade_event(k, 8'(1) << ((k + 3) % REGION_COUNT), $sformatf("degrade from source %0d", k));
+    end
+    check_registers("after the degrades");
+    swap_cycle(1'b0, map_model, '0, '0, 2, '0, '1, "recover keeps the flags");
+    check_registers("after recovery");
+    flag_event('0, '1, "clear after recovery");
+    degrade_event(0, '1, "degrade of every region");
+    check_registers("after degrading every region");
+    swap_cycle(1'b0, map_model, '0, '1, 7, '0, '1, "clear and recover every region");
+
+    // A commit clears the regions that it moves and keeps the rest
+    flag_event('1, '0, "set every flag before commits");
+    commit_map(map_model, "commit of an equal map");
+    commit_map(exchange(map_model, 0, 6), "commit moving two regions");
+    check_registers("after a commit moving two regions");
+    flag_event('1, '0, "set every flag again");
+    commit_map(exchange(exchange(exchange(map_model, 1, 2), 2, 3), 3, 4),
+               "commit rotating four tables");
+    check_registers("after a rotation");
+
+    // Set wins over a clear of the same region in the same cycle
+    flag_event(8'h01, 8'h01, "set and clear of region 0");
+    swap_cycle(1'b0, map_model, '0, 8'h02, 4, 8'h02, '0, "degrade and clear of region 1");
+    flag_event('0, '1, "clear before the commit collisions");
+    new_map = exchange(map_model, 1, 5);
+    swap_cycle(1'b1, new_map, 8'(1) << map_model[1], '0, 0, '0, '0, "set of a moved region");
+    new_map = exchange(map_model, 2, 6);
+    swap_cycle(1'b1, new_map, '0, '0, 3, 8'(1) << map_model[6], '0, "degrade of a moved region");
+    new_map = exchange(map_model, 0, 7);
+    swap_cycle(1'b1, new_map, 8'(1) << map_model[3], 8'(1) << map_model[4], 0, '0, '0,
+               "set and clear of unmoved regions with a commit");
+    flag_event(8'hA5, 8'h5A, "set and clear of different regions");
+    check_registers("after the collisions");
+
+    // Random events on every cycle
+    for (int n = 0; n < 4000; n++) begin
+      set = ($urandom_range(0, 3) == 0) ? REGION_COUNT'($urandom() & $urandom()) : '0;
+      clear = ($urandom_range(0, 2) == 0) ? REGION_COUNT'($urandom()) : '0;
+      degrade = ($urandom_range(0, 7) == 0) ? REGION_COUNT'($urandom() & $urandom()) : '0;
+      if ($urandom_range(0, 60) == 0) degrade = '1;
+      if ($urandom_range(0, 60) == 0) set = '1;
+      recover = ($urandom_range(0, 5) == 0) ? REGION_COUNT'($urandom()) : '0;
+      source = $urandom_range(0, SOURCES - 1);
+      new_map = ($urandom_range(0, 1) == 0) ?
+          exchange(map_model, $urandom_range(0, 7), $urandom_range(0, 7)) : random_map();
+      swap_cycle($urandom_range(0, 3) == 0, new_map, set, clear, source, degrade, recover,
+                 $sformatf("random flag step %0d", n));
+      if ((n % 500) == 499) check_registers($sformatf("random flag step %0d", n));
+    end
+    swap_cycle(1'b0, map_model, '0, '1, 0, '0, '1, "clear after the random steps");
+  endtask
+
+  // Disable refused while a SWAP holds the execute stage
+  task automatic test_swap_disable();
+    $display("[%0d] disable while a SWAP executes", cycle);
+    regions_to_rest();
+    set_range(0, 0, 64);
+    set_range(1, 64, 64);
+    set_range(2, 128, 64);
+    cfg_write(0, region_cfg(1, 0, 32), "enable region 0");
+    cfg_write(1, region_cfg(1, 1, 140), "enable region 1");
+    exec.swap = 1'b1;
+    cfg_write(0, region_cfg(0, 0, 32), "disable region 0 during a SWAP");
+    cfg_write(1, region_cfg(0, 1, 140), "disable region 1 during a SWAP");
+    cfg_write(2, region_cfg(1, 1, 280, 1), "enable region 2 during a SWAP");
+    cfg_write(1, region_cfg(1, 1, 140), "same value during a SWAP");
+    cfg_write(2, region_cfg(0, 1, 280, 1), "disable region 2 during a SWAP");
+    wr(region_addr(0, CSR_REGION_DEFAULT_ACTION), 32'h0000_1234, 0);
+    check(region.cfg[0].enable && region.cfg[1].enable && region.cfg[2].enable,
+          "every region still enabled");
+    exec.busy   = 1'b1;
+    exec.region = 3'd5;
+    cfg_write(1, region_cfg(0, 1, 140), "disable during a SWAP with the stage busy elsewhere");
+    exec.busy = 1'b0;
+    exec.swap = 1'b0;
+    cfg_write(0, region_cfg(0, 0, 32), "disable region 0 after the SWAP");
+    cfg_write(1, region_cfg(0, 1, 140), "disable region 1 after the SWAP");
+    cfg_write(2, region_cfg(0, 1, 280, 1), "disable region 2 after the SWAP");
+    regions_to_rest();
+  endtask
+
+  // Reset returns the identity map and clears every flag, also against a commit in reset
+  task automatic test_swap_reset();
+    $display("[%0d] table map and flags through reset", cycle);
+    commit_map(exchange(exchange(TABLE_MAP_IDENTITY, 0, 7), 3, 4), "commit before reset");
+    flag_event('1, '0, "set every flag before reset");
+    rst_n = 1'b0;
+    swap.commit = 1'b1;
+    swap.table_map = exchange(TABLE_MAP_IDENTITY, 1, 2);
+    swap.batch_set = '1;
+    src_degrade[0] = '1;
+    step(3);
+    check(region.table_map == TABLE_MAP_IDENTITY, "identity map in reset");
+    check(region.batch_error == '0, "no flag in reset");
+    swap.commit = 1'b0;
+    swap.batch_set = '0;
+    src_degrade[0] = '0;
+    rst_n = 1'b1;
+    map_model = TABLE_MAP_IDENTITY;
+    flag_model = '0;
+    degraded_model = '0;
+    check_registers("after reset");
+    commit_map(exchange(TABLE_MAP_IDENTITY, 2, 5), "first commit after reset");
+    flag_event(8'h10, '0, "first set after reset");
+    check_registers("first events after reset");
+  endtask
+
   // Reset during a write and a read, then access at once
   task automatic test_reset_under_traffic();
     $display("[%0d] reset under traffic", cycle);
@@ -1105,6 +1432,10 @@ module tb_atc_csr;
     test_fault_queue();
     test_counters();
     test_irq();
+    test_table_map();
+    test_batch_flags();
+    test_swap_disable();
+    test_swap_reset();
     test_reset_under_traffic();
     step(5);
     if (errors == 0) begin
