@@ -153,6 +153,10 @@ module atc_shuf
   logic repair_active;
   logic repair_post_request;
 
+  // Table swap
+  logic swap_commit;
+  logic swap_unchanged;
+
   // Fault source
   logic stuck_post;
   logic record_busy;
@@ -225,7 +229,7 @@ module atc_shuf
                 cpl_slot_valid_d = 1'b1;
                 state_d = SHUF_FETCH;
               end
-              OPC_FENCE: begin
+              OPC_FENCE, OPC_SWAP: begin
                 state_d = SHUF_FENCE_WAIT;
               end
               OPC_FLUSH_REGION: begin
@@ -362,8 +366,9 @@ module atc_shuf
         end
       end
 
+      // A SWAP waits here from its commit, or completes at once when it changes nothing
       SHUF_FENCE_WAIT: begin
-        if (wait_over) begin
+        if (wait_over || swap_unchanged) begin
           state_d = SHUF_COMPLETE;
         end
       end
@@ -433,7 +438,7 @@ module atc_shuf
       cpl_extension_q <= cpl_extension_d;
       busy_q <= busy_d;
       exec_done_q <= cpl_taken && cpl_last;
-      if (plan_start) begin
+      if (plan_start || swap_commit) begin
         wait_count_q <= WAIT_W'(1);
       end else if (!wait_over) begin
         wait_count_q <= wait_count_q + 1'b1;
@@ -659,10 +664,27 @@ module atc_shuf
       .fault         (fault)
   );
 
-  // Table swap
-  assign swap.commit = 1'b0;
-  assign swap.table_map = TABLE_MAP_IDENTITY;
-  assign swap.batch_set = '0;
-  assign swap.batch_clear = '0;
+  // Table swap and batch-error events
+  atc_shuf_swap u_swap (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .plan_start      (plan_start),
+      .plan_opcode     (plan.opcode),
+      .plan_reason     (plan.reason),
+      .plan_batch_named(plan.batch_named),
+      .plan_table_map  (plan.table_map),
+      .current_map     (region.table_map),
+      .opcode          (opcode_q),
+      .reason          (reason_q),
+      .region          (region_q),
+      .completing      (state_q == SHUF_COMPLETE),
+      .commit          (swap_commit),
+      .unchanged       (swap_unchanged),
+      .table_map       (swap.table_map),
+      .batch_set       (swap.batch_set),
+      .batch_clear     (swap.batch_clear)
+  );
+
+  assign swap.commit = swap_commit;
 
 endmodule

@@ -117,7 +117,8 @@ module atc_shuf_cmd
       opcode <= plan_opcode;
       region <= plan_region;
       acl <= (plan_opcode == OPC_FLUSH_REGION) ? region_acl : plan_acl;
-      handle_field_q <= plan_handle_field;
+      // A SWAP completes with its handle field zero, even when it was rejected for setting it
+      handle_field_q <= (plan_opcode == OPC_SWAP) ? '0 : plan_handle_field;
       handle <= plan_handle;
       prefix <= plan_prefix;
       prefix_len <= plan_prefix_len;

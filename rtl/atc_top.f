@@ -48,6 +48,7 @@ rtl/atc_shuf_flush.sv
 rtl/atc_shuf_repair.sv
 rtl/atc_shuf_report.sv
 rtl/atc_shuf_route.sv
+rtl/atc_shuf_swap.sv
 rtl/atc_shuf.sv
 rtl/atc_scrub_note.sv
 rtl/atc_scrub_compare.sv

@@ -19,6 +19,7 @@ rtl/atc_shuf_flush.sv
 rtl/atc_shuf_repair.sv
 rtl/atc_shuf_report.sv
 rtl/atc_shuf_route.sv
+rtl/atc_shuf_swap.sv
 rtl/atc_shuf.sv
 dv/formal/atc_formal_start.sv
 dv/formal/atc_shuf_formal.sv

@@ -8,6 +8,7 @@ rtl/atc_shuf_flush.sv
 rtl/atc_shuf_repair.sv
 rtl/atc_shuf_report.sv
 rtl/atc_shuf_route.sv
+rtl/atc_shuf_swap.sv
 rtl/atc_shuf.sv
 rtl/check/atc_shuf_chk.sv
 rtl/check/atc_shuf_order_chk.sv
