@@ -12,6 +12,7 @@ rtl/check/atc_check_chk.sv
 rtl/check/atc_check_bind.sv
 rtl/check/atc_shuf_chk.sv
 rtl/check/atc_shuf_order_chk.sv
+rtl/check/atc_shuf_swap_chk.sv
 rtl/check/atc_shuf_bind.sv
 rtl/check/atc_csr_chk.sv
 rtl/check/atc_csr_bind.sv

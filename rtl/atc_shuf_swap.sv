@@ -65,13 +65,13 @@ module atc_shuf_swap
     end
   end
 
-  assign commit = commit_q;
+  assign commit = commit_q && rst_n;
   assign unchanged = unchanged_q;
   assign table_map = table_map_q;
 
   // Raise the events as the completion is first offered. An extended command and its
   // EXTENSION are offered back to back, so they raise them once.
-  assign offer_first = completing && !completing_q;
+  assign offer_first = rst_n && completing && !completing_q;
 
   always_comb begin
     region_bit = '0;

@@ -112,3 +112,25 @@ bind atc_shuf atc_shuf_order_chk #(
     .move_target(u_route.move_target),
     .move_source(u_route.move_source)
 );
+
+bind atc_shuf atc_shuf_swap_chk #(
+    .DEVICE_LATENCY_MAX(DEVICE_LATENCY_MAX)
+) u_atc_shuf_swap_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .plan_valid(plan.valid),
+    .plan_ready(plan.ready),
+    .plan_opcode(plan.opcode),
+    .plan_reason(plan.reason),
+    .plan_region(plan.region),
+    .plan_batch_named(plan.batch_named),
+    .plan_table_map(plan.table_map),
+    .current_map(region.table_map),
+    .cpl_valid(cpl.valid),
+    .cpl_record(cpl.cpl),
+    .exec_done(exec.done),
+    .swap_commit(swap.commit),
+    .swap_table_map(swap.table_map),
+    .swap_batch_set(swap.batch_set),
+    .swap_batch_clear(swap.batch_clear)
+);

@@ -12,5 +12,6 @@ rtl/atc_shuf_swap.sv
 rtl/atc_shuf.sv
 rtl/check/atc_shuf_chk.sv
 rtl/check/atc_shuf_order_chk.sv
+rtl/check/atc_shuf_swap_chk.sv
 rtl/check/atc_shuf_bind.sv
 dv/unit/shuf/tb_atc_shuf.sv

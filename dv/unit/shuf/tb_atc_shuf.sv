@@ -63,6 +63,8 @@ module tb_atc_shuf #(
     logic extended;
     logic [KW-1:0] tail_key;
     logic [KW-1:0] tail_mask;
+    logic outside_table;
+    atc_table_map_t table_map;
   } cmd_t;
 
   logic clk;
@@ -747,6 +749,51 @@ module tb_atc_shuf #(
   end
 
   // ------------------------------------------------------------------
+  // Swap channel: table map and batch-error flags as the register file keeps them
+  // ------------------------------------------------------------------
+  atc_table_map_t map_q;
+  logic [REGION_COUNT-1:0] batch_error_q;
+  atc_table_map_t commit_log[$];
+  longint unsigned commit_cycle[$];
+  logic [REGION_COUNT-1:0] set_log[$];
+  longint unsigned set_cycle[$];
+  logic [REGION_COUNT-1:0] clear_log[$];
+  longint unsigned clear_cycle[$];
+  longint unsigned done_cycle[$];
+  longint unsigned offer_cycle;
+  logic cpl_valid_q;
+
+  assign region.table_map   = map_q;
+  assign region.batch_error = batch_error_q;
+
+  // A set and a clear of one region in the same cycle leave the flag set
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      map_q <= TABLE_MAP_IDENTITY;
+      batch_error_q <= '0;
+      cpl_valid_q <= 1'b0;
+    end else begin
+      if (swap.commit) begin
+        map_q <= swap.table_map;
+        commit_log.push_back(swap.table_map);
+        commit_cycle.push_back(cycle);
+      end
+      batch_error_q <= (batch_error_q & ~swap.batch_clear) | swap.batch_set;
+      if (swap.batch_set != '0) begin
+        set_log.push_back(swap.batch_set);
+        set_cycle.push_back(cycle);
+      end
+      if (swap.batch_clear != '0) begin
+        clear_log.push_back(swap.batch_clear);
+        clear_cycle.push_back(cycle);
+      end
+      if (exec.done) done_cycle.push_back(cycle);
+      cpl_valid_q <= cpl.valid;
+      if (cpl.valid && !cpl_valid_q) offer_cycle = cycle;
+    end
+  end
+
+  // ------------------------------------------------------------------
   // Checks and drivers
   // ------------------------------------------------------------------
   task automatic check(input logic ok, input string what);
@@ -854,6 +901,61 @@ module tb_atc_shuf #(
     return $countones(c.mask[KW-1-:PW]);
   endfunction
 
+  // A command counts against its region's batch unless it is a READ, FENCE or SWAP, or its table
+  // field lies outside the regions
+  function automatic logic batch_named(cmd_t c);
+    return !c.outside_table && (c.opcode != OPC_READ) && (c.opcode != OPC_FENCE)
+        && (c.opcode != OPC_SWAP);
+  endfunction
+
+  function automatic logic [REGION_COUNT-1:0] region_bit(int region_id);
+    return REGION_COUNT'(1) << region_id;
+  endfunction
+
+  // Check the batch events and commits seen since the given log positions against the command
+  // and its completion. The events must come before the command's exec done.
+  task automatic check_swap_channel(input cmd_t c, input atc_cpl_t result, input int set_from,
+                                    input int clear_from, input int commit_from,
+                                    input int done_from);
+    logic [REGION_COUNT-1:0] want_set;
+    logic [REGION_COUNT-1:0] want_clear;
+    want_set   = '0;
+    want_clear = '0;
+    if (result.reason == RSN_FETCH_ERROR) begin
+      want_set = '1;
+    end else if ((result.reason != RSN_OK) && batch_named(c)) begin
+      want_set = region_bit(c.region);
+    end else if ((result.reason == RSN_OK) && (c.opcode == OPC_FLUSH_REGION)) begin
+      want_clear = region_bit(c.region);
+    end
+    check(set_log.size() == set_from + int'(want_set != '0), $sformatf(
+          "%0d batch set events for reason %0h, expected %0d",
+          set_log.size() - set_from,
+          result.reason,
+          int'(want_set != '0)
+          ));
+    check(clear_log.size() == clear_from + int'(want_clear != '0), $sformatf(
+          "%0d batch clear events, expected %0d",
+          clear_log.size() - clear_from,
+          int'(want_clear != '0)
+          ));
+    check(done_cycle.size() == done_from + 1, "one exec done for the command");
+    if ((want_set != '0) && (set_log.size() > set_from) && (done_cycle.size() > done_from)) begin
+      check(set_log[set_from] == want_set, $sformatf(
+            "batch set %b, expected %b", set_log[set_from], want_set));
+      check(set_cycle[set_from] < done_cycle[done_from], "batch set before exec done");
+    end
+    if ((want_clear != '0) && (clear_log.size() > clear_from) && (done_cycle.size() > done_from))
+        begin
+      check(clear_log[clear_from] == want_clear, $sformatf(
+            "batch clear %b, expected %b", clear_log[clear_from], want_clear));
+      check(clear_cycle[clear_from] < done_cycle[done_from], "batch clear before exec done");
+    end
+    if ((c.opcode != OPC_SWAP) || (c.reason != RSN_OK)) begin
+      check(commit_log.size() == commit_from, "no table map commit");
+    end
+  endtask
+
   // Drive the plan fields of a command
   task automatic drive_plan(input cmd_t c);
     while (exec.hold === 1'b1) @(negedge clk);
@@ -880,6 +982,8 @@ module tb_atc_shuf #(
     plan.ext_index = CMD_INDEX_W'(plan_count + 7 + EXT_INDEX_STEP);
     plan.tail_key = c.tail_key;
     plan.tail_mask = c.tail_mask;
+    plan.table_map = c.table_map;
+    plan.batch_named = batch_named(c);
   endtask
 
   // Offer one plan and wait for its completion, and for an extended command its EXTENSION's
@@ -887,9 +991,17 @@ module tb_atc_shuf #(
                          input int moves = 0);
     int seen;
     int owed;
+    int set_from;
+    int clear_from;
+    int commit_from;
+    int done_from;
     seen = cpl_log.size();
     owed = c.extended ? 2 : 1;
     log_q.delete();
+    set_from = set_log.size();
+    clear_from = clear_log.size();
+    commit_from = commit_log.size();
+    done_from = done_cycle.size();
     if (!aligned) @(negedge clk);
     drive_plan(c);
     do @(posedge clk); while (!plan.ready);
@@ -924,9 +1036,11 @@ module tb_atc_shuf #(
     while (fault.rec_valid) @(posedge clk);
     check(result.index == CMD_INDEX_W'(plan_count + 6), "completion index");
     check(result.opcode == c.opcode, "completion opcode");
-    check(result.handle == 16'(c.handle), "completion handle field");
+    check(result.handle == ((c.opcode == OPC_SWAP) ? 16'h0 : 16'(c.handle)),
+          "completion handle field");
     check(result.moves == 16'(moves), $sformatf(
           "completion moves %0d, expected %0d", result.moves, moves));
+    check_swap_channel(c, result, set_from, clear_from, commit_from, done_from);
     repeat (2) @(posedge clk);
   endtask
 
@@ -2772,10 +2886,10 @@ module tb_atc_shuf #(
 
   // Rule c whole at head slot s: shadow, handle map, device words and the action at the head
   function automatic logic wide_at(int s, cmd_t c);
-    return wide_shadow_at(s, c) && hm_mapped[c.handle] && (hm_slot[c.handle] == SW'(s))
-        && dv_valid[s] && (dv_data[s] == data_word(c)) && (dv_mask[s] == mask_word(c))
-        && dv_valid[s+1] && (dv_data[s+1] == tail_data_word(c))
-        && (dv_mask[s+1] == tail_mask_word(c)) && (act_bank[s] == c.action);
+    return wide_shadow_at(s, c) && hm_mapped[c.handle] && (hm_slot[c.handle] == SW'(s)) &&
+        dv_valid[s] && (dv_data[s] == data_word(c)) && (dv_mask[s] == mask_word(c)) &&
+        dv_valid[s+1] && (dv_data[s+1] == tail_data_word(c)) &&
+        (dv_mask[s+1] == tail_mask_word(c)) && (act_bank[s] == c.action);
   endfunction
 
   function automatic logic wide_clear(int s);
@@ -2809,8 +2923,7 @@ module tb_atc_shuf #(
   endtask
 
   // Commit of a pair move from head s to head d, both source slots released first
-  task automatic expect_wide_move_commit(inout log_t q[$], input cmd_t c, input int s,
-                                         input int d);
+  task automatic expect_wide_move_commit(inout log_t q[$], input cmd_t c, input int s, input int d);
     q.push_back(mk(LG_FREE, FREE_RELEASE, s, free_value(c, 1'b0, 1'b0)));
     q.push_back(mk(LG_FREE, FREE_RELEASE, s + 1, free_value(c, 1'b0, 1'b0)));
     q.push_back(mk(LG_ENTRY_WRITE, 1, d, WW'(c.action)));
@@ -2865,8 +2978,8 @@ module tb_atc_shuf #(
     check(r.reason == RSN_EXTENSION_MISMATCH && ext_result.reason == RSN_EXTENSION_MISMATCH,
           "mismatched READ and its EXTENSION keep the reason");
     check_log(exp, "mismatched pair READ");
-    c.opcode = OPC_INSERT;
-    c.reason = RSN_MISSING_EXTENSION;
+    c.opcode   = OPC_INSERT;
+    c.reason   = RSN_MISSING_EXTENSION;
     c.extended = 1'b0;
     run_cmd(c, r);
     check(r.reason == RSN_MISSING_EXTENSION, "insert without its EXTENSION completes alone");
@@ -2936,7 +3049,7 @@ module tb_atc_shuf #(
         fail_count[TCAM_WRITE_DATA] = 1;
       end
       3: begin
-        fail_skip[TCAM_WRITE_MASK_VALID]  = 1;
+        fail_skip[TCAM_WRITE_MASK_VALID] = 1;
         fail_count[TCAM_WRITE_MASK_VALID] = 1;
         fail_taken[TCAM_WRITE_MASK_VALID] = (kind != WI_HEAD_MASK_LOST);
         fail_count[TCAM_READ] = (kind == WI_HEAD_MASK_READ_ERROR) ? 1 : 0;
@@ -2981,7 +3094,9 @@ module tb_atc_shuf #(
         (kind == WI_TAIL_STUCK || kind == WI_HEAD_STUCK) ? 1 + INVALIDATE_ATTEMPTS : 1;
     check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + errors_expected, $sformatf(
           "pair insert update errors %0d, expected %0d",
-          event_count[EV_UPDATE_DEVICE_ERROR] - err_before, errors_expected));
+          event_count[EV_UPDATE_DEVICE_ERROR] - err_before,
+          errors_expected
+          ));
     if (quarantined_tail) begin
       check(action_cycle[d] >= freed, "pair write waits for its tail's quarantine");
     end
@@ -3003,7 +3118,7 @@ module tb_atc_shuf #(
             rec_log.size() > 0 && rec_log[rec_log.size()-1].code == FLT_INVALIDATE_FAILED
               && rec_log[rec_log.size()-1].slot == 12'((kind == WI_TAIL_STUCK) ? d + 1 : d),
             "INVALIDATE_FAILED names the stuck slot");
-        check(!dv_valid[(kind == WI_TAIL_STUCK) ? d : d + 1],
+        check(!dv_valid[(kind==WI_TAIL_STUCK)?d : d+1],
               "the other slot is taken back after a stuck one");
       end else begin
         check(!used[d] && !used[d+1], "failed pair insert allocates nothing");
@@ -3136,8 +3251,10 @@ module tb_atc_shuf #(
     check(r.slot == 16'(78), "pair read reports its head slot");
     if (head_bad || tail_bad) begin
       check(r.reason == RSN_ECC_ERROR, "pair read of an unreadable entry");
-      check(r.key == '0 && r.mask == '0 && r.action == '0 && ext_result.key == '0
-              && ext_result.mask == '0, "no halves returned");
+      check(
+          r.key == '0 && r.mask == '0 && r.action == '0 && ext_result.key == '0
+              && ext_result.mask == '0,
+          "no halves returned");
     end else begin
       check(r.reason == RSN_OK, "pair read OK");
       check(
@@ -3192,8 +3309,14 @@ module tb_atc_shuf #(
     logic ok;
     longint unsigned freed;
     string name;
-    name = $sformatf("%0d pair moves from slot %0d, fault %0d at move %0d%s", m, first_dst, fault,
-                     fail_at, missing ? " (missing response)" : "");
+    name = $sformatf(
+        "%0d pair moves from slot %0d, fault %0d at move %0d%s",
+        m,
+        first_dst,
+        fault,
+        fail_at,
+        missing ? " (missing response)" : ""
+    );
     $display("[%0d] test: %s", cycle, name);
     clear_models();
     degraded_seen = '0;
@@ -3263,15 +3386,16 @@ module tb_atc_shuf #(
       expect_wide_install(exp_device, rules[i], dst[i]);
       expect_invalidates(exp_device, src[i],
                          (fault == WM_SOURCE_HEAD_RETRY && i == fail_at) ? INVALIDATE_ATTEMPTS : 1);
-      expect_invalidates(exp_device, src[i] + 1, ((fault == WM_SOURCE_TAIL_RETRY
+      expect_invalidates(exp_device, src[i] + 1,
+                         ((fault == WM_SOURCE_TAIL_RETRY
                          || fault == WM_SOURCE_TAIL_STUCK) && i == fail_at) ? INVALIDATE_ATTEMPTS : 1);
     end
     if (finished) begin
       expect_wide_install(exp_device, n, n.slot);
     end else if (fault != WM_SOURCE_TAIL_STUCK) begin
       cmd_t c;
-      int s;
-      int t;
+      int   s;
+      int   t;
       c = rules[fail_at];
       s = src[fail_at];
       t = dst[fail_at];
@@ -3289,8 +3413,7 @@ module tb_atc_shuf #(
       if (source_stuck) begin
         expect_invalidates(exp_device, s, INVALIDATE_ATTEMPTS);
       end else begin
-        expect_invalidates(exp_device, t + 1,
-                           (fault == WM_TARGET_STUCK) ? INVALIDATE_ATTEMPTS : 1);
+        expect_invalidates(exp_device, t + 1, (fault == WM_TARGET_STUCK) ? INVALIDATE_ATTEMPTS : 1);
         expect_invalidates(exp_device, t, 1);
       end
     end
@@ -3302,8 +3425,9 @@ module tb_atc_shuf #(
     end
     if (fault == WM_SOURCE_TAIL_STUCK) begin
       foreach (exp_state[i]) begin
-        if (exp_state[i] == mk(LG_FREE, FREE_RELEASE, src[fail_at] + 1,
-                               free_value(rules[fail_at], 1'b0, 1'b0))) begin
+        if (exp_state[i] == mk(
+                LG_FREE, FREE_RELEASE, src[fail_at] + 1, free_value(rules[fail_at], 1'b0, 1'b0)
+            )) begin
           exp_state.delete(i);
           break;
         end
@@ -3314,11 +3438,11 @@ module tb_atc_shuf #(
     end else if (fault == WM_SOURCE_HEAD_STUCK) begin
       exp_state.push_back(mk(LG_ENTRY_WRITE, 1, dst[fail_at], WW'(rules[fail_at].action)));
       exp_state.push_back(mk(LG_ENTRY_WRITE, 1, dst[fail_at] + 1, '0));
-      exp_state.push_back(mk(LG_FREE, FREE_ALLOC, dst[fail_at],
-                             free_value(rules[fail_at], 1'b1, 1'b0)));
+      exp_state.push_back(
+          mk(LG_FREE, FREE_ALLOC, dst[fail_at], free_value(rules[fail_at], 1'b1, 1'b0)));
     end else if (fault == WM_TARGET_STUCK) begin
-      exp_state.push_back(mk(LG_FREE, FREE_ALLOC, dst[fail_at],
-                             free_value(rules[fail_at], 1'b1, 1'b0)));
+      exp_state.push_back(
+          mk(LG_FREE, FREE_ALLOC, dst[fail_at], free_value(rules[fail_at], 1'b1, 1'b0)));
     end
 
     // Source reads: head then tail of each source in list order, at most one move ahead
@@ -3334,8 +3458,13 @@ module tb_atc_shuf #(
     foreach (reads[i]) begin
       ok &= (reads[i] == mk(LG_ENTRY_READ, 0, src[i/2] + (i % 2), '0));
     end
-    check(ok, $sformatf("%s: %0d source reads, head then tail, expected %0d to %0d", name,
-                        reads.size(), reads_min, reads_max));
+    check(ok, $sformatf(
+          "%s: %0d source reads, head then tail, expected %0d to %0d",
+          name,
+          reads.size(),
+          reads_min,
+          reads_max
+          ));
     log_side(all, 1'b1, log_q);
     check_log(exp_device, {name, ", device side"});
     log_q = logged_state;
@@ -3351,7 +3480,9 @@ module tb_atc_shuf #(
         INVALIDATE_ATTEMPTS : (fault == WM_TARGET_STUCK) ? 1 + INVALIDATE_ATTEMPTS : 1;
     check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + errors_expected, $sformatf(
           "pair move update errors %0d, expected %0d",
-          event_count[EV_UPDATE_DEVICE_ERROR] - err_before, errors_expected));
+          event_count[EV_UPDATE_DEVICE_ERROR] - err_before,
+          errors_expected
+          ));
     if (hold_first > 0) begin
       check(action_cycle[first_dst] >= freed, "first pair move waits for its tail's quarantine");
     end
@@ -3366,8 +3497,8 @@ module tb_atc_shuf #(
     end else begin
       int s;
       int t;
-      s = src[fail_at];
-      t = dst[fail_at];
+      s  = src[fail_at];
+      t  = dst[fail_at];
       at = rules[fail_at];
       if (fault == WM_SOURCE_TAIL_STUCK) begin
         check(!sh_entry[s].valid && !sh_entry[s+1].valid && !used[s] && used[s+1],
@@ -3464,7 +3595,7 @@ module tb_atc_shuf #(
       WR_RETRY: begin
         dv_data[h+1] = dv_data[h+1] ^ WW'(1);
         slot = h + 1;
-        fail_skip[TCAM_WRITE_DATA]  = 1;
+        fail_skip[TCAM_WRITE_DATA] = 1;
         fail_count[TCAM_WRITE_DATA] = 1;
       end
       default: begin
@@ -3569,7 +3700,8 @@ module tb_atc_shuf #(
         int fail_at;
         int done_moves;
         int target;
-        m = (live_heads.size() == 0) ? 0 : main_rand((live_heads.size() < 3) ? live_heads.size() + 1 : 4);
+        m = (live_heads.size() == 0) ? 0 :
+            main_rand((live_heads.size() < 3) ? live_heads.size() + 1 : 4);
         first = free_heads[main_rand(free_heads.size())];
         for (int i = 0; i < m; i++) begin
           int pick;
@@ -3584,7 +3716,7 @@ module tb_atc_shuf #(
         handle_next++;
 
         // Writes are numbered across the command, two data and two mask writes a pair
-        fault = main_rand(6);
+        fault   = main_rand(6);
         fail_at = main_rand(m + 1);
         unique case (fault)
           0: begin
@@ -3616,12 +3748,14 @@ module tb_atc_shuf #(
 
         // A failed head mask write that took effect commits the new pair after its read-back
         if (r.reason == RSN_OK) begin
-          check(done_moves == m && (fault > 1 || fail_at == m), "random pair insert OK only when it may be");
+          check(done_moves == m && (fault > 1 || fail_at == m),
+                "random pair insert OK only when it may be");
           check(fault != 0, "random pair insert OK despite a failed data write");
           live[target] = c;
           outcomes[0]++;
         end else begin
-          check(r.reason == RSN_DEVICE_ERROR && fault <= 1, "random pair insert fails on its error");
+          check(r.reason == RSN_DEVICE_ERROR && fault <= 1,
+                "random pair insert fails on its error");
           outcomes[1]++;
         end
       end else if (live_heads.size() > 0) begin
@@ -3659,7 +3793,8 @@ module tb_atc_shuf #(
           check(
               r.reason == RSN_OK && r.key == 140'(c.key) && r.mask == 140'(c.mask)
                 && r.action == c.action && ext_result.key == 140'(c.tail_key)
-                && ext_result.mask == 140'(c.tail_mask), "random pair read returns both halves");
+                && ext_result.mask == 140'(c.tail_mask),
+              "random pair read returns both halves");
           outcomes[0]++;
         end
       end else begin
@@ -3715,8 +3850,7 @@ module tb_atc_shuf #(
     plan_first_dst = 0;
     seen = cpl_log.size();
     reset_dut(3);
-    check(override.busy_valid == '0 && override.busy_pair == '0,
-          "busy pairs clear after reset");
+    check(override.busy_valid == '0 && override.busy_pair == '0, "busy pairs clear after reset");
     clear_models();
     c = wide_rule(70, 1904, 2);
     run_cmd(c, r, 1'b1);
@@ -3743,6 +3877,218 @@ module tb_atc_shuf #(
     check(cpl_log.size() == seen + 2 && r.reason == RSN_OK && wide_at(74, c),
           "next pair command completes twice after the reset");
   endtask
+
+  // ------------------------------------------------------------------
+  // Table swap and batch-error events
+  // ------------------------------------------------------------------
+  function automatic cmd_t swap_cmd(atc_table_map_t new_map, atc_reason_e reason);
+    cmd_t c;
+    c = '0;
+    c.opcode = OPC_SWAP;
+    c.reason = reason;
+    c.table_map = new_map;
+    return c;
+  endfunction
+
+  // Run a SWAP that passed its checks and compare its commit and completion times with the
+  // budget of 8 cycles from the start and the lookup wait from the swap point
+  task automatic run_swap(input atc_table_map_t new_map, input string what);
+    cmd_t c;
+    atc_cpl_t r;
+    int commits_before;
+    atc_table_map_t map_before;
+    longint unsigned start;
+    longint unsigned commit_at;
+    longint unsigned swap_point;
+    commits_before = commit_log.size();
+    map_before = map_q;
+    c = swap_cmd(new_map, RSN_OK);
+    run_cmd(c, r);
+    start = accept_cycle;
+    check(r.reason == RSN_OK, {what, ": SWAP completes OK"});
+    check(
+        r.slot == '0 && r.moves == '0 && r.rule_priority == '0 && r.action == '0 && r.key == '0
+              && r.mask == '0,
+        {what, ": SWAP completion carries index, opcode and reason only"});
+    check(map_q == new_map, {what, ": new map in force"});
+    if (new_map == map_before) begin
+      check(commit_log.size() == commits_before, {what, ": equal map not committed"});
+      $display("[%0d] %s: no commit, completion offered %0d cycles after the start", cycle, what,
+               offer_cycle - start);
+    end else begin
+      check(commit_log.size() == commits_before + 1, {what, ": one commit"});
+      if (commit_log.size() == commits_before + 1) begin
+        commit_at  = commit_cycle[commits_before];
+        swap_point = commit_at + 1;
+        check(commit_log[commits_before] == new_map, {what, ": committed map"});
+        check(commit_at > start && commit_at <= start + 8, $sformatf(
+              "%s: commit %0d cycles after the start, budget 8", what, commit_at - start));
+        check(offer_cycle >= swap_point + LOOKUP_WAIT, $sformatf(
+              "%s: completion offered %0d cycles after the swap point, at least %0d",
+              what,
+              offer_cycle - swap_point,
+              LOOKUP_WAIT
+              ));
+        $display(
+            "[%0d] %s: commit %0d cycles after the start, completion offered %0d cycles after the swap point (lookup wait %0d), exec done %0d cycles after the start",
+            cycle, what, commit_at - start, offer_cycle - swap_point, LOOKUP_WAIT,
+            done_cycle[done_cycle.size()-1] - start);
+      end
+    end
+  endtask
+
+  task automatic test_swap();
+    cmd_t c;
+    atc_cpl_t r;
+    atc_table_map_t exchanged;
+    atc_table_map_t rotated;
+    atc_table_map_t repeated;
+    int commits_before;
+    $display("[%0d] test: table swap", cycle);
+    clear_models();
+    exchanged = TABLE_MAP_IDENTITY;
+    exchanged[0] = 3'd6;
+    exchanged[6] = 3'd0;
+    for (int t = 0; t < REGION_COUNT; t++) rotated[t] = REGION_W'((t + 3) % REGION_COUNT);
+    repeated = '0;
+    run_swap(exchanged, "SWAP of tables 0 and 6");
+    run_swap(exchanged, "SWAP to the map in force");
+    run_swap(rotated, "SWAP of all eight tables");
+    run_swap(TABLE_MAP_IDENTITY, "SWAP back to the identity");
+    check_log(log_q, "SWAPs touch no other unit");
+
+    // Rejected SWAPs commit nothing and name no region, whatever their fields hold
+    commits_before = commit_log.size();
+    c = swap_cmd(repeated, RSN_BAD_TABLE_MAP);
+    run_cmd(c, r);
+    check(r.reason == RSN_BAD_TABLE_MAP, "SWAP with a repeated region rejected");
+    c = swap_cmd(exchanged, RSN_STALE_TABLE_MAP);
+    run_cmd(c, r);
+    check(r.reason == RSN_STALE_TABLE_MAP, "stale SWAP rejected");
+    c = swap_cmd(rotated, RSN_BATCH_FAILED);
+    run_cmd(c, r);
+    check(r.reason == RSN_BATCH_FAILED, "SWAP of a failed batch rejected");
+    c = swap_cmd(exchanged, RSN_RESERVED_BITS);
+    c.handle = HANDLE_W'(77);
+    c.region = 3'd4;
+    c.key = KW'(5);
+    c.mask = KW'(9);
+    c.action = 32'h1234;
+    run_cmd(c, r);
+    check(r.reason == RSN_RESERVED_BITS && r.handle == '0 && r.key == '0 && r.action == '0,
+          "SWAP with reserved bits rejected with its fields zero");
+    check(commit_log.size() == commits_before && map_q == TABLE_MAP_IDENTITY,
+          "rejected SWAPs leave the map");
+    check(batch_error_q == '0, "rejected SWAPs set no batch-error flag");
+  endtask
+
+  // Reset while a SWAP waits out the lookup latency: nothing of it completes after reset
+  task automatic test_swap_reset();
+    cmd_t c;
+    atc_cpl_t r;
+    atc_table_map_t exchanged;
+    int seen;
+    int commits_before;
+    $display("[%0d] test: reset while a SWAP waits", cycle);
+    exchanged = TABLE_MAP_IDENTITY;
+    exchanged[2] = 3'd5;
+    exchanged[5] = 3'd2;
+    commits_before = commit_log.size();
+    seen = cpl_log.size();
+    c = swap_cmd(exchanged, RSN_OK);
+    @(negedge clk);
+    drive_plan(c);
+    do @(posedge clk); while (!plan.ready);
+    @(negedge clk);
+    plan.valid = 1'b0;
+    while (commit_log.size() == commits_before) @(posedge clk);
+    repeat (3) @(posedge clk);
+    reset_dut(3);
+    check(map_q == TABLE_MAP_IDENTITY, "map is the identity after reset");
+    c = '0;
+    c.opcode = OPC_FENCE;
+    run_cmd(c, r, 1'b1);
+    check(cpl_log.size() == seen + 1, "only the command after reset completes");
+    check(r.reason == RSN_OK && commit_log.size() == commits_before + 1,
+          "fence after reset, no second commit");
+  endtask
+
+  // Batch-error events of each kind of completion; run_cmd checks every event and its time
+  task automatic test_batch_events();
+    cmd_t c;
+    atc_cpl_t r;
+    int sets_before;
+    $display("[%0d] test: batch-error events", cycle);
+    clear_models();
+
+    // Rejected INSERT sets its region, a rejected READ and a FENCE set nothing
+    c = route_rule(9, 41, 8);
+    c.reason = RSN_REGION_FULL;
+    run_cmd(c, r);
+    check(batch_error_q == region_bit(2), "rejected INSERT sets its region's flag");
+    c = route_rule(10, 42, 8);
+    c.opcode = OPC_READ;
+    c.region = 3'd3;
+    c.reason = RSN_UNKNOWN_HANDLE;
+    run_cmd(c, r);
+    c = '0;
+    c.opcode = OPC_FENCE;
+    c.region = 3'd3;
+    run_cmd(c, r);
+    check(batch_error_q == region_bit(2), "rejected READ and FENCE set no flag");
+
+    // A command whose table field names no region sets nothing
+    c = route_rule(11, 43, 8);
+    c.region = 3'd3;
+    c.outside_table = 1'b1;
+    c.reason = RSN_TABLE_INVALID;
+    run_cmd(c, r);
+    check(batch_error_q == region_bit(2), "command outside the regions sets no flag");
+
+    // Unknown opcode found by the engine, and a device error of an ACL insert
+    c = route_rule(12, 44, 8);
+    c.opcode = atc_opcode_e'(8'h3C);
+    c.region = 3'd3;
+    run_cmd(c, r);
+    check(r.reason == RSN_UNKNOWN_OPCODE, "unknown opcode rejected by the engine");
+    check(batch_error_q == (region_bit(2) | region_bit(3)), "unknown opcode sets its region");
+    c = acl_rule(50, 45, 3);
+    fail_count[TCAM_WRITE_DATA] = 1;
+    run_cmd(c, r);
+    check(r.reason == RSN_DEVICE_ERROR, "device error fails the ACL insert");
+    check(batch_error_q == (region_bit(2) | region_bit(3) | region_bit(5)),
+          "device error sets its region");
+
+    // A clean flush clears its own region alone
+    c = '0;
+    c.opcode = OPC_FLUSH_REGION;
+    c.region = 3'd3;
+    watch_flush = 3;
+    run_cmd(c, r);
+    watch_flush = -1;
+    check(r.reason == RSN_OK, "flush of an empty region");
+    check(batch_error_q == (region_bit(2) | region_bit(5)), "flush clears its region's flag");
+
+    // A lost descriptor sets every flag
+    sets_before = set_log.size();
+    c = '0;
+    c.opcode = OPC_NONE;
+    c.reason = RSN_FETCH_ERROR;
+    run_cmd(c, r);
+    check(batch_error_q == '1 && set_log.size() == sets_before + 1, "fetch error sets every flag");
+    for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
+      if (cfg[region_id].enable) begin
+        c = '0;
+        c.opcode = OPC_FLUSH_REGION;
+        c.region = REGION_W'(region_id);
+        watch_flush = region_id;
+        run_cmd(c, r);
+        watch_flush = -1;
+        check(r.reason == RSN_OK && !batch_error_q[region_id], "flush clears the flag");
+      end
+    end
+  endtask
+
 
   // ------------------------------------------------------------------
   // Sequence
@@ -3791,6 +4137,8 @@ module tb_atc_shuf #(
     plan.ext_index = '0;
     plan.tail_key = '0;
     plan.tail_mask = '0;
+    plan.table_map = TABLE_MAP_IDENTITY;
+    plan.batch_named = 1'b0;
     plan_moves = 0;
     plan_first_dst = 0;
     move_reads = 0;
@@ -3921,8 +4269,15 @@ module tb_atc_shuf #(
     test_wide_random(RANDOM_COMMANDS / 2);
     test_wide_reset();
 
-    check(dut.u_atc_shuf_chk.failures == 0 && dut.u_atc_shuf_order_chk.failures == 0,
-          "no assertion failed");
+    // Table swap and batch-error events
+    test_swap();
+    test_swap_reset();
+    test_batch_events();
+
+    check(
+        dut.u_atc_shuf_chk.failures == 0 && dut.u_atc_shuf_order_chk.failures == 0
+              && dut.u_atc_shuf_swap_chk.failures == 0,
+        "no assertion failed");
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
     end else begin
