@@ -10,6 +10,7 @@ rtl/interfaces/atc_trie_if.sv
 rtl/interfaces/atc_free_if.sv
 rtl/interfaces/atc_override_if.sv
 rtl/interfaces/atc_repair_if.sv
+rtl/interfaces/atc_swap_if.sv
 rtl/interfaces/atc_fault_if.sv
 rtl/atc_shuf_cmd.sv
 rtl/atc_shuf_ops.sv

@@ -136,8 +136,8 @@ module atc_shuf_formal
   end
 
   function automatic logic cleared(logic [SLOT_W-1:0] slot);
-    return cleared_q[slot] || (((free.q_slot == slot) || (free.q_pair && same_pair(free.q_slot, slot)))
-        && !free.q_busy);
+    return cleared_q[slot] ||
+        (((free.q_slot == slot) || (free.q_pair && same_pair(free.q_slot, slot))) && !free.q_busy);
   endfunction
 
   // Answer each device op once, after the arbiter's fixed delay
@@ -171,7 +171,7 @@ module atc_shuf_formal
   logic plan_pair;
 
   assign region_wide = region.cfg[plan.region].acl && region.cfg[plan.region].wide;
-  assign plan_pair = plan.wide || (region_wide && (plan.opcode != OPC_FLUSH_REGION));
+  assign plan_pair   = plan.wide || (region_wide && (plan.opcode != OPC_FLUSH_REGION));
 
 `ifdef MOVE_WIDE
   // Let pair rules come as the planner gives them: only an ACL region is wide, a wide plan names
@@ -204,17 +204,19 @@ module atc_shuf_formal
 `endif
 
   // The planner holds its offer until it is taken, and its move list with it
-  logic                               plan_wait_q;
-  atc_opcode_e                        plan_opcode_q;
-  atc_reason_e                        plan_reason_q;
-  logic        [        REGION_W-1:0] plan_region_q;
-  logic                               plan_acl_q;
-  logic        [          SLOT_W-1:0] plan_slot_q;
-  logic        [          SLOT_W-1:0] plan_target_q;
-  logic        [    MOVE_COUNT_W-1:0] plan_move_count_q;
-  logic        [          SLOT_W-1:0] plan_first_dst_q;
-  logic        [$clog2(MOVE_MAX)-1:0] plan_move_index_q;
-  logic        [          SLOT_W-1:0] plan_move_src_q;
+  logic                                  plan_wait_q;
+  atc_opcode_e                           plan_opcode_q;
+  atc_reason_e                           plan_reason_q;
+  logic           [        REGION_W-1:0] plan_region_q;
+  logic                                  plan_acl_q;
+  logic           [          SLOT_W-1:0] plan_slot_q;
+  logic           [          SLOT_W-1:0] plan_target_q;
+  logic           [    MOVE_COUNT_W-1:0] plan_move_count_q;
+  logic           [          SLOT_W-1:0] plan_first_dst_q;
+  logic           [$clog2(MOVE_MAX)-1:0] plan_move_index_q;
+  logic           [          SLOT_W-1:0] plan_move_src_q;
+  logic                                  plan_batch_named_q;
+  atc_table_map_t                        plan_table_map_q;
 
   always_ff @(posedge clk) begin
     plan_wait_q <= rst_n && plan.valid && !plan.ready;
@@ -228,6 +230,8 @@ module atc_shuf_formal
     plan_first_dst_q <= plan.first_dst;
     plan_move_index_q <= plan.move_index;
     plan_move_src_q <= plan.move_src;
+    plan_batch_named_q <= plan.batch_named;
+    plan_table_map_q <= plan.table_map;
   end
 
   always_comb begin
@@ -235,7 +239,8 @@ module atc_shuf_formal
       assume (plan.valid && (plan.opcode == plan_opcode_q) && (plan.reason == plan_reason_q) &&
               (plan.region == plan_region_q) && (plan.acl == plan_acl_q) &&
               (plan.slot == plan_slot_q) && (plan.target == plan_target_q) &&
-              (plan.move_count == plan_move_count_q) && (plan.first_dst == plan_first_dst_q));
+              (plan.move_count == plan_move_count_q) && (plan.first_dst == plan_first_dst_q) &&
+              (plan.batch_named == plan_batch_named_q) && (plan.table_map == plan_table_map_q));
       if (plan.move_index == plan_move_index_q) begin
         assume (plan.move_src == plan_move_src_q);
       end
@@ -434,8 +439,9 @@ module atc_shuf_formal
               (dev.req_index == (head_gone_slot_q | SLOT_W'(1))))) begin
           head_gone_q <= 1'b0;
         end
-        if (write_failed_q && (dev.req_op == TCAM_INVALIDATE) &&
-            same_pair(dev.req_index, write_failed_slot_q)) begin
+        if (write_failed_q && (dev.req_op == TCAM_INVALIDATE) && same_pair(
+                dev.req_index, write_failed_slot_q
+            )) begin
           rollback_slots_q[dev.req_index[0]] <= 1'b1;
         end
       end else if (dev.rsp_valid && !dev.rsp_error) begin
@@ -603,9 +609,9 @@ module atc_shuf_formal
   // Let the planner name the last source of a move list as the target, where the new rule goes.
   // The cover run of the close keeps this too, so that its traces lie inside the proof's bound.
 `ifndef COVER
-`define CLOSE_TARGET_RULE
+  `define CLOSE_TARGET_RULE
 `elsif COVER_CLOSE
-`define CLOSE_TARGET_RULE
+  `define CLOSE_TARGET_RULE
 `endif
 `ifdef CLOSE_TARGET_RULE
   always_comb begin
@@ -621,7 +627,8 @@ module atc_shuf_formal
 
   // The written pair, whose rollback may touch either slot
   function automatic logic in_written(logic [SLOT_W-1:0] slot);
-    return written_valid_q && ((slot == written_slot_q) || (pair_q && same_pair(slot, written_slot_q)));
+    return written_valid_q &&
+        ((slot == written_slot_q) || (pair_q && same_pair(slot, written_slot_q)));
   endfunction
 
 `ifdef COVER
@@ -726,6 +733,19 @@ module atc_shuf_formal
 `endif
 `endif
 
+  // Follow a SWAP's commit, for its cover
+  logic swap_committed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      swap_committed_q <= 1'b0;
+    end else if (plan.valid && plan.ready) begin
+      swap_committed_q <= 1'b0;
+    end else if (swap.commit) begin
+      swap_committed_q <= 1'b1;
+    end
+  end
+
   // Properties
   always_comb begin
     if (!first_cycle && rst_n) begin
@@ -752,8 +772,9 @@ module atc_shuf_formal
       // Within an insert, a slot other than the one written is invalidated only as a move's
       // source, after the clean WRITE_MASK_VALID of its copy. A pair's source tail is checked by
       // a_pair_tail_after_head.
-      if (dev_taken && (dev.req_op == TCAM_INVALIDATE) && insert_q &&
-          !in_written(dev.req_index) && !(pair_q && dev.req_index[0])) begin
+      if (dev_taken && (dev.req_op == TCAM_INVALIDATE) && insert_q && !in_written(
+              dev.req_index
+          ) && !(pair_q && dev.req_index[0])) begin
         a_copy_before_invalidate :
         assert (committed_q && (!source_valid_q || (dev.req_index == source_slot_q)));
       end
@@ -764,11 +785,11 @@ module atc_shuf_formal
       // so a rollback leaves the move's source valid. Only a pair's head is read back.
       if (dev_taken && insert_q && write_failed_q) begin
         a_rollback_keeps_source :
-        assert (((dev.req_index == write_failed_slot_q) ||
-                 (pair_q && same_pair(dev.req_index, write_failed_slot_q))) &&
-                ((dev.req_op == TCAM_INVALIDATE) ||
-                 ((dev.req_op == TCAM_READ) && (dev.req_index == write_failed_slot_q) &&
-                  !(pair_q && dev.req_index[0]))));
+        assert (((dev.req_index == write_failed_slot_q) || (pair_q && same_pair(
+            dev.req_index, write_failed_slot_q
+        ))) && ((dev.req_op == TCAM_INVALIDATE) ||
+                ((dev.req_op == TCAM_READ) && (dev.req_index == write_failed_slot_q) &&
+                 !(pair_q && dev.req_index[0]))));
       end
 `endif
 
@@ -778,11 +799,16 @@ module atc_shuf_formal
       // slots are out of quarantine
       if (dev_taken && pair_q && ((dev.req_op == TCAM_WRITE_DATA) ||
                                   (dev.req_op == TCAM_WRITE_MASK_VALID))) begin
-        a_pair_write_released : assert (cleared(dev.req_index) && cleared(dev.req_index ^ SLOT_W'(1)));
+        a_pair_write_released :
+        assert (cleared(dev.req_index) && cleared(dev.req_index ^ SLOT_W'(1)));
       end
       if (action.wr_valid && pair_q && (u_dut.opcode_q != OPC_MODIFY_ACTION)) begin
         a_pair_action_released :
-        assert (!action.wr_slot[0] && cleared(action.wr_slot) && cleared(action.wr_slot | SLOT_W'(1)));
+        assert (!action.wr_slot[0] && cleared(
+            action.wr_slot
+        ) && cleared(
+            action.wr_slot | SLOT_W'(1)
+        ));
       end
 `endif
 `endif
@@ -813,8 +839,9 @@ module atc_shuf_formal
 `ifdef PROVE_SOURCE
       // A pair move's source head is invalidated only after the head WRITE_MASK_VALID of the
       // target came back clean with the target's tail valid
-      if (dev_taken && (dev.req_op == TCAM_INVALIDATE) && insert_q && pair_q &&
-          !in_written(dev.req_index) && !dev.req_index[0]) begin
+      if (dev_taken && (dev.req_op == TCAM_INVALIDATE) && insert_q && pair_q && !in_written(
+              dev.req_index
+          ) && !dev.req_index[0]) begin
         a_pair_copy_before_invalidate :
         assert (committed_q && !committed_slot_q[0] && tail_valid_q &&
                 (tail_slot_q == (committed_slot_q | SLOT_W'(1))));
@@ -822,8 +849,9 @@ module atc_shuf_formal
 
       // A pair's tail is invalidated, outside a rollback, only after a clean INVALIDATE of its
       // head, with only retries of the tail since
-      if (dev_taken && (dev.req_op == TCAM_INVALIDATE) && pair_q && dev.req_index[0] &&
-          !in_written(dev.req_index)) begin
+      if (dev_taken && (dev.req_op == TCAM_INVALIDATE) && pair_q && dev.req_index[0] && !in_written(
+              dev.req_index
+          )) begin
         a_pair_tail_after_head :
         assert (head_gone_q && (head_gone_slot_q == (dev.req_index ^ SLOT_W'(1))));
       end
@@ -848,6 +876,11 @@ module atc_shuf_formal
       cover (dev_taken && (dev.req_op == TCAM_INVALIDATE) && insert_q &&
                              written_valid_q && (dev.req_index != written_slot_q));
 
+`ifndef MOVE_ENV
+      // Complete a SWAP that changed the map, after its wait from the swap point
+      c_swap_complete : cover (cpl.valid && (u_dut.opcode_q == OPC_SWAP) && swap_committed_q);
+`endif
+
 `ifdef MOVE_ENV
 `ifdef MOVE_WIDE
       // Finish the six device ops of a pair move with a clean INVALIDATE of the source tail, and
@@ -855,7 +888,9 @@ module atc_shuf_formal
       // (the source pair stays valid) or of the new rule
       c_pair_source_tail :
       cover (dev.rsp_valid && !dev.rsp_error && (last_op_q == TCAM_INVALIDATE) && insert_q &&
-             pair_q && last_slot_q[0] && !in_written(last_slot_q));
+             pair_q && last_slot_q[0] && !in_written(
+          last_slot_q
+      ));
       c_pair_move_rollback :
       cover (insert_done && pair_q && write_failed_q && (rollback_slots_q == 2'b11) &&
              u_dut.moves_valid_q && (u_dut.moves_done == '0));
@@ -956,9 +991,12 @@ module atc_shuf_formal
       end
       if (action.wr_valid) begin
         a_job_action_released :
-        assert (cleared(action.wr_slot) && (!job_pair ||
-                (!repair_open_q && (u_dut.opcode_q == OPC_MODIFY_ACTION)) ||
-                (!action.wr_slot[0] && cleared(action.wr_slot | SLOT_W'(1)))));
+        assert (cleared(
+            action.wr_slot
+        ) && (!job_pair || (!repair_open_q && (u_dut.opcode_q == OPC_MODIFY_ACTION)) ||
+              (!action.wr_slot[0] && cleared(
+            action.wr_slot | SLOT_W'(1)
+        ))));
       end
 
       // A pair's head is written only while its tail is valid
@@ -973,8 +1011,9 @@ module atc_shuf_formal
       // the pair
       if (dev_taken && repair_open_q) begin
         a_repair_own_pair :
-        assert (same_pair(dev.req_index, repair_slot_q) &&
-                (job_pair || (dev.req_index == repair_slot_q)));
+        assert (same_pair(
+            dev.req_index, repair_slot_q
+        ) && (job_pair || (dev.req_index == repair_slot_q)));
       end
 
       // A repair invalidates the tail of a pair only after a clean INVALIDATE of its head, with
