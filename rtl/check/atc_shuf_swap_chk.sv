@@ -189,7 +189,8 @@ module atc_shuf_swap_chk
   assert property (@(posedge clk) disable iff (!rst_n) swap_commit |-> swap_table_map == new_map_q)
   else begin
     failures++;
-    $error("committed map %h differs from the SWAP's %h", swap_table_map, new_map_q);
+    $error("committed map %h differs from the SWAP's %h", $sampled(swap_table_map),
+           $sampled(new_map_q));
   end
 
   a_swap_map_permutation :
@@ -198,7 +199,7 @@ module atc_shuf_swap_chk
   ))
   else begin
     failures++;
-    $error("committed map %h is not a permutation", swap_table_map);
+    $error("committed map %h is not a permutation", $sampled(swap_table_map));
   end
 
   a_swap_equal_quiet :
@@ -232,7 +233,7 @@ module atc_shuf_swap_chk
       cpl_valid && swap_ok && committed_q |-> point_age_q == POINT_AGE_W'(LOOKUP_WAIT))
   else begin
     failures++;
-    $error("SWAP completion offered %0d cycles after the swap point", point_age_q);
+    $error("SWAP completion offered %0d cycles after the swap point", $sampled(point_age_q));
   end
 
   a_swap_cpl_fields :
@@ -251,14 +252,14 @@ module atc_shuf_swap_chk
   assert property (@(posedge clk) disable iff (!rst_n) swap_batch_set == expected_set)
   else begin
     failures++;
-    $error("batch set %b, expected %b", swap_batch_set, expected_set);
+    $error("batch set %b, expected %b", $sampled(swap_batch_set), $sampled(expected_set));
   end
 
   a_batch_clear_events :
   assert property (@(posedge clk) disable iff (!rst_n) swap_batch_clear == expected_clear)
   else begin
     failures++;
-    $error("batch clear %b, expected %b", swap_batch_clear, expected_clear);
+    $error("batch clear %b, expected %b", $sampled(swap_batch_clear), $sampled(expected_clear));
   end
 
   a_batch_before_done :
