@@ -43,13 +43,13 @@ module atc_lkp
 
   // What the result needs, and what the response stage needs besides
   typedef struct packed {
-    logic [TAG_W-1:0]   tag;
-    logic [TABLE_W-1:0] table_id;
-    logic               framing;
-    logic               parity_error;
-    logic               no_table;
-    logic               fail_closed;
-    logic               flush;
+    logic [TAG_W-1:0]    tag;
+    logic [REGION_W-1:0] region;
+    logic                framing;
+    logic                parity_error;
+    logic                no_table;
+    logic                fail_closed;
+    logic                flush;
   } lookup_t;
 
   typedef struct packed {
@@ -68,6 +68,8 @@ module atc_lkp
   logic        [        TAG_W-1:0] held_tag_q;
   logic                            held_parity_error_q;
   logic                            beat_parity_error;
+  logic        [     REGION_W-1:0] beat_region;
+  logic        [     REGION_W-1:0] held_region;
   logic                            table_wide;
   logic                            pair_good;
   logic                            issue_load;
@@ -75,7 +77,7 @@ module atc_lkp
   logic                            issue_narrow;
   logic                            end_held;
   logic                            framing;
-  logic        [      TABLE_W-1:0] context_table;
+  logic        [     REGION_W-1:0] context_region;
 
   // LOAD_KEY outcome, kept for the SEARCH_WIDE that follows it
   logic                            load_missing_q;
@@ -119,10 +121,14 @@ module atc_lkp
   assign lookup_ready = rst_n && init.all_done && search.slot_open;
   assign accept = lookup_valid && lookup_ready;
 
+  // Map the beat's table to its region, read only here in the accept cycle
+  assign beat_region = region.table_map[lookup_table];
+  assign held_region = region.table_map[held_table_q];
+
   // Classify the beat against the held first half
   assign beat_parity_error = ^{lookup_key, lookup_table, lookup_parity};
-  assign table_wide = region.cfg[lookup_table].enable && region.cfg[lookup_table].acl &&
-      region.cfg[lookup_table].wide;
+  assign table_wide = region.cfg[beat_region].enable && region.cfg[beat_region].acl &&
+      region.cfg[beat_region].wide;
   assign pair_good = (lookup_table == held_table_q) && (lookup_tag == held_tag_q) && table_wide;
 
   assign issue_load = accept && lookup_more;
@@ -136,29 +142,30 @@ module atc_lkp
 
   always_comb begin
     search.req_op   = TCAM_SEARCH;
-    search.req_word = {WORD_HEAD, lookup_table, lookup_key};
+    search.req_word = {WORD_HEAD, beat_region, lookup_key};
     if (lookup_more) begin
       search.req_op = TCAM_LOAD_KEY;
     end else if (held_q) begin
       search.req_op   = TCAM_SEARCH_WIDE;
-      search.req_word = {WORD_TAIL, lookup_table, lookup_key};
+      search.req_word = {WORD_TAIL, beat_region, lookup_key};
     end
   end
 
   // Check parity and look up the region in parallel with the bus. A FRAMING result for a held
-  // beat ended by a new first half names the held beat.
-  assign context_table = end_held ? held_table_q : lookup_table;
+  // beat ended by a new first half names the region of the held beat's table under the map of
+  // this cycle.
+  assign context_region = end_held ? held_region : beat_region;
 
   always_comb begin
     accept_context.lookup.tag = end_held ? held_tag_q : lookup_tag;
-    accept_context.lookup.table_id = context_table;
+    accept_context.lookup.region = context_region;
     accept_context.lookup.framing = framing;
     accept_context.lookup.parity_error = beat_parity_error ||
         (!lookup_more && held_q && held_parity_error_q);
-    accept_context.lookup.no_table = !region.cfg[context_table].enable;
-    accept_context.lookup.fail_closed = region.fail_closed[lookup_table] ||
-        override.repair[lookup_table];
-    accept_context.lookup.flush = override.flush[lookup_table];
+    accept_context.lookup.no_table = !region.cfg[context_region].enable;
+    accept_context.lookup.fail_closed = region.fail_closed[beat_region] ||
+        override.repair[beat_region];
+    accept_context.lookup.flush = override.flush[beat_region];
     accept_context.result = !lookup_more || held_q;
     accept_context.load = lookup_more;
     accept_context.wide = !lookup_more && held_q;
@@ -265,8 +272,8 @@ module atc_lkp
   end
 
   // Select the result, first rule that applies
-  assign fail_action = region.cfg[response_context_q.table_id].fail_action;
-  assign default_action = region.cfg[response_context_q.table_id].default_action;
+  assign fail_action = region.cfg[response_context_q.region].fail_action;
+  assign default_action = region.cfg[response_context_q.region].default_action;
 
   always_comb begin
     select_hit = 1'b0;
@@ -343,7 +350,7 @@ module atc_lkp
         event_q[EV_FAIL_CLOSED_RESULTS] <= (select_status == ST_FAIL_CLOSED);
         event_q[EV_SEARCH_DEVICE_ERROR] <= (select_status == ST_DEVICE_ERROR);
         event_q[EV_ACTION_ECC] <= (select_status == ST_ECC);
-        degrade_q[response_context_q.table_id] <= (select_status == ST_ECC);
+        degrade_q[response_context_q.region] <= (select_status == ST_ECC);
       end
     end
   end
@@ -354,7 +361,7 @@ module atc_lkp
         (select_status == ST_DEVICE_ERROR) || (select_status == ST_ECC) ||
         (select_status == ST_FRAMING));
     new_record_value = '0;
-    new_record_value.region = response_context_q.table_id;
+    new_record_value.region = response_context_q.region;
     new_record_value.region_valid = !response_context_q.no_table;
     new_record_value.detail[TAG_W-1:0] = response_context_q.tag;
     unique case (select_status)

@@ -29,9 +29,13 @@ bind atc_lkp atc_lkp_chk #(
     .action_rd_valid        (action.rd_valid),
     .init_done              (init.all_done),
     .region_cfg             (region.cfg),
+    .table_map              (region.table_map),
     .fault_rec_valid        (fault.rec_valid),
     .fault_rec_ready        (fault.rec_ready),
     .fault_rec              (fault.rec),
     .event_strobe           (fault.event_strobe),
-    .latency                (latency_q)
+    .latency                (latency_q),
+    .accept_region          (accept_context.lookup.region),
+    .response_valid         (response_valid_q),
+    .response_region        (response_context_q.region)
 );

@@ -38,14 +38,18 @@ module atc_lkp_chk
     input logic init_done,
 
     input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg,
+    input atc_table_map_t                     table_map,
 
     input logic                         fault_rec_valid,
     input logic                         fault_rec_ready,
     input atc_fault_t                   fault_rec,
     input logic       [EVENT_COUNT-1:0] event_strobe,
 
-    // Internal: latched latency
-    input logic [LATENCY_W-1:0] latency
+    // Internal: latched latency, and the region of the context at acceptance and at the response
+    input logic [LATENCY_W-1:0] latency,
+    input logic [ REGION_W-1:0] accept_region,
+    input logic                 response_valid,
+    input logic [ REGION_W-1:0] response_region
 );
 
   localparam int HISTORY_DEPTH = DEVICE_LATENCY_MAX + 5;
@@ -76,14 +80,19 @@ module atc_lkp_chk
   logic [    TAG_W-1:0] beat_tag;
   logic                 op_due;
   logic [TCAM_OP_W-1:0] op_due_code;
+  logic [ REGION_W-1:0] beat_region;
+  logic [ REGION_W-1:0] result_region;
 
+  // The region a beat searches is its table's map entry in its accept cycle
   assign accept = lookup_valid && lookup_ready;
-  assign table_wide = region_cfg[lookup_table].enable && region_cfg[lookup_table].acl &&
-      region_cfg[lookup_table].wide;
+  assign beat_region = table_map[lookup_table];
+  assign table_wide = region_cfg[beat_region].enable && region_cfg[beat_region].acl &&
+      region_cfg[beat_region].wide;
   assign same_request = held_q && (held_table_q == lookup_table) && (held_tag_q == lookup_tag);
 
-  logic held_parity_error_q;
-  logic pair_parity_error;
+  logic                held_parity_error_q;
+  logic [REGION_W-1:0] held_region_q;
+  logic                pair_parity_error;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,6 +103,7 @@ module atc_lkp_chk
     if (accept && lookup_more) begin
       held_table_q        <= lookup_table;
       held_tag_q          <= lookup_tag;
+      held_region_q       <= beat_region;
       held_parity_error_q <= !atc_key_parity_ok(lookup_key, lookup_table, lookup_parity);
     end
   end
@@ -108,11 +118,13 @@ module atc_lkp_chk
     beat_result = accept && (held_q || !lookup_more);
     beat_framing = 1'b0;
     beat_tag = lookup_tag;
+    result_region = beat_region;
     op_due = accept;
     op_due_code = TCAM_SEARCH;
     if (accept && lookup_more) begin
       beat_framing = held_q;
       beat_tag = held_q ? held_tag_q : lookup_tag;
+      result_region = held_q ? table_map[held_table_q] : beat_region;
       op_due_code = TCAM_LOAD_KEY;
     end else if (accept && held_q) begin
       beat_framing = !(same_request && table_wide);
@@ -159,6 +171,8 @@ module atc_lkp_chk
   logic                 framing_history_q       [HISTORY_DEPTH];
   logic                 parity_history_q        [HISTORY_DEPTH];
   logic [    TAG_W-1:0] tag_history_q           [HISTORY_DEPTH];
+  logic [ REGION_W-1:0] region_history_q        [HISTORY_DEPTH];
+  logic [ REGION_W-1:0] response_due_region;
   logic                 response_due;
   logic [TCAM_OP_W-1:0] response_op;
   logic                 result_due;
@@ -187,11 +201,13 @@ module atc_lkp_chk
     framing_history_q[0] <= beat_framing;
     parity_history_q[0] <= pair_parity_error;
     tag_history_q[0] <= beat_tag;
+    region_history_q[0] <= result_region;
     for (int k = 1; k < HISTORY_DEPTH; k++) begin
       op_history_q[k] <= op_history_q[k-1];
       framing_history_q[k] <= framing_history_q[k-1];
       parity_history_q[k] <= parity_history_q[k-1];
       tag_history_q[k] <= tag_history_q[k-1];
+      region_history_q[k] <= region_history_q[k-1];
     end
   end
 
@@ -203,10 +219,14 @@ module atc_lkp_chk
     result_due_framing = 1'b0;
     result_due_first_parity = 1'b0;
     result_due_tag = '0;
+    response_due_region = '0;
     for (int k = 0; k < HISTORY_DEPTH; k++) begin
       if (LATENCY_W'(k) == latency + 1'b1) begin
         response_due = request_history_q[k];
         response_op  = op_history_q[k];
+      end
+      if ((k >= 2) && (LATENCY_W'(k - 2) == latency)) begin
+        response_due_region = region_history_q[k];
       end
       if ((k >= 3) && (LATENCY_W'(k - 3) == latency)) begin
         result_due = result_history_q[k];
@@ -254,8 +274,26 @@ module atc_lkp_chk
 
   a_search_word :
   assert property (search_req_valid |-> search_req_word == {
-    (search_req_op == TCAM_SEARCH_WIDE) ? WORD_TAIL : WORD_HEAD, lookup_table, lookup_key
+    (search_req_op == TCAM_SEARCH_WIDE) ? WORD_TAIL : WORD_HEAD, beat_region, lookup_key
   });
+
+  // A search names the map entry of its table in its issue cycle, and so does its context
+  a_search_region :
+  assert property (search_req_valid && (search_req_op != TCAM_LOAD_KEY) |->
+                   search_req_word[KEY_WIDTH+:REGION_W] == table_map[lookup_table]);
+
+  a_search_context_region :
+  assert property (search_req_valid && (search_req_op != TCAM_LOAD_KEY) |->
+                   accept_region == table_map[lookup_table]);
+
+  // Every result's context names the region taken at its beat: its own table's entry, or for a
+  // held beat ended by a new first half, the held table's entry in the ending cycle
+  a_context_region :
+  assert property (beat_result |-> accept_region == result_region);
+
+  // The map is read only at acceptance, so the response stage still has the region of the beat
+  a_response_region :
+  assert property (response_valid |-> response_region == response_due_region);
 
   // SEARCH_WIDE only for a held first half of the same table and tag on an enabled wide table
   a_wide_held :
@@ -270,9 +308,9 @@ module atc_lkp_chk
   a_wide_after_load :
   assert property (search_req_valid && (search_req_op == TCAM_SEARCH_WIDE) |->
                    held_q && held_op_valid_q && (held_op_q == TCAM_LOAD_KEY) &&
-                   (held_word_q == {WORD_HEAD, held_table_q, held_key_q}) && !stray_op_q &&
+                   (held_word_q == {WORD_HEAD, held_region_q, held_key_q}) && !stray_op_q &&
                    accept && !lookup_more &&
-                   (search_req_word == {WORD_TAIL, lookup_table, lookup_key}));
+                   (search_req_word == {WORD_TAIL, beat_region, lookup_key}));
 
   a_wide_count :
   assert property (event_strobe[EV_WIDE_SEARCHES] == wide_issued_q);

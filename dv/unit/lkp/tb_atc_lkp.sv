@@ -52,6 +52,15 @@ module tb_atc_lkp;
     CASE_OVERRIDE_CHANGED,
     CASE_ENABLE_CHANGED,
     CASE_RESET_HELD,
+    CASE_MAPPED_NARROW,
+    CASE_MAP_MOVED_NARROW,
+    CASE_MAPPED_NO_TABLE,
+    CASE_PAIR_MAP_MOVED,
+    CASE_PAIR_MAP_MOVED_READY_LOW,
+    CASE_PAIR_MAP_MOVED_GAP,
+    CASE_PAIR_MAP_NARROWED,
+    CASE_PAIR_MAP_WIDENED,
+    CASE_HELD_END_MAP_MOVED,
     CASE_COUNT
   } case_e;
 
@@ -62,6 +71,8 @@ module tb_atc_lkp;
     logic                 parity;
     logic [TAG_W-1:0]     tag;
     int                   gap;
+    bit                   new_map_valid;
+    atc_table_map_t       new_map;
   } beat_t;
 
   // Lookup op on the bus and the response the arbiter side gave it
@@ -77,16 +88,16 @@ module tb_atc_lkp;
   } bus_op_t;
 
   typedef struct {
-    int                 accept_cycle;
-    int                 kind;
-    logic [TAG_W-1:0]   tag;
-    logic [TABLE_W-1:0] table_id;
-    bit                 parity_error;
-    bit                 no_table;
-    bit                 fail_closed;
-    bit                 flush;
-    int                 op_id;
-    int                 load_id;
+    int                  accept_cycle;
+    int                  kind;
+    logic [TAG_W-1:0]    tag;
+    logic [REGION_W-1:0] region;
+    bit                  parity_error;
+    bit                  no_table;
+    bit                  fail_closed;
+    bit                  flush;
+    int                  op_id;
+    int                  load_id;
   } result_t;
 
   typedef struct {
@@ -164,6 +175,7 @@ module tb_atc_lkp;
   int                         ready_percent;
   int                         gap_percent;
   int                         enable_flip_percent;
+  int                         map_change_percent;
   int                         shape_weight          [ SHAPE_COUNT];
 
   // Directed overrides of the environment
@@ -187,6 +199,9 @@ module tb_atc_lkp;
   bit                         held_fail_closed;
   bit                         held_flush;
   bit                         held_enable;
+  logic    [    REGION_W-1:0] held_region;
+  bit                         held_wide;
+  logic    [    REGION_W-1:0] last_narrow_region    [REGION_COUNT];
   int                         ready_low_cycle;
   bit                         wide_issued_q;
 
@@ -217,7 +232,44 @@ module tb_atc_lkp;
   endfunction
 
   function automatic bit table_is_wide(logic [TABLE_W-1:0] table_id);
-    return region.cfg[table_id].enable && region.cfg[table_id].acl && region.cfg[table_id].wide;
+    atc_region_cfg_t cfg;
+    cfg = region.cfg[region.table_map[table_id]];
+    return cfg.enable && cfg.acl && cfg.wide;
+  endfunction
+
+  // Table that the current map sends to a region
+  function automatic logic [TABLE_W-1:0] table_of(logic [REGION_W-1:0] region_id);
+    for (int t = 0; t < REGION_COUNT; t++) begin
+      if (region.table_map[t] == region_id) begin
+        return TABLE_W'(t);
+      end
+    end
+    return TABLE_W'(region_id);
+  endfunction
+
+  // Shuffle the eight regions into a new permutation
+  function automatic atc_table_map_t random_map();
+    atc_table_map_t map;
+    map = TABLE_MAP_IDENTITY;
+    for (int t = REGION_COUNT - 1; t > 0; t--) begin
+      int                  other;
+      logic [REGION_W-1:0] entry;
+      other = $urandom_range(t);
+      entry = map[t];
+      map[t] = map[other];
+      map[other] = entry;
+    end
+    return map;
+  endfunction
+
+  // Current map with two entries exchanged
+  function automatic atc_table_map_t exchanged_map(logic [TABLE_W-1:0] first,
+                                                   logic [TABLE_W-1:0] second);
+    atc_table_map_t map;
+    map = region.table_map;
+    map[first] = region.table_map[second];
+    map[second] = region.table_map[first];
+    return map;
   endfunction
 
   task automatic check(bit condition, string message);
@@ -268,17 +320,21 @@ module tb_atc_lkp;
     beat.tag = tag;
     beat.parity = ^{beat.key, table_id} ^ bad_parity;
     beat.gap = gap;
+    beat.new_map_valid = 1'b0;
+    beat.new_map = TABLE_MAP_IDENTITY;
     return beat;
   endfunction
 
   function automatic logic [TABLE_W-1:0] pick_wide_table();
     logic [TABLE_W-1:0] candidates[$];
-    for (int r = 0; r < REGION_COUNT; r++) begin
+    for (int t = 0; t < REGION_COUNT; t++) begin
+      int r;
+      r = region.table_map[t];
       if (region.cfg[r].acl && region.cfg[r].wide && (r != 5 || chance(10))) begin
-        candidates.push_back(TABLE_W'(r));
+        candidates.push_back(TABLE_W'(t));
       end
     end
-    return (candidates.size() == 0) ? TABLE_W'(6) : candidates[$urandom_range(candidates.size()-1)];
+    return (candidates.size() == 0) ? table_of(6) : candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
   function automatic logic [TABLE_W-1:0] pick_narrow_table();
@@ -288,7 +344,7 @@ module tb_atc_lkp;
         candidates.push_back(TABLE_W'(r));
       end
     end
-    return (candidates.size() == 0) ? TABLE_W'(7) : candidates[$urandom_range(candidates.size()-1)];
+    return (candidates.size() == 0) ? table_of(7) : candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
   function automatic int random_gap();
@@ -364,7 +420,7 @@ module tb_atc_lkp;
     atc_region_cfg_t cfg;
     bus_op_t         op;
     bit              rsp_hit;
-    cfg = region.cfg[lookup.table_id];
+    cfg = region.cfg[lookup.region];
     hit = 1'b0;
     slot = '0;
     missing = 1'b0;
@@ -425,32 +481,34 @@ module tb_atc_lkp;
 
   // Reference pairing of an accepted beat
   task automatic accept_beat();
-    atc_region_cfg_t              cfg;
-    bit                           parity_error;
-    bit                           wide_table;
-    bit                           expect_valid;
-    atc_tcam_op_e                 expect_op;
-    logic            [WORD_W-1:0] expect_word;
-    bit                           make_result;
-    result_t                      lookup;
-    bus_op_t                      op;
+    atc_region_cfg_t                cfg;
+    logic            [REGION_W-1:0] beat_region;
+    bit                             parity_error;
+    bit                             wide_table;
+    bit                             expect_valid;
+    atc_tcam_op_e                   expect_op;
+    logic            [  WORD_W-1:0] expect_word;
+    bit                             make_result;
+    result_t                        lookup;
+    bus_op_t                        op;
 
-    cfg = region.cfg[lookup_table];
+    beat_region = region.table_map[lookup_table];
+    cfg = region.cfg[beat_region];
     parity_error = ^{lookup_key, lookup_table, lookup_parity};
     wide_table = cfg.enable && cfg.acl && cfg.wide;
     expect_valid = 1'b1;
     expect_op = TCAM_SEARCH;
-    expect_word = {WORD_HEAD, lookup_table, lookup_key};
+    expect_word = {WORD_HEAD, beat_region, lookup_key};
     make_result = 1'b1;
 
     lookup.accept_cycle = cycle;
     lookup.kind = RESULT_NARROW;
     lookup.tag = lookup_tag;
-    lookup.table_id = lookup_table;
+    lookup.region = beat_region;
     lookup.parity_error = parity_error;
     lookup.no_table = !cfg.enable;
-    lookup.fail_closed = region.fail_closed[lookup_table] || override.repair[lookup_table];
-    lookup.flush = override.flush[lookup_table];
+    lookup.fail_closed = region.fail_closed[beat_region] || override.repair[beat_region];
+    lookup.flush = override.flush[beat_region];
     lookup.op_id = -1;
     lookup.load_id = -1;
 
@@ -461,9 +519,12 @@ module tb_atc_lkp;
       if (held) begin
         lookup.kind = RESULT_FRAMING;
         lookup.tag = held_beat.tag;
-        lookup.table_id = held_beat.table_id;
-        lookup.no_table = !region.cfg[held_beat.table_id].enable;
+        lookup.region = region.table_map[held_beat.table_id];
+        lookup.no_table = !region.cfg[lookup.region].enable;
         case_count[CASE_TWO_FIRST]++;
+        if (lookup.region != held_region) begin
+          case_count[CASE_HELD_END_MAP_MOVED]++;
+        end
       end
       held = 1'b1;
       held_beat.tag = lookup_tag;
@@ -472,14 +533,16 @@ module tb_atc_lkp;
       held_load_id = next_op_id;
       held_cycle = cycle;
       held_fail_closed = lookup.fail_closed;
-      held_flush = override.flush[lookup_table];
+      held_flush = override.flush[beat_region];
       held_enable = cfg.enable;
+      held_region = beat_region;
+      held_wide = wide_table;
     end else if (held) begin
       // Second half completes the pair
       held = 1'b0;
       if ((lookup_table == held_beat.table_id) && (lookup_tag == held_beat.tag) && wide_table) begin
         expect_op = TCAM_SEARCH_WIDE;
-        expect_word = {WORD_TAIL, lookup_table, lookup_key};
+        expect_word = {WORD_TAIL, beat_region, lookup_key};
         lookup.kind = RESULT_WIDE;
         lookup.parity_error = parity_error || held_parity_error;
         lookup.load_id = held_load_id;
@@ -499,6 +562,19 @@ module tb_atc_lkp;
         if (!held_enable) begin
           case_count[CASE_ENABLE_CHANGED]++;
         end
+        if (beat_region != held_region) begin
+          case_count[CASE_PAIR_MAP_MOVED]++;
+          if (!held_wide) begin
+            case_count[CASE_PAIR_MAP_WIDENED]++;
+          end
+          if (cycle != held_cycle + 1) begin
+            if (ready_low_cycle > held_cycle) begin
+              case_count[CASE_PAIR_MAP_MOVED_READY_LOW]++;
+            end else begin
+              case_count[CASE_PAIR_MAP_MOVED_GAP]++;
+            end
+          end
+        end
       end else begin
         expect_valid = 1'b0;
         lookup.kind  = RESULT_FRAMING;
@@ -514,6 +590,10 @@ module tb_atc_lkp;
         end else begin
           case_count[CASE_NOT_WIDE_PAIR]++;
         end
+        if ((lookup_tag == held_beat.tag) && (lookup_table == held_beat.table_id) && held_wide &&
+            (beat_region != held_region)) begin
+          case_count[CASE_PAIR_MAP_NARROWED]++;
+        end
       end
     end else if (wide_table) begin
       // Lone second half of a wide table
@@ -522,6 +602,16 @@ module tb_atc_lkp;
       case_count[CASE_LONE_SECOND]++;
     end else begin
       case_count[CASE_NARROW]++;
+      if (beat_region != REGION_W'(lookup_table)) begin
+        case_count[CASE_MAPPED_NARROW]++;
+        if (!cfg.enable) begin
+          case_count[CASE_MAPPED_NO_TABLE]++;
+        end
+      end
+      if (beat_region != last_narrow_region[lookup_table]) begin
+        case_count[CASE_MAP_MOVED_NARROW]++;
+      end
+      last_narrow_region[lookup_table] = beat_region;
     end
 
     check(search.req_valid == expect_valid, $sformatf(
@@ -682,7 +772,7 @@ module tb_atc_lkp;
               "EV_SEARCH_DEVICE_ERROR");
         check(fault.event_strobe[EV_ACTION_ECC] == (status == ST_ECC), "EV_ACTION_ECC");
         check(fault.event_strobe[EV_FRAMING] == (status == ST_FRAMING), "EV_FRAMING");
-        check(fault.degrade == ((status == ST_ECC) ? REGION_COUNT'(1) << lookup.table_id : '0),
+        check(fault.degrade == ((status == ST_ECC) ? REGION_COUNT'(1) << lookup.region : '0),
               "degrade pulse");
         if (status == ST_KEY_PARITY || status == ST_DEVICE_ERROR || status == ST_ECC ||
             status == ST_FRAMING) begin
@@ -694,7 +784,7 @@ module tb_atc_lkp;
             default: record.code = FLT_FRAMING;
           endcase
           record.tag = lookup.tag;
-          record.region = lookup.table_id;
+          record.region = lookup.region;
           record.region_valid = !lookup.no_table;
           record.slot = (status == ST_ECC) ? 12'(bus_ops[lookup.op_id].rsp_index) : '0;
           record.device_flags = (status == ST_DEVICE_ERROR) ? {device_parity, missing} : 2'b00;
@@ -799,6 +889,11 @@ module tb_atc_lkp;
       end
     end
 
+    // Table map changed under traffic, always to a permutation
+    if (chance(map_change_percent)) begin
+      region.table_map = random_map();
+    end
+
     // Lookup beats, with gaps in valid
     if (beats.size() == 0) begin
       generate_request();
@@ -813,6 +908,11 @@ module tb_atc_lkp;
       if (beats[0].gap > 0) begin
         beats[0].gap--;
       end else begin
+        // A directed map change takes effect in the cycle the beat is first offered
+        if (beats[0].new_map_valid) begin
+          region.table_map = beats[0].new_map;
+          beats[0].new_map_valid = 1'b0;
+        end
         lookup_valid = chance(request_percent);
         lookup_more = beats[0].more;
         lookup_key = beats[0].key;
@@ -847,6 +947,7 @@ module tb_atc_lkp;
     ecc_percent = 0;
     gap_percent = 0;
     enable_flip_percent = 0;
+    map_change_percent = 0;
     ready_percent = 100;
   endtask
 
@@ -895,7 +996,14 @@ module tb_atc_lkp;
 
   // Send a good pair whose first beat lands two cycles before the reserved cycle
   task automatic send_pair_around_reserved(logic [TABLE_W-1:0] table_id);
-    logic [TAG_W-1:0] tag;
+    send_pair_moved_around_reserved(table_id, 1'b0, TABLE_MAP_IDENTITY);
+  endtask
+
+  // The same, with a new map taking effect when the second beat is first offered
+  task automatic send_pair_moved_around_reserved(logic [TABLE_W-1:0] table_id, bit move,
+                                                 atc_table_map_t new_map);
+    logic  [TAG_W-1:0] tag;
+    beat_t             second;
     tag = new_tag();
     @(posedge clk);
     #1;
@@ -903,8 +1011,11 @@ module tb_atc_lkp;
       @(posedge clk);
       #1;
     end
+    second = make_beat(1'b0, table_id, tag, 1'b0, 0);
+    second.new_map_valid = move;
+    second.new_map = new_map;
     beats.push_back(make_beat(1'b1, table_id, tag, 1'b0, 0));
-    beats.push_back(make_beat(1'b0, table_id, tag, 1'b0, 0));
+    beats.push_back(second);
     while (beats.size() != 0) begin
       @(posedge clk);
     end
@@ -912,18 +1023,20 @@ module tb_atc_lkp;
 
   // Send a first beat, change the environment, then send the second beat
   task automatic send_pair_with_change(logic [TABLE_W-1:0] table_id, int change);
-    logic  [TAG_W-1:0] tag;
-    beat_t             first [$];
-    beat_t             second[$];
+    logic  [   TAG_W-1:0] tag;
+    beat_t                first     [$];
+    beat_t                second    [$];
+    logic  [REGION_W-1:0] region_id;
     tag = new_tag();
+    region_id = region.table_map[table_id];
     first.push_back(make_beat(1'b1, table_id, tag, 1'b0, 0));
     second.push_back(make_beat(1'b0, table_id, tag, 1'b0, 1));
     send(first);
     case (change)
-      0: force_fail_closed[table_id] = 1'b1;
-      1: force_flush[table_id] = 1'b1;
-      2: region.cfg[table_id].enable = 1'b0;
-      3: region.cfg[table_id].enable = 1'b1;
+      0: force_fail_closed[region_id] = 1'b1;
+      1: force_flush[region_id] = 1'b1;
+      2: region.cfg[region_id].enable = 1'b0;
+      3: region.cfg[region_id].enable = 1'b1;
       default: begin
         force_fail_closed = '0;
         force_flush = '0;
@@ -935,9 +1048,12 @@ module tb_atc_lkp;
   endtask
 
   task automatic run_directed(string label);
-    logic  [TAG_W-1:0] tag_a;
-    logic  [TAG_W-1:0] tag_b;
-    beat_t             stream[$];
+    logic  [  TAG_W-1:0] tag_a;
+    logic  [  TAG_W-1:0] tag_b;
+    logic  [TABLE_W-1:0] wide_table;
+    logic  [TABLE_W-1:0] narrow_table;
+    logic  [TABLE_W-1:0] disabled_table;
+    beat_t               stream         [$];
     $display("cycle %0d: %s directed wide cases", cycle, label);
     quiet_errors();
     flush_beats();
@@ -946,59 +1062,82 @@ module tb_atc_lkp;
     region.cfg[6].enable = 1'b1;
     region.cfg[7].enable = 1'b1;
 
+    // Reach regions 6, 7 and 5 through a shuffled map
+    region.table_map = random_map();
+    wide_table = table_of(6);
+    narrow_table = table_of(7);
+    disabled_table = table_of(5);
+
     // Good pair back to back, and after a gap
     tag_a = new_tag();
-    stream = {make_beat(1'b1, 3'd6, tag_a, 1'b0, 0), make_beat(1'b0, 3'd6, tag_a, 1'b0, 0)};
+    stream = {
+      make_beat(1'b1, wide_table, tag_a, 1'b0, 0), make_beat(1'b0, wide_table, tag_a, 1'b0, 0)
+    };
     send(stream);
-    tag_a  = new_tag();
-    stream = {make_beat(1'b1, 3'd6, tag_a, 1'b0, 0), make_beat(1'b0, 3'd6, tag_a, 1'b0, 3)};
+    tag_a = new_tag();
+    stream = {
+      make_beat(1'b1, wide_table, tag_a, 1'b0, 0), make_beat(1'b0, wide_table, tag_a, 1'b0, 3)
+    };
     send(stream);
 
     // Good pair split by the cycle with ready low
-    send_pair_around_reserved(3'd6);
+    send_pair_around_reserved(wide_table);
 
     // Lost second beat: A1, B1, B2
     tag_a = new_tag();
     tag_b = new_tag();
     stream = {
-      make_beat(1'b1, 3'd6, tag_a, 1'b0, 0),
-      make_beat(1'b1, 3'd6, tag_b, 1'b0, 0),
-      make_beat(1'b0, 3'd6, tag_b, 1'b0, 0)
+      make_beat(1'b1, wide_table, tag_a, 1'b0, 0),
+      make_beat(1'b1, wide_table, tag_b, 1'b0, 0),
+      make_beat(1'b0, wide_table, tag_b, 1'b0, 0)
     };
     send(stream);
 
     // Lost first beat, and a lone second beat on a disabled wide table
-    stream = {make_beat(1'b0, 3'd6, new_tag(), 1'b0, 0)};
+    stream = {make_beat(1'b0, wide_table, new_tag(), 1'b0, 0)};
     send(stream);
-    stream = {make_beat(1'b0, 3'd5, new_tag(), 1'b0, 0)};
+    stream = {make_beat(1'b0, disabled_table, new_tag(), 1'b0, 0)};
     send(stream);
 
     // First beat followed by a narrow request, which completes it as a bad pair
-    stream = {make_beat(1'b1, 3'd6, new_tag(), 1'b0, 0), make_beat(1'b0, 3'd7, new_tag(), 1'b0, 0)};
+    stream = {
+      make_beat(1'b1, wide_table, new_tag(), 1'b0, 0),
+      make_beat(1'b0, narrow_table, new_tag(), 1'b0, 0)
+    };
     send(stream);
 
     // Tag and table mismatch
     tag_a = new_tag();
     stream = {
-      make_beat(1'b1, 3'd6, tag_a, 1'b0, 0), make_beat(1'b0, 3'd6, tag_a ^ 16'h0100, 1'b0, 0)
+      make_beat(1'b1, wide_table, tag_a, 1'b0, 0),
+      make_beat(1'b0, wide_table, tag_a ^ 16'h0100, 1'b0, 0)
     };
     send(stream);
-    tag_a  = new_tag();
-    stream = {make_beat(1'b1, 3'd6, tag_a, 1'b0, 0), make_beat(1'b0, 3'd7, tag_a, 1'b0, 0)};
+    tag_a = new_tag();
+    stream = {
+      make_beat(1'b1, wide_table, tag_a, 1'b0, 0), make_beat(1'b0, narrow_table, tag_a, 1'b0, 0)
+    };
     send(stream);
 
     // Narrow table and disabled table sent as a pair
-    tag_a  = new_tag();
-    stream = {make_beat(1'b1, 3'd7, tag_a, 1'b0, 0), make_beat(1'b0, 3'd7, tag_a, 1'b0, 0)};
+    tag_a = new_tag();
+    stream = {
+      make_beat(1'b1, narrow_table, tag_a, 1'b0, 0), make_beat(1'b0, narrow_table, tag_a, 1'b0, 0)
+    };
     send(stream);
-    tag_a  = new_tag();
-    stream = {make_beat(1'b1, 3'd5, tag_a, 1'b0, 0), make_beat(1'b0, 3'd5, tag_a, 1'b0, 0)};
+    tag_a = new_tag();
+    stream = {
+      make_beat(1'b1, disabled_table, tag_a, 1'b0, 0),
+      make_beat(1'b0, disabled_table, tag_a, 1'b0, 0)
+    };
     send(stream);
 
     // Key parity on each beat and on both
     for (int bad = 1; bad < 4; bad++) begin
-      tag_a  = new_tag();
-      stream = {make_beat(1'b1, 3'd6, tag_a, bad[0], 0), make_beat(1'b0, 3'd6, tag_a, bad[1], 0)};
+      tag_a = new_tag();
+      stream = {
+        make_beat(1'b1, wide_table, tag_a, bad[0], 0), make_beat(1'b0, wide_table, tag_a, bad[1], 0)
+      };
       send(stream);
     end
 
@@ -1007,7 +1146,9 @@ module tb_atc_lkp;
       force_load = (kind == 0) ? FORCE_MISSING : (kind == 1) ? FORCE_PARITY : FORCE_CLEAN;
       force_wide = (kind == 2) ? FORCE_MISSING : (kind == 3) ? FORCE_PARITY : FORCE_CLEAN;
       tag_a = new_tag();
-      stream = {make_beat(1'b1, 3'd6, tag_a, 1'b0, 0), make_beat(1'b0, 3'd6, tag_a, 1'b0, 0)};
+      stream = {
+        make_beat(1'b1, wide_table, tag_a, 1'b0, 0), make_beat(1'b0, wide_table, tag_a, 1'b0, 0)
+      };
       send(stream);
       run_cycles(DEVICE_LATENCY_MAX + 4);
     end
@@ -1015,24 +1156,110 @@ module tb_atc_lkp;
     // A LOAD_KEY error of a pair ended by FRAMING stays out of the next pair
     force_load = FORCE_MISSING;
     force_wide = FORCE_CLEAN;
-    stream = {make_beat(1'b1, 3'd6, new_tag(), 1'b0, 0)};
+    stream = {make_beat(1'b1, wide_table, new_tag(), 1'b0, 0)};
     send(stream);
     run_cycles(DEVICE_LATENCY_MAX + 4);
     force_load = FORCE_CLEAN;
     tag_a = new_tag();
-    stream = {make_beat(1'b1, 3'd6, tag_a, 1'b0, 0), make_beat(1'b0, 3'd6, tag_a, 1'b0, 0)};
+    stream = {
+      make_beat(1'b1, wide_table, tag_a, 1'b0, 0), make_beat(1'b0, wide_table, tag_a, 1'b0, 0)
+    };
     send(stream);
     run_cycles(DEVICE_LATENCY_MAX + 4);
     force_load = FORCE_NONE;
     force_wide = FORCE_NONE;
 
     // Overrides and enable sampled at the second beat
-    send_pair_with_change(3'd6, 0);
-    send_pair_with_change(3'd6, 1);
+    send_pair_with_change(wide_table, 0);
+    send_pair_with_change(wide_table, 1);
     force_fail_closed[6] = 1'b1;
-    send_pair_with_change(3'd6, 4);
-    send_pair_with_change(3'd6, 2);
-    send_pair_with_change(3'd6, 3);
+    send_pair_with_change(wide_table, 4);
+    send_pair_with_change(wide_table, 2);
+    send_pair_with_change(wide_table, 3);
+    hit_percent = 50;
+  endtask
+
+  // A pair on one table whose map entry moves to another table's region before the second beat:
+  // back to back, across the cycle with ready low, or after a gap
+  task automatic send_pair_moved(logic [TABLE_W-1:0] table_id, logic [TABLE_W-1:0] other_table,
+                                 int spacing);
+    logic  [TAG_W-1:0] tag;
+    beat_t             second;
+    beat_t             stream [$];
+    if (spacing == 1) begin
+      send_pair_moved_around_reserved(table_id, 1'b1, exchanged_map(table_id, other_table));
+    end else begin
+      tag = new_tag();
+      second = make_beat(1'b0, table_id, tag, 1'b0, (spacing == 0) ? 0 : 3);
+      second.new_map_valid = 1'b1;
+      second.new_map = exchanged_map(table_id, other_table);
+      stream = {make_beat(1'b1, table_id, tag, 1'b0, 0), second};
+      send(stream);
+    end
+  endtask
+
+  // Map changes between narrow requests and between the beats of a pair
+  task automatic run_map_directed(string label);
+    logic  [TAG_W-1:0] tag;
+    beat_t             second;
+    beat_t             stream [$];
+    $display("cycle %0d: %s directed map cases", cycle, label);
+    quiet_errors();
+    flush_beats();
+    request_percent = 100;
+    hit_percent = 100;
+
+    // Set regions 4 and 6 wide, 7 narrow and 5 disabled, under a shuffled map
+    region.cfg[4].enable = 1'b1;
+    region.cfg[4].acl = 1'b1;
+    region.cfg[4].wide = 1'b1;
+    region.cfg[6].enable = 1'b1;
+    region.cfg[7].enable = 1'b1;
+    region.table_map = random_map();
+
+    // Send a narrow request to every table
+    for (int t = 0; t < REGION_COUNT; t++) begin
+      if (!table_is_wide(TABLE_W'(t))) begin
+        stream = {make_beat(1'b0, TABLE_W'(t), new_tag(), 1'b0, 0)};
+        send(stream);
+      end
+    end
+
+    // Move a narrow table to another region between two of its requests, back to back
+    second = make_beat(1'b0, table_of(7), new_tag(), 1'b0, 0);
+    second.new_map_valid = 1'b1;
+    second.new_map = exchanged_map(table_of(7), table_of(0));
+    stream = {make_beat(1'b0, table_of(7), new_tag(), 1'b0, 0), second};
+    send(stream);
+
+    // Map table 2 to the disabled region 5 and search it, narrow and as a pair
+    region.table_map = exchanged_map(3'd2, table_of(5));
+    stream = {make_beat(1'b0, 3'd2, new_tag(), 1'b0, 0)};
+    send(stream);
+    tag = new_tag();
+    stream = {make_beat(1'b1, 3'd2, tag, 1'b0, 0), make_beat(1'b0, 3'd2, tag, 1'b0, 0)};
+    send(stream);
+
+    // Move a wide table between the beats: to the other wide region, to a narrow one, and from
+    // a narrow region to a wide one, each back to back, across ready low and after a gap
+    for (int spacing = 0; spacing < 3; spacing++) begin
+      send_pair_moved(table_of(6), table_of(4), spacing);
+      send_pair_moved(table_of(4), table_of(6), spacing);
+      send_pair_moved(table_of(6), table_of(7), spacing);
+      send_pair_moved(table_of(7), table_of(6), spacing);
+    end
+
+    // End a held first beat after its table moved, with a new first beat that then completes
+    tag = new_tag();
+    second = make_beat(1'b1, table_of(4), tag, 1'b0, 1);
+    second.new_map_valid = 1'b1;
+    second.new_map = exchanged_map(table_of(6), table_of(7));
+    stream = {
+      make_beat(1'b1, table_of(6), new_tag(), 1'b0, 0),
+      second,
+      make_beat(1'b0, table_of(4), tag, 1'b0, 0)
+    };
+    send(stream);
     hit_percent = 50;
   endtask
 
@@ -1092,6 +1319,8 @@ module tb_atc_lkp;
     init.trie_done = 1'b0;
     init.free_done = 1'b0;
     bank_read_q = 1'b0;
+    region.table_map = TABLE_MAP_IDENTITY;
+    foreach (last_narrow_region[t]) last_narrow_region[t] = REGION_W'(t);
     configure_regions();
 
     for (int phase = 0; phase < PHASE_COUNT; phase++) begin
@@ -1106,6 +1335,9 @@ module tb_atc_lkp;
       @(negedge clk);
       rst_n = 1'b1;
       configure_regions();
+
+      // Start the first phase with the identity map and the others with a shuffled one
+      region.table_map = (phase == 0) ? TABLE_MAP_IDENTITY : random_map();
       $display("cycle %0d: phase %0d, latency %0d", cycle, phase, latency);
       request_percent = 100;
       set_shapes(1, 0, 0);
@@ -1129,6 +1361,7 @@ module tb_atc_lkp;
       missing_percent = 8;
       device_parity_percent = 8;
       ecc_percent = 15;
+      map_change_percent = 1;
       ready_percent = 50;
       request_percent = 80;
       run_cycles(3000);
@@ -1148,6 +1381,7 @@ module tb_atc_lkp;
       ecc_percent = 15;
       gap_percent = 20;
       enable_flip_percent = 2;
+      map_change_percent = 2;
       ready_percent = 50;
       request_percent = 85;
       set_shapes(3, 8, 1);
@@ -1156,8 +1390,10 @@ module tb_atc_lkp;
 
       run_directed($sformatf("phase %0d", phase));
       drain_and_check($sformatf("phase %0d directed", phase));
-      reset_between_beats(3'd6);
-      reset_between_beats(3'd7);
+      run_map_directed($sformatf("phase %0d", phase));
+      drain_and_check($sformatf("phase %0d directed map", phase));
+      reset_between_beats(table_of(6));
+      reset_between_beats(table_of(7));
       drain_and_check($sformatf("phase %0d reset between beats", phase));
 
       // Traffic the next reset cuts
