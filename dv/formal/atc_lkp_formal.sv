@@ -30,6 +30,7 @@ module atc_lkp_formal
     input logic                rd_uncorrectable,
 
     input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg,
+    input atc_table_map_t                     table_map,
     input logic            [    ACTION_W-1:0] global_fail_action,
     input logic            [   LATENCY_W-1:0] device_latency,
     input logic                               started,
@@ -83,6 +84,8 @@ module atc_lkp_formal
   assign region.scrub_enable = 1'b1;
   assign region.degraded = '0;
   assign region.fail_closed = fail_closed;
+  assign region.batch_error = '0;
+  assign region.table_map = table_map;
   assign override.flush = flush;
   assign override.repair = repair;
   assign override.busy_valid = '0;
@@ -150,6 +153,11 @@ module atc_lkp_formal
     end
   end
 
+  // The table map may change in any cycle, but is always a permutation
+  always_comb begin
+    assume (atc_map_is_permutation(table_map));
+  end
+
   // Latch the device latency as the block must, clamped, until START
   logic [LATENCY_W-1:0] latency_q;
 
@@ -186,10 +194,14 @@ module atc_lkp_formal
   logic                 wide_op;
   logic                 op_due;
   logic [TCAM_OP_W-1:0] op_due_code;
+  logic [ REGION_W-1:0] beat_region;
+  logic [ REGION_W-1:0] held_region_q;
 
+  // A beat searches its table's map entry in its accept cycle
   assign accept = lookup_valid && lookup_ready;
-  assign table_wide = region_cfg[lookup_table].enable && region_cfg[lookup_table].acl &&
-      region_cfg[lookup_table].wide;
+  assign beat_region = table_map[lookup_table];
+  assign table_wide = region_cfg[beat_region].enable && region_cfg[beat_region].acl &&
+      region_cfg[beat_region].wide;
   assign pair_good = held_q && (lookup_table == held_table_q) && (lookup_tag == held_tag_q) &&
       table_wide;
   assign beat_result = accept && (held_q || !lookup_more);
@@ -219,6 +231,7 @@ module atc_lkp_formal
       held_table_q    <= lookup_table;
       held_tag_q      <= lookup_tag;
       held_key_q      <= lookup_key;
+      held_region_q   <= beat_region;
       held_op_valid_q <= search.req_valid;
       held_op_q       <= search.req_op;
       held_word_q     <= search.req_word;
@@ -226,11 +239,11 @@ module atc_lkp_formal
   end
 
   // Expect one result per narrow request, pair or FRAMING case, L+4 cycles after its beat
-  logic             due_valid_q  [RESULT_DEPTH];
-  logic             due_framing_q[RESULT_DEPTH];
-  logic             due_gap_q    [RESULT_DEPTH];
-  logic [TAG_W-1:0] due_tag_q    [RESULT_DEPTH];
-  logic [      1:0] due_case_q   [RESULT_DEPTH];
+  logic             due_valid_q    [RESULT_DEPTH];
+  logic             due_framing_q  [RESULT_DEPTH];
+  logic             due_gap_q      [RESULT_DEPTH];
+  logic [TAG_W-1:0] due_tag_q      [RESULT_DEPTH];
+  logic [      1:0] due_case_q     [RESULT_DEPTH];
   logic             due_valid;
   logic             due_framing;
   logic             due_gap;
@@ -312,8 +325,8 @@ module atc_lkp_formal
       if (wide_op) begin
         a_wide_after_load :
         assert (held_q && held_op_valid_q && (held_op_q == TCAM_LOAD_KEY) &&
-                (held_word_q == {WORD_HEAD, held_table_q, held_key_q}) && !stray_op_q && accept &&
-                !lookup_more && (search.req_word == {WORD_TAIL, lookup_table, lookup_key}));
+                (held_word_q == {WORD_HEAD, held_region_q, held_key_q}) && !stray_op_q && accept &&
+                !lookup_more && (search.req_word == {WORD_TAIL, beat_region, lookup_key}));
       end
 
       // Only a good pair reaches the device as a SEARCH_WIDE, and every good pair does
@@ -337,7 +350,7 @@ module atc_lkp_formal
         a_search_op : assert (search.req_op == op_due_code);
         a_search_word :
         assert (search.req_word == {
-          (search.req_op == TCAM_SEARCH_WIDE) ? WORD_TAIL : WORD_HEAD, lookup_table, lookup_key
+          (search.req_op == TCAM_SEARCH_WIDE) ? WORD_TAIL : WORD_HEAD, beat_region, lookup_key
         });
       end
 
@@ -350,20 +363,21 @@ module atc_lkp_formal
         assert ((u_dut.held_table_q == held_table_q) && (u_dut.held_tag_q == held_tag_q));
         h_held_load :
         assert (held_op_valid_q && (held_op_q == TCAM_LOAD_KEY) &&
-                (held_word_q == {WORD_HEAD, held_table_q, held_key_q}) && !stray_op_q);
+                (held_word_q == {WORD_HEAD, held_region_q, held_key_q}) && !stray_op_q);
       end
 `endif
 
 `ifdef COVER_PAIRING
       // Reach the result of a good pair with a gap between its beats, of each framing case,
       // and of a gap pair after a FRAMING result in one trace
-      c_pair_gap : cover (result_valid && due_gap && (due_case == CASE_REQUEST) &&
-                          (result_status == ST_OK));
+      c_pair_gap :
+      cover (result_valid && due_gap && (due_case == CASE_REQUEST) && (result_status == ST_OK));
       c_framing_ended : cover (result_valid && (due_case == CASE_ENDED));
       c_framing_pair : cover (result_valid && (due_case == CASE_BAD_PAIR));
       c_framing_lone : cover (result_valid && (due_case == CASE_LONE));
       c_latency_max : cover (result_valid && (latency_q == LATENCY_MAX) && !due_framing);
-      c_framing_then_pair : cover (result_valid && due_gap && (due_case == CASE_REQUEST) &&
+      c_framing_then_pair :
+      cover (result_valid && due_gap && (due_case == CASE_REQUEST) &&
                                    (result_status == ST_OK) && seen_framing_q);
 `endif
     end
