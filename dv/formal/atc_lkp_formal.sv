@@ -191,6 +191,7 @@ module atc_lkp_formal
   logic                 beat_result;
   logic                 beat_framing;
   logic [    TAG_W-1:0] beat_tag;
+  logic [ REGION_W-1:0] result_region;
   logic                 wide_op;
   logic                 op_due;
   logic [TCAM_OP_W-1:0] op_due_code;
@@ -207,6 +208,7 @@ module atc_lkp_formal
   assign beat_result = accept && (held_q || !lookup_more);
   assign beat_framing = lookup_more ? held_q : (held_q ? !pair_good : table_wide);
   assign beat_tag = (lookup_more && held_q) ? held_tag_q : lookup_tag;
+  assign result_region = (lookup_more && held_q) ? table_map[held_table_q] : beat_region;
   assign wide_op = search.req_valid && (search.req_op == TCAM_SEARCH_WIDE);
   assign op_due = accept && (lookup_more || (held_q ? pair_good : !table_wide));
   assign op_due_code = lookup_more ? TCAM_LOAD_KEY : (held_q ? TCAM_SEARCH_WIDE : TCAM_SEARCH);
@@ -239,18 +241,21 @@ module atc_lkp_formal
   end
 
   // Expect one result per narrow request, pair or FRAMING case, L+4 cycles after its beat
-  logic             due_valid_q    [RESULT_DEPTH];
-  logic             due_framing_q  [RESULT_DEPTH];
-  logic             due_gap_q      [RESULT_DEPTH];
-  logic [TAG_W-1:0] due_tag_q      [RESULT_DEPTH];
-  logic [      1:0] due_case_q     [RESULT_DEPTH];
-  logic             due_valid;
-  logic             due_framing;
-  logic             due_gap;
-  logic [TAG_W-1:0] due_tag;
-  logic [      1:0] due_case;
-  logic [      1:0] beat_case;
-  logic             seen_framing_q;
+  logic                due_valid_q       [RESULT_DEPTH];
+  logic                due_framing_q     [RESULT_DEPTH];
+  logic                due_gap_q         [RESULT_DEPTH];
+  logic [   TAG_W-1:0] due_tag_q         [RESULT_DEPTH];
+  logic [REGION_W-1:0] due_region_q      [RESULT_DEPTH];
+  logic [         1:0] due_case_q        [RESULT_DEPTH];
+  logic                due_valid;
+  logic                due_framing;
+  logic                due_gap;
+  logic [   TAG_W-1:0] due_tag;
+  logic [REGION_W-1:0] due_region;
+  logic [         1:0] due_case;
+  logic [         1:0] beat_case;
+  logic                seen_framing_q;
+  logic [REGION_W-1:0] response_region_q;
 
   // Name the framing cases for the covers
   localparam logic [1:0] CASE_REQUEST = 2'd0;
@@ -279,11 +284,13 @@ module atc_lkp_formal
     due_framing_q[0] <= beat_framing;
     due_gap_q[0]     <= held_gap_q && !lookup_more;
     due_tag_q[0]     <= beat_tag;
+    due_region_q[0]  <= result_region;
     due_case_q[0]    <= beat_case;
     for (int k = 1; k < RESULT_DEPTH; k++) begin
       due_framing_q[k] <= due_framing_q[k-1];
       due_gap_q[k]     <= due_gap_q[k-1];
       due_tag_q[k]     <= due_tag_q[k-1];
+      due_region_q[k]  <= due_region_q[k-1];
       due_case_q[k]    <= due_case_q[k-1];
     end
   end
@@ -294,6 +301,7 @@ module atc_lkp_formal
     due_framing = 1'b0;
     due_gap     = 1'b0;
     due_tag     = '0;
+    due_region  = '0;
     due_case    = CASE_REQUEST;
     for (int k = 0; k < RESULT_DEPTH; k++) begin
       if (LATENCY_W'(k) == latency_q + LATENCY_W'(3)) begin
@@ -301,9 +309,15 @@ module atc_lkp_formal
         due_framing = due_framing_q[k];
         due_gap     = due_gap_q[k];
         due_tag     = due_tag_q[k];
+        due_region  = due_region_q[k];
         due_case    = due_case_q[k];
       end
     end
+  end
+
+  // Keep the region of the context that the result was selected from
+  always_ff @(posedge clk) begin
+    response_region_q <= u_dut.response_context_q.region;
   end
 
   always_ff @(posedge clk) begin
@@ -341,7 +355,13 @@ module atc_lkp_formal
       a_result_time : assert (result_valid == due_valid);
       if (result_valid) begin
         a_result_tag : assert (result_tag == due_tag);
+        a_result_region : assert (response_region_q == due_region);
         a_framing : assert ((result_status == ST_FRAMING) == due_framing);
+      end
+
+      // A result's context takes its region from the map at its beat, and keeps it
+      if (beat_result) begin
+        a_context_region : assert (u_dut.accept_context.lookup.region == result_region);
       end
 
       // Every beat issues its own op in its own cycle, and no lookup op comes without a beat
