@@ -355,7 +355,7 @@ module atc_lkp_formal
       a_result_time : assert (result_valid == due_valid);
       if (result_valid) begin
         a_result_tag : assert (result_tag == due_tag);
-        a_result_region : assert (response_region_q == due_region);
+        a_response_region : assert (response_region_q == due_region);
         a_framing : assert ((result_status == ST_FRAMING) == due_framing);
       end
 
