@@ -30,6 +30,7 @@ module atc_lkp_formal
     input logic                rd_uncorrectable,
 
     input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg,
+    input atc_table_map_t                     table_map,
     input logic            [    ACTION_W-1:0] global_fail_action,
     input logic            [   LATENCY_W-1:0] device_latency,
     input logic                               started,
@@ -83,6 +84,8 @@ module atc_lkp_formal
   assign region.scrub_enable = 1'b1;
   assign region.degraded = '0;
   assign region.fail_closed = fail_closed;
+  assign region.batch_error = '0;
+  assign region.table_map = table_map;
   assign override.flush = flush;
   assign override.repair = repair;
   assign override.busy_valid = '0;
@@ -150,6 +153,11 @@ module atc_lkp_formal
     end
   end
 
+  // The table map may change in any cycle, but is always a permutation
+  always_comb begin
+    assume (atc_map_is_permutation(table_map));
+  end
+
   // Latch the device latency as the block must, clamped, until START
   logic [LATENCY_W-1:0] latency_q;
 
@@ -183,18 +191,24 @@ module atc_lkp_formal
   logic                 beat_result;
   logic                 beat_framing;
   logic [    TAG_W-1:0] beat_tag;
+  logic [ REGION_W-1:0] result_region;
   logic                 wide_op;
   logic                 op_due;
   logic [TCAM_OP_W-1:0] op_due_code;
+  logic [ REGION_W-1:0] beat_region;
+  logic [ REGION_W-1:0] held_region_q;
 
+  // A beat searches its table's map entry in its accept cycle
   assign accept = lookup_valid && lookup_ready;
-  assign table_wide = region_cfg[lookup_table].enable && region_cfg[lookup_table].acl &&
-      region_cfg[lookup_table].wide;
+  assign beat_region = table_map[lookup_table];
+  assign table_wide = region_cfg[beat_region].enable && region_cfg[beat_region].acl &&
+      region_cfg[beat_region].wide;
   assign pair_good = held_q && (lookup_table == held_table_q) && (lookup_tag == held_tag_q) &&
       table_wide;
   assign beat_result = accept && (held_q || !lookup_more);
   assign beat_framing = lookup_more ? held_q : (held_q ? !pair_good : table_wide);
   assign beat_tag = (lookup_more && held_q) ? held_tag_q : lookup_tag;
+  assign result_region = (lookup_more && held_q) ? table_map[held_table_q] : beat_region;
   assign wide_op = search.req_valid && (search.req_op == TCAM_SEARCH_WIDE);
   assign op_due = accept && (lookup_more || (held_q ? pair_good : !table_wide));
   assign op_due_code = lookup_more ? TCAM_LOAD_KEY : (held_q ? TCAM_SEARCH_WIDE : TCAM_SEARCH);
@@ -219,6 +233,7 @@ module atc_lkp_formal
       held_table_q    <= lookup_table;
       held_tag_q      <= lookup_tag;
       held_key_q      <= lookup_key;
+      held_region_q   <= beat_region;
       held_op_valid_q <= search.req_valid;
       held_op_q       <= search.req_op;
       held_word_q     <= search.req_word;
@@ -226,18 +241,21 @@ module atc_lkp_formal
   end
 
   // Expect one result per narrow request, pair or FRAMING case, L+4 cycles after its beat
-  logic             due_valid_q  [RESULT_DEPTH];
-  logic             due_framing_q[RESULT_DEPTH];
-  logic             due_gap_q    [RESULT_DEPTH];
-  logic [TAG_W-1:0] due_tag_q    [RESULT_DEPTH];
-  logic [      1:0] due_case_q   [RESULT_DEPTH];
-  logic             due_valid;
-  logic             due_framing;
-  logic             due_gap;
-  logic [TAG_W-1:0] due_tag;
-  logic [      1:0] due_case;
-  logic [      1:0] beat_case;
-  logic             seen_framing_q;
+  logic                due_valid_q       [RESULT_DEPTH];
+  logic                due_framing_q     [RESULT_DEPTH];
+  logic                due_gap_q         [RESULT_DEPTH];
+  logic [   TAG_W-1:0] due_tag_q         [RESULT_DEPTH];
+  logic [REGION_W-1:0] due_region_q      [RESULT_DEPTH];
+  logic [         1:0] due_case_q        [RESULT_DEPTH];
+  logic                due_valid;
+  logic                due_framing;
+  logic                due_gap;
+  logic [   TAG_W-1:0] due_tag;
+  logic [REGION_W-1:0] due_region;
+  logic [         1:0] due_case;
+  logic [         1:0] beat_case;
+  logic                seen_framing_q;
+  logic [REGION_W-1:0] response_region_q;
 
   // Name the framing cases for the covers
   localparam logic [1:0] CASE_REQUEST = 2'd0;
@@ -266,11 +284,13 @@ module atc_lkp_formal
     due_framing_q[0] <= beat_framing;
     due_gap_q[0]     <= held_gap_q && !lookup_more;
     due_tag_q[0]     <= beat_tag;
+    due_region_q[0]  <= result_region;
     due_case_q[0]    <= beat_case;
     for (int k = 1; k < RESULT_DEPTH; k++) begin
       due_framing_q[k] <= due_framing_q[k-1];
       due_gap_q[k]     <= due_gap_q[k-1];
       due_tag_q[k]     <= due_tag_q[k-1];
+      due_region_q[k]  <= due_region_q[k-1];
       due_case_q[k]    <= due_case_q[k-1];
     end
   end
@@ -281,6 +301,7 @@ module atc_lkp_formal
     due_framing = 1'b0;
     due_gap     = 1'b0;
     due_tag     = '0;
+    due_region  = '0;
     due_case    = CASE_REQUEST;
     for (int k = 0; k < RESULT_DEPTH; k++) begin
       if (LATENCY_W'(k) == latency_q + LATENCY_W'(3)) begin
@@ -288,9 +309,15 @@ module atc_lkp_formal
         due_framing = due_framing_q[k];
         due_gap     = due_gap_q[k];
         due_tag     = due_tag_q[k];
+        due_region  = due_region_q[k];
         due_case    = due_case_q[k];
       end
     end
+  end
+
+  // Keep the region of the context that the result was selected from
+  always_ff @(posedge clk) begin
+    response_region_q <= u_dut.response_context_q.region;
   end
 
   always_ff @(posedge clk) begin
@@ -312,8 +339,8 @@ module atc_lkp_formal
       if (wide_op) begin
         a_wide_after_load :
         assert (held_q && held_op_valid_q && (held_op_q == TCAM_LOAD_KEY) &&
-                (held_word_q == {WORD_HEAD, held_table_q, held_key_q}) && !stray_op_q && accept &&
-                !lookup_more && (search.req_word == {WORD_TAIL, lookup_table, lookup_key}));
+                (held_word_q == {WORD_HEAD, held_region_q, held_key_q}) && !stray_op_q && accept &&
+                !lookup_more && (search.req_word == {WORD_TAIL, beat_region, lookup_key}));
       end
 
       // Only a good pair reaches the device as a SEARCH_WIDE, and every good pair does
@@ -328,7 +355,13 @@ module atc_lkp_formal
       a_result_time : assert (result_valid == due_valid);
       if (result_valid) begin
         a_result_tag : assert (result_tag == due_tag);
+        a_response_region : assert (response_region_q == due_region);
         a_framing : assert ((result_status == ST_FRAMING) == due_framing);
+      end
+
+      // A result's context takes its region from the map at its beat, and keeps it
+      if (beat_result) begin
+        a_context_region : assert (u_dut.accept_context.lookup.region == result_region);
       end
 
       // Every beat issues its own op in its own cycle, and no lookup op comes without a beat
@@ -337,7 +370,7 @@ module atc_lkp_formal
         a_search_op : assert (search.req_op == op_due_code);
         a_search_word :
         assert (search.req_word == {
-          (search.req_op == TCAM_SEARCH_WIDE) ? WORD_TAIL : WORD_HEAD, lookup_table, lookup_key
+          (search.req_op == TCAM_SEARCH_WIDE) ? WORD_TAIL : WORD_HEAD, beat_region, lookup_key
         });
       end
 
@@ -350,20 +383,21 @@ module atc_lkp_formal
         assert ((u_dut.held_table_q == held_table_q) && (u_dut.held_tag_q == held_tag_q));
         h_held_load :
         assert (held_op_valid_q && (held_op_q == TCAM_LOAD_KEY) &&
-                (held_word_q == {WORD_HEAD, held_table_q, held_key_q}) && !stray_op_q);
+                (held_word_q == {WORD_HEAD, held_region_q, held_key_q}) && !stray_op_q);
       end
 `endif
 
 `ifdef COVER_PAIRING
       // Reach the result of a good pair with a gap between its beats, of each framing case,
       // and of a gap pair after a FRAMING result in one trace
-      c_pair_gap : cover (result_valid && due_gap && (due_case == CASE_REQUEST) &&
-                          (result_status == ST_OK));
+      c_pair_gap :
+      cover (result_valid && due_gap && (due_case == CASE_REQUEST) && (result_status == ST_OK));
       c_framing_ended : cover (result_valid && (due_case == CASE_ENDED));
       c_framing_pair : cover (result_valid && (due_case == CASE_BAD_PAIR));
       c_framing_lone : cover (result_valid && (due_case == CASE_LONE));
       c_latency_max : cover (result_valid && (latency_q == LATENCY_MAX) && !due_framing);
-      c_framing_then_pair : cover (result_valid && due_gap && (due_case == CASE_REQUEST) &&
+      c_framing_then_pair :
+      cover (result_valid && due_gap && (due_case == CASE_REQUEST) &&
                                    (result_status == ST_OK) && seen_framing_q);
 `endif
     end
