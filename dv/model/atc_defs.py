@@ -37,6 +37,7 @@ class Opcode(IntEnum):
     FLUSH_REGION = 0x05
     FENCE = 0x06
     EXTENSION = 0x07
+    SWAP = 0x08
 
 
 class Reason(IntEnum):
@@ -59,6 +60,9 @@ class Reason(IntEnum):
     MISSING_EXTENSION = 0x10
     ORPHAN_EXTENSION = 0x11
     EXTENSION_MISMATCH = 0x12
+    BAD_TABLE_MAP = 0x13
+    STALE_TABLE_MAP = 0x14
+    BATCH_FAILED = 0x15
     DEVICE_ERROR = 0x20
     ECC_ERROR = 0x21
 
@@ -80,6 +84,7 @@ class Csr(IntEnum):
     STATUS = 0x00C
     DEVICE_LATENCY = 0x010
     GLOBAL_FAIL_ACTION = 0x014
+    TABLE_MAP = 0x018
     CMD_BASE_LO = 0x020
     CMD_BASE_HI = 0x024
     CMD_LOG2_SIZE = 0x028
@@ -122,6 +127,24 @@ REGION_CFG_ENABLE = 1 << 0
 REGION_CFG_ACL = 1 << 1
 REGION_CFG_WIDE = 1 << 2
 REGION_CFG_KEY_WIDTH_SHIFT = 8
+
+REGION_STATUS_DEGRADED = 1 << 0
+REGION_STATUS_FAIL_CLOSED = 1 << 1
+REGION_STATUS_FLUSH_ACTIVE = 1 << 2
+REGION_STATUS_BATCH_ERROR = 1 << 3
+REGION_STATUS_USED_SHIFT = 16
+
+# Table map: entry t (bits 3t+2:3t) names the region that lookup table t searches
+TABLE_MAP_ENTRY_BITS = 3
+TABLE_MAP_BITS = TABLE_COUNT * TABLE_MAP_ENTRY_BITS
+TABLE_MAP_IDENTITY = tuple(range(TABLE_COUNT))
+TABLE_MAP_IDENTITY_WORD = 0x00FAC688
+
+# SWAP descriptor, second word: new map, commit set, expected map, reserved byte
+SWAP_NEW_MAP_SHIFT = 0
+SWAP_COMMIT_SHIFT = 24
+SWAP_EXPECTED_MAP_SHIFT = 32
+SWAP_RESERVED_SHIFT = 56
 
 CTRL_START = 1 << 0
 CTRL_CMD_ENABLE = 1 << 1
@@ -192,6 +215,7 @@ OPCODE_FIELDS = {
     Opcode.FLUSH_REGION: {"table"},
     Opcode.FENCE: set(),
     Opcode.EXTENSION: {"table", "handle", "key", "mask"},
+    Opcode.SWAP: set(),
 }
 
 # Fields an EXTENSION entry uses, by the opcode of its command
@@ -208,6 +232,34 @@ def region_cfg_word(enable, acl, key_width, wide=False):
         | (int(bool(wide)) << 2)
         | ((key_width & KEY_WIDTH_FIELD_MASK) << REGION_CFG_KEY_WIDTH_SHIFT)
     )
+
+
+def pack_table_map(entries):
+    """TABLE_MAP word of eight region numbers, entry t at bits 3t+2:3t."""
+    entries = list(entries)
+    if len(entries) != TABLE_COUNT:
+        raise ValueError(f"a table map has {TABLE_COUNT} entries, not {len(entries)}")
+    word = 0
+    for table, region in enumerate(entries):
+        word |= (region & 7) << (TABLE_MAP_ENTRY_BITS * table)
+    return word
+
+
+def unpack_table_map(word):
+    """Eight region numbers from a 24-bit map field."""
+    return tuple((word >> (TABLE_MAP_ENTRY_BITS * table)) & 7 for table in range(TABLE_COUNT))
+
+
+def is_permutation(entries):
+    return sorted(entries) == list(range(REGION_COUNT))
+
+
+def swap_entries(table_map, pairs):
+    """A map with the entries of each (table a, table b) pair exchanged."""
+    entries = list(table_map)
+    for first, second in pairs:
+        entries[first], entries[second] = entries[second], entries[first]
+    return tuple(entries)
 
 
 def split_wide(value):
@@ -285,6 +337,25 @@ class Descriptor:
         return cls.build(Opcode.EXTENSION, table, handle, key=key, mask=mask)
 
     @classmethod
+    def swap(cls, new_map, commit, expected_map, reserved=0):
+        """A SWAP: new_map and expected_map are eight region numbers (or a
+        24-bit word), commit a set of tables (or an 8-bit mask), reserved the
+        8-bit reserved field of the second word."""
+        new_word = new_map if isinstance(new_map, int) else pack_table_map(new_map)
+        expected_word = expected_map if isinstance(expected_map, int) else pack_table_map(expected_map)
+        if not isinstance(commit, int):
+            commit = sum(1 << table for table in set(commit))
+        words = [0] * 8
+        words[0] = int(Opcode.SWAP)
+        words[1] = (
+            ((new_word & 0xFFFFFF) << SWAP_NEW_MAP_SHIFT)
+            | ((commit & 0xFF) << SWAP_COMMIT_SHIFT)
+            | ((expected_word & 0xFFFFFF) << SWAP_EXPECTED_MAP_SHIFT)
+            | ((reserved & 0xFF) << SWAP_RESERVED_SHIFT)
+        )
+        return cls(words)
+
+    @classmethod
     def wide_insert(cls, table, handle, key, mask, action, priority=0):
         """A wide INSERT as its two ring entries: the command with key and mask
         bits 279:140, then its EXTENSION with bits 139:0."""
@@ -345,6 +416,24 @@ class Descriptor:
     def mask(self):
         return self.words[5] | (self.words[6] << 64) | ((self.words[7] & 0xFFF) << 128)
 
+    @property
+    def swap_new_map(self):
+        return unpack_table_map(self.words[1] >> SWAP_NEW_MAP_SHIFT)
+
+    @property
+    def swap_commit(self):
+        return (self.words[1] >> SWAP_COMMIT_SHIFT) & 0xFF
+
+    @property
+    def swap_expected_map(self):
+        return unpack_table_map(self.words[1] >> SWAP_EXPECTED_MAP_SHIFT)
+
+    def swap_reserved_set(self):
+        """True when a bit a SWAP reserves is set: every bit of word 0 above
+        the opcode, bits 63:56 of word 1, and the key and mask words."""
+        return bool((self.words[0] >> 8) or (self.words[1] >> SWAP_RESERVED_SHIFT)
+                    or any(self.words[2:8]))
+
     def fixed_reserved_set(self):
         """True when a bit reserved for every opcode is set."""
         return bool(
@@ -372,6 +461,10 @@ class Descriptor:
             name = Opcode(self.opcode).name
         except ValueError:
             name = f"opcode 0x{self.opcode:02x}"
+        if self.opcode == Opcode.SWAP:
+            return (f"SWAP new map 0x{pack_table_map(self.swap_new_map):06x} commit "
+                    f"0x{self.swap_commit:02x} expected map "
+                    f"0x{pack_table_map(self.swap_expected_map):06x}")
         text = f"{name} table {self.table} handle {self.handle}"
         if self.opcode == Opcode.INSERT:
             text += f" prio {self.priority} key 0x{self.key:x} mask 0x{self.mask:x}"

@@ -32,7 +32,15 @@ from atc_defs import (
     CTRL_CPL_ENABLE,
     RING_LOG2_MIN,
     RING_LOG2_MAX,
+    REGION_STATUS_BATCH_ERROR,
+    REGION_STATUS_DEGRADED,
+    REGION_STATUS_FAIL_CLOSED,
+    REGION_STATUS_FLUSH_ACTIVE,
+    REGION_STATUS_USED_SHIFT,
+    TABLE_MAP_IDENTITY,
+    is_permutation,
     join_wide,
+    pack_table_map,
     split_wide,
 )
 from atc_pairing import BeatPairer, pair_beats  # noqa: F401
@@ -166,6 +174,15 @@ class TableVersion:
     start: float = float("-inf")
     end: float = float("-inf")
     label: str = "initial"
+    table_map: tuple = TABLE_MAP_IDENTITY
+
+    def region_of(self, table):
+        """Region that lookup table `table` searches under this version."""
+        return self.table_map[table]
+
+    def table_of(self, region):
+        """Lookup table that reaches `region` under this version."""
+        return self.table_map.index(region)
 
 
 def route_prefix_length(mask, key_width):
@@ -222,6 +239,11 @@ class AtcModel:
         # Head slot of the pair move whose source tail INVALIDATE failed four
         # times after a clean head, for the next failed wide INSERT
         self.stuck_tail = None
+        # Table map and per-region batch-error flags (a new model is the state
+        # after reset: the identity map and every flag clear)
+        self.table_map = TABLE_MAP_IDENTITY
+        self.batch_error = [False] * REGION_COUNT
+        self.swaps_committed = 0
 
     # Snapshots and answer cache
 
@@ -235,6 +257,7 @@ class AtcModel:
             start=start,
             end=end,
             label=label,
+            table_map=self.table_map if hasattr(self, "table_map") else TABLE_MAP_IDENTITY,
         )
 
     def set_key_pool(self, keys):
@@ -254,11 +277,14 @@ class AtcModel:
         if table is None:
             answers = self._all_answers(version)
         else:
-            keys = self.pool_by_table[table]
+            # Commands name regions; the pool is kept by the lookup table that
+            # reaches the region now
+            lookup_table = version.table_of(table)
+            keys = self.pool_by_table[lookup_table]
             if changed_rules:
                 keys = [k for k in keys if any(r.matches(k) for r in changed_rules)]
             for key in keys:
-                answers[(table, key)] = self.normal_answer(version, table, key)
+                answers[(lookup_table, key)] = self.normal_answer(version, lookup_table, key)
         self.versions.append(version)
         self.answers.append(answers)
         return version
@@ -271,9 +297,11 @@ class AtcModel:
 
     @staticmethod
     def match_answers(version, table, key):
-        """Hit or miss answers from the rules alone (config rules not applied)."""
-        cfg = version.regions[table]
-        matches = [rule for rule in version.rules[table].values() if rule.matches(key)]
+        """Hit or miss answers from the rules alone (config rules not applied).
+        table is the lookup table, which searches its region under the version's map."""
+        region = version.region_of(table)
+        cfg = version.regions[region]
+        matches = [rule for rule in version.rules[region].values() if rule.matches(key)]
         if not matches:
             return frozenset({Answer(0, cfg.default_action, Status.OK, 0)})
         if cfg.acl:
@@ -290,8 +318,8 @@ class AtcModel:
     @staticmethod
     def framing_answer(version, table):
         """The one answer of a FRAMING result: the fail action of its table when
-        that table is enabled, else the global fail action."""
-        cfg = version.regions[table]
+        that table's region is enabled, else the global fail action."""
+        cfg = version.regions[version.region_of(table)]
         action = cfg.fail_action if cfg.enable else version.global_fail_action
         return Answer(0, action, Status.FRAMING, 0)
 
@@ -306,7 +334,7 @@ class AtcModel:
         """
         if framing:
             return frozenset({self.framing_answer(version, table)})
-        cfg = version.regions[table]
+        cfg = version.regions[version.region_of(table)]
         if not cfg.enable:
             return frozenset({Answer(0, version.global_fail_action, Status.NO_TABLE, 0)})
         if not parity_ok:
@@ -336,7 +364,8 @@ class AtcModel:
         options = self.lookup_options(
             self.versions[version_index], table, key, parity_ok, device_error, ecc
         )
-        aliases = self.slot_aliases.get((version_index, table))
+        version = self.versions[version_index]
+        aliases = self.slot_aliases.get((version_index, version.region_of(table)))
         if aliases:
             options = options | {option._replace(slot=aliases[option.slot])
                                  for option in options
@@ -358,12 +387,14 @@ class AtcModel:
     def config_at(self, cycle, table):
         """Region configuration in force for a search issued at `cycle`.
 
-        Raises ModelError when a change of the region's enable, ACL or WIDE bit
-        has a window that holds the cycle, since the block may then use either.
+        Raises ModelError when a change of the region's enable, ACL or WIDE bit,
+        or a SWAP that gives the table a region of another type, has a window
+        that holds the cycle, since the block may then use either.
         """
-        found = self.versions[0].regions[table]
+        first = self.versions[0]
+        found = first.regions[first.region_of(table)]
         for version in self.versions[1:]:
-            cfg = version.regions[table]
+            cfg = version.regions[version.region_of(table)]
             if version.end < cycle:
                 found = cfg
                 continue
@@ -513,6 +544,9 @@ class AtcModel:
         start = float("-inf") if start is None else start
         end = float("inf") if end is None else end
         self.regions[region] = replace(self.regions[region], **flags)
+        # Any degrade event sets the region's batch-error flag
+        if flags.get("degraded"):
+            self.batch_error[region] = True
         self._push_version(start, end, f"region {region} flags {flags}", table=region)
 
     def push_marker(self, start, end, label):
@@ -665,6 +699,8 @@ class AtcModel:
             opcode = Opcode(desc.opcode)
         except ValueError:
             return {Reason.UNKNOWN_OPCODE}
+        if opcode == Opcode.SWAP:
+            return self.swap_reasons(desc)
         if desc.fixed_reserved_set() or desc.unused_fields_set(opcode):
             return {Reason.RESERVED_BITS}
         used = OPCODE_FIELDS[opcode]
@@ -787,9 +823,27 @@ class AtcModel:
         held, self.held = self.held, None
         after_fetch_error, self.last_fetch_error = self.last_fetch_error, fetch_error
         if held is not None:
-            return self._step_pair(held, entry, device_fault, moves_seen, ecc_fault)
-        return self._step_entry(entry, after_fetch_error, device_fault, moves_seen, ecc_fault,
-                                taken_wide)
+            errors = self._step_pair(held, entry, device_fault, moves_seen, ecc_fault)
+        else:
+            errors = self._step_entry(entry, after_fetch_error, device_fault, moves_seen,
+                                      ecc_fault, taken_wide)
+        self._batch_flag_events(desc, cpl)
+        return errors
+
+    def _batch_flag_events(self, desc, cpl):
+        """Batch-error flag set and clear events of one ring entry's completion."""
+        if cpl.reason == Reason.FETCH_ERROR:
+            # The lost command's region cannot be known
+            self.batch_error = [True] * REGION_COUNT
+            return
+        if desc.table >= REGION_COUNT:
+            return
+        if desc.opcode in (Opcode.READ, Opcode.FENCE, Opcode.SWAP):
+            return
+        if cpl.reason != Reason.OK:
+            self.batch_error[desc.table] = True
+        elif desc.opcode == Opcode.FLUSH_REGION:
+            self.batch_error[desc.table] = False
 
     def reset_pairing(self):
         """Forget a held wide command (the block was reset)."""
@@ -807,6 +861,8 @@ class AtcModel:
         if not entry.fetch_error and wide:
             self.held = entry
             return []
+        if not entry.fetch_error and desc.opcode == Opcode.SWAP:
+            return self._step_swap(entry)
         if not entry.fetch_error and desc.opcode == Opcode.EXTENSION:
             # The block cannot tell what an entry whose fetch failed was
             reason = Reason.FETCH_ERROR if after_fetch_error else Reason.ORPHAN_EXTENSION
@@ -831,6 +887,126 @@ class AtcModel:
                     + self._check_refused(entry, Reason.EXTENSION_MISMATCH, desc.handle,
                                           opcode=Opcode.EXTENSION))
         return self._step_wide(command, entry, device_fault, moves_seen, ecc_fault)
+
+    # Table map and SWAP
+
+    def swap_reasons(self, desc):
+        """Completion reason of a SWAP (as a one-element set) under the current state.
+
+        A SWAP takes one ring entry and goes through step() like every other
+        command: step() checks its completion (index, opcode 0x08 and the
+        reason, every other field zero) and, when it commits, loads the new
+        map, clears the batch-error flag of every region that moves to another
+        table and takes a new table version inside the SWAP's [start, end]
+        window, so the ordering checker holds every search of every table to
+        the map before or after it. A SWAP whose new map equals the current
+        one changes nothing. Build the descriptor with Descriptor.swap().
+
+        State for the tests: table_map (eight region numbers, table t at index
+        t), table_map_word() (the TABLE_MAP register), batch_error[r] and
+        region_status_bits(r) (REGION_STATUS bits 3:0), batch_causes() (why a
+        SWAP would be refused with BATCH_FAILED). Flags are set and cleared by
+        step() from completions, and by set_region_flags(degraded=True). A new
+        AtcModel is the state after reset (identity map, every flag clear).
+        """
+        if desc.swap_reserved_set():
+            return {Reason.RESERVED_BITS}
+        new_map = desc.swap_new_map
+        if not is_permutation(new_map):
+            return {Reason.BAD_TABLE_MAP}
+        if desc.swap_expected_map != self.table_map:
+            return {Reason.STALE_TABLE_MAP}
+        if self.batch_causes(new_map, desc.swap_commit):
+            return {Reason.BATCH_FAILED}
+        return {Reason.OK}
+
+    @staticmethod
+    def region_type(cfg):
+        """route, acl or wide acl, the types a SWAP may not change."""
+        if not cfg.acl:
+            return "route"
+        return "wide acl" if cfg.wide else "acl"
+
+    def batch_causes(self, new_map, commit):
+        """Why each committed table refuses the new map (empty: none does)."""
+        causes = []
+        for table in range(len(new_map)):
+            if not commit >> table & 1:
+                continue
+            new_region, old_region = new_map[table], self.table_map[table]
+            new_cfg, old_cfg = self.regions[new_region], self.regions[old_region]
+            where = f"table {table} to region {new_region}"
+            if not new_cfg.enable:
+                causes.append(f"{where}: region disabled")
+            if new_cfg.degraded:
+                causes.append(f"{where}: region degraded")
+            if self.batch_error[new_region]:
+                causes.append(f"{where}: batch-error flag set")
+            if old_cfg.enable and self.region_type(new_cfg) != self.region_type(old_cfg):
+                causes.append(f"{where}: {self.region_type(new_cfg)} replaces "
+                              f"{self.region_type(old_cfg)} region {old_region}")
+        return causes
+
+    def table_map_word(self):
+        """Value of the TABLE_MAP register."""
+        return pack_table_map(self.table_map)
+
+    def region_status_bits(self, region):
+        """REGION_STATUS bits 3:0 (DEGRADED, FAIL_CLOSED, FLUSH_ACTIVE, BATCH_ERROR)
+        with no flush running."""
+        cfg = self.regions[region]
+        return ((REGION_STATUS_DEGRADED if cfg.degraded else 0)
+                | (REGION_STATUS_FAIL_CLOSED if cfg.fail_closed else 0)
+                | (REGION_STATUS_FLUSH_ACTIVE if cfg.flush_active else 0)
+                | (REGION_STATUS_BATCH_ERROR if self.batch_error[region] else 0))
+
+    def region_status_word(self, region):
+        """Whole REGION_STATUS with no flush running (USED in bits 28:16)."""
+        return self.region_status_bits(region) | (self.region_used(region) << REGION_STATUS_USED_SHIFT)
+
+    def _step_swap(self, entry):
+        desc, cpl = entry.desc, entry.cpl
+        where = f"command {entry.index} ({desc})"
+        reasons = self.swap_reasons(desc)
+        if cpl.reason not in reasons:
+            names = sorted(Reason(r).name for r in reasons)
+            text = f"{where}: reason {reason_name(cpl.reason)}, expected {names}"
+            causes = self.batch_causes(desc.swap_new_map, desc.swap_commit)
+            if causes:
+                text += f" ({'; '.join(causes)})"
+            return [text]
+        errors = []
+        if cpl.index != entry.index:
+            errors.append(f"{where}: completion index {cpl.index}, expected {entry.index}")
+        if cpl.opcode != Opcode.SWAP:
+            errors.append(f"{where}: completion opcode 0x{cpl.opcode:02x}, expected 0x08")
+        fields = (cpl.handle, cpl.slot, cpl.moves, cpl.priority, cpl.action, cpl.key, cpl.mask,
+                  cpl.spare_bits)
+        if any(fields):
+            errors.append(f"{where}: completion fields other than index, opcode and reason set "
+                          f"(handle {cpl.handle} slot {cpl.slot} moves {cpl.moves} priority "
+                          f"{cpl.priority} action 0x{cpl.action:x} key 0x{cpl.key:x} mask "
+                          f"0x{cpl.mask:x} reserved 0x{cpl.spare_bits:x})")
+        if cpl.reason == Reason.OK:
+            self.commit_swap(desc.swap_new_map, entry.start, entry.end, label=where)
+        return errors
+
+    def commit_swap(self, new_map, start=None, end=None, label="SWAP"):
+        """Load a new table map: one change for every table at once, inside
+        [start, end]. A region that another table reaches afterwards has its
+        batch-error flag cleared. The same map changes nothing."""
+        new_map = tuple(new_map)
+        old_map = self.table_map
+        if new_map == old_map:
+            return None
+        start = float("-inf") if start is None else start
+        end = float("inf") if end is None else end
+        for region in range(REGION_COUNT):
+            if old_map.index(region) != new_map.index(region):
+                self.batch_error[region] = False
+        self.table_map = new_map
+        self.swaps_committed += 1
+        return self._push_version(start, end, label)
 
     def _check_refused(self, entry, reason, handle, fetch_error=False, opcode=None):
         """One entry's completion that must carry `reason` and nothing else."""
@@ -1220,10 +1396,11 @@ class AtcModel:
         new_slot = {old.slot: new.slot for old, new in changed}
         self.slot_aliases.setdefault((version, region), {}).update(new_slot)
         answers = dict(self.answers[version])
-        for key in self.pool_by_table[region]:
+        lookup_table = self.versions[version].table_of(region)
+        for key in self.pool_by_table[lookup_table]:
             if not any(old.matches(key) for old, _ in changed):
                 continue
-            options = answers.get((region, key))
+            options = answers.get((lookup_table, key))
             if options is None:
                 continue
             extra = {
@@ -1231,7 +1408,7 @@ class AtcModel:
                 for option in options
                 if option.hit and option.slot in new_slot
             }
-            answers[(region, key)] = frozenset(options | extra)
+            answers[(lookup_table, key)] = frozenset(options | extra)
         self.answers[version] = answers
 
     def _check_moves_on_device(self, plan, moves_seen):

@@ -220,13 +220,15 @@ class SoftErrors:
         word cannot be read returns the fail action with status ECC. The copy
         that a move writes carries its action, so a hit on it is not one."""
         bad = self.bad_action_slots(version)
+        found = self.model.versions[version]
+        region = found.region_of(table)
 
         # A moved rule's copy may be hit under the table before its move, and
         # its action was written ahead of the copy
-        bad -= set(self.model.slot_aliases.get((version, table), {}).values())
+        bad -= set(self.model.slot_aliases.get((version, region), {}).values())
         if not bad:
             return options
-        fail = self.model.versions[version].regions[table].fail_action
+        fail = found.regions[region].fail_action
         return frozenset(Answer(0, fail, Status.ECC, 0) if option.hit and option.slot in bad else option
                          for option in options)
 

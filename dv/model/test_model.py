@@ -2,6 +2,7 @@
 
 from atc_defs import (
     KEY_MASK,
+    REGION_STATUS_BATCH_ERROR,
     RESP_OKAY,
     RESP_SLVERR,
     Completion,
@@ -11,11 +12,16 @@ from atc_defs import (
     Reason,
     RegionCsr,
     Status,
+    TABLE_MAP_IDENTITY,
+    TABLE_MAP_IDENTITY_WORD,
     cmd_prod_legal,
     cpl_cons_legal,
+    pack_table_map,
     prefix_key_mask,
     region_cfg_word,
     region_csr,
+    swap_entries,
+    unpack_table_map,
 )
 from atc_model import AtcModel, Plan
 from atc_ordering import OrderingChecker
@@ -124,7 +130,7 @@ def test_reason_precedence_and_no_change():
     good = route(3, 0x0B, 8, 0x300)
     assert reasons(good) == {Reason.OK}
     assert reasons(good, fetch_error=True) == {Reason.FETCH_ERROR}
-    assert reasons(good.copy().set_bit(0, 0, 0).set_bit(0, 3)) == {Reason.UNKNOWN_OPCODE}
+    assert reasons(good.copy().set_bit(0, 0, 0).set_bit(0, 4)) == {Reason.UNKNOWN_OPCODE}
     assert reasons(good.copy().set_bit(4, 40)) == {Reason.RESERVED_BITS}
     assert reasons(Descriptor.build(Opcode.DELETE, ROUTE, 1, priority=1)) == {
         Reason.RESERVED_BITS
@@ -1244,3 +1250,276 @@ def test_stuck_narrow_insert_target():
     assert run(lone, flush, index=1) == []
     assert lone.region_used(ACL) == 0
     assert lone.csr_write_responses(cfg, region_cfg_word(False, True, 104)) == {RESP_OKAY}
+
+
+# Table map and SWAP
+
+SPARE = 2
+
+
+def make_swap_model():
+    """Route regions 0 and 2 (live and spare) and ACL regions 1 and 3."""
+    model = make_model()
+    setup = [
+        (SPARE, 96, 64, 32, False, 0xD2, 0xF2),
+        (3, 160, 16, 104, True, 0xD3, 0xF3),
+    ]
+    for region, base, size, width, acl, default, fail in setup:
+        for reg, value in (
+            (RegionCsr.BASE, base),
+            (RegionCsr.SIZE, size),
+            (RegionCsr.DEFAULT_ACTION, default),
+            (RegionCsr.FAIL_ACTION, fail),
+            (RegionCsr.CFG, region_cfg_word(True, acl, width)),
+        ):
+            assert model.csr_write(region_csr(region, reg), value, RESP_OKAY) == []
+    return model
+
+
+def swap_run(model, desc, reason=Reason.OK, index=0, start=None, end=None, **fields):
+    cpl = Completion(index=index, opcode=Opcode.SWAP, reason=reason)
+    for name, value in fields.items():
+        setattr(cpl, name, value)
+    return model.step(desc, cpl, index, start=start, end=end)
+
+
+def exchanged(model, *pairs):
+    return swap_entries(model.table_map, pairs)
+
+
+def test_table_map_words_and_swap_descriptor():
+    model = AtcModel()
+    assert model.table_map == TABLE_MAP_IDENTITY
+    assert model.table_map_word() == TABLE_MAP_IDENTITY_WORD == 0x00FAC688
+    assert unpack_table_map(TABLE_MAP_IDENTITY_WORD) == TABLE_MAP_IDENTITY
+    new_map = (2, 1, 0, 3, 4, 5, 6, 7)
+    desc = Descriptor.swap(new_map, {0, 2}, TABLE_MAP_IDENTITY)
+    assert desc.opcode == Opcode.SWAP
+    assert desc.swap_new_map == new_map
+    assert desc.swap_commit == 0x05
+    assert desc.swap_expected_map == TABLE_MAP_IDENTITY
+    assert desc.words[1] == pack_table_map(new_map) | 0x05 << 24 | TABLE_MAP_IDENTITY_WORD << 32
+    assert not desc.swap_reserved_set()
+    assert Descriptor.swap(new_map, 0x05, TABLE_MAP_IDENTITY_WORD).words == desc.words
+    assert Descriptor.swap(new_map, 0, TABLE_MAP_IDENTITY, reserved=0x80).swap_reserved_set()
+    assert not all(AtcModel().batch_error)
+
+
+def test_swap_check_order():
+    model = make_swap_model()
+    good = Descriptor.swap(exchanged(model, (0, 2)), {0}, model.table_map)
+    assert model.expected_reasons(good) == {Reason.OK}
+    assert model.expected_reasons(good, fetch_error=True) == {Reason.FETCH_ERROR}
+
+    # Every reserved field, each alone
+    reserved = [(0, 8), (0, 15), (0, 16), (0, 31), (0, 32), (0, 39), (0, 40), (0, 63),
+                (1, 56), (1, 63)]
+    reserved += [(word, bit) for word in range(2, 8) for bit in (0, 11, 12, 63)]
+    for word, bit in reserved:
+        assert model.expected_reasons(good.copy().set_bit(word, bit)) == {Reason.RESERVED_BITS}, \
+            (word, bit)
+
+    # Reserved bits first, then the new map, then the expected map, then the batch
+    not_permutation = (0, 0, 2, 3, 4, 5, 6, 7)
+    bad_map = Descriptor.swap(not_permutation, {0}, (1,) * 8)
+    assert model.expected_reasons(bad_map) == {Reason.BAD_TABLE_MAP}
+    assert model.expected_reasons(bad_map.copy().set_bit(0, 9)) == {Reason.RESERVED_BITS}
+    stale = Descriptor.swap(exchanged(model, (0, 2)), {0, 1}, (1, 0, 2, 3, 4, 5, 6, 7))
+    assert model.expected_reasons(stale) == {Reason.STALE_TABLE_MAP}
+    assert model.expected_reasons(Descriptor.swap(model.table_map, 0, (0,) * 8)) == \
+        {Reason.STALE_TABLE_MAP}
+    # Table 1 (ACL) to a disabled region fails the batch, but staleness is checked first
+    failing = swap_entries(model.table_map, [(1, 5)])
+    assert model.expected_reasons(Descriptor.swap(failing, {1}, model.table_map)) == \
+        {Reason.BATCH_FAILED}
+    assert model.expected_reasons(Descriptor.swap(failing, {1}, stale.swap_expected_map)) == \
+        {Reason.STALE_TABLE_MAP}
+
+
+def test_swap_batch_failed_causes():
+    model = make_swap_model()
+    current = model.table_map
+
+    def reason(new_map, commit):
+        return model.swap_reasons(Descriptor.swap(new_map, commit, current))
+
+    # Disabled new region; outside the commit set it is not checked
+    assert reason(swap_entries(current, [(0, 5)]), {0}) == {Reason.BATCH_FAILED}
+    assert reason(swap_entries(current, [(0, 5)]), {5}) == {Reason.OK}
+    assert reason(swap_entries(current, [(0, 5)]), set()) == {Reason.OK}
+    # Type: route replaced by ACL, while an ACL for a disabled region is allowed
+    assert reason(swap_entries(current, [(0, 1)]), {0}) == {Reason.BATCH_FAILED}
+    assert reason(swap_entries(current, [(5, 1)]), {5}) == {Reason.OK}
+    assert model.batch_causes(swap_entries(current, [(0, 1)]), 0x01) == [
+        "table 0 to region 1: acl replaces route region 0"]
+    # A route region for a route region passes
+    assert reason(swap_entries(current, [(0, SPARE)]), {0, SPARE}) == {Reason.OK}
+    # Degraded, and the check applies when the region does not change
+    model.set_region_flags(SPARE, degraded=True)
+    assert model.batch_error[SPARE]
+    assert reason(swap_entries(current, [(0, SPARE)]), {0}) == {Reason.BATCH_FAILED}
+    assert reason(current, {SPARE}) == {Reason.BATCH_FAILED}
+    assert reason(current, {0}) == {Reason.OK}
+    # A flag alone, after the degrade is gone, still fails the batch
+    model.set_region_flags(SPARE, degraded=False)
+    assert model.batch_error[SPARE]
+    assert reason(swap_entries(current, [(0, SPARE)]), {0}) == {Reason.BATCH_FAILED}
+    assert run(model, Descriptor.flush(SPARE)) == []
+    assert not model.batch_error[SPARE]
+    assert reason(swap_entries(current, [(0, SPARE)]), {0}) == {Reason.OK}
+
+
+def test_batch_flag_events():
+    model = make_swap_model()
+    assert run(model, route(1, 0x0A, 8, 0x100, table=SPARE), slot=100) == []
+    assert not any(model.batch_error)
+
+    # READ, FENCE and SWAP refusals name no batch
+    assert run(model, Descriptor.read(SPARE, 77), reason=Reason.UNKNOWN_HANDLE) == []
+    assert run(model, Descriptor.build(Opcode.FENCE, table=SPARE),
+               reason=Reason.RESERVED_BITS) == []
+    assert swap_run(model, Descriptor.swap((0,) * 8, 0, model.table_map),
+                    reason=Reason.BAD_TABLE_MAP) == []
+    assert not any(model.batch_error)
+
+    # A rejected INSERT sets its region's flag only
+    assert run(model, route(1, 0x0B, 8, 0x100, table=SPARE),
+               reason=Reason.DUPLICATE_HANDLE) == []
+    assert model.batch_error == [False, False, True, False, False, False, False, False]
+    assert model.region_status_bits(SPARE) == REGION_STATUS_BATCH_ERROR
+
+    # FLUSH_REGION that completes OK clears it; one that fails sets it
+    assert run(model, Descriptor.flush(SPARE)) == []
+    assert not any(model.batch_error)
+    failed = Completion(index=0, opcode=Opcode.FLUSH_REGION, reason=Reason.DEVICE_ERROR)
+    assert model.step(Descriptor.flush(SPARE), failed, 0, device_fault=True) == []
+    assert model.batch_error[SPARE]
+    assert model.regions[SPARE].degraded
+    assert run(model, Descriptor.flush(SPARE)) == []
+    assert not any(model.batch_error)
+
+    # An unknown opcode counts when its table field names a region
+    assert run(model, Descriptor.build(0x40, 3, 1), reason=Reason.UNKNOWN_OPCODE) == []
+    assert run(model, Descriptor.build(0x40, 9, 1), reason=Reason.UNKNOWN_OPCODE) == []
+    assert model.batch_error == [False, False, False, True, False, False, False, False]
+
+    # A lone EXTENSION counts as well
+    assert run(model, Descriptor.extension(5, 1), reason=Reason.ORPHAN_EXTENSION) == []
+    assert model.batch_error[5]
+
+    # A fetch error sets every flag
+    cpl = Completion(index=7, reason=Reason.FETCH_ERROR)
+    assert model.step(Descriptor.fence(), cpl, 7, fetch_error=True) == []
+    assert all(model.batch_error)
+
+    # Every region that moves to another table is cleared by a commit
+    new_map = swap_entries(model.table_map, [(0, SPARE), (4, 6)])
+    assert swap_run(model, Descriptor.swap(new_map, 0, model.table_map)) == []
+    assert model.batch_error == [False, True, False, True, False, True, False, True]
+
+
+def test_swap_commit_changes_lookups_at_one_point():
+    model = make_swap_model()
+    key = 0x0A010203
+    assert run(model, route(1, 0x0A, 8, 0x100), slot=60) == []
+    assert run(model, route(2, 0x0A01, 16, 0x200, table=SPARE), slot=120) == []
+    assert run(model, Descriptor.insert(ACL, 3, 0x5, 0xF, 0x33, priority=1), slot=64) == []
+    model.set_key_pool([(0, key), (SPARE, key), (ACL, 0x5), (3, 0x5)])
+    old = model.expect_lookup(0, key)
+    assert old == {(1, 0x100, Status.OK, 60)}
+    assert model.expect_lookup(SPARE, key) == {(1, 0x200, Status.OK, 120)}
+    versions = len(model.versions)
+
+    # Route tables 0 and 2 and ACL tables 1 and 3 exchanged by one SWAP in [100, 140]
+    new_map = swap_entries(model.table_map, [(0, SPARE), (ACL, 3)])
+    desc = Descriptor.swap(new_map, {0, ACL}, model.table_map)
+    assert swap_run(model, desc, start=100, end=140) == []
+    assert len(model.versions) == versions + 1
+    assert model.table_map == new_map
+    assert model.table_map_word() == pack_table_map(new_map)
+    assert model.expect_lookup(0, key) == {(1, 0x200, Status.OK, 120)}
+    assert model.expect_lookup(SPARE, key) == old
+    assert model.expect_lookup(ACL, 0x5) == {(0, 0xD3, Status.OK, 0)}
+    assert model.expect_lookup(3, 0x5) == {(1, 0x33, Status.OK, 64)}
+
+    # Either table inside the window, never a third answer, and never back
+    checker = OrderingChecker(model)
+    checker.add_result(90, 0, key, 1, 0x100, Status.OK, 60)
+    checker.add_result(110, 0, key, 1, 0x100, Status.OK, 60)
+    checker.add_result(111, 0, key, 0, 0xD0, Status.OK, 0)
+    checker.add_result(112, ACL, 0x5, 0, 0xD3, Status.OK, 0)
+    checker.add_result(113, 0, key, 1, 0x100, Status.OK, 60)
+    checker.add_result(150, 0, key, 1, 0x200, Status.OK, 120)
+    errors = checker.check()
+    assert len(errors) == 2
+    assert errors[0].startswith("search cycle 111 ")
+    assert "search cycle 113 " in errors[1] and "already saw version" in errors[1]
+
+    # The new ACL table seen first forbids the old route table on the other table
+    checker = OrderingChecker(model)
+    checker.add_result(105, 3, 0x5, 1, 0x33, Status.OK, 64)
+    checker.add_result(106, 0, key, 1, 0x100, Status.OK, 60)
+    assert len(checker.check()) == 1
+
+    # Commands still name regions: an INSERT into region 0 changes table 2
+    assert run(model, route(4, 0x0A0102, 24, 0x400), slot=50) == []
+    assert model.expect_lookup(SPARE, key) == {(1, 0x400, Status.OK, 50)}
+    assert model.expect_lookup(0, key) == {(1, 0x200, Status.OK, 120)}
+
+
+def test_swap_equal_map_and_swap_back():
+    model = make_swap_model()
+    outside = Descriptor.insert(0, 1, 0xFF, 0xFF000000, 0x100)
+    assert run(model, outside, reason=Reason.KEY_OUTSIDE_MASK) == []
+    assert model.batch_error[0]
+    versions = len(model.versions)
+
+    # The same map: OK, no change, and the flag stays
+    same = Descriptor.swap(model.table_map, {SPARE}, model.table_map)
+    assert swap_run(model, same) == []
+    assert len(model.versions) == versions
+    assert model.batch_error[0]
+    assert model.swaps_committed == 0
+
+    # Swap region 0 out: its flag clears, and swapping back passes at once
+    out = swap_entries(model.table_map, [(0, SPARE)])
+    assert swap_run(model, Descriptor.swap(out, {0}, model.table_map), index=1) == []
+    assert not model.batch_error[0]
+    back = swap_entries(model.table_map, [(0, SPARE)])
+    assert model.swap_reasons(Descriptor.swap(back, {0}, model.table_map)) == {Reason.OK}
+    assert swap_run(model, Descriptor.swap(back, {0}, model.table_map), index=2) == []
+    assert model.table_map == TABLE_MAP_IDENTITY
+    assert model.swaps_committed == 2
+
+    # A stale second SWAP built from the same reading changes nothing
+    reading = model.table_map
+    first = Descriptor.swap(swap_entries(reading, [(0, 6)]), 0, reading)
+    second = Descriptor.swap(swap_entries(reading, [(SPARE, 7)]), 0, reading)
+    assert swap_run(model, first, index=3) == []
+    versions = len(model.versions)
+    assert swap_run(model, second, index=4, reason=Reason.STALE_TABLE_MAP) == []
+    assert swap_run(model, second, index=5) != []
+    assert len(model.versions) == versions
+    assert model.table_map == swap_entries(reading, [(0, 6)])
+
+
+def test_swap_completion_fields():
+    model = make_swap_model()
+    desc = Descriptor.swap(model.table_map, 0, model.table_map)
+    assert swap_run(model, desc, index=3) == []
+    for name, value in (("handle", 1), ("slot", 2), ("moves", 1), ("priority", 4),
+                        ("action", 5), ("key", 6), ("mask", 7), ("spare_bits", 1)):
+        assert swap_run(model, desc, index=3, **{name: value}), name
+    assert swap_run(model, desc, index=3, opcode=Opcode.FENCE)
+    assert model.step(desc, Completion(index=5, opcode=Opcode.SWAP), 4)
+    assert swap_run(model, desc, reason=Reason.BATCH_FAILED)
+
+
+def test_wide_command_before_swap_misses_its_extension():
+    model = make_wide_model()
+    entries = Descriptor.wide_insert(WIDE, 5, 0x1, (1 << 280) - 1, 0x10)
+    swap = Descriptor.swap(model.table_map, 0, model.table_map)
+    head = completion(entries[0], reason=Reason.MISSING_EXTENSION, index=0)
+    assert model.step(entries[0], head, 0) == []
+    assert model.step(swap, Completion(index=1, opcode=Opcode.SWAP), 1) == []
+    assert model.batch_error[WIDE]
