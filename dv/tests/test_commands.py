@@ -216,7 +216,7 @@ async def test_reason_codes_change_nothing(dut):
         Reason.RESERVED_BITS: reserved_bit_breakers(route, acl_rule),
         Reason.UNKNOWN_OPCODE: [
             Descriptor.build(0x00, route.table, 900),
-            Descriptor.build(0x08, route.table, 900),
+            Descriptor.build(0x09, route.table, 900),
             Descriptor.build(0x80),
             Descriptor.build(0xFF, route.table, 900, key=key, mask=mask),
         ],
