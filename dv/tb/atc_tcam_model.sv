@@ -111,7 +111,7 @@ module atc_tcam_model #(
 
   // Wide-key register, loaded by LOAD_KEY and consumed by SEARCH_WIDE
   logic wide_key_valid;
-  logic [WORD_W-1:0] wide_key;
+  logic [KEY_WIDTH-1:0] wide_key;
 
   response_t pipe[LATENCY_MAX];
   int op_file;
@@ -198,7 +198,7 @@ module atc_tcam_model #(
   function automatic void scramble();
     for (int list = 0; list <= WILD_LIST; list++) slot_list[list].delete();
     wide_key_valid = 1'($urandom);
-    for (int bit_index = 0; bit_index < WORD_W; bit_index += 32) wide_key[bit_index+:32] = $urandom;
+    for (int bit_index = 0; bit_index < KEY_WIDTH; bit_index += 32) wide_key[bit_index+:32] = $urandom;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       for (int bit_index = 0; bit_index < WORD_W; bit_index += 32) begin
         data_mem[slot][bit_index+:32] = $urandom;
@@ -371,9 +371,10 @@ module atc_tcam_model #(
           valid_mem[slot] = 1'b0;
           store(slot);
         end
+        // Keep only the key bits; the region comes with SEARCH_WIDE
         TCAM_LOAD_KEY: begin
           load_key_count++;
-          wide_key = word;
+          wide_key = word[KEY_WIDTH-1:0];
           wide_key_valid = 1'b1;
         end
         TCAM_SEARCH_WIDE: begin
@@ -382,7 +383,7 @@ module atc_tcam_model #(
           if (!wide_key_valid) begin
             response.parity_error = 1'b1;
           end else begin
-            hit_slot = search_pair(wide_key, word);
+            hit_slot = search_pair({1'b0, word[TABLE_LSB+:TABLE_W], wide_key}, word);
             if (hit_slot >= 0) begin
               response.hit = 1'b1;
               response.index = SLOT_W'(hit_slot);

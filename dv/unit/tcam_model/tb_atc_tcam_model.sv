@@ -558,6 +558,23 @@ module tb_atc_tcam_model;
     search_wide(4, low, at_index(0, 1));
     settle();
 
+    // SEARCH_WIDE gives the region of both halves; LOAD_KEY keeps only its key
+    $display("latency %0d: region from SEARCH_WIDE", latency);
+    write_pair(60, 5, high, low, '1, '1);
+    load_key(4, high);
+    search_wide(5, low, search_hit(60));
+    load_key(5, high);
+    search_wide(4, low, search_hit(40));
+    issue(TCAM_LOAD_KEY, 0, {1'b1, 3'd7, high}, 1'b0, 0, at_index(0));
+    search_wide(4, low, search_hit(40));
+    issue(TCAM_LOAD_KEY, 0, {1'b1, 3'd5, high}, 1'b0, 0, at_index(0));
+    search_wide(5, low, search_hit(60));
+    load_key(4, high);
+    search_wide(6, low, plain());
+    load_key(5, high ^ KEY_WIDTH'(1));
+    search_wide(4, low, plain());
+    settle();
+
     // Array parity error in either slot of the returned pair, not in a lower miss
     $display("latency %0d: pair array parity", latency);
     fault(KIND_FLIP, 41, FIELD_PARITY);
