@@ -20,8 +20,13 @@ from atc_defs import (
     Descriptor,
     Reason,
     RegionCsr,
+    REGION_STATUS_BATCH_ERROR,
+    REGION_STATUS_DEGRADED,
+    REGION_STATUS_FAIL_CLOSED,
     prefix_key_mask,
     region_csr,
+    swap_entries,
+    unpack_table_map,
 )
 from atc_model import AtcModel
 from atc_ordering import OrderingChecker, SearchRecord
@@ -78,6 +83,18 @@ def wide_insert(table, handle, key, mask, action, priority=0):
 def wide_read(table, handle):
     """The two ring entries of a wide READ."""
     return [Descriptor.read(table, handle), extension(table, handle)]
+
+
+def swap(new_map, commit, expected_map, reserved=0):
+    """A SWAP entry. new_map and expected_map are eight region numbers or a
+    24-bit map word, commit a set of tables or an 8-bit mask, reserved the
+    reserved byte of the second word (bits 63:56)."""
+    return Descriptor.swap(new_map, commit, expected_map, reserved)
+
+
+def exchange(table_map, *pairs):
+    """table_map with the regions of each (table, table) pair exchanged."""
+    return swap_entries(table_map, pairs)
 
 
 @dataclass
@@ -492,6 +509,13 @@ class CommandBench:
                     return rule, wide_tail_word(rule.key, rule.table), wide_mask_words(rule.mask)[1]
         return None
 
+    def wide_tables(self):
+        """Lookup tables that reach a wide region under any table map the
+        model has held."""
+        maps = {version.table_map for version in self.model.versions}
+        return {table for table_map in maps for table, region in enumerate(table_map)
+                if self.region_is_wide(region)}
+
     def region_is_wide(self, region):
         cfg = self.model.regions[region] if 0 <= region < len(self.model.regions) else None
         return bool(getattr(cfg, "wide", False))
@@ -584,6 +608,40 @@ class CommandBench:
                     break
         return errors
 
+    async def read_table_map(self):
+        """TABLE_MAP as eight region numbers."""
+        return unpack_table_map(await self.env.table_map_word())
+
+    async def check_table_map(self, label):
+        """TABLE_MAP against the model's map; returns the map read."""
+        word = await self.env.table_map_word()
+        expected = self.model.table_map_word()
+        self.expect(word == expected,
+                    f"{label}: TABLE_MAP 0x{word:08x}, expected 0x{expected:08x}")
+        return unpack_table_map(word)
+
+    async def check_region_flags(self, label, regions=range(8)):
+        """REGION_STATUS DEGRADED, FAIL_CLOSED and BATCH_ERROR of each region
+        against the model; returns the batch-error flags read as a mask."""
+        bits = REGION_STATUS_DEGRADED | REGION_STATUS_FAIL_CLOSED | REGION_STATUS_BATCH_ERROR
+        flags = 0
+        for region in regions:
+            status = await self.env.region_status(region)
+            expected = self.model.region_status_bits(region) & bits
+            self.expect(status & bits == expected,
+                        f"{label}: region {region} REGION_STATUS 0x{status:08x}, expected bits "
+                        f"3:0 0x{expected:x} under mask 0x{bits:x}")
+            if status & REGION_STATUS_BATCH_ERROR:
+                flags |= 1 << region
+        return flags
+
+    def swap_version(self, index):
+        """Index of the table version a committed SWAP at ring index `index`
+        made, or None."""
+        prefix = f"command {index} (SWAP"
+        found = [v.index for v in self.model.versions if v.label.startswith(prefix)]
+        return found[-1] if found else None
+
     async def check_usage(self, regions):
         """REGION_STATUS.USED against the slots the model accounts used."""
         for region in regions:
@@ -615,8 +673,9 @@ class CommandBench:
                 f"lookups: {len(batch.lost)} lost, {len(batch.orphans)} results without a "
                 f"request, {len(batch.pending)} still pending"
             ])
+        wide_tables = self.wide_tables()
         if self.pairer is not None or any(beat.more for beat in batch.beats) or any(
-                self.region_is_wide(beat.table) for beat in batch.beats):
+                beat.table in wide_tables for beat in batch.beats):
             self.add_paired_batch(batch)
             return
         for request, result in batch.pairs():

@@ -12,6 +12,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, First, ReadOnly, RisingEdge, Timer, ValueChange
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 
+from atc_defs import REGION_STATUS_BATCH_ERROR
+
 from .records import (
     COUNTER_COUNT,
     CTRL_CMD_ENABLE,
@@ -1023,6 +1025,23 @@ class AtcEnv:
 
     async def region_status(self, region):
         return await self.csr_read(region_csr(region, RegionCsr.STATUS))
+
+    async def table_map_word(self):
+        """The TABLE_MAP register as read."""
+        return await self.csr_read(Csr.TABLE_MAP)
+
+    async def table_map(self):
+        """TABLE_MAP as eight region numbers, table t at index t."""
+        word = await self.table_map_word()
+        return tuple((word >> (3 * table)) & 7 for table in range(8))
+
+    async def batch_error_flags(self, regions=range(8)):
+        """REGION_STATUS.BATCH_ERROR of each region, as a bit mask by region."""
+        flags = 0
+        for region in regions:
+            if await self.region_status(region) & REGION_STATUS_BATCH_ERROR:
+                flags |= 1 << region
+        return flags
 
     # Rings
 
