@@ -1523,3 +1523,42 @@ def test_wide_command_before_swap_misses_its_extension():
     assert model.step(entries[0], head, 0) == []
     assert model.step(swap, Completion(index=1, opcode=Opcode.SWAP), 1) == []
     assert model.batch_error[WIDE]
+
+
+def test_moves_after_a_swap_follow_the_map():
+    model = make_swap_model()
+    key = 0x0A010203
+    # Region 0 full below the /8 so the /16 moves it, reached by table 2
+    assert run(model, route(1, 0x0A, 8, 0x100), slot=0) == []
+    model.set_key_pool([(0, key), (SPARE, key)])
+    new_map = swap_entries(model.table_map, [(0, SPARE)])
+    assert swap_run(model, Descriptor.swap(new_map, 0, model.table_map), start=10, end=20) == []
+    for slot in range(1, 63):
+        assert run(model, route(100 + slot, 0x0B0000 + slot, 24, slot), slot=slot) == []
+    child = route(2, 0x0A01, 16, 0x200)
+    _, plans, _ = model.insert_plans(0, child)
+    assert plans == [Plan(0, ((0, 63),), "up")]
+    plan = plans[0]
+    before = len(model.versions) - 1
+    assert run(model, child, slot=plan.slot, moves=len(plan.moves), start=100, end=200) == []
+    # The table before the INSERT answers the moved /8 at either copy, under table 2
+    answers = model.answer(before, SPARE, key)
+    assert {a.slot for a in answers if a.hit} == {0, 63}
+    assert model.expect_lookup(SPARE, key) == {(1, 0x200, Status.OK, plan.slot)}
+    assert model.expect_lookup(0, key) == {(0, 0xD2, Status.OK, 0)}
+
+
+def test_config_at_a_swap_of_wide_and_narrow_tables():
+    model = make_wide_model()
+    model.forget_history()
+    new_map = swap_entries(model.table_map, [(0, WIDE)])
+    desc = Descriptor.swap(new_map, 0, model.table_map)
+    assert model.step(desc, Completion(index=0, opcode=Opcode.SWAP), 0, start=50, end=60) == []
+    assert not model.config_at(40, 0).wide and model.config_at(61, 0).wide
+    assert model.config_at(61, WIDE).acl is False
+    try:
+        model.config_at(55, 0)
+    except Exception as error:
+        assert "changes type" in str(error)
+    else:
+        raise AssertionError("a cycle inside the SWAP window must be refused")
