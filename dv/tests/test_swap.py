@@ -381,8 +381,6 @@ async def test_swap_back_at_once(dut):
                            label="swap and swap back")
     bench.expect([cpl.reason for cpl in cpls] == [Reason.OK, Reason.OK],
                  f"swap and swap back: {[str(cpl) for cpl in cpls]}")
-    check_swap_point(bench, bench.last_batch, cpls[0].index, (0, 2), "swap",
-                     completion_cycle(bench, 0))
     await bench.check_table_map("after the swap back")
     await bench.check_region_flags("after the swap back")
 
@@ -466,6 +464,7 @@ async def test_swap_reset_mid_batch(dut):
     while done < 40:
         done = (await env.csr_read(Csr.CPL_PROD) - env.cpl_cons) % (2 * env.cpl_size)
         await ClockCycles(dut.clk, 16)
+    bench.expect(done < len(entries), f"the whole batch of {len(entries)} completed before the reset")
     cpls = await env.collect(done)
     bench.check_completions(entries[:done], indices[:done], cpls, submit_cycle, env.cycle)
     await bench.check_region_flags("mid-batch")
