@@ -384,7 +384,7 @@ async def test_swap_old_region_flush_and_modify(dut):
         completions = await batch_and_swap(bench, pool, commands, label)
         for completion in completions:
             bench.expect_reason(label, completion, Reason.OK)
-        swap_index = bench.swap_version(since)
+        swap_index = bench.committed_version(since)
         written = bench.completion_writes()[writes:]
         if swap_index is None or not written:
             bench.fail([f"{label}: no committed map in the model ({swap_index}) or no completion "

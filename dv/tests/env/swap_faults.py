@@ -220,7 +220,7 @@ class SwapBench(FaultBench):
                         f"expected 0x{want:x}")
         self.log.info("%s: TABLE_MAP 0x%06x, flags %s", label, value, " ".join(shown))
 
-    def swap_version(self, since):
+    def committed_version(self, since):
         """Index of the first version from `since` on whose map differs from the one before."""
         versions = self.model.versions
         for index in range(max(1, since), len(versions)):
