@@ -3,7 +3,7 @@
 import cocotb
 from cocotb.triggers import ClockCycles
 
-from atc_defs import TABLE_MAP_IDENTITY, Descriptor, Reason, Status
+from atc_defs import TABLE_MAP_IDENTITY, Descriptor, Reason, swap_entries
 from env.fault_bench import FaultCode, RamAccess, TcamField, TcamOp
 from env.records import PoolEntry
 from env.swap_faults import (
@@ -478,4 +478,195 @@ async def test_swap_scrub_repair_around(dut):
     await bench.check_slot_clean(label, slot)
     await bench.set_scrub(False)
     await bench.check_state("end")
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Long random run
+
+
+class Family:
+    """A live table and its spare table of one type, with the keys of every version."""
+
+    def __init__(self, name, live_table, spare_table, make_version, keys, probes):
+        self.name = name
+        self.live_table = live_table
+        self.spare_table = spare_table
+        self.make_version = make_version
+        self.keys = keys
+        self.probes = probes
+
+    def live_region(self, model):
+        return model.table_map[self.live_table]
+
+    def spare_region(self, model):
+        return model.table_map[self.spare_table]
+
+
+class RandomSwaps:
+    """One seed's run: batches into the spare regions with the SWAP behind
+    them, some with a fault, and stale, bad, back and refused SWAPs, edits of
+    the live tables and flushes, all under searches on every cycle."""
+
+    STEPS = ("batch", "batch", "batch", "batch", "stale", "bad", "back", "edit", "edit", "flush")
+    FAULTS = (None, None, None, "duplicate", "write", "fetch", "degrade")
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.rng = bench.rng
+        self.next_handle = 1000
+        self.tally = {}
+        rng = self.rng
+        prefixes = random_prefixes(rng, 40)
+        fields = random_acl_fields(rng, 16)
+        self.families = [
+            Family("route", LIVE_ROUTE.region, SPARE_ROUTE.region,
+                   lambda region, first, base, keys: route_version(rng, region, first, base, keys),
+                   prefixes, []),
+            Family("ACL", LIVE_ACL.region, SPARE_ACL.region,
+                   lambda region, first, base, keys: acl_version(rng, region, first, base, keys),
+                   fields, []),
+        ]
+        pool = []
+        for family in self.families:
+            probes = family.make_version(0, 0, 0, family.keys)
+            width = 32 if family.name == "route" else 104
+            for table in (family.live_table, family.spare_table):
+                pool += narrow_pool(table, probes, rng, misses=3, width=width)
+        self.pool = list(dict.fromkeys(pool))
+
+    def handles(self, count):
+        first = self.next_handle
+        self.next_handle += count
+        if self.next_handle >= 4000:
+            raise AssertionError("the run used up its handle range")
+        return first
+
+    def version(self, family, region, step):
+        """A new version: a random share of the family's keys, actions tagged with the step."""
+        keys = [key for key in family.keys if self.rng.random() < 0.8]
+        base = ((step & 0xFF) << 16) | (0x10000000 if family.name == "route" else 0x20000000)
+        return family.make_version(region, self.handles(len(keys)), base, keys)
+
+    def count(self, name, completion):
+        try:
+            reason = Reason(completion.reason).name
+        except ValueError:
+            reason = f"0x{completion.reason:02x}"
+        key = f"{name} {reason}"
+        self.tally[key] = self.tally.get(key, 0) + 1
+
+    async def batch(self, family, step):
+        bench = self.bench
+        env = bench.env
+        model = bench.model
+        spare = family.spare_region(model)
+        rules = self.version(family, spare, step)
+        fault = self.rng.choice(self.FAULTS)
+        label = f"step {step}: {family.name} batch of {len(rules)} into region {spare}, fault {fault}"
+        entries = [Descriptor.flush(spare)] + insert_entries(rules)
+        if fault == "duplicate" and rules:
+            live = list(model.rules[family.live_region(model)].values())
+            if live:
+                position = self.rng.randrange(1, len(entries))
+                entries[position] = rules[position - 1].insert(handle=self.rng.choice(live).handle)
+        if fault == "degrade":
+            # The flush's INVALIDATEs go ahead of the armed fault
+            await bench.run(entries, pool=self.pool, label=label)
+            entries = [rules[self.rng.randrange(len(rules))].delete()] if rules else []
+        swap = bench.swap_desc(pairs=[(family.live_table, family.spare_table)], commit={family.live_table})
+        entries.append(swap)
+        if fault == "write":
+            await env.device.force_parity(op=self.rng.choice((TcamOp.WRITE_DATA, TcamOp.WRITE_MASK_VALID)),
+                                          perform=False)
+            completions = await bench.run_faulty(entries, pool=self.pool, label=label, device_fault=True)
+            await env.device.clear_faults()
+        elif fault == "degrade":
+            await env.device.force_parity(op=TcamOp.INVALIDATE, perform=False, count=4)
+            completions = await bench.run_faulty(entries, pool=self.pool, label=label, device_fault=True,
+                                                 failing_invalidate=True)
+            await env.device.clear_faults()
+        elif fault == "fetch":
+            completions = await bench.run(entries, pool=self.pool, label=label,
+                                          plant=(self.rng.randrange(1, len(entries)),))
+        else:
+            completions = await bench.run(entries, pool=self.pool, label=label)
+        self.count(f"{family.name} batch SWAP", completions[-1])
+
+    async def stale(self, family, step):
+        bench = self.bench
+        other = swap_entries(bench.model.table_map, [(SMALL_ROUTE.region, OFF_REGION)])
+        desc = bench.swap_desc(pairs=[(family.live_table, family.spare_table)], commit={family.live_table},
+                               expected=other)
+        completions = await bench.run([desc], pool=self.pool, label=f"step {step}: stale SWAP")
+        self.count("stale SWAP", completions[0])
+
+    async def bad(self, family, step):
+        bench = self.bench
+        entries = list(bench.model.table_map)
+        entries[self.rng.randrange(8)] = entries[self.rng.randrange(8)]
+        reserved = self.rng.choice((0, 0, 1 << self.rng.randrange(8)))
+        desc = Descriptor.swap(entries, {family.live_table}, bench.model.table_map, reserved)
+        completions = await bench.run([desc], pool=self.pool, label=f"step {step}: bad SWAP")
+        self.count("bad SWAP", completions[0])
+
+    async def back(self, family, step):
+        bench = self.bench
+        desc = bench.swap_desc(pairs=[(family.live_table, family.spare_table)], commit={family.live_table})
+        completions = await bench.run([desc], pool=self.pool, label=f"step {step}: {family.name} swap back")
+        self.count(f"{family.name} swap back", completions[0])
+
+    async def edit(self, family, step):
+        """Deletes and inserts in the live region."""
+        bench = self.bench
+        region = family.live_region(bench.model)
+        live = list(bench.model.rules[region].values())
+        present = {(rule.key, rule.mask) for rule in live}
+        commands = [Descriptor.delete(region, rule.handle) for rule in self.rng.sample(live, min(3, len(live)))]
+        fresh = [rule for rule in self.version(family, region, step) if (rule.key, rule.mask) not in present]
+        commands += insert_entries(fresh[:3])
+        if not commands:
+            return
+        completions = await bench.run(commands, pool=self.pool, label=f"step {step}: {family.name} edits")
+        for completion in completions:
+            self.count("edit", completion)
+
+    async def flush(self, family, step):
+        bench = self.bench
+        spare = family.spare_region(bench.model)
+        completions = await bench.run([Descriptor.flush(spare)], pool=self.pool,
+                                      label=f"step {step}: flush region {spare}")
+        self.count("flush", completions[0])
+
+    async def run(self, steps):
+        bench = self.bench
+        await bench.bring_up_all([])
+        bench.use_pool(self.pool)
+        for family in self.families:
+            rules = self.version(family, family.live_table, 0)
+            await bench.run(insert_entries(rules), pool=self.pool, label=f"{family.name} first version")
+        for step in range(1, steps + 1):
+            family = self.rng.choice(self.families)
+            await getattr(self, self.rng.choice(self.STEPS))(family, step)
+            await bench.pull_records()
+            bench.take_records()
+            if step % 4 == 0:
+                await bench.check_state(f"step {step}")
+        await bench.check_state("end")
+        await bench.check_device()
+        bench.log.info("outcomes: %s", ", ".join(f"{name} {count}" for name, count in sorted(self.tally.items())))
+
+
+@cocotb.test()
+async def test_swap_random_long(dut):
+    """Random batches and SWAPs on a fixed seed (valid, stale, bad, refused
+    after a rejected INSERT, a device write error, a degrade or a fetch
+    error), edits of the live tables and flushes, with searches of every
+    table on every cycle, each checked against the model."""
+    bench = SwapBench(dut, "test_swap_random_long", latency=12, seed=611, budget=8_000_000)
+    run = RandomSwaps(bench)
+    await run.run(steps=64)
+    for wanted in ("route batch SWAP OK", "route batch SWAP BATCH_FAILED", "ACL batch SWAP OK",
+                   "ACL batch SWAP BATCH_FAILED", "stale SWAP STALE_TABLE_MAP", "bad SWAP BAD_TABLE_MAP"):
+        bench.expect(run.tally.get(wanted, 0) > 0, f"no '{wanted}' outcome in the run")
     bench.finish()
