@@ -47,10 +47,11 @@ def map_of(request, result, old_actions, new_actions):
 async def test_wide_beats_straddle_swap(dut):
     """Wide searches of two wide tables on every cycle while 160 SWAPs
     exchange their regions back and forth, with beats adjacent, split by the
-    reserved cycle, or 3 and 6 cycles apart. A pair is searched under the map
-    at its second beat: every probe hits in both versions, so a result that
-    matches neither (a miss or a fail action) is a pair whose halves were
-    searched under different regions."""
+    reserved cycle, or 3 and 6 cycles apart, so the swap point falls between
+    the beats of many pairs. A pair is searched under the map at its second
+    beat: every probe hits in both versions, so a result that matches neither
+    (a miss or a fail action) is a pair whose halves were searched under
+    different regions."""
     bench = SwapBench(dut, "test_wide_beats_straddle_swap", latency=12, seed=621, budget=4_000_000)
     rng = bench.rng
     fields = random_wide_fields(rng, 16)
@@ -95,24 +96,27 @@ async def test_wide_beats_straddle_swap(dut):
     bench.expect(not neither, f"{len(neither)} wide requests matched neither table, first {neither[:3]}")
     answered.sort(key=lambda item: item[0])
 
-    # Swap points lie between the last search under one map and the first under the next
-    bounds = [(answered[n][0], answered[n + 1][0]) for n in range(len(answered) - 1)
-              if answered[n][1] != answered[n + 1][1]]
+    # A swap point lies after the last request under one map and at or before
+    # the first under the next. No beat is taken between the two beats of a
+    # pair, so when that first request is a pair, the swap point fell at its
+    # first beat or between its beats; the ports do not tell which.
+    changes = 0
     adjacent = reserved = gapped = 0
-    for _, _, request in answered:
-        first, second = request.beat_cycles
-        if not any(first <= low and second >= high for low, high in bounds):
+    for (_, before, _), (_, after, request) in zip(answered, answered[1:]):
+        if before == after:
             continue
+        changes += 1
+        first, second = request.beat_cycles
         distance = second - first
         adjacent += distance == 1
         reserved += distance == 2
         gapped += distance > 2
-    bench.log.info("%d wide requests checked, %d map changes seen; pairs across a swap point: %d with "
+    bench.log.info("%d wide requests checked, %d map changes seen; pairs at a swap point: %d with "
                    "adjacent beats, %d with the reserved cycle between, %d with a gap", len(answered),
-                   len(bounds), adjacent, reserved, gapped)
-    bench.expect(len(bounds) >= SWAP_COUNT // 2, f"only {len(bounds)} map changes seen for {SWAP_COUNT} SWAPs")
+                   changes, adjacent, reserved, gapped)
+    bench.expect(changes >= SWAP_COUNT // 2, f"only {changes} map changes seen for {SWAP_COUNT} SWAPs")
     bench.expect(adjacent and reserved and gapped,
-                 "the stimulus did not put a pair of every kind across a swap point "
+                 "the stimulus did not put a pair of every kind at a swap point "
                  f"(adjacent {adjacent}, reserved cycle {reserved}, gap {gapped})")
     bench.finish()
 
