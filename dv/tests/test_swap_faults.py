@@ -108,7 +108,7 @@ async def test_batch_failed_rejected_insert(dut):
     bench = SwapBench(dut, "test_batch_failed_rejected_insert", latency=9, seed=601, budget=4_000_000)
     sets, pool = await route_setup(bench, tables=(ROUTE_TABLE, SPARE_TABLE, SMALL_ROUTE.region))
 
-    # A handle the live table holds
+    # Reuse a handle of the live table
     label = "DUPLICATE_HANDLE in the batch"
     batch = [Descriptor.flush(SPARE_ROUTE.region)] + insert_entries(sets.new)
     batch[9] = sets.new[8].insert(handle=sets.live[3].handle)
@@ -118,7 +118,7 @@ async def test_batch_failed_rejected_insert(dut):
     await bench.check_state(label)
     await rebuild_and_commit(bench, pool, sets.new, SPARE_ROUTE.region, label)
 
-    # One rule more than the small region holds
+    # Overfill the small region by one rule
     label = "REGION_FULL in the batch"
     batch = [Descriptor.flush(SMALL_ROUTE.region)] + insert_entries(sets.small)
     swap = bench.swap_desc(pairs=[(ROUTE_TABLE, SMALL_ROUTE.region)], commit={ROUTE_TABLE})
@@ -149,7 +149,7 @@ async def test_batch_failed_device_write(dut):
         await bench.run([Descriptor.flush(SPARE_ROUTE.region)] + insert_entries(first), pool=pool,
                         label=f"{label}: first part")
 
-        # The next write of that kind fails, which is the first INSERT posted here
+        # Fail the next write of that kind, the first INSERT posted here
         await env.device.force_parity(op=op, perform=False)
         completions = await batch_and_swap(bench, pool, insert_entries(rest) + [swap_routes(bench)],
                                            label, device_fault=True)
@@ -176,7 +176,7 @@ async def test_batch_failed_degraded(dut):
     env = bench.env
     sets, pool = await route_setup(bench)
 
-    # INVALIDATE failing four times
+    # Fail a DELETE's INVALIDATE four times
     label = "DELETE failing in the batch"
     await bench.run([Descriptor.flush(SPARE_ROUTE.region)] + insert_entries(sets.new), pool=pool,
                     label=f"{label}: inserts")
@@ -193,12 +193,12 @@ async def test_batch_failed_degraded(dut):
     bench.take_records()
     await rebuild_and_commit(bench, pool, sets.new, SPARE_ROUTE.region, label)
 
-    # Commit region 6, so region 0 becomes the spare reached by table 6
+    # Commit region 6, so table 6 reaches region 0 as the spare
     swap = swap_routes(bench)
     completions = await batch_and_swap(bench, pool, [swap], "region 6 live")
     bench.expect_reason("region 6 live", completions[0], Reason.OK)
 
-    # Uncorrectable action word of a rule in the spare region 0, met by searches of table 6
+    # Spoil an action word in region 0 and search it through table 6
     label = "uncorrectable action word in the batch"
     third = route_version(bench.rng, LIVE_ROUTE.region, 700, 0x30000000, sets.prefixes[:24])
     await bench.run([Descriptor.flush(LIVE_ROUTE.region)] + insert_entries(third), pool=pool,
@@ -257,7 +257,7 @@ async def test_batch_failed_fetch_error(dut):
     await bench.check_state(label)
     await rebuild_and_commit(bench, pool, sets.new, SPARE_ROUTE.region, label)
 
-    # The ACL spare still carries the flag of the fetch error
+    # Swap in the ACL spare, still flagged by the fetch error
     label = "ACL spare after the fetch error"
     swap = bench.swap_desc(pairs=[(LIVE_ACL.region, SPARE_ACL.region)], commit={LIVE_ACL.region})
     completions = await bench.run([swap], pool=pool, label=label)
@@ -301,7 +301,7 @@ async def test_swap_degraded_disabled_commit_set(dut):
                                                     OFF_REGION))
     await bench.run(insert_entries(sets.small[:16]), pool=pool, label="small route region")
 
-    # Disabled region 7, also where the new region equals the old one
+    # Commit disabled region 7, also onto its own table
     await swap_case(bench, "identity map, disabled table 7 committed", [], {OFF_REGION},
                     Reason.BATCH_FAILED, pool)
     await swap_case(bench, "identity map, tables 0 to 6 committed", [], set(range(7)), Reason.OK, pool)
@@ -314,7 +314,7 @@ async def test_swap_degraded_disabled_commit_set(dut):
     await swap_case(bench, "table 3 back to its region", pair, {SMALL_ROUTE.region}, Reason.OK)
     await bench.search(pool, count=600)
 
-    # Degraded spare region 6
+    # Degrade spare region 6
     label = "degrade region 6"
     await bench.run(insert_entries(sets.new), pool=pool, label=f"{label}: inserts")
     await env.device.force_parity(op=TcamOp.INVALIDATE, perform=False, count=4)
@@ -337,7 +337,7 @@ async def test_swap_degraded_disabled_commit_set(dut):
     await bench.pull_records()
     bench.take_records()
 
-    # Types: route for ACL, ACL for wide ACL, and the same exchanges outside the set
+    # Exchange regions of other types, in and out of the set
     for pair, name in (((LIVE_ACL.region, SPARE_ROUTE.region), "route for ACL"),
                        ((LIVE_WIDE.region, SPARE_ACL.region), "ACL for wide ACL")):
         first, second = pair
@@ -431,7 +431,7 @@ async def test_swap_scrub_repair_around(dut):
     bench.take_records()
     await bench.set_scrub(True)
 
-    # Before the swap: region 0 is live
+    # Repair live region 0, then swap
     label = "repair before the swap"
     target = next(rule for rule in sets.live if rule.length < 30)
     slot = bench.model.rule_by_handle(target.handle).slot
@@ -452,7 +452,7 @@ async def test_swap_scrub_repair_around(dut):
     check_repair_records(bench, label, slot, bench.take_records())
     await bench.check_slot_clean(label, slot)
 
-    # After the swap back: region 0 is corrupted while it is the shadow
+    # Corrupt shadow region 0, swap it live, then repair
     label = "repair after the swap"
     target = next(rule for rule in sets.live[3:] if rule.length < 30)
     slot = bench.model.rule_by_handle(target.handle).slot
@@ -571,7 +571,7 @@ class RandomSwaps:
                 position = self.rng.randrange(1, len(entries))
                 entries[position] = rules[position - 1].insert(handle=self.rng.choice(live).handle)
         if fault == "degrade":
-            # The flush's INVALIDATEs go ahead of the armed fault
+            # Run the flush before arming, so its INVALIDATEs pass
             await bench.run(entries, pool=self.pool, label=label)
             entries = [rules[self.rng.randrange(len(rules))].delete()] if rules else []
         swap = bench.swap_desc(pairs=[(family.live_table, family.spare_table)], commit={family.live_table})

@@ -67,7 +67,7 @@ async def test_wide_beats_straddle_swap(dut):
     completions = await bench.run(insert_entries(old) + insert_entries(new), label="both versions")
     bench.expect(all(cpl.reason == Reason.OK for cpl in completions), "wide versions refused")
 
-    # Swaps back and forth, posted in one go
+    # Post the swaps back and forth in one go
     maps = (TABLE_MAP_IDENTITY, swap_entries(TABLE_MAP_IDENTITY, [(WIDE_TABLE, SPARE_TABLE)]))
     swaps = [Descriptor.swap(maps[(n + 1) % 2], {WIDE_TABLE, SPARE_TABLE}, maps[n % 2])
              for n in range(SWAP_COUNT)]
@@ -81,7 +81,7 @@ async def test_wide_beats_straddle_swap(dut):
     bench.expect(not refused, f"SWAPs refused: {refused[:4]}")
     await bench.check_state("after the swaps")
 
-    # Which map answered each pair; a pair under neither is the failure looked for
+    # Find the map that answered each pair
     old_actions = {rule.action for rule in old}
     new_actions = {rule.action for rule in new}
     answered = []
@@ -165,7 +165,7 @@ async def test_swap_wide_narrow_pair_open(dut):
     bench.expect(all(cpl.reason == Reason.OK for cpl in completions), "rules refused")
     pair = [(WIDE_TABLE, NARROW_TABLE)]
 
-    # Wide to narrow with the first beat held: FRAMING by the second-beat rule
+    # Make the wide table narrow between the beats
     label = "wide table made narrow between the beats"
     completions, request, result = await held_pair(
         bench, probe, WIDE_TABLE, [bench.swap_desc(pairs=pair, commit=())], label)
@@ -175,7 +175,7 @@ async def test_swap_wide_narrow_pair_open(dut):
     await bench.check_state(label)
     await bench.search(mixed, count=400, random_order=False)
 
-    # Narrow to wide with the first beat held: a wide search under the region at the second beat
+    # Make it wide again between the beats
     label = "narrow table made wide between the beats"
     completions, request, result = await held_pair(
         bench, probe, WIDE_TABLE, [bench.swap_desc(pairs=pair, commit=())], label)
@@ -185,7 +185,7 @@ async def test_swap_wide_narrow_pair_open(dut):
                  f"{label}: the held pair was not a wide search that hit handle {wide_rules[2].handle}")
     await bench.check_state(label)
 
-    # The same exchange with the wide table committed is refused, and the pair is a normal search
+    # Commit the wide table, so the type change is refused
     label = "type change refused between the beats"
     completions, request, result = await held_pair(
         bench, probe, WIDE_TABLE, [bench.swap_desc(pairs=pair, commit={WIDE_TABLE})], label)
