@@ -509,12 +509,14 @@ class RandomSwaps:
     the live tables and flushes, all under searches on every cycle."""
 
     STEPS = ("batch", "batch", "batch", "batch", "stale", "bad", "back", "edit", "edit", "flush")
+    # Faults of the batches, each drawn once in every round of seven
     FAULTS = (None, None, None, "duplicate", "write", "fetch", "degrade")
 
     def __init__(self, bench):
         self.bench = bench
         self.rng = bench.rng
         self.next_handle = 1000
+        self.faults = []
         self.tally = {}
         rng = self.rng
         prefixes = random_prefixes(rng, 40)
@@ -562,7 +564,11 @@ class RandomSwaps:
         model = bench.model
         spare = family.spare_region(model)
         rules = self.version(family, spare, step)
-        fault = self.rng.choice(self.FAULTS)
+        if not self.faults:
+            self.faults = list(self.FAULTS)
+            self.rng.shuffle(self.faults)
+        fault = self.faults.pop()
+        self.tally[f"fault {fault}"] = self.tally.get(f"fault {fault}", 0) + 1
         label = f"step {step}: {family.name} batch of {len(rules)} into region {spare}, fault {fault}"
         entries = [Descriptor.flush(spare)] + insert_entries(rules)
         if fault == "duplicate" and rules:
@@ -667,6 +673,7 @@ async def test_swap_random_long(dut):
     run = RandomSwaps(bench)
     await run.run(steps=64)
     for wanted in ("route batch SWAP OK", "route batch SWAP BATCH_FAILED", "ACL batch SWAP OK",
-                   "ACL batch SWAP BATCH_FAILED", "stale SWAP STALE_TABLE_MAP", "bad SWAP BAD_TABLE_MAP"):
+                   "ACL batch SWAP BATCH_FAILED", "stale SWAP STALE_TABLE_MAP", "bad SWAP BAD_TABLE_MAP",
+                   "fault duplicate", "fault write", "fault fetch", "fault degrade"):
         bench.expect(run.tally.get(wanted, 0) > 0, f"no '{wanted}' outcome in the run")
     bench.finish()
