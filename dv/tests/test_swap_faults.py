@@ -509,7 +509,7 @@ class RandomSwaps:
     the live tables and flushes, all under searches on every cycle."""
 
     STEPS = ("batch", "batch", "batch", "batch", "stale", "bad", "back", "edit", "edit", "flush")
-    # Faults of the batches, each drawn once in every round of seven
+    # Draw each batch fault once in every round of seven
     FAULTS = (None, None, None, "duplicate", "write", "fetch", "degrade")
 
     def __init__(self, bench):
