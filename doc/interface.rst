@@ -5,7 +5,10 @@ Astypalea-TCAM sits between a packet processor, a host CPU and one external
 4,096-entry, 144-bit TCAM device. It turns lookup requests into device searches
 at a fixed latency, and it executes host commands that insert, delete and
 change rules while those searches go on. An ACL region can also hold 280-bit
-rules for IPv6, each in an aligned pair of device slots. This document
+rules for IPv6, each in an aligned pair of device slots. Lookups name a
+table, and a table map names the region that each table searches, so you can
+build a new version of a table in a spare region and switch the table over to
+it in one step with a SWAP command (see Atomic batches). This document
 specifies everything you can see at the block's ports and registers. Where it
 and any other document disagree, this one decides.
 
@@ -35,10 +38,10 @@ crossings.
      - 12
      - Largest device latency the block supports
 
-The TCAM word is 144 bits: ``{1'b0, table[2:0], key[139:0]}``. Bit 143 is
+The TCAM word is 144 bits: ``{1'b0, region[2:0], key[139:0]}``. Bit 143 is
 reserved and always compared. It is 0 in every word except the tail half of a
-wide rule (see TCAM bus). Region ``r`` uses table id ``r``, so a search only
-hits rules of its own region.
+wide rule (see TCAM bus). The words of region ``r`` carry ``r`` in their
+region field, so a search only hits rules of the region it searches.
 
 Ports
 -----
@@ -105,7 +108,7 @@ moves one 64-byte descriptor or completion. ``lock``, ``cache``, ``prot`` and
    * - ``lookup_table``
      - in
      - 3
-     - Table id, which is the region number
+     - Table id, which the table map turns into a region
    * - ``lookup_parity``
      - in
      - 1
@@ -239,7 +242,40 @@ After reset:
    ``lookup_ready`` is low and no descriptor is fetched.
 
 The CSRs answer from the first cycle after reset. The rings restart only when
-software enables them again.
+software enables them again. Reset also sets the table map to the identity and
+clears every region's batch-error flag, so a batch that was being built is
+lost and its region must be flushed and filled again.
+
+Tables and regions
+------------------
+
+The packet processor names a table (``lookup_table``) in every lookup. The
+table map turns the table into one of the eight regions, and that region is
+searched. Everything else names regions: the table field of a command
+descriptor, the region registers, the region field of every TCAM word and of
+every fault record. A command therefore always works on the region that its
+table field names, whichever table currently searches that region.
+
+The map has eight entries, one per table, and entry ``t`` holds the region
+that table ``t`` searches. It is always a permutation of the eight regions, so
+every region is reached by exactly one table. After reset the map is the
+identity (table ``t`` searches region ``t``), and the block then behaves as
+if there were no map. You can read the map in ``TABLE_MAP``. Only a SWAP
+command changes it, and it changes all eight entries at once.
+
+The first cycle in which a lookup uses a SWAP's new map is that SWAP's swap
+point. A lookup taken in that cycle or later uses the new map, and one taken
+earlier uses the old map. A wide lookup is taken when its second beat is
+taken (see Wide requests). The swap point is one point in search order for
+every table at once, so a SWAP that changes several tables changes them
+together.
+
+Atomicity is per search. The block does not know which searches belong to one
+packet. When one SWAP replaces a route table and an ACL table, a packet whose
+route search is taken one cycle before the swap point and whose ACL search is
+taken one cycle after it is routed by the old route table and filtered by the
+new ACL table. If you need one policy for every packet, order your swaps so
+that every pair of tables that can be live together is acceptable.
 
 Lookups
 -------
@@ -292,8 +328,9 @@ included, and results leave in request order. The requirement's limit is
 Results
 ~~~~~~~
 
-The block samples the region's enable, fail-closed and flush override bits
-when it takes the request. The default, fail and global fail actions are read
+The region of a request is the table map's entry for its table in the cycle
+in which the block takes the request. The block samples that region's enable,
+type, fail-closed and flush override bits in the same cycle. The default, fail and global fail actions are read
 when the result is selected, in cycle ``L + 3``. The first row of this table
 that applies gives the result.
 
@@ -304,7 +341,7 @@ that applies gives the result.
      - hit
      - action
      - status
-   * - Region of ``lookup_table`` not enabled
+   * - Region of the table not enabled
      - 0
      - ``GLOBAL_FAIL_ACTION``
      - NO_TABLE
@@ -407,6 +444,14 @@ holds for the sampling of the region's enable, type and override bits, for
 the quarantine of freed slots, for the MODIFY_ACTION hold, for FENCE and for
 the ordering rules under Execution and ordering.
 
+It holds for the table map too. The region of a wide search is the map entry
+of its table in the cycle in which the second beat is taken. That region goes
+into the SEARCH_WIDE word, and its enable, type, actions and override bits
+are used. The LOAD_KEY word carries the map entry of the first beat's table
+in the cycle in which the first beat was taken, and the device ignores that
+field (see TCAM bus). So when a swap point falls between the two beats, both
+halves of the key are compared in the region of the new map.
+
 .. list-table:: Wide lookup pipeline
    :header-rows: 1
 
@@ -465,7 +510,11 @@ being held when the beat is taken.
        ACL_WIDE gives a FRAMING result and issues no device op
 
 A pair is good when both beats carry the same table and the same tag, and the
-region of that table is enabled and ACL_WIDE when the second beat is taken. A
+region that the map gives that table when the second beat is taken is enabled
+and ACL_WIDE. The block compares the tables of the two beats, not their
+regions. A wide table that a swap maps to a narrow region between the beats
+therefore gives FRAMING, and a pair whose table searched a narrow region at
+the first beat and searches an ACL_WIDE region at the second is good. A
 pair that is not good gives one result only, so the first beat's tag gets no
 result of its own. A bus cycle in which the block issues no op is offered to
 updates and the scrub, as any cycle without a search is.
@@ -476,8 +525,10 @@ A FRAMING result leaves ``L + 4`` cycles after the beat that caused it. It
 names the held beat (its table and tag) when a new first beat ended it, and
 otherwise the second beat or the lone beat. It has hit 0, slot 0, status
 FRAMING and the region's ``REGION_FAIL_ACTION`` when the named region is
-enabled, or ``GLOBAL_FAIL_ACTION`` when it is not. The region's enable is
-sampled when the causing beat is taken. FRAMING comes before every other
+enabled, or ``GLOBAL_FAIL_ACTION`` when it is not. The named region is the map
+entry of the named beat's table in the cycle in which the causing beat is
+taken, also when the named beat is a held first beat, and its enable is
+sampled in that cycle. FRAMING comes before every other
 status, so the parity of its beats does not matter. Each FRAMING result counts
 SEARCHES and FRAMING, and queues one ``FRAMING`` fault record. It counts
 nothing else, though a bus error on a LOAD_KEY that was issued for it is
@@ -552,12 +603,14 @@ compare. SEARCH returns the lowest matching slot.
      - hit, head index, parity error
 
 The device has one wide-key register, used only by LOAD_KEY and SEARCH_WIDE.
-LOAD_KEY loads its command word into the register, replacing what it held.
-SEARCH_WIDE compares the register and its own command word with every aligned
-slot pair (2i, 2i + 1) whose two slots are both valid: the head slot 2i against
-the register and the tail slot 2i + 1 against the command word, each under its
-own mask. It returns hit and the lowest matching head slot 2i, and it empties
-the register in every case. A LOAD_KEY with bad command parity leaves the
+LOAD_KEY loads the 140 key bits of its command word into the register,
+replacing what it held, and ignores the word's region field and bit 143.
+SEARCH_WIDE takes the region from its own command word for both halves. It
+compares every aligned slot pair (2i, 2i + 1) whose two slots are both valid:
+the head slot 2i against ``{1'b0, region, register}`` and the tail slot
+2i + 1 against its command word ``{1'b1, region, key[139:0]}``, each under
+its own mask. It returns hit and the lowest matching head slot 2i, and it
+empties the register in every case. A LOAD_KEY with bad command parity leaves the
 register empty, and a SEARCH_WIDE that finds the register empty answers with
 the parity-error flag and no hit. No other op reads or changes the register.
 
@@ -570,14 +623,25 @@ The block writes and searches these words:
      - Data or search word
      - Mask word
    * - Narrow rule, and SEARCH
-     - ``{1'b0, table, key[139:0]}``
+     - ``{1'b0, region, key[139:0]}``
      - ``{4'b1111, mask[139:0]}``
    * - Head slot 2i of a wide rule, and LOAD_KEY
-     - ``{1'b0, table, key[279:140]}``
+     - ``{1'b0, region, key[279:140]}``
      - ``{4'b1111, mask[279:140]}``
    * - Tail slot 2i + 1 of a wide rule, and SEARCH_WIDE
-     - ``{1'b1, table, key[139:0]}``
+     - ``{1'b1, region, key[139:0]}``
      - ``{4'b1111, mask[139:0]}``
+
+The region of a SEARCH or SEARCH_WIDE word is the region of its request (see
+Results and Wide requests). The region field of a LOAD_KEY word is the map
+entry of the first beat's table when that beat was taken, and it has no
+effect.
+
+Release 1.1 let the device keep the whole LOAD_KEY word and compare the head
+against it, region field included. You must not use such a device with table
+swaps. A swap point between the two beats makes it compare the head in the old
+region and the tail in the new one, so a rule that both tables hold is
+missed (see the table swap model under Execution and ordering).
 
 Because bit 143 is always compared, a SEARCH never matches a tail slot, and a
 SEARCH_WIDE never takes a narrow rule or a head as the tail of a pair. A valid
@@ -698,7 +762,7 @@ is reserved for that opcode and must be zero too.
      - opcode
    * - 0
      - 15:8
-     - table
+     - table (the region the command works on, see Tables and regions)
    * - 0
      - 31:16
      - handle
@@ -751,6 +815,35 @@ is reserved for that opcode and must be zero too.
      - EXTENSION
      - table, handle, key, mask (INSERT only)
      - Carries the second half of a wide INSERT or READ (see Wide commands)
+   * - 8
+     - SWAP
+     - word 1 only, laid out below
+     - Replaces the table map if it still holds the expected map (see SWAP)
+
+A SWAP uses only word 1, which holds three fields. Every other bit of the
+descriptor is reserved and must be zero, the table, handle and priority
+fields and the key and mask words included. In the two maps, entry ``t`` sits
+in bits ``3t + 2 : 3t`` of the field, as in ``TABLE_MAP``.
+
+.. list-table:: Word 1 of a SWAP
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 23:0
+     - new map
+     - The map to load, entry ``t`` naming the region of table ``t``
+   * - 31:24
+     - commit set
+     - Bit ``t`` set for each table ``t`` whose new region must be checked
+       (see SWAP)
+   * - 55:32
+     - expected map
+     - The map that you expect to replace
+   * - 63:56
+     - reserved
+     - Must be zero
 
 Completion
 ~~~~~~~~~~
@@ -792,6 +885,10 @@ Completion
 
 All other bits are zero. A rejected command reports no slot.
 
+The completion of a SWAP holds its command index, opcode 8 and its reason,
+and every other field is zero, whatever the descriptor held. A SWAP whose
+fetch failed completes as any entry with FETCH_ERROR does.
+
 Reason codes
 ~~~~~~~~~~~~
 
@@ -799,7 +896,9 @@ A command is checked in two steps. Syntax checks run ahead of execution. State
 checks run when the command enters the execute stage, against the table left
 by the command before and the region registers as they are then. When several
 rules are broken, the first in this table is reported. A rejected command
-changes nothing.
+changes no rule, region register or table map entry. Its only mark, apart from
+its completion, counters and fault records, is the batch-error flag of the
+region it names (see Batch-error flags).
 
 .. list-table:: Reason codes in check order
    :header-rows: 1
@@ -826,6 +925,9 @@ changes nothing.
    * - 0x01
      - RESERVED_BITS
      - A reserved bit, or a field the opcode does not use, is set
+   * - 0x13
+     - BAD_TABLE_MAP
+     - SWAP: the new map is not a permutation of the eight regions
    * - 0x06
      - TABLE_INVALID
      - Table 8 or above
@@ -836,7 +938,19 @@ changes nothing.
      - TABLE_INVALID
      - (state check) The region is not enabled, or an INSERT or READ was
        taken as wide and the region is not ACL_WIDE now, or the other way
-       round. FENCE names no table and is never refused here.
+       round. FENCE and SWAP name no table and are never refused here.
+   * - 0x14
+     - STALE_TABLE_MAP
+     - (state check) SWAP: the table map differs from the expected map. An
+       expected map that is not a permutation never equals the table map, so
+       it gives this reason.
+   * - 0x15
+     - BATCH_FAILED
+     - (state check) SWAP: for some table ``t`` of the commit set, with new
+       region ``n`` and old region ``o`` (the new and the current map entries
+       of ``t``), ``n`` is disabled or degraded or has its batch-error flag
+       set, or ``o`` is enabled and ``n`` has another type than ``o`` (route,
+       ACL or ACL_WIDE). This holds also when ``n`` equals ``o``.
    * - 0x0D
      - REGION_DEGRADED
      - The region is degraded (not for READ or FLUSH_REGION)
@@ -1089,6 +1203,7 @@ effect at one point in search order:
   action, which is the table after the flush.
 - FENCE completes no earlier than ``DEVICE_LATENCY_MAX + 6`` cycles after it
   entered the execute stage.
+- SWAP takes effect at its swap point, for every table at once (see SWAP).
 
 A wide rule is written and removed as a pair, each step again after the clean
 response of the one before:
@@ -1233,6 +1348,22 @@ Where requests meet on one resource, the outcome is:
    * - A FLUSH_REGION and later commands or a region disable
      - Commands behind the flush execute after its completion. A disable of
        the region is refused while the flush is in the execute stage.
+   * - A lookup and a SWAP
+     - A lookup taken before the swap point uses the old map, and one taken
+       in it or later the new map. A wide lookup counts from its second beat.
+   * - A region disable while a SWAP is in the execute stage
+     - Refused with SLVERR, for every region, from the cycle after the SWAP
+       entered the stage until it leaves, unless the SWAP failed its syntax
+       checks. A disable that takes effect in the
+       entry cycle itself makes the SWAP complete BATCH_FAILED when it
+       disables a new region of the commit set.
+   * - A region degraded between a SWAP's entry and its swap point
+     - The SWAP still commits, and the region goes live degraded (see SWAP).
+   * - Two SWAPs built from one reading of ``TABLE_MAP``
+     - Executed in ring order. The first commits, and the second completes
+       STALE_TABLE_MAP with nothing changed.
+   * - A set and a clear of one region's batch-error flag in one cycle
+     - The flag is set.
 
 Device errors during execution
 ------------------------------
@@ -1320,8 +1451,8 @@ like any command:
    another region may own its node (see below), and the trie node free list
    is rebuilt.
 4. If every slot was invalidated cleanly within its four attempts, DEGRADED
-   and FAIL_CLOSED are cleared, the override is dropped and the command
-   completes OK. Otherwise the region stays degraded and fail-closed, the
+   and FAIL_CLOSED are cleared, the override is dropped, the region's
+   batch-error flag is cleared and the command completes OK. Otherwise the region stays degraded and fail-closed, the
    override is dropped, and
    the command completes DEVICE_ERROR. A slot whose INVALIDATE failed every
    retry stays counted as used, because the device may still hold it, until
@@ -1351,6 +1482,155 @@ a degraded region. It takes about one reserved bus cycle per slot of the
 region at full search load, plus the sweeps: about 4,100 cycles for the
 shadow and handle map (4,100 more when a handle word has to be rebuilt) and,
 for a route region, 8,200 for the trie node RAM.
+
+SWAP
+----
+
+A SWAP replaces the table map. It is checked and executed like any other
+command, in ring order. It enters the execute stage once the command before
+it has finished, so every device write of the earlier commands has had its
+response, and it waits for nothing else. Its syntax checks (reserved bits, and
+a new map that is a permutation) run ahead of execution. Its state checks
+(STALE_TABLE_MAP, then BATCH_FAILED) run when it enters the execute stage,
+against the table map, the region registers and the batch-error flags that
+the command before left. The reason table gives the order.
+
+The expected map guards against a SWAP built from an old reading of
+``TABLE_MAP``. Such a SWAP could otherwise write back the entry of a table
+that another SWAP had just moved, and so undo a committed batch without any
+error. The commit set names the tables whose new regions must be fit to go
+live. Tables outside it are not checked, so you can move a degraded, disabled
+or empty region out of the way to a table that nothing searches. A table in
+the commit set is checked even when its region stays the same.
+
+A rejected SWAP changes nothing and sets no batch-error flag, because it names
+no region. A SWAP that passes its checks and whose new map equals the current
+map completes OK and changes nothing, so it clears no flag either.
+
+Any other SWAP that passes its checks commits. In one cycle every entry of the
+map takes its new value, and the batch-error flag of every region that the
+commit moves to another table is cleared. A region is moved when the table
+that searches it after the commit differs from the one before. The first
+cycle that uses the new map is the swap point.
+
+.. list-table:: SWAP timing, counted from its entry into the execute stage
+   :header-rows: 1
+
+   * - Cycle
+     - Event
+   * - 0
+     - SWAP enters the execute stage. State checks against the map, the
+       region registers and the batch-error flags of this cycle.
+   * - 1
+     - The enables of the new regions of the commit set are checked again.
+       From this cycle every region disable is refused.
+   * - 8 at the latest
+     - Swap point, if the SWAP commits
+   * - swap point + ``DEVICE_LATENCY_MAX + 6`` at the earliest
+     - Completion handed on to be written. The SWAP leaves the execute stage
+       after its commit and its completion.
+
+Every search taken before the swap point has returned its result when the
+completion is written, so once you see the completion no result from the old
+map is still in flight. A rejected SWAP completes as soon as any command may.
+
+While a SWAP that passed its syntax checks is in the execute stage, from the
+cycle after its entry until it leaves, a write that would disable any region
+answers SLVERR and changes nothing, whether the SWAP then commits or not. No region of the new map can therefore be disabled between the check
+and the commit. A disable that takes effect in the entry cycle itself comes
+before the refusal, and the SWAP then completes BATCH_FAILED if it disabled a
+new region of the commit set.
+
+The degraded state and the batch-error flags are taken at entry. A region that
+is degraded after the SWAP entered the execute stage and before its swap point
+still goes live. The degrade sets the region's batch-error flag, and the commit
+clears it again when it moves the region, so after the completion only
+``REGION_STATUS.DEGRADED`` and the fault record show it. The window is at most
+eight cycles long. If this matters to you, read the new regions'
+``REGION_STATUS`` after the SWAP's completion.
+
+Batch-error flags
+-----------------
+
+Each region has a batch-error flag, shown in ``REGION_STATUS.BATCH_ERROR``.
+It is set when work for the region may have been lost since the region was
+last flushed or moved to another table, and a SWAP will not put a region with
+the flag set into a table of its commit set.
+
+.. list-table:: Batch-error flag events
+   :header-rows: 1
+
+   * - Event
+     - Flags
+   * - A ring entry whose opcode is not READ, FENCE or SWAP and whose table
+       field is below 8 completes with any reason but OK (a rejection,
+       DEVICE_ERROR or ECC_ERROR)
+     - Set for the region that the table field names
+   * - A region is degraded, by any cause
+     - Set for that region
+   * - A descriptor fetch fails (a completion with FETCH_ERROR)
+     - Set for every region, because the lost entry's region cannot be known
+   * - FLUSH_REGION of a region completes OK
+     - Cleared for that region
+   * - A SWAP commits and moves a region to another table
+     - Cleared for that region
+   * - Reset
+     - Cleared for every region
+
+The first row counts each ring entry on its own. Both entries of a wide INSERT
+that fails set the flag, and so do a lone EXTENSION, the EXTENSION of a wide
+READ that is refused (its opcode is 7, not READ) and an entry with an unknown
+opcode, each when its table field is below 8. A command that completes OK
+sets nothing. The flag of a failed command is set before the next command's
+state checks, so a SWAP right behind it sees the flag. A set and a clear of
+the same region in the same cycle leave the flag set.
+
+Atomic batches
+--------------
+
+You can change many rules of a table so that every search sees either all of
+the change or none of it. You build the new version of the table in a spare
+region while searches keep using the live one, then switch the table over with
+one SWAP.
+
+To replace table ``t``, which searches region ``o``:
+
+#. Pick a spare region ``s`` that is reached from a table ``u`` that the
+   packet processor does not search. Configure it with the type of ``o`` and
+   enable it, or flush it if it is already enabled. Its batch-error flag must
+   be clear, which FLUSH_REGION gives you.
+#. Fill ``s`` with the whole new version of the table, using ordinary INSERT
+   commands whose table field is ``s``. Handles are global, so the new rules
+   need handles that the live version does not use.
+#. Post a SWAP whose expected map is the map you read in ``TABLE_MAP``, whose
+   new map differs only in that ``t`` names ``s`` and ``u`` names ``o``, and
+   whose commit set holds ``t``. You can post it right behind the INSERTs in
+   the same ring write, without waiting for their completions. If any of them
+   was refused or failed, or ``s`` was degraded, the SWAP completes
+   BATCH_FAILED and nothing changes.
+#. Once the SWAP completes OK, every search of ``t`` taken from its swap point
+   on uses the new rules, and no search with the old rules is still in flight.
+
+After a failed batch, flush ``s`` and build the batch again. After a good one
+you have two choices for ``o``, which table ``u`` now reaches:
+
+- Undo the batch at once by a SWAP back, with the two entries exchanged again
+  and ``t`` in the commit set. It passes, because ``o`` has had no command
+  since the first SWAP moved it and cleared its flag.
+- Recycle ``o`` by FLUSH_REGION once you no longer need the old version. It
+  is then the spare region for the next batch. The flush can follow the SWAP
+  at once, because no search of ``t`` uses ``o`` after the swap point.
+
+One SWAP can commit several tables, a route table and its ACL table for
+example, and they change at one point in search order. Atomicity is per
+search, though, as said under Tables and regions. If two tasks of your
+software can post SWAPs, each must build its SWAP from a fresh reading of
+``TABLE_MAP``, and a SWAP that completes STALE_TABLE_MAP must be built again
+from a new reading.
+
+The live and the spare copy must fit in the device together, so a table that
+holds more than half of the device's slots cannot be replaced in this way.
+Change it by ordinary commands instead, each of which is atomic on its own.
 
 Scrub
 -----
@@ -1465,6 +1745,10 @@ Registers
 Registers are 32 bits wide. Unmapped addresses read 0 and ignore writes with
 OKAY. Writes to read-only registers are ignored with OKAY.
 
+``TABLE_MAP`` reads the map that a lookup taken in the same cycle would use.
+It shows the new map from a SWAP's swap point on, so a read that is answered
+after the SWAP's completion has been written always shows it.
+
 .. list-table:: Global registers
    :header-rows: 1
 
@@ -1499,6 +1783,11 @@ OKAY. Writes to read-only registers are ignored with OKAY.
      - GLOBAL_FAIL_ACTION
      - RW
      - [31:0], reset 0
+   * - 0x018
+     - TABLE_MAP
+     - RO
+     - [3t+2:3t] region searched by table ``t``, for ``t`` from 0 to 7.
+       [31:24] read 0. Reset 0x00FAC688, the identity.
    * - 0x020
      - CMD_BASE_LO
      - RW
@@ -1610,8 +1899,8 @@ Each region ``r`` has six registers at ``0x100 + 0x20 * r``.
    * - +0x14
      - REGION_STATUS
      - RO
-     - [0] DEGRADED, [1] FAIL_CLOSED, [2] FLUSH_ACTIVE, [28:16] USED (slots,
-       two for a wide rule)
+     - [0] DEGRADED, [1] FAIL_CLOSED, [2] FLUSH_ACTIVE, [3] BATCH_ERROR (see
+       Batch-error flags), [28:16] USED (slots, two for a wide rule)
 
 The two actions can be written at any time. Everything else can only be
 written while the region is disabled. While it is enabled, a write of BASE
@@ -1627,8 +1916,8 @@ nothing when:
 - its slot range overlaps another enabled region.
 
 Disabling a region answers SLVERR while its USED count is not 0 (rules, or
-slots kept as used after a failed INVALIDATE) or while the execute stage holds
-a command for it.
+slots kept as used after a failed INVALIDATE), while the execute stage holds
+a command for it, or while a SWAP is in the execute stage (see SWAP).
 
 A degraded region refuses every command but READ and FLUSH_REGION. A
 fail-closed region answers every search with its fail action. DEGRADED and
@@ -1820,19 +2109,19 @@ region field carries no meaning. A slot that is not named is 0.
      - Slot
      - Detail
    * - KEY_PARITY
-     - table id
+     - region searched
      -
      - [15:0] lookup tag
    * - SEARCH_DEVICE_ERROR
-     - table id
+     - region searched
      -
      - [15:0] lookup tag, [16] missing response or wrong tag, [17] parity flag
    * - FRAMING
-     - table id, valid when that region is enabled
+     - named region (see Pairing), valid when it is enabled
      -
      - [15:0] lookup tag of the result
    * - MISSING_RSP, WRONG_TAG
-     - table id of a SEARCH, LOAD_KEY or SEARCH_WIDE
+     - region field of a SEARCH, LOAD_KEY or SEARCH_WIDE
      - slot of the op (0 for those three)
      - [4:0] tag received (WRONG_TAG), [12:8] tag expected, [18:16] op code
    * - EXTRA_RSP
@@ -1840,7 +2129,7 @@ region field carries no meaning. A slot that is not named is 0.
      - ``tcam_rsp_index`` of the response
      - [4:0] tag received. Bits 12:8 carry no meaning.
    * - ECC_ACTION
-     - table id, or the region that holds the slot
+     - region searched, or the region that holds the slot
      - slot of the action word
      - [15:0] lookup tag (0 when found by the ECC walk)
    * - ECC_SHADOW
