@@ -1305,6 +1305,48 @@ beats of the wrong kind, bus errors on LOAD_KEY and SEARCH_WIDE, faults on the
 rollback INVALIDATEs, a second fault in one run and more than one pair move.
 The cycle model has no wide searches.
 
+A third message model (``make model``) puts a table swap between the two
+beats of a wide search. Table 0 starts on region 0, whose pair (0, 1) holds
+wide rule A. Wide rule B for the same key is inserted into the spare region
+1 at pair (2, 3) in the write order of a wide rule, and a SWAP then exchanges
+the regions of tables 0 and 1. After its completion the model either swaps
+back at once or flushes region 0 (flush override, INVALIDATE of head and tail,
+quarantine release, action cleared). Searches of table 0 are split into
+LOAD_KEY and SEARCH_WIDE, any of these steps may fall between the two, the map
+is read at the second beat, and the SWAP completes only once every search
+taken before its swap point has read its action. The model checks that every
+search answers with the rule of table 0 before or after the command running
+at its second beat, and so never misses, that it answers from the region of
+the map at its second beat, that no search sees the table before a command
+after an older search saw the table after it, that no pair matches with
+halves of two rules or two regions, and that nothing deadlocks. With four
+searches it explores 7,309 states in under a second and finds no error and no
+deadlock. It leaves out narrow searches, searches of the other table, the
+SWAP checks and the batch-error flags, device faults, FRAMING and the timing
+in cycles of the commit and the completion.
+
+.. list-table:: Table swap runs with a changed rule
+   :header-rows: 1
+
+   * - Change
+     - Result
+   * - The device keeps the region of the LOAD_KEY word and compares the head
+       in it (the device of release 1.1)
+     - Fails after 142 states. B is inserted, a search's LOAD_KEY carries
+       region 0, the SWAP commits, and its SEARCH_WIDE carries region 1. The
+       head is compared in region 0 and the tail in region 1, so neither A's
+       pair nor B's pair matches, and the search misses while table 0 holds a
+       rule both before and after the SWAP.
+   * - The whole wide search takes the map at its first beat
+     - Fails after 441 states. A search's first beat is taken before the
+       SWAP commits, and its second beat once the SWAP has completed and the
+       flush of region 0 has entered the execute stage, before its override
+       is set. It searches region 0 and returns A, while table 0 answers B
+       both before and after the flush.
+
+So a wide search must take its region for both halves at its second beat,
+from the SEARCH_WIDE word, and the device must ignore the region of LOAD_KEY.
+
 Where requests meet on one resource, the outcome is:
 
 .. list-table:: Requests on one resource
