@@ -6,7 +6,8 @@ requirements and the plan. Each finding below came with a failing case, and
 the plan was fixed before the RTL was written. A second review of the plan
 added the S rows. The plan for double-slot entries was reviewed in turn by one
 reviewer who had the requirements and the whole plan, and added rows R14 to
-R17. The last column names the test or run that covers the case, and says so
+R17. The plan for atomic batches by table swap was reviewed in the same way
+and added rows R18 to R20. The last column names the test or run that covers the case, and says so
 plainly where none exists yet.
 
 First review
@@ -276,3 +277,69 @@ and ``test_wide_commands``.
      - ``test_wide_extension_cases`` in ``test_wide_commands``: fetch
        errors on the command, on the EXTENSION and on a narrow entry before
        an EXTENSION, each with the ring wrap between the two entries.
+
+Review of the table swap
+------------------------
+
+The reviewer worked through ordinary operation, limits, errors and mode
+changes, and the budgets of the plan with its section on atomic batches by
+table swap. The tests named below are in the table swap modules
+``test_swap`` and ``test_swap_faults``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R18
+     - A failed batch went live. Software posts 1,000 INSERTs into the
+       shadow region and the SWAP in one ring write. INSERT 700 is rejected
+       (REGION_FULL, or a fetch error), fails on a device write, or the
+       region degrades, and the SWAP, which checked nothing, maps the table
+       to a region that lacks 300 rules or answers every search with the
+       fail action. Completions trail execution, so software learns of it
+       only after the swap.
+     - high
+     - Each region has a batch-error flag, set by any rejected or failed
+       command that names the region, by a degrade, and in every region by
+       a fetch error, and cleared by FLUSH_REGION and when a swap moves the
+       region to another table. SWAP names the tables it commits and
+       completes BATCH_FAILED, changing nothing, when the new region of a
+       committed table has the flag set, is disabled or degraded, or has
+       another type than the region it replaces.
+     - ``test_batch_failed_rejected_insert``,
+       ``test_batch_failed_device_write``, ``test_batch_failed_degraded`` and
+       ``test_batch_failed_fetch_error`` in ``test_swap_faults``: each SWAP
+       refused with the table unchanged, then the batch rebuilt and
+       committed. ``test_swap_back_at_once`` in ``test_swap``: a swap back
+       after a commit passes.
+   * - R19
+     - Atomicity across tables is per search, not per packet. One SWAP
+       replaces a route table and its ACL table, a packet's route search is
+       taken one cycle before the swap point and its ACL search one cycle
+       after, and the packet is routed by the old table and filtered by the
+       new one.
+     - medium
+     - None in the design, because the block does not know packets. The
+       specification states that atomicity is per search and that software
+       must order its swaps so that every pair of tables that can be live
+       together is acceptable.
+     - ``test_swap_route_and_acl_together`` in ``test_swap``: one SWAP of a
+       route and an ACL table with searches of both on every cycle, each
+       checked against the model.
+   * - R20
+     - A SWAP of the whole map built from a stale reading undid an earlier
+       swap. Flow 1 queues a SWAP that exchanges tables 0 and 6. Flow 2
+       reads the identity map and queues a SWAP that exchanges tables 2 and
+       7, which also writes table 0 back to region 0. Flow 1 then flushes
+       region 0, and table 0 goes empty with every completion OK.
+     - medium
+     - SWAP carries the map it expects and completes STALE_TABLE_MAP,
+       changing nothing, when the map differs.
+     - ``test_swap_stale_map`` in ``test_swap``: two SWAPs built from one
+       reading of TABLE_MAP, the second refused with the map and the tables
+       unchanged.
