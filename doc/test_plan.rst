@@ -1970,6 +1970,190 @@ A head changed or invalidated between a LOAD_KEY and its SEARCH_WIDE is
 reached only in the TCAM device model's unit testbench, not by a top-level
 test.
 
+Table swap tests
+----------------
+
+The modules ``dv/tests/test_swap.py``, ``dv/tests/test_swap_faults.py`` and
+``dv/tests/test_swap_wide.py`` (``make top-<module>``) cover the table map,
+SWAP and the batch-error flags. The model keeps the table map with every table
+version, and the tables before and after a SWAP are taken over all eight
+tables at once. Every search is checked against the map as well as the rules
+of the command running when it was taken, so a search taken before the swap
+point must answer from the old map and one taken at it or later from the new
+map, with the swap point somewhere in the SWAP's window. A wide search counts
+from its second beat. The model also keeps each region's batch-error flag by
+the specification's set and clear events and gives the reason of every SWAP
+from it. The tests read ``TABLE_MAP`` and ``REGION_STATUS.BATCH_ERROR`` after
+every SWAP and against the model, and check that a refused SWAP changes no map
+entry, flag or rule.
+
+The table swap model's counterexamples become these tests. A device that
+compares the head in the region of the LOAD_KEY word is caught by
+``test_wide_beats_straddle_swap`` and by the TCAM device model's unit
+testbench, which must send a LOAD_KEY and a SEARCH_WIDE with different
+region fields and see the pair compared in the region of the SEARCH_WIDE. A
+wide search that took its region at the first beat is caught by the gaps of
+``test_wide_beats_straddle_swap`` that let the SWAP complete and the old
+region's flush begin between the beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``test_swap``)
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_swap_batch_thousand_rules
+     - A batch of 1,000 rules built in a spare region at full search rate,
+       posted with its SWAP in one ring write, and swapped in. Searches for
+       the changed keys run on every cycle across the swap point, each
+       answered from the old map before it and from the new map from it on.
+       The SWAP's completion is written no earlier than
+       ``DEVICE_LATENCY_MAX + 7`` cycles after the last search answered from
+       the old map was taken, so after that search's result.
+     - 1, 6
+     - R18
+   * - test_swap_route_and_acl_together
+     - One SWAP that replaces a route table and an ACL table together, with
+       searches of both tables on every cycle, each checked per search
+       against the model. Both tables change at the same swap point.
+     - 1, 6
+     - R19
+   * - test_swap_stale_map
+     - Two SWAPs built from one reading of ``TABLE_MAP``, the first
+       exchanging tables 0 and 6 and the second tables 2 and 7. The second
+       completes STALE_TABLE_MAP with the map, the flags and every table
+       unchanged, and a later FLUSH_REGION of region 0 leaves table 0 intact.
+       An expected map that is not a permutation also gives STALE_TABLE_MAP.
+     - 1, 5
+     - R20
+   * - test_swap_bad_map_and_reserved_bits
+     - BAD_TABLE_MAP for new maps with a repeated region, and RESERVED_BITS
+       for each reserved field (the table field, the handle, the priority,
+       word 0 bits 63:40, word 1 bits 63:56 and each key and mask word), each
+       ahead of BAD_TABLE_MAP when both apply. Each completion holds handle
+       0 and every other field 0, and nothing changes.
+     - 5
+     -
+   * - test_swap_back_at_once
+     - A committed SWAP followed at once by the SWAP back with the same
+       commit set. The swap back passes because the old region has had no
+       command since it was moved, and searches return to the old rules at
+       its swap point.
+     - 1
+     - R18
+   * - test_swap_equal_map
+     - A SWAP whose new map equals the current map completes OK and changes
+       nothing: the map stays, and a batch-error flag that is set stays set.
+       With that flag's region in the commit set the same SWAP completes
+       BATCH_FAILED.
+     - 1, 5
+     -
+   * - test_swap_reset_mid_batch
+     - A reset while a batch is being built and while its SWAP is queued,
+       with searches on every cycle. After the reset ``TABLE_MAP`` reads the
+       identity, every flag is clear, the CSRs answer in the first cycle, and
+       the batch built again after a new start commits.
+     - 1, 6
+     -
+   * - test_swap_first_after_reset
+     - A SWAP as the first command after start-up, and a lookup in the
+       first ready cycle after it, answered from the new map.
+     - 1
+     -
+   * - test_swap_table_map_register
+     - ``TABLE_MAP`` reads 0x00FAC688 after reset, bits 31:24 read 0, a write
+       answers OKAY and changes nothing, and after each SWAP it reads the
+       new map. ``REGION_STATUS.BATCH_ERROR`` is read-only in the same way.
+     - 5
+     -
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``test_swap_faults``)
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_batch_failed_rejected_insert
+     - A batch with one INSERT rejected (REGION_FULL and DUPLICATE_HANDLE,
+       in turn) and its SWAP posted behind it: the SWAP completes
+       BATCH_FAILED with the map and the tables unchanged, the region's flag
+       is set, and after FLUSH_REGION the batch is rebuilt and commits.
+     - 1, 5
+     - R18
+   * - test_batch_failed_device_write
+     - A batch with one INSERT that fails with DEVICE_ERROR on a device
+       write: BATCH_FAILED, nothing changed, then flushed, rebuilt and
+       committed.
+     - 1, 5
+     - R18
+   * - test_batch_failed_degraded
+     - The spare region degraded during the batch (an INVALIDATE that fails
+       four times and an uncorrectable shadow word, in turn): BATCH_FAILED,
+       nothing changed, then flushed, rebuilt and committed.
+     - 1, 5
+     - R18
+   * - test_batch_failed_fetch_error
+     - A fetch error on one entry of the batch sets every region's flag,
+       and the SWAP completes BATCH_FAILED. After a flush of the spare
+       region the batch is rebuilt and commits.
+     - 1, 5
+     - R18
+   * - test_swap_degraded_disabled_commit_set
+     - A degraded or disabled region and one with its flag set, each as a
+       new region of a table in the commit set (BATCH_FAILED) and of a table
+       outside it (committed). A type mismatch against an enabled old region
+       gives BATCH_FAILED, and against a disabled one commits. A region
+       disable is refused with SLVERR while the SWAP is in the execute
+       stage, and a disable aimed at its entry cycle gives BATCH_FAILED.
+     - 1, 5
+     -
+   * - test_swap_old_region_flush_and_modify
+     - FLUSH_REGION and MODIFY_ACTION of the old region in the cycles right
+       after the swap, with searches of the old map still in flight: every
+       search taken before the swap point returns the old rule and action,
+       and every later search of the table sees only the new region.
+     - 1, 4
+     -
+   * - test_swap_scrub_repair_around
+     - Scrub repairs of live rules in the old and in the new region just
+       before, during and after a SWAP, with searches on every cycle. Each
+       search answers its rule or the fail action of the region it searched.
+     - 1, 3
+     -
+   * - test_swap_random_long
+     - A long random run of batches, SWAPs, swaps back, flushes, malformed
+       SWAPs, stale maps and faults on batch commands, with searches of
+       every table on every cycle. Every completion, search, flag and
+       ``TABLE_MAP`` read is checked against the model.
+     - 1, 3, 5, 6
+     - R18, R20
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``test_swap_wide``)
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_wide_beats_straddle_swap
+     - Wide searches of a wide table whose two beats straddle the swap
+       point, back to back, with the reserved cycle and with gaps long
+       enough for the SWAP to complete and the old region's flush to begin
+       between the beats. Every pair answers from the region of the map at
+       its second beat, never misses a rule that both tables hold, and its
+       SEARCH_WIDE word carries that region.
+     - 1
+     -
+   * - test_swap_wide_narrow_pair_open
+     - A wide table swapped for a narrow region with a first beat held
+       (FRAMING with the fail action of the narrow region), and a table that
+       was narrow at the first beat and wide at the second (a good pair),
+       each checked against the model's pairing.
+     - 1, 6
+     -
+
 Design review cases
 -------------------
 
@@ -2044,6 +2228,14 @@ Design review cases
        test_random_long_wide_faults_seed421
    * - R17 EXTENSION after a failed fetch
      - test_wide_extension_cases
+   * - R18 a failed batch goes live
+     - test_batch_failed_rejected_insert, test_batch_failed_device_write,
+       test_batch_failed_degraded, test_batch_failed_fetch_error and
+       test_swap_back_at_once
+   * - R19 atomicity per search, not per packet
+     - test_swap_route_and_acl_together
+   * - R20 a stale SWAP undoes an earlier one
+     - test_swap_stale_map
 
 Lookup-path tests
 -----------------
