@@ -243,8 +243,7 @@ After reset:
 
 The CSRs answer from the first cycle after reset. The rings restart only when
 software enables them again. Reset also sets the table map to the identity and
-clears every region's batch-error flag, so a batch that was being built is
-lost and its region must be flushed and filled again.
+clears every region's batch-error flag.
 
 Tables and regions
 ------------------
@@ -330,8 +329,9 @@ Results
 
 The region of a request is the table map's entry for its table in the cycle
 in which the block takes the request. The block samples that region's enable,
-type, fail-closed and flush override bits in the same cycle. The default, fail and global fail actions are read
-when the result is selected, in cycle ``L + 3``. The first row of this table
+type, fail-closed and flush override bits in the same cycle. The default, fail
+and global fail actions are read when the result is selected, in cycle
+``L + 3``. The first row of this table
 that applies gives the result.
 
 .. list-table:: Result selection
@@ -610,8 +610,8 @@ compares every aligned slot pair (2i, 2i + 1) whose two slots are both valid:
 the head slot 2i against ``{1'b0, region, register}`` and the tail slot
 2i + 1 against its command word ``{1'b1, region, key[139:0]}``, each under
 its own mask. It returns hit and the lowest matching head slot 2i, and it
-empties the register in every case. A LOAD_KEY with bad command parity leaves the
-register empty, and a SEARCH_WIDE that finds the register empty answers with
+empties the register in every case. A LOAD_KEY with bad command parity leaves
+the register empty, and a SEARCH_WIDE that finds the register empty answers with
 the parity-error flag and no hit. No other op reads or changes the register.
 
 The block writes and searches these words:
@@ -1396,9 +1396,9 @@ Where requests meet on one resource, the outcome is:
    * - A region disable while a SWAP is in the execute stage
      - Refused with SLVERR, for every region, from the cycle after the SWAP
        entered the stage until it leaves, unless the SWAP failed its syntax
-       checks. A disable that takes effect in the
-       entry cycle itself makes the SWAP complete BATCH_FAILED when it
-       disables a new region of the commit set.
+       checks. A disable that takes effect in the entry cycle itself makes
+       the SWAP complete BATCH_FAILED when it disables a new region of the
+       commit set.
    * - A region degraded between a SWAP's entry and its swap point
      - The SWAP still commits, and the region goes live degraded (see SWAP).
    * - Two SWAPs built from one reading of ``TABLE_MAP``
@@ -1494,9 +1494,9 @@ like any command:
    is rebuilt.
 4. If every slot was invalidated cleanly within its four attempts, DEGRADED
    and FAIL_CLOSED are cleared, the override is dropped, the region's
-   batch-error flag is cleared and the command completes OK. Otherwise the region stays degraded and fail-closed, the
-   override is dropped, and
-   the command completes DEVICE_ERROR. A slot whose INVALIDATE failed every
+   batch-error flag is cleared and the command completes OK. Otherwise the
+   region stays degraded and fail-closed, the override is dropped, and the
+   command completes DEVICE_ERROR. A slot whose INVALIDATE failed every
    retry stays counted as used, because the device may still hold it, until
    a later FLUSH_REGION invalidates it cleanly.
 
@@ -1574,12 +1574,13 @@ cycle that uses the new map is the swap point.
 
 Every search taken before the swap point has returned its result when the
 completion is written, so once you see the completion no result from the old
-map is still in flight. A rejected SWAP completes as soon as any command may.
+map is still in flight.
 
 While a SWAP that passed its syntax checks is in the execute stage, from the
 cycle after its entry until it leaves, a write that would disable any region
-answers SLVERR and changes nothing, whether the SWAP then commits or not. No region of the new map can therefore be disabled between the check
-and the commit. A disable that takes effect in the entry cycle itself comes
+answers SLVERR and changes nothing, whether the SWAP then commits or not. No
+region of the new map can therefore be disabled between the check and the
+commit. A disable that takes effect in the entry cycle itself comes
 before the refusal, and the SWAP then completes BATCH_FAILED if it disabled a
 new region of the commit set.
 
@@ -1638,9 +1639,9 @@ one SWAP.
 To replace table ``t``, which searches region ``o``:
 
 #. Pick a spare region ``s`` that is reached from a table ``u`` that the
-   packet processor does not search. Configure it with the type of ``o`` and
-   enable it, or flush it if it is already enabled. Its batch-error flag must
-   be clear, which FLUSH_REGION gives you.
+   packet processor does not search. Configure it with the type of ``o`` if
+   it is not already, enable it and flush it. The flush empties it and
+   clears its batch-error flag, which enabling alone does not.
 #. Fill ``s`` with the whole new version of the table, using ordinary INSERT
    commands whose table field is ``s``. Handles are global, so the new rules
    need handles that the live version does not use.
