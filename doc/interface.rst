@@ -1332,13 +1332,13 @@ in cycles of the commit and the completion.
      - Result
    * - The device keeps the region of the LOAD_KEY word and compares the head
        in it (the device of release 1.1)
-     - Fails after 142 states. B is inserted, a search's LOAD_KEY carries
+     - Fails. B is inserted, a search's LOAD_KEY carries
        region 0, the SWAP commits, and its SEARCH_WIDE carries region 1. The
        head is compared in region 0 and the tail in region 1, so neither A's
        pair nor B's pair matches, and the search misses while table 0 holds a
        rule both before and after the SWAP.
    * - The whole wide search takes the map at its first beat
-     - Fails after 441 states. A search's first beat is taken before the
+     - Fails. A search's first beat is taken before the
        SWAP commits, and its second beat once the SWAP has completed and the
        flush of region 0 has entered the execute stage, before its override
        is set. It searches region 0 and returns A, while table 0 answers B
