@@ -1620,10 +1620,11 @@ the flag set into a table of its commit set.
    * - Reset
      - Cleared for every region
 
-The first row counts each ring entry on its own. Both entries of a wide INSERT
-that fails set the flag, and so do a lone EXTENSION, the EXTENSION of a wide
-READ that is refused (its opcode is 7, not READ) and an entry with an unknown
-opcode, each when its table field is below 8. A command that completes OK
+A wide INSERT or READ and the EXTENSION taken with it count as one command,
+whose own opcode and table field decide, so a wide INSERT that fails sets the
+flag of its command's region once and a refused wide READ sets nothing. A lone
+EXTENSION and an entry with an unknown opcode set the flag of the region that
+their table field names, when it is below 8. A command that completes OK
 sets nothing. The flag of a failed command is set before the next command's
 state checks, so a SWAP right behind it sees the flag. A set and a clear of
 the same region in the same cycle leave the flag set.

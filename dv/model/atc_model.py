@@ -827,7 +827,9 @@ class AtcModel:
         else:
             errors = self._step_entry(entry, after_fetch_error, device_fault, moves_seen,
                                       ecc_fault, taken_wide)
-        self._batch_flag_events(desc, cpl)
+        # An EXTENSION taken with its wide command counts as part of that command
+        if not (held is not None and desc.opcode == Opcode.EXTENSION and not fetch_error):
+            self._batch_flag_events(desc, cpl)
         return errors
 
     def _batch_flag_events(self, desc, cpl):
