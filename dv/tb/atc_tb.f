@@ -7,3 +7,5 @@ dv/tb/atc_tb_ram_access.sv
 dv/tb/atc_tb_top.sv
 dv/tb/atc_tb_cover.sv
 dv/tb/atc_tb_cover_bind.sv
+dv/tb/atc_tb_swap_timing.sv
+dv/tb/atc_tb_swap_timing_bind.sv

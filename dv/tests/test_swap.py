@@ -183,16 +183,18 @@ async def test_swap_batch_thousand_rules(dut):
     # Batch and SWAP posted without waiting, the SWAP in its own CMD_PROD write
     reading = await bench.read_table_map()
     new_map = exchange(reading, (0, 2))
+    # Two FENCEs behind the SWAP keep the searches going well past its swap point
+    swap_position = len(batch_rules)
     entries = [rule.insert() for rule in batch_rules] + [swap(new_map, {0}, reading)]
+    entries += [Descriptor.fence(), Descriptor.fence()]
     first_post = bench.env.cycle
     cpls = await bench.run(entries, pool=pool, label="1,000-rule batch and SWAP",
-                           late={len(batch_rules): 1})
-    refused = [str(cpl) for cpl in cpls[:-1] if cpl.reason != Reason.OK]
-    bench.expect(not refused, f"batch inserts refused: {refused[:4]}")
-    bench.expect(cpls[-1].reason == Reason.OK, f"SWAP: {cpls[-1]}")
+                           late={swap_position: 1})
+    refused = [str(cpl) for cpl in cpls if cpl.reason != Reason.OK]
+    bench.expect(not refused, f"commands refused: {refused[:4]}")
 
-    swap_index = cpls[-1].index
-    swap_done = completion_cycle(bench, len(entries) - 1)
+    swap_index = cpls[swap_position].index
+    swap_done = completion_cycle(bench, swap_position)
     build_done = completion_cycle(bench, len(batch_rules) - 1)
     build_cycles = build_done - first_post
     rate = len(batch_rules) / (build_cycles * CLOCK_NS * 1e-9)
