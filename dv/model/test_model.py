@@ -1562,3 +1562,40 @@ def test_config_at_a_swap_of_wide_and_narrow_tables():
         assert "changes type" in str(error)
     else:
         raise AssertionError("a cycle inside the SWAP window must be refused")
+
+
+def test_wide_command_and_its_extension_count_once():
+    model = make_swap_model()
+    for reg, value in (
+        (RegionCsr.BASE, 192),
+        (RegionCsr.SIZE, 16),
+        (RegionCsr.CFG, region_cfg_word(True, True, 280, wide=True)),
+    ):
+        assert model.csr_write(region_csr(4, reg), value, RESP_OKAY) == []
+    wide_region = 4
+
+    # Refused wide READ: neither entry sets a flag
+    read = Descriptor.wide_read(wide_region, 55)
+    assert run_wide(model, read, reason=Reason.UNKNOWN_HANDLE) == []
+    assert not any(model.batch_error)
+
+    # EXTENSION naming another region: the command's region only
+    insert, _ = Descriptor.wide_insert(wide_region, 56, 0x1, WIDE_FULL, 0x40)
+    other = Descriptor.extension(3, 56, 0x1, KEY_MASK)
+    assert model.step(insert, completion(insert, Reason.EXTENSION_MISMATCH, 2), 2) == []
+    assert model.step(other, completion(other, Reason.EXTENSION_MISMATCH, 3, handle=56), 3) == []
+    assert model.batch_error == [False, False, False, False, True, False, False, False]
+
+    # Lone EXTENSION: the region its table field names, none past region 7
+    lone = Descriptor.extension(SPARE, 57)
+    assert run(model, lone, reason=Reason.ORPHAN_EXTENSION, index=4) == []
+    assert run(model, Descriptor.extension(9, 58), reason=Reason.ORPHAN_EXTENSION, index=5) == []
+    assert model.batch_error == [False, False, True, False, True, False, False, False]
+    assert model.region_status_bits(3) == 0
+
+    # Each flag decides an equal-map SWAP that commits its table
+    for region in range(5):
+        desc = Descriptor.swap(model.table_map, {region}, model.table_map)
+        want = Reason.BATCH_FAILED if model.batch_error[region] else Reason.OK
+        assert swap_run(model, desc, reason=want) == []
+    assert model.batch_error == [False, False, True, False, True, False, False, False]
