@@ -213,3 +213,151 @@ async def test_wide_command_counts_once(dut):
     bench.expect(not bench.model.batch_error[lone_region] and not bench.model.batch_error[0],
                  "model: the committed exchange did not clear the moved regions' flags")
     bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Region disable while a SWAP executes
+
+ROUTE_LIVE = region(0, base=0, size=512)
+ROUTE_SPARE = region(2, base=512, size=512)
+EMPTY_ROUTE = region(5, base=1024, size=64)
+
+# Cycles between disable writes, and writes made once the SWAP has surely left
+DISABLE_GAP = 2
+TAIL_WRITES = 4
+
+# Cycles after the SWAP's completion write from which a disable must pass again.
+# The specification has the SWAP leave the execute stage after its completion,
+# without a bound, so the writes before this are judged either way.
+LEAVE_MARGIN = 16
+
+
+@dataclass
+class DisableWrite:
+    start: int
+    end: int
+    resp: int
+
+
+async def disable_repeatedly(bench, spec, done, writes):
+    """Disable the region every few cycles, enabling it again after each
+    accepted write, until TAIL_WRITES writes have started LEAVE_MARGIN cycles
+    or more after the cycle that done() returns (None until then)."""
+    env = bench.env
+    address = region_csr(spec.region, RegionCsr.CFG)
+    off = region_cfg_value(False, spec.acl, spec.key_width)
+    on = region_cfg_value(True, spec.acl, spec.key_width)
+    while True:
+        finished = done()
+        if finished is not None:
+            late = [write for write in writes if write.start >= finished + LEAVE_MARGIN]
+            if len(late) >= TAIL_WRITES:
+                return
+        start = env.cycle
+        resp = await env.csr_write_resp(address, off)
+        writes.append(DisableWrite(start, env.cycle, resp))
+        if resp == RESP_OKAY:
+            again = await env.csr_write_resp(address, on)
+            bench.expect(again == RESP_OKAY, f"enable of region {spec.region} after an accepted "
+                         f"disable at {start}: response {again}")
+        else:
+            value = await env.csr_read(address)
+            bench.expect(value == on, f"REGION_CFG of region {spec.region} 0x{value:x} after the "
+                         f"refused disable at {start}, expected 0x{on:x}")
+        await ClockCycles(bench.dut.clk, DISABLE_GAP)
+
+
+@cocotb.test()
+async def test_disable_refused_during_swap(dut):
+    """While a SWAP holds the execute stage, a disable of an empty enabled
+    region that is not part of the SWAP answers SLVERR and leaves the region
+    enabled; before and after it the same write passes. The SWAP is posted
+    behind a batch of INSERTs into the spare region, and the disables run from
+    the post until after the SWAP's completion.
+
+    A write is judged by its own span, from the cycle the write is started to
+    its response, against bounds of the SWAP's time in the execute stage that
+    the test can see. The swap point lies after the last search answered from
+    the old map and no later than the first answered from the new one. The
+    SWAP entered at most COMMIT_BUDGET cycles before the swap point and no
+    later than it, and it stays at least COMPLETION_HOLD cycles after it. So a
+    write whose span starts after the first new-map search and ends within
+    COMPLETION_HOLD - 1 cycles of the last old-map search fell inside and must
+    be refused. A write that ends COMMIT_BUDGET cycles before the last old-map
+    search, or starts LEAVE_MARGIN cycles after the completion write, fell
+    outside and must pass. Other writes may get either answer."""
+    bench = CommandBench(dut, "test_disable_refused_during_swap", latency=12, seed=902,
+                         budget=3_000_000)
+    env = bench.env
+    rng = bench.rng
+    prefixes = random_prefixes(rng, 64)
+    live = route_version(rng, ROUTE_LIVE.region, 100, 0xA0000000, prefixes[:32])
+    spare = route_version(rng, ROUTE_SPARE.region, 300, 0xB0000000, prefixes)
+    pool = list(dict.fromkeys(probes(live, 0) + probes(live, 2) + probes(spare[32:40], 0)))
+    await bench.bring_up([ROUTE_LIVE, ROUTE_SPARE, EMPTY_ROUTE], pool=pool, cmd_log2=7, cpl_log2=7)
+    await insert_all(bench, live, pool, "live table", batch=32)
+
+    # Batch, SWAP and disables, with searches of both tables at full rate
+    reading = await bench.read_table_map()
+    entries = [rule.insert() for rule in spare]
+    entries.append(swap(exchange(reading, (0, 2)), {0}, reading))
+    await bench.start_searches(pool)
+    indices = bench.next_indices(len(entries))
+    swap_index = indices[-1]
+    submit_cycle = env.cycle
+    collector = cocotb.start_soon(env.collect(len(entries)))
+    await env.submit(entries)
+    writes = []
+    await disable_repeatedly(bench, EMPTY_ROUTE,
+                             lambda: completion_write(bench, swap_index, submit_cycle),
+                             writes)
+    completions = await collector
+    collect_cycle = env.cycle
+    await bench.stop_searches()
+    bench.check_completions(entries, indices, completions, submit_cycle, collect_cycle)
+    bench.fail(bench.checker.check())
+    check_reasons(bench, "batch and SWAP", completions, [Reason.OK] * len(entries))
+
+    # Bounds of the SWAP's time in the execute stage
+    written = completion_write(bench, swap_index, submit_cycle)
+    last_old, first_new = swap_point(bench, bench.last_batch, swap_index, (0, 2), "SWAP", written)
+    inside = (first_new + 1, last_old + COMPLETION_HOLD)
+    before = last_old + 1 - COMMIT_BUDGET
+    after = written + LEAVE_MARGIN
+    bench.log.info("SWAP: refusal certain for writes within [%d, %d], passing for writes ending by "
+                   "%d or starting from %d; completion written at %d", *inside, before, after, written)
+
+    # Judge each write; the model gives the answer outside the SWAP
+    model_answers = bench.model.csr_write_responses(region_csr(EMPTY_ROUTE.region, RegionCsr.CFG),
+                                                    region_cfg_value(False, False, EMPTY_ROUTE.key_width))
+    tally = {"inside": 0, "outside": 0, "either": 0}
+    refused = accepted = 0
+    for write in writes:
+        if inside[0] <= write.start and write.end <= inside[1]:
+            kind, allowed = "inside", {RESP_SLVERR}
+        elif write.end <= before or write.start >= after:
+            kind, allowed = "outside", model_answers
+        else:
+            kind, allowed = "either", model_answers | {RESP_SLVERR}
+        tally[kind] += 1
+        refused += write.resp == RESP_SLVERR
+        accepted += write.resp == RESP_OKAY
+        bench.expect(write.resp in allowed,
+                     f"disable written from {write.start} to {write.end} ({kind} the SWAP): response "
+                     f"{write.resp}, expected one of {sorted(allowed)}")
+        if kind != "outside" or write.resp != RESP_OKAY:
+            bench.log.info("disable from %d to %d, %s the SWAP: response %d", write.start, write.end,
+                           kind, write.resp)
+    bench.log.info("%d disables: %d refused, %d accepted; %s", len(writes), refused, accepted, tally)
+    bench.expect(refused >= 1 and accepted >= 1,
+                 f"{refused} refused and {accepted} accepted disables, the case needs both")
+    bench.expect(tally["inside"] >= 1 and tally["outside"] >= 1,
+                 f"writes inside and outside the SWAP's known window: {tally}, the case needs both")
+
+    # The region ends enabled and empty, and the swapped tables answer
+    value = await env.csr_read(region_csr(EMPTY_ROUTE.region, RegionCsr.CFG))
+    bench.expect(value & 1, f"region {EMPTY_ROUTE.region} REGION_CFG 0x{value:x} at the end")
+    await bench.check_table_map("after the SWAP")
+    await bench.check_region_flags("after the SWAP")
+    await bench.search(pool, count=1000)
+    bench.finish()
