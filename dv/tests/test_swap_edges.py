@@ -361,3 +361,84 @@ async def test_disable_refused_during_swap(dut):
     await bench.check_region_flags("after the SWAP")
     await bench.search(pool, count=1000)
     bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# SWAP right behind an INSERT with moves
+
+CHAIN_ADDRESS = 0x5A3C9E71
+CHAIN_LENGTHS = (4, 8, 12, 16, 20, 24, 28, 32)
+CHAIN_REGION = region(0, base=0, size=len(CHAIN_LENGTHS) + 1)
+CHAIN_SPARE = region(2, base=64, size=64)
+
+
+def chain_version(table, first_handle, action_base):
+    """/4 to /32 of one address, a sibling /32 and /0, each with a probe that
+    hits it and no longer prefix."""
+    rules = chain(table, 32, CHAIN_ADDRESS, CHAIN_LENGTHS, first_handle, action_base)
+    sibling = chain_rule(table, first_handle + 20, CHAIN_ADDRESS ^ 1, 32, 32, action_base + 0x20)
+    top = chain_rule(table, first_handle + 30, CHAIN_ADDRESS, 0, 32, action_base + 0x30)
+    return rules, sibling, top
+
+
+@cocotb.test()
+async def test_swap_waits_for_previous_only(dut):
+    """A SWAP posted in one ring write right behind an INSERT of /0 that moves
+    the whole chain below it down one slot: the SWAP completes right after
+    the INSERT in ring order, and its swap point comes after the response of
+    the INSERT's last device write. Every prefix of the chain is searched on
+    both tables at full rate across both commands and each search is checked
+    against the model."""
+    bench = CommandBench(dut, "test_swap_waits_for_previous_only", latency=10, seed=903)
+    env = bench.env
+    rules, sibling, top = chain_version(CHAIN_REGION.region, 1000, 0x41000000)
+    spare_rules, spare_sibling, spare_top = chain_version(CHAIN_SPARE.region, 2000, 0x42000000)
+    pool = [PoolEntry(rule.probe_key, table) for rule in rules + [sibling, top] for table in (0, 2)]
+    pool.append(PoolEntry(CHAIN_ADDRESS ^ 0x0F000000, 0))
+    await bench.bring_up([CHAIN_REGION, CHAIN_SPARE], pool=pool)
+
+    # Fill the chain region, open its bottom slot, and build the spare version
+    await insert_all(bench, rules + [sibling], pool, "chain")
+    await delete_lowest(bench, [rules[-1], sibling], pool, "open the bottom slot")
+    await insert_all(bench, spare_rules + [spare_sibling, spare_top], pool, "spare version")
+    plan = expect_plan(bench, top.insert(), "down", len(CHAIN_LENGTHS), "insert /0")
+
+    # INSERT and SWAP in one ring write
+    reading = await bench.read_table_map()
+    bench.enable_op_checks()
+    completions = await bench.run([top.insert(), swap(exchange(reading, (0, 2)), {0}, reading)],
+                                  pool=pool, label="INSERT /0 and SWAP")
+    check_reasons(bench, "INSERT /0 and SWAP", completions, [Reason.OK, Reason.OK])
+    insert, swapped = completions
+    bench.expect(insert.moves == len(plan.moves),
+                 f"INSERT /0: {insert.moves} moves, the plan has {len(plan.moves)}")
+    bench.expect(swapped.index == (insert.index + 1) % (2 * env.cmd_size),
+                 f"SWAP completion index {swapped.index} after INSERT {insert.index}")
+    insert_written, swap_written = written_at(bench, 0), written_at(bench, 1)
+    bench.expect(insert_written < swap_written,
+                 f"SWAP completion written at {swap_written}, INSERT completion at {insert_written}")
+
+    # The swap point follows the response of the INSERT's last write
+    ops = bench.last_ops
+    if not ops:
+        raise AssertionError("no device op of the INSERT was logged")
+    last = ops[-1]
+    bench.expect(last.op == TcamOp.WRITE_MASK_VALID and last.index == insert.slot,
+                 f"last device op {last.op.name} {last.index}, expected WRITE_MASK_VALID {insert.slot}")
+    response = last.cycle + env.latency
+    last_old, first_new = swap_point(bench, bench.last_batch, swapped.index, (0, 2),
+                                     "SWAP behind the INSERT", swap_written)
+    bench.expect(first_new >= response,
+                 f"a search issued at {first_new} saw the new map, before the response of the "
+                 f"INSERT's last write at {response}")
+    bench.log.info("INSERT: %d ops from %d to %d, last response at %d; swap point within (%d, %d]; "
+                   "completions written at %d and %d", len(ops), ops[0].cycle, last.cycle, response,
+                   last_old, first_new, insert_written, swap_written)
+    share, span = search_coverage(bench, bench.last_batch, ops, set(pool))
+    bench.log.info("searches in %.3f of the %d cycles of the moves", share, span)
+    bench.expect(share >= 15 / 16 - 0.02, f"searches in only {share:.3f} of the move cycles")
+
+    await bench.check_table_map("after the SWAP")
+    await bench.search(pool, count=800)
+    await bench.check_device()
+    bench.finish()
