@@ -442,3 +442,118 @@ async def test_swap_waits_for_previous_only(dut):
     await bench.search(pool, count=800)
     await bench.check_device()
     bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# SWAPs that change a table's type or enable under traffic
+
+TYPE_ROUTE_LIVE = region(0, base=0, size=256)
+TYPE_ACL_LIVE = region(1, base=256, size=128, key_width=104, acl=True)
+TYPE_ROUTE_SPARE = region(2, base=512, size=256)
+TYPE_ACL_SPARE = region(3, base=768, size=128, key_width=104, acl=True)
+TYPE_OFF = region(7, base=1024, size=64)
+
+# Cycles of searches before a SWAP is posted and after its completion
+LEAD_CYCLES = 150
+
+
+async def swap_under_traffic(bench, pool, desc, want, label, tables):
+    """One SWAP with searches of every table at full rate around it; returns
+    the swap point bounds over `tables` when it commits, else None."""
+    await bench.start_searches(pool)
+    await ClockCycles(bench.dut.clk, LEAD_CYCLES)
+    completions = await bench.run([desc], label=label)
+    await ClockCycles(bench.dut.clk, LEAD_CYCLES)
+    batch = await bench.stop_searches()
+    bench.fail(bench.checker.check())
+    check_reasons(bench, label, completions, [want])
+    await bench.check_table_map(label)
+    await bench.check_region_flags(label)
+    if want != Reason.OK:
+        return None
+    bounds = swap_point(bench, batch, completions[0].index, tables, label, written_at(bench, 0))
+    last_old, first_new = bounds
+    taken = {request.cycle for request, _ in batch.pairs()}
+    span = range(last_old - 32, first_new + 32)
+    share = sum(cycle in taken for cycle in span) / len(span)
+    bench.log.info("%s: searches on %.3f of the cycles around the swap point", label, share)
+    bench.expect(share >= 15 / 16 - 0.05, f"{label}: searches on only {share:.3f} of the cycles "
+                 "around the swap point")
+    return bounds
+
+
+def statuses(batch, table, first, last):
+    """Result statuses of the searches of `table` issued in [first, last]."""
+    return {result.status for request, result in batch.pairs()
+            if request.entry is not None and request.entry.table == table
+            and first <= request.cycle <= last}
+
+
+@cocotb.test()
+async def test_type_change_swap_under_traffic(dut):
+    """SWAPs that change what a table searches, with a search taken on every
+    accepted cycle (each of the eight tables drawn at random) and every result
+    checked against the model. The route table is exchanged with its spare
+    while the ACL table is committed in place; then a disabled region takes the
+    place of the ACL spare outside the commit set, so its table answers
+    NO_TABLE; then a route and an ACL table exchange their regions outside the
+    commit set, which refuses the same exchange when it is committed; and one
+    SWAP puts every table back."""
+    bench = CommandBench(dut, "test_type_change_swap_under_traffic", latency=11, seed=904)
+    rng = bench.rng
+    prefixes = random_prefixes(rng, 24)
+    fields = random_acl_fields(rng, 12)
+    route_live = route_version(rng, TYPE_ROUTE_LIVE.region, 100, 0xA0000000, prefixes)
+    route_spare = route_version(rng, TYPE_ROUTE_SPARE.region, 200, 0xB0000000, prefixes)
+    acl_live = acl_version(rng, TYPE_ACL_LIVE.region, 300, 0xA1000000, fields)
+    acl_spare = acl_version(rng, TYPE_ACL_SPARE.region, 400, 0xB1000000, fields)
+    pool = []
+    for table in range(8):
+        pool += probes(route_live[table::3][:8], table) + probes(acl_live[table::2][:6], table)
+        pool += [PoolEntry(rng.getrandbits(32), table), PoolEntry(rng.getrandbits(104), table)]
+    pool = list(dict.fromkeys(pool))
+    await bench.bring_up([TYPE_ROUTE_LIVE, TYPE_ACL_LIVE, TYPE_ROUTE_SPARE, TYPE_ACL_SPARE],
+                         pool=pool)
+    await bench.configure(TYPE_OFF, enable=False)
+    await insert_all(bench, route_live + route_spare + acl_live + acl_spare, pool, "four tables",
+                     batch=32)
+    await bench.check_region_flags("tables built")
+
+    # Route table to its spare, ACL table committed in place
+    reading = await bench.read_table_map()
+    await swap_under_traffic(bench, pool, swap(exchange(reading, (0, 2)), {0, 1}, reading), Reason.OK,
+                             "route exchange with the ACL table committed", (0, 2))
+
+    # Disabled region in place of the ACL spare, outside the commit set
+    reading = await bench.read_table_map()
+    label = "disabled region for table 3"
+    bounds = await swap_under_traffic(bench, pool, swap(exchange(reading, (3, 7)), {0}, reading),
+                                      Reason.OK, label, (3, 7))
+    if bounds is not None:
+        last_old, first_new = bounds
+        batch = bench.last_batch
+        before = statuses(batch, 3, 0, last_old)
+        after = statuses(batch, 3, first_new, 1 << 62)
+        bench.expect(before == {Status.OK} and after == {Status.NO_TABLE},
+                     f"{label}: table 3 statuses {sorted(before)} before and {sorted(after)} after "
+                     "the swap point")
+        bench.expect(statuses(batch, 7, first_new, 1 << 62) == {Status.OK},
+                     f"{label}: table 7 does not answer from region 3 after the swap point")
+
+    # Route and ACL regions exchanged: refused when committed, taken outside the set
+    reading = await bench.read_table_map()
+    changed = exchange(reading, (1, 2))
+    await swap_under_traffic(bench, pool, swap(changed, {1}, reading), Reason.BATCH_FAILED,
+                             "route and ACL exchange, table 1 committed", (1, 2))
+    await swap_under_traffic(bench, pool, swap(changed, {2}, reading), Reason.BATCH_FAILED,
+                             "route and ACL exchange, table 2 committed", (1, 2))
+    await swap_under_traffic(bench, pool, swap(changed, 0, reading), Reason.OK,
+                             "route and ACL exchange outside the commit set", (1, 2))
+
+    # Every table back in one SWAP
+    reading = await bench.read_table_map()
+    identity = tuple(range(8))
+    await swap_under_traffic(bench, pool, swap(identity, {0}, reading), Reason.OK,
+                             "back to the identity", (0, 1, 2, 3, 7))
+    await bench.check_device()
+    bench.finish()
