@@ -1973,8 +1973,9 @@ test.
 Table swap tests
 ----------------
 
-The modules ``dv/tests/test_swap.py``, ``dv/tests/test_swap_faults.py`` and
-``dv/tests/test_swap_wide.py`` (``make top-<module>``) cover the table map,
+The modules ``dv/tests/test_swap.py``, ``dv/tests/test_swap_faults.py``,
+``dv/tests/test_swap_wide.py`` and ``dv/tests/test_swap_edges.py``
+(``make top-<module>``) cover the table map,
 SWAP and the batch-error flags. The model keeps the table map with every table
 version, and the tables before and after a SWAP are taken over all eight
 tables at once. Every search is checked against the map as well as the rules
@@ -2104,9 +2105,7 @@ region's flush begin between the beats.
      - A degraded or disabled region and one with its flag set, each as a
        new region of a table in the commit set (BATCH_FAILED) and of a table
        outside it (committed). A type mismatch against an enabled old region
-       gives BATCH_FAILED, and against a disabled one commits. A region
-       disable is refused with SLVERR while the SWAP is in the execute
-       stage, and a disable aimed at its entry cycle gives BATCH_FAILED.
+       gives BATCH_FAILED, and against a disabled one commits.
      - 1, 5
      -
    * - test_swap_old_region_flush_and_modify
@@ -2152,6 +2151,54 @@ region's flush begin between the beats.
        was narrow at the first beat and wide at the second (a good pair),
        each checked against the model's pairing.
      - 1, 6
+     -
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (``test_swap_edges``)
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_wide_command_counts_once
+     - A wide INSERT whose EXTENSION names another region, and one whose
+       EXTENSION names another handle, set the flag of the command's region
+       only. A refused wide READ sets no flag, and a lone EXTENSION sets the
+       flag of the region it names (none for table 9). ``REGION_STATUS`` is
+       read after each step, and an equal-map SWAP committing each table,
+       then four exchanges, complete BATCH_FAILED or OK by those flags.
+     - 5
+     -
+   * - test_disable_refused_during_swap
+     - An empty region outside the SWAP is disabled every few cycles, and
+       enabled again after each accepted write, from the post of a 64-rule
+       batch and its SWAP until after the SWAP's completion. A write whose
+       whole span falls between the first new-map search and
+       ``DEVICE_LATENCY_MAX + 6`` cycles after the last old-map search is
+       refused with SLVERR and leaves the region enabled. A write that ends
+       eight cycles before the swap point, or starts 16 cycles after the
+       completion write, passes. Writes between these bounds may get either
+       answer. At least one write of each kind is required.
+     - 1, 5
+     -
+   * - test_swap_waits_for_previous_only
+     - A SWAP posted with an INSERT of /0 that moves a chain of eight route
+       prefixes down one slot each. The SWAP completes right after the
+       INSERT, and no search taken before the response of the INSERT's last
+       device write answers from the new map. Every prefix is searched on
+       both tables at full rate across both commands.
+     - 1, 2, 6
+     -
+   * - test_type_change_swap_under_traffic
+     - SWAPs under searches of all eight tables at full rate: a route
+       exchange with the ACL table committed in place, a disabled region
+       moved in place of an enabled ACL region outside the commit set (its
+       table answers NO_TABLE from the swap point on), a route and an ACL
+       region exchanged outside the commit set (BATCH_FAILED when either
+       table is committed), and one SWAP back to the identity. The model
+       cannot pair wide beats across a SWAP that changes a table between
+       wide and narrow, so the test holds narrow regions only.
+     - 1, 5, 6
      -
 
 Design review cases
