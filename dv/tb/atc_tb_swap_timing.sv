@@ -35,8 +35,9 @@ module atc_tb_swap_timing
     end else begin
       cycle <= cycle + 1;
       exec_busy_q <= exec_busy;
+      // Count from the entry cycle, the one before exec.busy rises
       if (exec_busy && !exec_busy_q) begin
-        entry_cycle <= cycle;
+        entry_cycle <= cycle - 1;
         in_swap <= exec_swap;
         committed <= 1'b0;
       end
@@ -68,6 +69,14 @@ module atc_tb_swap_timing
   a_swap_commit_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
     swap_commit |-> in_swap && exec_busy && (cycle - entry_cycle + 1 <= COMMIT_BUDGET))
-  else $error("SWAP committed %0d cycles after entering the execute stage", cycle - entry_cycle);
+  else
+    $error(
+        "SWAP committed %0d cycles after entering the execute stage",
+        $sampled(
+            cycle
+        ) - $sampled(
+            entry_cycle
+        )
+    );
 
 endmodule
