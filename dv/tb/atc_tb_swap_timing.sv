@@ -24,6 +24,7 @@ module atc_tb_swap_timing
   int   cycle;
   int   worst_commit;
   int   worst_completion;
+  int   offset;
 
   // Count cycles and find each SWAP's entry, commit and completion
   always_ff @(posedge clk) begin
@@ -66,17 +67,11 @@ module atc_tb_swap_timing
   end
 
   // Commit within the budget, and only for a SWAP in the execute stage
+  assign offset = cycle - entry_cycle;
+
   a_swap_commit_budget :
   assert property (@(posedge clk) disable iff (!rst_n)
-    swap_commit |-> in_swap && exec_busy && (cycle - entry_cycle + 1 <= COMMIT_BUDGET))
-  else
-    $error(
-        "SWAP committed %0d cycles after entering the execute stage",
-        $sampled(
-            cycle
-        ) - $sampled(
-            entry_cycle
-        )
-    );
+    swap_commit |-> in_swap && exec_busy && (offset + 1 <= COMMIT_BUDGET))
+  else $error("SWAP committed %0d cycles after entering the execute stage", $sampled(offset));
 
 endmodule
