@@ -279,6 +279,21 @@ module atc_tb_cover
     end
   end
 
+  // Mark the end of the first reset
+  // Count a reset point only after the first reset edge, because until then the flops that it
+  // reads hold random values in the random-start runs. An initial block sets this flag, since no
+  // reset can clear it before that edge.
+  logic first_reset_done;
+
+  initial begin
+    first_reset_done = 1'b0;
+    do begin
+      @(posedge clk);
+    end while (rst_n);
+    @(posedge clk);
+    first_reset_done <= 1'b1;
+  end
+
   // Track the repair in flight and the RAM each walk port reads
   logic                repair_open;
   atc_walk_ram_e [2:0] walk_ram_q;
@@ -637,13 +652,13 @@ module atc_tb_cover
 
   // Reset in the middle of a move, a flush, a repair and a ring
   cover_reset_in_move :
-  cover property (@(posedge clk) !rst_n && move_active);
+  cover property (@(posedge clk) first_reset_done && !rst_n && move_active);
   cover_reset_in_flush :
-  cover property (@(posedge clk) !rst_n && flush_active);
+  cover property (@(posedge clk) first_reset_done && !rst_n && flush_active);
   cover_reset_in_repair :
-  cover property (@(posedge clk) !rst_n && repair_open);
+  cover property (@(posedge clk) first_reset_done && !rst_n && repair_open);
   cover_reset_in_ring :
-  cover property (@(posedge clk) !rst_n && (exec_busy || (bursts_open != '0)));
+  cover property (@(posedge clk) first_reset_done && !rst_n && (exec_busy || (bursts_open != '0)));
 
 
   // Pair the lookup beats as the specification's pairing table does
@@ -840,7 +855,7 @@ module atc_tb_cover
   logic       repair_tail_q;
 
   always_ff @(posedge clk) begin
-    reset_between_beats_q <= !rst_n && beat_held;
+    reset_between_beats_q <= first_reset_done && !rst_n && beat_held;
     framing_event_q <= rst_n && lookup_taken;
     framing_case_q <= framing_case;
     lost_second_beat_q <= rst_n && lookup_taken && beat_pair_good && beat_held_ended_other;
