@@ -30,15 +30,20 @@ export ATC_SIM_RANDOM_INIT_ARGS := $(SIM_RANDOM_INIT_ARGS)
 
 all: lint test elab
 
-# Checks run on every landing. Coverage starts first, since it runs longest, with half the cores
-# for its own jobs, and make gets the other half plus the slot that coverage holds. Once the other
-# checks leave make's slots free, coverage takes them too, up to one job a core.
+# Checks run on every landing, CI_JOBS jobs at a time, one a core by default. Coverage starts
+# first, since it runs longest, with half the jobs as workers of its own, and make gets the other
+# half plus the slot that coverage holds. Once the other checks leave make's slots free, coverage
+# takes them too, up to CI_JOBS in all. The mutants take two of make's jobs on four cores or more.
 CORES := $(shell nproc 2>/dev/null || echo 2)
-COVERAGE_JOBS ?= $(shell echo $$(( $(CORES) / 2 > 1 ? $(CORES) / 2 : 1 )))
-CI_JOBS ?= $(shell echo $$(( $(CORES) - $(COVERAGE_JOBS) + 1 > 2 ? $(CORES) - $(COVERAGE_JOBS) + 1 : 2 )))
+CI_JOBS ?= $(CORES)
+COVERAGE_JOBS ?= $(shell echo $$(( $(CI_JOBS) / 2 > 1 ? $(CI_JOBS) / 2 : 1 )))
+CI_MAKE_JOBS := $(shell echo $$(( $(CI_JOBS) - $(COVERAGE_JOBS) + 1 > 2 ? $(CI_JOBS) - $(COVERAGE_JOBS) + 1 : 2 )))
+CI_MUTANT_JOBS := $(shell echo $$(( $(CI_JOBS) >= 4 ? 2 : 1 )))
 
 ci:
-	$(MAKE) -j$(CI_JOBS) --output-sync=target ci-checks
+	@echo "make ci: $(CI_JOBS) jobs, $(COVERAGE_JOBS) of them coverage workers, on $(CORES) cores"
+	$(MAKE) -j$(CI_MAKE_JOBS) --output-sync=target ci-checks CI_JOBS=$(CI_JOBS) COVERAGE_JOBS=$(COVERAGE_JOBS) \
+	  MUTANT_JOBS=$(CI_MUTANT_JOBS)
 
 ci-checks: coverage lint test elab mutants-ci formal
 
@@ -145,11 +150,12 @@ top-%:
 MUTANT_JOBS ?= 2
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run.py --build $(BUILD) --jobs $(MUTANT_JOBS) --formal-logs $(FORMAL_BUILD)
 
 # Run the faults of every unit whose own testbench passes
-mutants-ci:
-	$(PYTHON) dv/mutants/run.py --ci --build $(BUILD) --jobs $(MUTANT_JOBS)
+mutants-ci: test-units
+	$(PYTHON) dv/mutants/run.py --ci --build $(BUILD) --jobs $(MUTANT_JOBS) --unit-logs $(BUILD)/unit \
+	  --formal-logs $(FORMAL_BUILD)
 
 # Line and branch coverage of the shipped RTL and the test plan's cover points under Verilator
 COVERAGE_BUILD := $(BUILD)/coverage
@@ -157,7 +163,7 @@ COVERAGE_THRESHOLD := 90
 
 .PHONY: coverage
 COVERAGE_RUN = $(PYTHON) dv/coverage.py --build $(COVERAGE_BUILD) --seed $(SEED) --jobs $(COVERAGE_JOBS) \
-  --max-jobs $(CORES) --line-threshold $(COVERAGE_THRESHOLD) --branch-threshold $(COVERAGE_THRESHOLD) \
+  --max-jobs $(CI_JOBS) --line-threshold $(COVERAGE_THRESHOLD) --branch-threshold $(COVERAGE_THRESHOLD) \
   --units "$(UNIT_TESTS)" --top-tests "$(TOP_TESTS)"
 
 coverage:
@@ -201,6 +207,10 @@ FORMAL_RUNS := atc_free.quarantine atc_free.quarantine_depth2 atc_free.count atc
 
 .PHONY: formal
 formal: $(addprefix formal-,$(FORMAL_RUNS))
+
+# Prove the arbiter's order at the shipped configuration before the faults whose proofs assume
+# it, so that the mutants read these runs' logs instead of proving them a second time
+mutants mutants-ci: $(addprefix formal-,$(ARB_ORDER_LATENCY_RUNS))
 
 formal-%:
 	@mkdir -p $(FORMAL_BUILD)

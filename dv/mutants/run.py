@@ -97,12 +97,17 @@ def proved_equivalent(copy, path):
     return False
 
 
-def discharged(folder, runs, log):
+def discharged(folder, runs, log, formal_logs=None):
     # Run each formal run that proves the neighbour's guarantee, on the unmodified project and
     # with the Makefile's limit. A missing tool, a time-out or an undecided run discharges nothing.
     passed = bool(runs)
     folder.mkdir(parents=True, exist_ok=True)
     for run in runs:
+        # Take the result of the same run that make formal made before this call, where there is one
+        earlier = formal_logs / f"{run}.log" if formal_logs else None
+        if earlier and earlier.is_file() and re.search(r"DONE \(PASS, rc=0\)", earlier.read_text()):
+            log.append(f"formal run {run}: pass, taken from {earlier}")
+            continue
         name, task = run.split(".", 1)
         print(f"formal run {run}", flush=True)
         start = time.monotonic()
@@ -120,8 +125,12 @@ def discharged(folder, runs, log):
     return passed
 
 
-def unit_passes(work, unit):
-    # Run the unit's own test on the unmodified project, in a build folder of its own
+def unit_passes(work, unit, unit_logs=None):
+    # Take the result of make's own run of the unit's test where there is one, or else run it on
+    # the unmodified project, in a build folder of its own
+    earlier = unit_logs / f"{unit}.log" if unit_logs else None
+    if earlier and earlier.is_file():
+        return re.search(r"^PASS: ", earlier.read_text(), re.M) is not None
     own = work / "own"
     result = subprocess.run(["make", "-s", f"BUILD={own}", f"unit-{unit}"], cwd=ROOT,
                             capture_output=True, text=True)
@@ -129,8 +138,14 @@ def unit_passes(work, unit):
     return result.returncode == 0 and log.is_file() and re.search(r"^PASS: ", log.read_text(), re.M) is not None
 
 
-def run_row(work, row):
-    # Apply one fault to a fresh copy and return its outcome and a report line
+def run_row(work, formal_logs, row):
+    # Apply one fault to a fresh copy and return its outcome and a report line with its time
+    start = time.monotonic()
+    outcome, report = apply_row(work, formal_logs, row)
+    return outcome, f"{report} ({time.monotonic() - start:.0f} s)"
+
+
+def apply_row(work, formal_logs, row):
     ident, unit, path, line, kind, old, new, test = row
     copy = work / ident
     shutil.rmtree(copy, ignore_errors=True)
@@ -175,7 +190,7 @@ def run_row(work, row):
         proved = proofs.prove(ident, copy / "proof", gold, gate, macro_options(gold), log)
         runs = proofs.PROOFS[ident].discharged_by
         # Prove the neighbour's guarantee that implies the row's assumption
-        covered = proved and bool(runs) and discharged(copy / "discharge", runs, log)
+        covered = proved and bool(runs) and discharged(copy / "discharge", runs, log, formal_logs)
         (copy / "proof.log").write_text("\n".join(log))
         # A waived row's proof is weaker than equivalence, so it backs the waiver and closes nothing
         if proved and ident in WAIVED:
@@ -209,6 +224,10 @@ def main():
                         help="run only the faults of units whose own tests pass")
     parser.add_argument("--build", default=os.environ.get("BUILD", "build"),
                         help="build folder, relative to the project root (default $BUILD, else build)")
+    parser.add_argument("--unit-logs", type=Path, default=None,
+                        help="logs of make's unit tests on the unchanged project, read instead of running them again")
+    parser.add_argument("--formal-logs", type=Path, default=None,
+                        help="logs of make formal's runs, read instead of running a passed one again")
     args = parser.parse_args()
     work = ROOT / args.build / "mutants"
 
@@ -220,17 +239,19 @@ def main():
     if args.ci:
         units = sorted({row[1] for row in rows})
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            passing = dict(zip(units, pool.map(partial(unit_passes, work), units)))
+            passing = dict(zip(units, pool.map(partial(unit_passes, work, unit_logs=args.unit_logs), units)))
         failing = [unit for unit in units if not passing[unit]]
         for unit in failing:
             count = sum(1 for row in rows if row[1] == unit)
             print(f"unit {unit}: its own test fails, so its {count} faults are not run")
         rows = [row for row in rows if row[1] not in failing]
 
+    # Start the rows with a proof of their own first, since they take longest
+    rows.sort(key=lambda row: row[0] not in proofs.PROOFS)
     print(f"running {len(rows)} faults, {args.jobs} at a time", flush=True)
     outcomes = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, (outcome, report) in zip(rows, pool.map(partial(run_row, work), rows)):
+        for row, (outcome, report) in zip(rows, pool.map(partial(run_row, work, args.formal_logs), rows)):
             print(report, flush=True)
             outcomes.setdefault(outcome, []).append(row[0])
 
