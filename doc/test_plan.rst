@@ -2061,7 +2061,11 @@ Each cover point is written as a covergroup or a cover property in the
 testbench's cover module (``dv/tb/atc_tb_cover.sv``, bound to the top level),
 and ``make coverage`` counts it over the unit and top-level runs under
 Verilator. A point at 0 fails the run unless the coverage exclusion list gives
-its reason. A name in the third column stands for every bin below it.
+its reason. A name in the third column stands for every bin below it. The
+tests that the coverage exclusion list keeps to the simulator count no cover
+point, so each point must be reached by a test that runs under coverage. The
+reset points count only after the first reset, so random start values count
+nothing.
 
 .. list-table::
    :header-rows: 1
