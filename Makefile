@@ -205,8 +205,17 @@ FORMAL_RUNS := atc_free.quarantine atc_free.quarantine_depth2 atc_free.count atc
   atc_secded.data5 atc_secded.data12 atc_secded.data13 atc_secded.data32 atc_secded.data34 \
   atc_secded.data37 atc_secded.data64 atc_secded.limits
 
+# Start the runs that took a minute or more first, longest first, so that no long run is left
+# to finish alone at the end
+FORMAL_LONGEST := atc_shuf.bmc atc_shuf.move_prove_wide_source atc_shuf.move_prove_wide_quarantine \
+  atc_shuf.move_prove atc_shuf.move_prove_latency2 atc_shuf.move_cover_long \
+  atc_shuf.move_prove_wide_writes_latency2 atc_shuf.move_cover \
+  atc_shuf.move_prove_wide_quarantine_latency2 atc_shuf.move_prove_wide_writes atc_free.band_row \
+  atc_shuf.move_bmc_wide_rollback atc_shuf.move_cover_wide atc_shuf.move_cover_wide_close \
+  atc_shuf.cover
+
 .PHONY: formal
-formal: $(addprefix formal-,$(FORMAL_RUNS))
+formal: $(addprefix formal-,$(filter $(FORMAL_RUNS),$(FORMAL_LONGEST)) $(filter-out $(FORMAL_LONGEST),$(FORMAL_RUNS)))
 
 # Prove the arbiter's order at the shipped configuration before the faults whose proofs assume
 # it, so that the mutants read these runs' logs instead of proving them a second time
