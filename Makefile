@@ -33,7 +33,8 @@ all: lint test elab
 # Checks run on every landing, CI_JOBS jobs at a time, one a core by default. Coverage starts
 # first, since it runs longest, with half the jobs as workers of its own, and make gets the other
 # half plus the slot that coverage holds. Once the other checks leave make's slots free, coverage
-# takes them too, up to CI_JOBS in all. The mutants take two of make's jobs on four cores or more.
+# takes them too, up to CI_JOBS in all. The mutants run two at a time in the one slot that they
+# hold, or one at a time below four jobs.
 CORES := $(shell nproc 2>/dev/null || echo 2)
 CI_JOBS ?= $(CORES)
 COVERAGE_JOBS ?= $(shell echo $$(( $(CI_JOBS) / 2 > 1 ? $(CI_JOBS) / 2 : 1 )))
