@@ -33,6 +33,8 @@ module atc_tb_swap_timing
       in_swap <= 1'b0;
       committed <= 1'b0;
       cycle <= 0;
+      worst_commit <= 0;
+      worst_completion <= 0;
     end else begin
       cycle <= cycle + 1;
       exec_busy_q <= exec_busy;
@@ -61,10 +63,6 @@ module atc_tb_swap_timing
     end
   end
 
-  initial begin
-    worst_commit = 0;
-    worst_completion = 0;
-  end
 
   // Commit within the budget, and only for a SWAP in the execute stage
   assign offset = cycle - entry_cycle;
