@@ -20,7 +20,6 @@ module atc_tb_swap_timing
   logic in_swap;
   logic committed;
   int   entry_cycle;
-  int   commit_cycle;
   int   cycle;
   int   worst_commit;
   int   worst_completion;
@@ -45,7 +44,6 @@ module atc_tb_swap_timing
         committed <= 1'b0;
       end
       if (swap_commit) begin
-        commit_cycle <= cycle;
         committed <= 1'b1;
         if (cycle - entry_cycle > worst_commit) begin
           worst_commit <= cycle - entry_cycle;
