@@ -2343,6 +2343,8 @@ nothing.
    * - Search on the key of the running command, every cycle
      - the first twelve commands of each insert and delete phase,
        test_delete_ancestor_then_reinsert, test_modify_action_own_searches
+       (own key searched), test_repairs_between_commands and
+       test_wide_invalidate_fails_four_times (every search on it)
      - ``atc_tb_cover.cover_own_key_search``,
        ``atc_tb_cover.cover_own_key_every_search`` (a command during which
        every accepted search, eight or more, was for its key)
