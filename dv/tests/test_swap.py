@@ -20,6 +20,7 @@ from atc_model import AtcModel
 from atc_ordering import OrderingChecker
 from command_bench import CommandBench, RegionSpec, RuleSpec, exchange, swap
 from env.records import PoolEntry
+from env.swap_faults import classify
 
 ROUTE_LIVE = RegionSpec(0, base=0, size=1200, key_width=32, default_action=0xD0000000,
                         fail_action=0xF0000000)
@@ -62,29 +63,6 @@ def acl_rules(table, first_handle, keys, action_base):
 def probes(rules, table=None):
     """Pool entries searching each rule's probe key, on its own table or `table`."""
     return [PoolEntry(rule.probe_key, rule.table if table is None else table) for rule in rules]
-
-
-def classify(bench, batch, before, after, tables):
-    """Split the batch's searches of `tables` into those only the table version
-    `before` explains and those only `after` explains, as lists of cycles."""
-    model = bench.model
-    old, new = [], []
-    for request, result in batch.pairs():
-        entry = request.entry
-        if entry is None or entry.table not in tables:
-            continue
-        seen = (result.hit, result.action, result.status)
-
-        def fits(version):
-            return any((o.hit, o.action, o.status) == seen
-                       for o in model.answer(version, entry.table, entry.key))
-
-        in_old, in_new = fits(before), fits(after)
-        if in_old and not in_new:
-            old.append((request.cycle, entry.table))
-        elif in_new and not in_old:
-            new.append((request.cycle, entry.table))
-    return sorted(old), sorted(new)
 
 
 def check_swap_point(bench, batch, index, tables, label, completion_cycle):

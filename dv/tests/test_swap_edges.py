@@ -35,6 +35,7 @@ from env.swap_faults import (
     SPARE_ROUTE,
     SPARE_WIDE,
     SwapBench,
+    classify,
     acl_version,
     random_acl_fields,
     random_prefixes,
@@ -63,28 +64,11 @@ def split_by_map(bench, batch, index, tables):
     """Issue cycles of the searches of `tables` that only the map before the
     SWAP at ring index `index` explains, and of those only the map after it
     explains."""
-    model = bench.model
     after = bench.swap_version(index)
     if after is None:
         bench.fail([f"the model holds no commit of the SWAP at ring index {index}"])
         return [], []
-    old, new = [], []
-    for request, result in batch.pairs():
-        entry = request.entry
-        if entry is None or entry.table not in tables:
-            continue
-        seen = (result.hit, result.action, result.status)
-
-        def fits(version):
-            return any((option.hit, option.action, option.status) == seen
-                       for option in model.answer(version, entry.table, entry.key))
-
-        in_old, in_new = fits(after - 1), fits(after)
-        if in_old and not in_new:
-            old.append((request.cycle, entry.table))
-        elif in_new and not in_old:
-            new.append((request.cycle, entry.table))
-    return sorted(old), sorted(new)
+    return classify(bench, batch, after - 1, after, tables)
 
 
 def swap_point(bench, batch, index, tables, label, completion_cycle):

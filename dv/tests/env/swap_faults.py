@@ -382,3 +382,26 @@ __all__ = [
     "wide_pool",
     "wide_results",
 ]
+
+
+def classify(bench, batch, before, after, tables):
+    """Split the batch's searches of `tables` into those only the table version
+    `before` explains and those only `after` explains, as lists of cycles."""
+    model = bench.model
+    old, new = [], []
+    for request, result in batch.pairs():
+        entry = request.entry
+        if entry is None or entry.table not in tables:
+            continue
+        seen = (result.hit, result.action, result.status)
+
+        def fits(version):
+            return any((o.hit, o.action, o.status) == seen
+                       for o in model.answer(version, entry.table, entry.key))
+
+        in_old, in_new = fits(before), fits(after)
+        if in_old and not in_new:
+            old.append((request.cycle, entry.table))
+        elif in_new and not in_old:
+            new.append((request.cycle, entry.table))
+    return sorted(old), sorted(new)
