@@ -1789,9 +1789,11 @@ Registers
 Registers are 32 bits wide. Unmapped addresses read 0 and ignore writes with
 OKAY. Writes to read-only registers are ignored with OKAY.
 
-``TABLE_MAP`` reads the map that a lookup taken in the same cycle would use.
-It shows the new map from a SWAP's swap point on, so a read that is answered
-after the SWAP's completion has been written always shows it.
+``TABLE_MAP`` reads the map held in the cycle after the read address is
+accepted, which is the map that a lookup taken in that cycle uses. A read
+whose address is accepted in the cycle before a swap point therefore shows
+the new map, and a read that is answered after the SWAP's completion has been
+written always shows it. ``REGION_STATUS`` bit 3 is read the same way.
 
 .. list-table:: Global registers
    :header-rows: 1
