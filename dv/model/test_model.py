@@ -29,12 +29,8 @@ from atc_ordering import OrderingChecker
 ROUTE, ACL = 0, 1
 
 
-def make_model():
-    model = AtcModel()
-    setup = [
-        (ROUTE, 0, 64, 32, False, 0xD0, 0xF0),
-        (ACL, 64, 16, 104, True, 0xD1, 0xF1),
-    ]
+def configure_regions(model, setup):
+    """Configure and enable each (region, base, size, width, acl, default, fail)."""
     for region, base, size, width, acl, default, fail in setup:
         for reg, value in (
             (RegionCsr.BASE, base),
@@ -44,6 +40,15 @@ def make_model():
             (RegionCsr.CFG, region_cfg_word(True, acl, width)),
         ):
             assert model.csr_write(region_csr(region, reg), value, RESP_OKAY) == []
+
+
+def make_model():
+    model = AtcModel()
+    setup = [
+        (ROUTE, 0, 64, 32, False, 0xD0, 0xF0),
+        (ACL, 64, 16, 104, True, 0xD1, 0xF1),
+    ]
+    configure_regions(model, setup)
     return model
 
 
@@ -1264,15 +1269,7 @@ def make_swap_model():
         (SPARE, 96, 64, 32, False, 0xD2, 0xF2),
         (3, 160, 16, 104, True, 0xD3, 0xF3),
     ]
-    for region, base, size, width, acl, default, fail in setup:
-        for reg, value in (
-            (RegionCsr.BASE, base),
-            (RegionCsr.SIZE, size),
-            (RegionCsr.DEFAULT_ACTION, default),
-            (RegionCsr.FAIL_ACTION, fail),
-            (RegionCsr.CFG, region_cfg_word(True, acl, width)),
-        ):
-            assert model.csr_write(region_csr(region, reg), value, RESP_OKAY) == []
+    configure_regions(model, setup)
     return model
 
 
