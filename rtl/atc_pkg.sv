@@ -214,8 +214,12 @@ package atc_pkg;
     FREE_BAND_REMOVE = 4'd5,
     FREE_FLUSH_SLOT  = 4'd6,
     FREE_FLUSH_BANDS = 4'd7,
-    FREE_BAND_NEXT   = 4'd8
+    FREE_BAND_NEXT   = 4'd8,
+    FREE_HOLD        = 4'd9
   } atc_free_op_e;
+
+  // Slots kept as used after a failed INVALIDATE while no enabled region held them
+  localparam int STRAY_MAX = 8;
 
   // Protected RAMs of the ECC walk
   localparam int WALK_ROW_W = 13;

@@ -40,6 +40,11 @@ interface atc_free_if
   logic                          q_busy;
   logic                          q_full;
 
+  // HOLD and FLUSH_SLOT take their region from the region registers, not req_region. A held
+  // slot that no enabled region holds is kept as a stray slot; q_stray says q_slot is one.
+  logic                          q_stray;
+  logic                          stray_full;
+
 
   modport client(
       output req_valid,
@@ -65,7 +70,9 @@ interface atc_free_if
       output q_slot,
       output q_pair,
       input q_busy,
-      input q_full
+      input q_full,
+      input q_stray,
+      input stray_full
   );
 
   modport server(
@@ -92,7 +99,9 @@ interface atc_free_if
       input q_slot,
       input q_pair,
       output q_busy,
-      output q_full
+      output q_full,
+      output q_stray,
+      output stray_full
   );
 
 endinterface
