@@ -1496,9 +1496,10 @@ like any command:
    and FAIL_CLOSED are cleared, the override is dropped, the region's
    batch-error flag is cleared and the command completes OK. Otherwise the
    region stays degraded and fail-closed, the override is dropped, and the
-   command completes DEVICE_ERROR. A slot whose INVALIDATE failed every
-   retry stays counted as used, because the device may still hold it, until
-   a later FLUSH_REGION invalidates it cleanly.
+   command completes DEVICE_ERROR. Every slot whose INVALIDATE failed every
+   retry, whether or not it held a rule, is counted as used in the region and
+   given to no rule, because the device may still hold it valid, until an
+   INVALIDATE of it is answered cleanly (a later FLUSH_REGION).
 
 The sweep tells a trie node's owner from its region, prefix flag and child
 flags, which sit together in one SECDED word of the node, so they can be read
@@ -1767,12 +1768,24 @@ repair is one repair, reported and counted once, for the slot that mismatched.
 Every finished repair queues fault ``SCRUB_REPAIR`` with the outcome in the
 detail field (0 agreed, 1 invalidated, 2 rewritten, 3 failed, 4 skipped), and
 an invalidated or rewritten slot counts SCRUB_REPAIRS. A repair is skipped,
-with nothing written, when the slot's shadow entry cannot be read or its
-region is degraded by the time the repair runs. A repair fails when an
+with nothing written, when the slot's shadow entry cannot be read, its
+region is degraded by the time the repair runs, or it would need a ninth
+stray slot (below). A repair fails when an
 INVALIDATE fails four times or the fourth rewrite attempt fails. The region is
 then degraded and fail-closed, and an INVALIDATE that failed four times also
 queues ``INVALIDATE_FAILED``. A slot that no enabled region holds has no region
-to degrade, and its failed repair queues ``SCRUB_REPAIR`` alone. Every failed
+to degrade, and its failed repair queues ``SCRUB_REPAIR`` alone.
+
+A slot whose repair INVALIDATE failed four times, whether or not it held a
+rule, is counted as used and given to no rule until an INVALIDATE of it is
+answered cleanly (a later repair, or a FLUSH_REGION). In a region it counts in
+that region's USED, so the region cannot be disabled until it is flushed. A
+slot that no enabled region holds is kept as a stray slot, which counts in no
+region. Enabling a region over a stray slot counts it in that region's USED
+from then on, and a clean INVALIDATE of a stray slot by a later repair frees
+it. The block keeps up to eight stray slots. While it keeps eight, a repair of
+a slot that no enabled region holds and that is not one of them is skipped
+(outcome 4) before its INVALIDATE, so the slot is left as it is. Every failed
 op counts and queues ``UPDATE_DEVICE_ERROR`` as the device error rules say,
 except a parity flag on the re-read of step 1, which is the corruption under
 repair. A missing response to that re-read does count.
@@ -1962,7 +1975,8 @@ nothing when:
 - its slot range overlaps another enabled region.
 
 Disabling a region answers SLVERR while its USED count is not 0 (rules, or
-slots kept as used after a failed INVALIDATE), while the execute stage holds
+slots kept as used after a failed INVALIDATE, stray slots included once the
+region is enabled over them), while the execute stage holds
 a command for it, or while a SWAP is in the execute stage (see SWAP).
 
 A degraded region refuses every command but READ and FLUSH_REGION. A
