@@ -232,8 +232,9 @@ After reset:
    ``CTRL.START``. The latency cannot be changed after START (the write answers
    SLVERR), because results already in flight would collide.
 #. From reset until ``DEVICE_LATENCY_MAX + 2`` cycles after START the block
-   discards every device response, so stale responses from before the reset
-   are dropped. It then invalidates every device slot, one INVALIDATE per cycle.
+   discards every device response without counting or reporting it, because
+   stale responses from before the reset may still arrive. It then invalidates
+   every device slot, one INVALIDATE per cycle.
    A pass that meets any response error or missing response is repeated, up
    to four passes in all. After four passes with errors, fault
    ``INIT_SWEEP_ERROR`` is queued and ``STATUS.INIT_ERROR`` is set. The block
@@ -717,8 +718,9 @@ While the command ring is enabled, start-up is done, QUIESCE is clear and the
 completion ring is not halted, the block fetches the descriptors between its
 fetch pointer and ``CMD_PROD``, with up to four bursts in flight, in ring
 order. A descriptor whose fetch returns SLVERR or DECERR on any beat completes
-with reason FETCH_ERROR and changes nothing. Fault ``FETCH_ERROR`` is queued
-and ``ERR_STATUS.FETCH_ERROR`` is set.
+with reason FETCH_ERROR and changes nothing. The opcode and handle fields of
+its completion carry no meaning. Fault ``FETCH_ERROR`` is queued and
+``ERR_STATUS.FETCH_ERROR`` is set.
 
 A descriptor burst ends at the beat with RLAST or at its eighth beat,
 whichever comes first. A beat whose RID is not 0, an RLAST before the eighth
@@ -1418,7 +1420,8 @@ effect, so the block commits nothing on such an outcome.
 - WRITE_MASK_VALID of an INSERT fails: the block reads the slot's mask word
   back. Valid with the expected mask means the insert took effect, and it
   completes OK. Invalid means it did not, and it completes DEVICE_ERROR.
-  Anything else is invalidated and it completes DEVICE_ERROR.
+  Anything else, a read-back that fails included, is invalidated and it
+  completes DEVICE_ERROR.
 - A failed INVALIDATE is reissued, up to four attempts. After the fourth
   failure the region is marked degraded and fail-closed, fault
   ``INVALIDATE_FAILED`` is queued and the command completes DEVICE_ERROR. Its
@@ -1448,9 +1451,10 @@ A wide rule follows the same rules, applied to its pair:
   source pair of a move stays valid.
 - Only the head's WRITE_MASK_VALID commits an INSERT, so the read-back after
   it fails reads the head's mask word. Valid with the expected mask completes
-  OK. Anything else, an invalid head included, is rolled back as above,
-  because the tail is valid, and completes DEVICE_ERROR. A move's head
-  WRITE_MASK_VALID is not read back, as for a narrow move.
+  OK. Anything else, an invalid head or a read-back that fails included, is
+  rolled back as above, because the tail is valid, and completes
+  DEVICE_ERROR. A move's head WRITE_MASK_VALID is not read back, as for a
+  narrow move.
 - A target slot that is not invalidated in four attempts keeps its whole pair
   counted as used, with the region degraded and fail-closed.
 - The source head's INVALIDATE of a move fails four times: the region is
@@ -1683,9 +1687,10 @@ Scrub
 While ``CTRL.SCRUB_ENABLE`` is set and start-up is done, the scrub reads every
 device slot in turn, 0 to 4,095, with two READs (data word and mask word),
 and compares data, mask and valid with the block's shadow copy. A free slot
-must read invalid. A READ whose response has the parity flag, or that gets no
-response, is a mismatch even when the words agree. Each READ counts
-SCRUB_READS, and each finished pass counts SCRUB_PASSES.
+is compared by its valid bit alone and must read invalid. A READ whose
+response has the parity flag, or that gets no response, is a mismatch even
+when the words agree. Each READ counts SCRUB_READS, and each finished pass
+counts SCRUB_PASSES.
 
 The scrub's reads use the bus cycles that updates leave, and its share of the
 reserved cycles is given under TCAM bus. A pass takes at most 10 ms at 64 MHz
@@ -1700,7 +1705,8 @@ finish, and the scrub resumes at the next slot when it is enabled again.
 A mismatch counts SCRUB_MISMATCHES and queues fault ``SCRUB_MISMATCH`` with
 the slot and the cause bits in the detail field (bit 0 data, bit 1 mask, bit
 2 valid, bit 3 parity flag or missing response). A slot of a degraded region
-is reported and never rewritten. While its region stays degraded, a slot that
+is reported and never rewritten. A mismatch found while its region is
+degraded starts no repair. While its region stays degraded, a slot that
 keeps mismatching is reported at its first mismatch only, and its later
 mismatches count SCRUB_MISMATCHES without a record. When the region leaves
 degraded, its slots are reported afresh.
@@ -1967,7 +1973,7 @@ or SIZE, even of the value held, and a REGION_CFG write that would change ACL,
 WIDE or KEY_WIDTH answer SLVERR. Enabling a region answers SLVERR and changes
 nothing when:
 
-- its size is 0 or ``base + size`` is over 4,096,
+- its size is 0 or ``base + size`` is over ``SLOT_COUNT``,
 - KEY_WIDTH is 0, or over 280 in an ACL_WIDE region, over 140 in a narrow ACL
   region or over 128 in a route region,
 - WIDE is set without ACL,
@@ -2073,6 +2079,8 @@ clear.
 
 COMMANDS_OK, COMMANDS_REJECTED and COMMANDS_FAILED count completions, so a
 wide INSERT or READ counts two, one for the command and one for its EXTENSION.
+Each completion counts once, also one that is written again after a refused
+write.
 
 Fault queue
 ~~~~~~~~~~~
@@ -2223,9 +2231,17 @@ region field carries no meaning. A slot that is not named is 0.
      - slot left valid (for a flush, the last one)
      - 4, the attempts made
    * - UPDATE_DEVICE_ERROR
-     - region of the command or repair
+     - region of the command, or the enabled region that holds the repair's slot, if any
      - slot of the op
      - [2:0] op code, [8] missing response
+   * - SCRUB_REPAIR
+     - the enabled region that holds the slot, if any
+     - slot of the repair
+     - [2:0] outcome (see Scrub)
+   * - SCRUB_MISMATCH
+     - the enabled region that holds the slot, if any
+     - slot compared
+     - [3:0] cause bits (see Scrub)
    * - INIT_SWEEP_ERROR
      -
      -
