@@ -1389,6 +1389,8 @@ Where requests meet on one resource, the outcome is:
        no command is in the execute stage, and while a repair is requested or
        running the next command waits to enter the stage. A command already in
        the stage, including its planning, finishes first.
+   * - A region enable or disable while a scrub repair is in progress
+     - Refused with SLVERR (see Registers).
    * - A FLUSH_REGION and later commands or a region disable
      - Commands behind the flush execute after its completion. A disable of
        the region is refused while the flush is in the execute stage.
@@ -1984,6 +1986,11 @@ Disabling a region answers SLVERR while its USED count is not 0 (rules, or
 slots kept as used after a failed INVALIDATE, stray slots included once the
 region is enabled over them), while the execute stage holds
 a command for it, or while a SWAP is in the execute stage (see SWAP).
+
+A REGION_CFG write that sets or clears ENABLE answers SLVERR and changes
+nothing while a scrub repair is in progress, from its re-read of the slot to
+its ``SCRUB_REPAIR`` record, so that the region that holds the slot under
+repair cannot change during the repair.
 
 A degraded region refuses every command but READ and FLUSH_REGION. A
 fail-closed region answers every search with its fail action. DEGRADED and
