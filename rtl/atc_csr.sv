@@ -2,7 +2,9 @@
 
 module atc_csr
   import atc_pkg::*;
-(
+#(
+    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT
+) (
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  s_axil_awvalid,
@@ -189,7 +191,9 @@ module atc_csr
   assign write_hold = own_rec_valid;
 
   // Region registers and interlocks
-  atc_csr_region u_region (
+  atc_csr_region #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_region (
       .clk               (clk),
       .rst_n             (rst_n),
       .write_commit      (write_commit),

@@ -199,7 +199,9 @@ module atc_top
   );
 
   // Register file
-  atc_csr u_csr (
+  atc_csr #(
+      .SLOT_COUNT(SLOT_COUNT)
+  ) u_csr (
       .clk           (clk),
       .rst_n         (rst_n),
       .s_axil_awvalid(s_axil_awvalid),

@@ -1,6 +1,8 @@
 // Register file checker binding
 
-bind atc_csr atc_csr_chk u_atc_csr_chk (
+bind atc_csr atc_csr_chk #(
+    .SLOT_COUNT(SLOT_COUNT)
+) u_atc_csr_chk (
     .clk(clk),
     .rst_n(rst_n),
     .s_axil_awready(s_axil_awready),

@@ -2,7 +2,9 @@
 
 module atc_csr_chk
   import atc_pkg::*;
-(
+#(
+    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT
+) (
     input logic                                                      clk,
     input logic                                                      rst_n,
     input logic                                                      s_axil_awready,

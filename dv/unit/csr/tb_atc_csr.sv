@@ -10,6 +10,12 @@ module tb_atc_csr;
   localparam int ORDER_AW_FIRST = 1;
   localparam int ORDER_W_FIRST = 2;
   localparam int USED_W = RING_INDEX_W;
+  localparam int FULL_SLOTS = 4096;
+  localparam int REDUCED_SLOTS = 2048;
+  localparam int BUILD_FULL = 0;
+  localparam int BUILD_REDUCED = 1;
+  localparam int BUILDS = 2;
+  localparam int REDUCED_USED_W = $clog2(REDUCED_SLOTS) + 1;
 
   logic clk;
   logic rst_n;
@@ -47,6 +53,22 @@ module tb_atc_csr;
   logic [SOURCES-1:0][REGION_COUNT-1:0] src_fail_close;
   logic [SOURCES-1:0][REGION_COUNT-1:0] src_recover;
 
+  // Build on the bus, and its slot count for the reference
+  int target;
+  int slot_count;
+
+  // Outputs of each build
+  logic [BUILDS-1:0] build_awready;
+  logic [BUILDS-1:0] build_wready;
+  logic [BUILDS-1:0] build_bvalid;
+  logic [BUILDS-1:0][1:0] build_bresp;
+  logic [BUILDS-1:0] build_arready;
+  logic [BUILDS-1:0] build_rvalid;
+  logic [BUILDS-1:0][AXIL_DATA_W-1:0] build_rdata;
+  logic [BUILDS-1:0][1:0] build_rresp;
+  logic [BUILDS-1:0] build_irq_completion;
+  logic [BUILDS-1:0] build_irq_fault;
+
   atc_region_if region ();
   atc_ring_if ring ();
   atc_exec_if exec ();
@@ -63,30 +85,32 @@ module tb_atc_csr;
   atc_fault_if fault_cmdq ();
   atc_fault_if fault_scrub ();
 
-  atc_csr dut (
+  atc_csr #(
+      .SLOT_COUNT(FULL_SLOTS)
+  ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
-      .s_axil_awvalid(s_axil_awvalid),
-      .s_axil_awready(s_axil_awready),
+      .s_axil_awvalid(s_axil_awvalid && target == BUILD_FULL),
+      .s_axil_awready(build_awready[BUILD_FULL]),
       .s_axil_awaddr (s_axil_awaddr),
       .s_axil_awprot (3'b000),
-      .s_axil_wvalid (s_axil_wvalid),
-      .s_axil_wready (s_axil_wready),
+      .s_axil_wvalid (s_axil_wvalid && target == BUILD_FULL),
+      .s_axil_wready (build_wready[BUILD_FULL]),
       .s_axil_wdata  (s_axil_wdata),
       .s_axil_wstrb  (4'hF),
-      .s_axil_bvalid (s_axil_bvalid),
-      .s_axil_bready (s_axil_bready),
-      .s_axil_bresp  (s_axil_bresp),
-      .s_axil_arvalid(s_axil_arvalid),
-      .s_axil_arready(s_axil_arready),
+      .s_axil_bvalid (build_bvalid[BUILD_FULL]),
+      .s_axil_bready (s_axil_bready && target == BUILD_FULL),
+      .s_axil_bresp  (build_bresp[BUILD_FULL]),
+      .s_axil_arvalid(s_axil_arvalid && target == BUILD_FULL),
+      .s_axil_arready(build_arready[BUILD_FULL]),
       .s_axil_araddr (s_axil_araddr),
       .s_axil_arprot (3'b000),
-      .s_axil_rvalid (s_axil_rvalid),
-      .s_axil_rready (s_axil_rready),
-      .s_axil_rdata  (s_axil_rdata),
-      .s_axil_rresp  (s_axil_rresp),
-      .irq_completion(irq_completion),
-      .irq_fault     (irq_fault),
+      .s_axil_rvalid (build_rvalid[BUILD_FULL]),
+      .s_axil_rready (s_axil_rready && target == BUILD_FULL),
+      .s_axil_rdata  (build_rdata[BUILD_FULL]),
+      .s_axil_rresp  (build_rresp[BUILD_FULL]),
+      .irq_completion(build_irq_completion[BUILD_FULL]),
+      .irq_fault     (build_irq_fault[BUILD_FULL]),
       .region        (region),
       .ring          (ring),
       .exec          (exec),
@@ -103,6 +127,111 @@ module tb_atc_csr;
       .fault_cmdq    (fault_cmdq),
       .fault_scrub   (fault_scrub)
   );
+
+  // Register file of the 2,048-slot build, with the execute stage and occupancy of the full one
+  atc_region_if reduced_region ();
+  atc_ring_if reduced_ring ();
+  atc_exec_if reduced_exec ();
+  atc_init_if reduced_init ();
+  atc_usage_if #(.SLOT_COUNT(REDUCED_SLOTS)) reduced_usage ();
+  atc_override_if reduced_override ();
+  atc_swap_if reduced_swap ();
+  atc_fault_if reduced_fault[SOURCES] ();
+
+  atc_csr #(
+      .SLOT_COUNT(REDUCED_SLOTS)
+  ) reduced_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_axil_awvalid(s_axil_awvalid && target == BUILD_REDUCED),
+      .s_axil_awready(build_awready[BUILD_REDUCED]),
+      .s_axil_awaddr (s_axil_awaddr),
+      .s_axil_awprot (3'b000),
+      .s_axil_wvalid (s_axil_wvalid && target == BUILD_REDUCED),
+      .s_axil_wready (build_wready[BUILD_REDUCED]),
+      .s_axil_wdata  (s_axil_wdata),
+      .s_axil_wstrb  (4'hF),
+      .s_axil_bvalid (build_bvalid[BUILD_REDUCED]),
+      .s_axil_bready (s_axil_bready && target == BUILD_REDUCED),
+      .s_axil_bresp  (build_bresp[BUILD_REDUCED]),
+      .s_axil_arvalid(s_axil_arvalid && target == BUILD_REDUCED),
+      .s_axil_arready(build_arready[BUILD_REDUCED]),
+      .s_axil_araddr (s_axil_araddr),
+      .s_axil_arprot (3'b000),
+      .s_axil_rvalid (build_rvalid[BUILD_REDUCED]),
+      .s_axil_rready (s_axil_rready && target == BUILD_REDUCED),
+      .s_axil_rdata  (build_rdata[BUILD_REDUCED]),
+      .s_axil_rresp  (build_rresp[BUILD_REDUCED]),
+      .irq_completion(build_irq_completion[BUILD_REDUCED]),
+      .irq_fault     (build_irq_fault[BUILD_REDUCED]),
+      .region        (reduced_region),
+      .ring          (reduced_ring),
+      .exec          (reduced_exec),
+      .init          (reduced_init),
+      .usage         (reduced_usage),
+      .override      (reduced_override),
+      .swap          (reduced_swap),
+      .fault_arb     (reduced_fault[0]),
+      .fault_lkp     (reduced_fault[1]),
+      .fault_shadow  (reduced_fault[2]),
+      .fault_trie    (reduced_fault[3]),
+      .fault_free    (reduced_fault[4]),
+      .fault_shuf    (reduced_fault[5]),
+      .fault_cmdq    (reduced_fault[6]),
+      .fault_scrub   (reduced_fault[7])
+  );
+
+  // Route the bus to the build under test
+  assign s_axil_awready = build_awready[target];
+  assign s_axil_wready = build_wready[target];
+  assign s_axil_bvalid = build_bvalid[target];
+  assign s_axil_bresp = build_bresp[target];
+  assign s_axil_arready = build_arready[target];
+  assign s_axil_rvalid = build_rvalid[target];
+  assign s_axil_rdata = build_rdata[target];
+  assign s_axil_rresp = build_rresp[target];
+  assign irq_completion = build_irq_completion[target];
+  assign irq_fault = build_irq_fault[target];
+
+  // Share the execute stage and occupancy, and hold the other reduced-build inputs at rest
+  assign reduced_exec.busy = exec.busy;
+  assign reduced_exec.region = exec.region;
+  assign reduced_exec.swap = exec.swap;
+  always_comb begin
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      reduced_usage.used_count[r] = REDUCED_USED_W'(usage.used_count[r]);
+    end
+  end
+  assign reduced_usage.free_nodes = '0;
+  assign reduced_ring.cmd_cons_advance = 1'b0;
+  assign reduced_ring.cpl_prod_advance = 1'b0;
+  assign reduced_ring.idle = 1'b1;
+  assign reduced_ring.cpl_halted = 1'b0;
+  assign reduced_ring.fetch_error = 1'b0;
+  assign reduced_init.arb_done = 1'b1;
+  assign reduced_init.arb_error = 1'b0;
+  assign reduced_init.shadow_done = 1'b1;
+  assign reduced_init.trie_done = 1'b1;
+  assign reduced_init.free_done = 1'b1;
+  assign reduced_override.flush = '0;
+  assign reduced_override.repair = '0;
+  assign reduced_override.busy_valid = '0;
+  assign reduced_override.busy_slot = '0;
+  assign reduced_override.busy_pair = '0;
+  assign reduced_swap.commit = 1'b0;
+  assign reduced_swap.table_map = TABLE_MAP_IDENTITY;
+  assign reduced_swap.batch_set = '0;
+  assign reduced_swap.batch_clear = '0;
+
+  for (genvar k = 0; k < SOURCES; k++) begin : g_reduced_source
+    assign reduced_fault[k].rec_valid = 1'b0;
+    assign reduced_fault[k].rec = '0;
+    assign reduced_fault[k].rec_drop = 1'b0;
+    assign reduced_fault[k].event_strobe = '0;
+    assign reduced_fault[k].degrade = '0;
+    assign reduced_fault[k].fail_close = '0;
+    assign reduced_fault[k].recover = '0;
+  end
 
   // Connect the fault sources
   `define ATC_TB_SOURCE(port, k) \
@@ -135,10 +264,10 @@ module tb_atc_csr;
     end
   end
 
-  // Reset-time output rule
+  // Reset-time output rule, for both builds
   always @(negedge clk) begin
-    if (!rst_n && (s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid ||
-                   s_axil_rvalid || irq_fault || irq_completion)) begin
+    if (!rst_n && (|{build_awready, build_wready, build_arready, build_bvalid, build_rvalid,
+                     build_irq_fault, build_irq_completion})) begin
       $error("ready, valid or irq high in reset");
       errors++;
     end
@@ -361,7 +490,7 @@ module tb_atc_csr;
     end
     if (enable) begin
       limit = !acl ? 128 : (wide ? 280 : 140);
-      if (region_model[r].size == 0 || region_model[r].base + region_model[r].size > 4096)
+      if (region_model[r].size == 0 || region_model[r].base + region_model[r].size > slot_count)
         return 1'b1;
       if (key_width == 0 || key_width > limit) return 1'b1;
       if (wide && !acl) return 1'b1;
@@ -378,6 +507,11 @@ module tb_atc_csr;
   function automatic logic [31:0] model_cfg_value(input int r);
     return region_cfg(region_model[r].enable, region_model[r].acl, region_model[r].key_width,
                       region_model[r].wide);
+  endfunction
+
+  // Region settings of the build on the bus
+  function automatic atc_region_cfg_t unit_cfg(input int r);
+    return (target == BUILD_REDUCED) ? reduced_region.cfg[r] : region.cfg[r];
   endfunction
 
   // Put every input at rest
@@ -778,33 +912,83 @@ module tb_atc_csr;
   task automatic cfg_write(input int r, input logic [31:0] data, input string what);
     bit expect_error;
     bit disable_blocked;
+    atc_region_cfg_t held;
     disable_blocked = (exec.busy && exec.region == REGION_W'(r)) || exec.swap;
     expect_error = model_cfg_write(r, data, int'(usage.used_count[r]), disable_blocked);
     wr(region_addr(r, CSR_REGION_CFG), data, expect_error);
-    check_eq(
-        region_cfg(
-        region.cfg[r].enable, region.cfg[r].acl, int'(region.cfg[r].key_width), region.cfg[r].wide),
-        model_cfg_value(r), {what, ": region cfg to units"});
+    held = unit_cfg(r);
+    check_eq(region_cfg(held.enable, held.acl, int'(held.key_width), held.wide), model_cfg_value(r),
+             {what, ": region cfg to units"});
   endtask
 
   task automatic range_write(input int r, input bit size_register, input int value,
                              input string what);
     bit expect_error;
+    atc_region_cfg_t held;
     expect_error = region_model[r].enable;
     wr(region_addr(r, size_register ? CSR_REGION_SIZE : CSR_REGION_BASE), 32'(value), expect_error);
     if (!expect_error) begin
       if (size_register) region_model[r].size = value % 8192;
       else region_model[r].base = value % 4096;
     end
-    check(
-        int'(region.cfg[r].base) == region_model[r].base &&
-          int'(region.cfg[r].size) == region_model[r].size,
-        {what, ": range to units"});
+    held = unit_cfg(r);
+    check(int'(held.base) == region_model[r].base && int'(held.size) == region_model[r].size, {
+          what, ": range to units"});
   endtask
 
   task automatic set_range(input int r, input int base, input int size);
     range_write(r, 1'b0, base, "set base");
     range_write(r, 1'b1, size, "set size");
+  endtask
+
+  // Put the bus on one build and bring its regions to rest for the reference
+  task automatic select_build(input int build);
+    target = build;
+    slot_count = (build == BUILD_REDUCED) ? REDUCED_SLOTS : FULL_SLOTS;
+    regions_to_rest();
+  endtask
+
+  // One enable at the end of the slot range, refused or taken as the register table says for the
+  // build's slot count, then undone
+  task automatic enable_at_end(input int base, input int size, input bit wide,
+                               input bit refused_reduced, input bit refused_full,
+                               input string what);
+    logic [31:0] value;
+    bit refused;
+    string name;
+    value = wide ? region_cfg(1, 1, 280, 1) : region_cfg(1, 1, 140);
+    refused = (slot_count == REDUCED_SLOTS) ? refused_reduced : refused_full;
+    name = $sformatf("%s at %0d slots", what, slot_count);
+    set_range(0, base, size);
+    check(model_cfg_write(0, value, 0, 1'b0) == refused, {name, ": reference agrees"});
+    wr(region_addr(0, CSR_REGION_CFG), value, refused);
+    check(unit_cfg(0).enable == !refused, {name, ": enable to units"});
+    rd_check(region_addr(0, CSR_REGION_CFG), model_cfg_value(0), {name, ": REGION_CFG"});
+    if (!refused) cfg_write(0, value & ~32'h1, {name, ": disable"});
+  endtask
+
+  // Region ends against the slot count of the build on the bus
+  task automatic test_slot_limit();
+    $display("[%0d] region ends at %0d slots", cycle, slot_count);
+    regions_to_rest();
+    enable_at_end(2040, 16, 0, 1, 0, "base 2040, size 16");
+    enable_at_end(2032, 16, 0, 0, 0, "ending at slot 2048");
+    enable_at_end(2033, 16, 0, 1, 0, "ending at slot 2049");
+    enable_at_end(2047, 1, 0, 0, 0, "slot 2047 alone");
+    enable_at_end(2048, 1, 0, 1, 0, "slot 2048 alone");
+    enable_at_end(0, 2048, 0, 0, 0, "2048 slots from 0");
+    enable_at_end(0, 2049, 0, 1, 0, "2049 slots from 0");
+    enable_at_end(2046, 2, 1, 0, 0, "wide pair ending at 2048");
+    enable_at_end(2046, 4, 1, 1, 0, "wide pairs ending at 2050");
+    enable_at_end(4080, 16, 0, 1, 0, "ending at slot 4096");
+    enable_at_end(4081, 16, 0, 1, 1, "ending at slot 4097");
+    enable_at_end(4095, 1, 0, 1, 0, "slot 4095 alone");
+    enable_at_end(0, 4096, 0, 1, 0, "4096 slots from 0");
+    enable_at_end(0, 4097, 0, 1, 1, "4097 slots from 0");
+    enable_at_end(4094, 2, 1, 1, 0, "wide pair ending at 4096");
+    enable_at_end(4094, 4, 1, 1, 1, "wide pairs ending at 4098");
+    enable_at_end(4095, 8191, 0, 1, 1, "largest base and size");
+    regions_to_rest();
   endtask
 
   // Wide regions: every refusal of an enable, the lock while enabled and the 9-bit key width
@@ -1414,9 +1598,11 @@ module tb_atc_csr;
   endtask
 
   initial begin
-    cycle  = 0;
+    cycle = 0;
     checks = 0;
     errors = 0;
+    target = BUILD_FULL;
+    slot_count = FULL_SLOTS;
     idle_inputs();
     do_reset();
     test_reset_values();
@@ -1429,6 +1615,11 @@ module tb_atc_csr;
     test_regions();
     test_wide_regions();
     test_regions_random(1500);
+    test_slot_limit();
+    select_build(BUILD_REDUCED);
+    test_slot_limit();
+    test_regions_random(1500);
+    select_build(BUILD_FULL);
     test_fault_queue();
     test_counters();
     test_irq();
