@@ -232,11 +232,13 @@ module atc_shadow_chk
       walk.req_valid && !walk.req_ready |=> walk.req_valid && $stable(
       {walk.req_ram, walk.req_row}
   ));
+  // Bound the handle map by its own row count, which does not follow the slot count
   a_walk_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      walk.req_valid |-> ((walk.req_ram == WALK_SHADOW) || (walk.req_ram == WALK_ACTION) ||
-                          (walk.req_ram == WALK_HANDLE)) && (32'(walk.req_row) < SLOT_COUNT) &&
-      (32'(walk.req_row) < HANDLE_COUNT));
+      walk.req_valid |->
+      ((walk.req_ram == WALK_SHADOW || walk.req_ram == WALK_ACTION) &&
+       (32'(walk.req_row) < SLOT_COUNT)) ||
+      ((walk.req_ram == WALK_HANDLE) && (32'(walk.req_row) < HANDLE_COUNT)));
   a_walk_one_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) walk_pending_q |-> !walk.req_ready);
   a_walk_rsp_expected :

@@ -9,4 +9,5 @@ rtl/atc_shadow_walk.sv
 rtl/atc_shadow.sv
 rtl/check/atc_shadow_chk.sv
 rtl/check/atc_shadow_bind.sv
+dv/unit/shadow/tb_atc_shadow_walk.sv
 dv/unit/shadow/tb_atc_shadow.sv

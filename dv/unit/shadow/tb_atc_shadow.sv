@@ -92,6 +92,14 @@ module tb_atc_shadow;
       .fault     (fault)
   );
 
+  // ECC walk of the 2,048-slot build, beside the full-size tests
+  tb_atc_shadow_walk #(
+      .SLOT_COUNT(2048),
+      .KEY_WIDTH (KW)
+  ) reduced_walk (
+      .clk(clk)
+  );
+
   // Tie off the sources this unit does not use
   assign init.arb_done  = 1'b1;
   assign init.arb_error = 1'b0;
@@ -1708,6 +1716,11 @@ module tb_atc_shadow;
         check_entry_q.size() == 0 && shuf_entry_q.size() == 0 && scrub_entry_q.size() == 0 &&
                    check_map_q.size() == 0 && shuf_map_q.size() == 0,
         "responses left outstanding");
+
+    // Take the results of the reduced-size walk
+    wait (reduced_walk.done);
+    checks += reduced_walk.checks;
+    errors += reduced_walk.errors;
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
     end else begin
