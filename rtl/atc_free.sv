@@ -21,12 +21,16 @@ module atc_free
 
   localparam int SLOT_W = $clog2(SLOT_COUNT);
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int MERGE_W = $clog2(STRAY_MAX + 1);
 
   typedef enum logic [1:0] {
     OWNER_PLAN,
     OWNER_SHUF,
     OWNER_BAND
   } owner_e;
+
+  typedef logic [REGION_COUNT-1:0] region_mask_t;
+  typedef logic [MERGE_W-1:0] merge_count_t;
 
   // Selected request
   logic                                       shuf_selected;
@@ -76,6 +80,17 @@ module atc_free
   logic         [              1:0]           s1_cover;
   logic         [              1:0]           map_flip;
   logic         [              1:0]           used_delta;
+
+  // Region owners of the staged pair, stray slots and the counts they add
+  logic         [              1:0]           stage_hold;
+  logic         [              1:0]           stage_flush;
+  region_mask_t [              1:0]           stage_owner;
+  merge_count_t [ REGION_COUNT-1:0]           merge_count;
+  logic         [ REGION_COUNT-1:0][SLOT_W:0] count_base;
+  logic         [ REGION_COUNT-1:0][     1:0] count_step;
+  logic                                       count_by_owner;
+  logic                                       count_down;
+  logic                                       stray_full;
 
   // Search
   logic                                       find_out_valid;
@@ -134,9 +149,9 @@ module atc_free
     return (op == FREE_RELEASE) || (op == FREE_FLUSH_SLOT);
   endfunction
 
-  // Only FIND and ALLOC act on a pair; a release stays one slot
+  // Only FIND, ALLOC and HOLD act on a pair; a release stays one slot
   function automatic logic is_pair_op(atc_free_op_e op);
-    return (op == FREE_FIND) || (op == FREE_ALLOC);
+    return (op == FREE_FIND) || (op == FREE_ALLOC) || (op == FREE_HOLD);
   endfunction
 
   // Decide whether an operation can be taken this cycle
@@ -225,7 +240,7 @@ module atc_free
     end
   end
 
-  // Apply allocations, releases and flushes; a repeated one changes nothing. Bit 0 of a
+  // Apply allocations, holds, releases and flushes; a repeated one changes nothing. Bit 0 of a
   // flip is the even slot of the aligned pair that holds s1_slot, bit 1 the odd one.
   assign s1_slot_used = used_map[s1_slot];
   assign s1_pair_used = {
@@ -235,7 +250,7 @@ module atc_free
 
   always_comb begin
     map_flip = '0;
-    if (s1_valid && (s1_op == FREE_ALLOC)) begin
+    if (s1_valid && ((s1_op == FREE_ALLOC) || (s1_op == FREE_HOLD))) begin
       map_flip = s1_cover & ~s1_pair_used;
     end else if (s1_valid && is_release_op(s1_op)) begin
       map_flip = s1_cover & s1_pair_used;
@@ -246,15 +261,68 @@ module atc_free
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      used_map   <= '0;
-      used_count <= '0;
+      used_map <= '0;
     end else if (map_flip != '0) begin
       used_map[{s1_slot[SLOT_W-1:1], 1'b0}] <= s1_pair_used[0] ^ map_flip[0];
       used_map[{s1_slot[SLOT_W-1:1], 1'b1}] <= s1_pair_used[1] ^ map_flip[1];
-      if (s1_op == FREE_ALLOC) begin
-        used_count[s1_region] <= used_count[s1_region] + (SLOT_W + 1)'(used_delta);
+    end
+  end
+
+  // Resolve HOLD and FLUSH_SLOT to the enabled region that holds each slot, and keep the held
+  // slots that no enabled region holds
+  assign stage_hold  = (s1_valid && (s1_op == FREE_HOLD)) ? s1_cover : 2'b00;
+  assign stage_flush = (s1_valid && (s1_op == FREE_FLUSH_SLOT)) ? s1_cover : 2'b00;
+
+  atc_free_stray #(
+      .SLOT_COUNT(SLOT_COUNT),
+      .DEPTH     (STRAY_MAX)
+  ) u_stray (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (region.cfg),
+      .stage_pair (s1_slot[SLOT_W-1:1]),
+      .stage_hold (stage_hold),
+      .stage_flush(stage_flush),
+      .stage_owner(stage_owner),
+      .merge_count(merge_count),
+      .query_a    (plan_port.q_slot),
+      .stray_a    (plan_port.q_stray),
+      .query_b    (shuf_port.q_slot),
+      .stray_b    (shuf_port.q_stray),
+      .full       (stray_full)
+  );
+
+  assign plan_port.stray_full = stray_full;
+  assign shuf_port.stray_full = stray_full;
+
+  // Count each flipped slot in its region, by the request for ALLOC and RELEASE and by the
+  // registers for HOLD and FLUSH_SLOT. The stray slots merged into a region whose enable rises
+  // are added first, off the path of the late flip.
+  assign count_by_owner = (s1_op == FREE_HOLD) || (s1_op == FREE_FLUSH_SLOT);
+  assign count_down = is_release_op(s1_op);
+
+  always_comb begin
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      count_base[r] = used_count[r] + (SLOT_W + 1)'(merge_count[r]);
+      if (count_by_owner) begin
+        count_step[r] = {1'b0, map_flip[0] && stage_owner[0][r]} +
+            {1'b0, map_flip[1] && stage_owner[1][r]};
       end else begin
-        used_count[s1_region] <= used_count[s1_region] - (SLOT_W + 1)'(used_delta);
+        count_step[r] = (s1_region == REGION_W'(r)) ? used_delta : 2'd0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      used_count <= '0;
+    end else begin
+      for (int r = 0; r < REGION_COUNT; r++) begin
+        if (count_down) begin
+          used_count[r] <= count_base[r] - (SLOT_W + 1)'(count_step[r]);
+        end else begin
+          used_count[r] <= count_base[r] + (SLOT_W + 1)'(count_step[r]);
+        end
       end
     end
   end

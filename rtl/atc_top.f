@@ -34,6 +34,7 @@ rtl/atc_free_find_first.sv
 rtl/atc_free_find.sv
 rtl/atc_free_quarantine.sv
 rtl/atc_free_band.sv
+rtl/atc_free_stray.sv
 rtl/atc_free.sv
 rtl/atc_plan_target.sv
 rtl/atc_plan_list.sv

@@ -6,5 +6,6 @@ rtl/atc_free_find_first.sv
 rtl/atc_free_find.sv
 rtl/atc_free_quarantine.sv
 rtl/atc_free_band.sv
+rtl/atc_free_stray.sv
 rtl/atc_free.sv
 dv/formal/atc_free_formal.sv

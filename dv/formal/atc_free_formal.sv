@@ -155,7 +155,8 @@ module atc_free_formal
   assign accept_priority = plan_accept ? plan_req_priority : shuf_req_priority;
   assign accept_first = plan_accept ? plan_req_first : shuf_req_first;
   assign accept_pair = plan_accept ? plan_req_pair : shuf_req_pair;
-  assign map_op = (accept_op == FREE_FIND) || (accept_op == FREE_ALLOC) || release_accept;
+  assign map_op = (accept_op == FREE_FIND) || (accept_op == FREE_ALLOC) ||
+      (accept_op == FREE_HOLD) || release_accept;
 
   // Count cycles since the last release of the watched slot and of the other slot of its pair,
   // saturating once each is due
@@ -237,14 +238,113 @@ module atc_free_formal
     expect_write = PTR_W'(position);
   end
 
-  // Track used slots and their owning regions one cycle behind the request, as the map does
+  // Enabled region that holds a slot, with the region's end worked out here
+  function automatic logic owned_by(atc_region_cfg_t cfg, logic [SLOT_W-1:0] slot);
+    return cfg.enable && (14'(slot) >= 14'(cfg.base)) &&
+        (14'(slot) < 14'(cfg.base) + 14'(cfg.size));
+  endfunction
+
+  // Regions whose enable rises in this cycle
+  logic [REGION_COUNT-1:0] enable_q;
+  logic [REGION_COUNT-1:0] rise;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_q <= '0;
+    end else begin
+      for (int r = 0; r < REGION_COUNT; r++) begin
+        enable_q[r] <= region_cfg[r].enable;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      rise[r] = region_cfg[r].enable && !enable_q[r];
+    end
+  end
+
+  // Track used slots, the region that counts each and the stray list one cycle behind the
+  // request, as the map does. ALLOC counts in the request's region, HOLD in the enabled region
+  // that holds the slot. A held slot that no enabled region holds is listed as a stray slot, in
+  // the lowest free entry (the odd slot of a pair in the next one), until a region is enabled
+  // over it. The model keeps a list of entries like the map's, so that every sum over the list
+  // runs over the same entries as the map's own.
   logic                                        stage_valid_q;
   atc_free_op_e                                stage_op_q;
   logic                                        stage_pair_q;
   logic         [    SLOT_W-1:0]               stage_slot_q;
   logic         [  REGION_W-1:0]               stage_region_q;
+  logic         [           1:0]               stage_cover;
   logic         [SLOT_COUNT-1:0]               model_used_q;
   logic         [SLOT_COUNT-1:0][REGION_W-1:0] model_owner_q;
+  logic         [ STRAY_MAX-1:0]               stray_valid_q;
+  logic         [ STRAY_MAX-1:0][  SLOT_W-1:0] stray_slot_q;
+  logic         [           1:0]               stage_owned;
+  logic         [           1:0][REGION_W-1:0] stage_owner;
+  logic         [           1:0]               stage_listed;
+  logic         [           1:0]               stage_new_stray;
+  logic         [ STRAY_MAX-1:0]               stray_merge;
+  logic         [ STRAY_MAX-1:0][REGION_W-1:0] stray_merge_owner;
+  logic         [ STRAY_MAX-1:0]               stray_drop;
+  logic         [ STRAY_MAX-1:0]               stray_first;
+  logic         [ STRAY_MAX-1:0]               stray_second;
+  logic         [           3:0]               stray_room;
+
+  assign stage_cover = stage_pair_q ? 2'b11 : {stage_slot_q[0], !stage_slot_q[0]};
+
+  function automatic logic listed(logic [STRAY_MAX-1:0] valid,
+                                  logic [STRAY_MAX-1:0][SLOT_W-1:0] slots,
+                                  logic [SLOT_W-1:0] slot);
+    logic found;
+    found = 1'b0;
+    for (int entry = 0; entry < STRAY_MAX; entry++) begin
+      found |= valid[entry] && (slots[entry] == slot);
+    end
+    return found;
+  endfunction
+
+  // Resolve each staged slot to its region and to the list, and each listed slot to a region
+  // enabled over it
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      stage_owned[half] = 1'b0;
+      stage_owner[half] = '0;
+      for (int r = 0; r < REGION_COUNT; r++) begin
+        if (owned_by(region_cfg[r], {stage_slot_q[SLOT_W-1:1], half[0]})) begin
+          stage_owned[half] = 1'b1;
+          stage_owner[half] = REGION_W'(r);
+        end
+      end
+      stage_listed[half] = listed(stray_valid_q, stray_slot_q, {stage_slot_q[SLOT_W-1:1], half[0]});
+      stage_new_stray[half] = stage_valid_q && (stage_op_q == FREE_HOLD) && stage_cover[half] &&
+          !stage_owned[half] && !stage_listed[half];
+    end
+    stray_room = '0;
+    for (int entry = 0; entry < STRAY_MAX; entry++) begin
+      stray_merge[entry] = 1'b0;
+      stray_merge_owner[entry] = '0;
+      for (int r = 0; r < REGION_COUNT; r++) begin
+        if (stray_valid_q[entry] && rise[r] && owned_by(region_cfg[r], stray_slot_q[entry])) begin
+          stray_merge[entry] = 1'b1;
+          stray_merge_owner[entry] = REGION_W'(r);
+        end
+      end
+      stray_drop[entry] = stray_valid_q[entry] && stage_valid_q &&
+          (stage_op_q == FREE_FLUSH_SLOT) && !stage_owned[stage_slot_q[0]] &&
+          (stray_slot_q[entry] == stage_slot_q);
+      stray_room = stray_room + 4'(!stray_valid_q[entry]);
+    end
+    stray_first = '0;
+    stray_second = '0;
+    for (int entry = STRAY_MAX - 1; entry >= 0; entry--) begin
+      if (!stray_valid_q[entry]) begin
+        stray_second = stray_first;
+        stray_first = '0;
+        stray_first[entry] = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,20 +355,52 @@ module atc_free_formal
       stage_region_q <= '0;
       model_used_q <= '0;
       model_owner_q <= '0;
+      stray_valid_q <= '0;
+      stray_slot_q <= '0;
     end else begin
       stage_valid_q <= accept && map_op;
       stage_op_q <= accept_op;
-      stage_pair_q <= accept_pair && ((accept_op == FREE_FIND) || (accept_op == FREE_ALLOC));
+      stage_pair_q <= accept_pair && ((accept_op == FREE_FIND) || (accept_op == FREE_ALLOC) ||
+          (accept_op == FREE_HOLD));
       stage_slot_q <= accept_slot;
       stage_region_q <= accept_region;
 
-      // Mark a free slot, or each free slot of the aligned pair for a pair ALLOC
+      // Count a listed slot in the region enabled over it, and drop a flushed one
+      for (int entry = 0; entry < STRAY_MAX; entry++) begin
+        if (stray_merge[entry]) begin
+          stray_valid_q[entry] <= 1'b0;
+          model_owner_q[stray_slot_q[entry]] <= stray_merge_owner[entry];
+        end
+        if (stray_drop[entry]) begin
+          stray_valid_q[entry] <= 1'b0;
+        end
+      end
+
+      // List each new stray slot of a HOLD
+      for (int entry = 0; entry < STRAY_MAX; entry++) begin
+        if (stage_new_stray[0] && stray_first[entry]) begin
+          stray_valid_q[entry] <= 1'b1;
+          stray_slot_q[entry]  <= {stage_slot_q[SLOT_W-1:1], 1'b0};
+        end
+        if (stage_new_stray[1] &&
+            (stage_new_stray[0] ? stray_second[entry] : stray_first[entry])) begin
+          stray_valid_q[entry] <= 1'b1;
+          stray_slot_q[entry]  <= {stage_slot_q[SLOT_W-1:1], 1'b1};
+        end
+      end
+
+      // Mark a free slot, or each free slot of the aligned pair for a pair ALLOC or HOLD
       for (int half = 0; half < 2; half++) begin
-        if (stage_valid_q && (stage_op_q == FREE_ALLOC) &&
-            (stage_pair_q || (stage_slot_q[0] == half[0])) &&
+        if (stage_valid_q && (stage_op_q == FREE_ALLOC) && stage_cover[half] &&
             !model_used_q[{stage_slot_q[SLOT_W-1:1], half[0]}]) begin
           model_used_q[{stage_slot_q[SLOT_W-1:1], half[0]}]  <= 1'b1;
           model_owner_q[{stage_slot_q[SLOT_W-1:1], half[0]}] <= stage_region_q;
+        end
+        if (stage_valid_q && (stage_op_q == FREE_HOLD) && stage_cover[half]) begin
+          model_used_q[{stage_slot_q[SLOT_W-1:1], half[0]}] <= 1'b1;
+          if (stage_owned[half] && !model_used_q[{stage_slot_q[SLOT_W-1:1], half[0]}]) begin
+            model_owner_q[{stage_slot_q[SLOT_W-1:1], half[0]}] <= stage_owner[half];
+          end
         end
       end
       if (stage_valid_q && ((stage_op_q == FREE_RELEASE) || (stage_op_q == FREE_FLUSH_SLOT))) begin
@@ -280,34 +412,123 @@ module atc_free_formal
   // Clients send defined ops and release a used slot only in the region that allocated it
   always_comb begin
     if (plan_req_valid) begin
-      assume (plan_req_op <= FREE_BAND_NEXT);
+      assume (plan_req_op <= FREE_HOLD);
     end
     if (shuf_req_valid) begin
-      assume (shuf_req_op <= FREE_BAND_NEXT);
+      assume (shuf_req_op <= FREE_HOLD);
     end
   end
 
   always_comb begin
-    if (rst_n && stage_valid_q && ((stage_op_q == FREE_RELEASE) || (stage_op_q == FREE_FLUSH_SLOT)) &&
-        model_used_q[stage_slot_q]) begin
-      assume (stage_region_q == model_owner_q[stage_slot_q]);
+    if (rst_n && stage_valid_q && (stage_op_q == FREE_RELEASE) && model_used_q[stage_slot_q]) begin
+      assume (!stage_listed[stage_slot_q[0]] &&
+              (stage_region_q == model_owner_q[stage_slot_q]));
     end
   end
 
+`ifdef PROVE_COUNT
+  // The register file keeps an enabled region's range and enables only regions that do not
+  // overlap. A region is not disabled while it counts used slots, so a slot that counts in a
+  // region is inside it when it is flushed or held again. The update engine holds a slot outside
+  // every region only while the stray list has room.
+  atc_region_cfg_t [REGION_COUNT-1:0] cfg_q;
+
+  always_ff @(posedge clk) begin
+    cfg_q <= region_cfg;
+  end
+
+  always_comb begin
+    if (!first_cycle) begin
+      for (int r = 0; r < REGION_COUNT; r++) begin
+        if (region_cfg[r].enable) begin
+          assume ((region_cfg[r].base == cfg_q[r].base) && (region_cfg[r].size == cfg_q[r].size));
+        end
+      end
+    end
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      for (int other = r + 1; other < REGION_COUNT; other++) begin
+        if (region_cfg[r].enable && region_cfg[other].enable) begin
+          assume ((14'(region_cfg[r].base) >= 14'(region_cfg[other].base) +
+                   14'(region_cfg[other].size)) ||
+                  (14'(region_cfg[other].base) >= 14'(region_cfg[r].base) +
+                   14'(region_cfg[r].size)));
+        end
+      end
+    end
+    if (rst_n && stage_valid_q && (stage_op_q == FREE_FLUSH_SLOT) &&
+        model_used_q[stage_slot_q] && !stage_listed[stage_slot_q[0]]) begin
+      assume (stage_owned[stage_slot_q[0]] &&
+              (stage_owner[stage_slot_q[0]] == model_owner_q[stage_slot_q]));
+    end
+    if (rst_n && stage_valid_q && (stage_op_q == FREE_HOLD)) begin
+      for (int half = 0; half < 2; half++) begin
+        if (stage_cover[half] && model_used_q[{stage_slot_q[SLOT_W-1:1], half[0]}] &&
+            !stage_listed[half]) begin
+          assume (stage_owned[half] &&
+                  (stage_owner[half] == model_owner_q[{stage_slot_q[SLOT_W-1:1], half[0]}]));
+        end
+      end
+      assume (4'(stage_new_stray[0]) + 4'(stage_new_stray[1]) <= stray_room);
+    end
+  end
+
+`endif
+
   // Pick one region to count, constant over the run
   logic [REGION_W-1:0] watch_region;
-  logic [SLOT_W:0] model_count;
 
   always_ff @(posedge clk) begin
     watch_region <= watch_region;
   end
 
+  // Count the watched region's used slots by the rules, one cycle behind the request as the map
+  // does, with the listed slots that join the region when its enable rises. The count is kept
+  // by its changes, because a sum over the slots against the map's sum over its list entries is
+  // a count of one set over two index sets, and a run in that form was stopped undecided after
+  // 14 minutes.
+  logic [SLOT_W:0] model_count_q;
+  logic [SLOT_W:0] merge_watch;
+  logic [SLOT_W:0] stage_add;
+  logic [SLOT_W:0] stage_sub;
+
   always_comb begin
-    model_count = '0;
-    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
-      if (model_used_q[slot] && (model_owner_q[slot] == watch_region)) begin
-        model_count = model_count + 1'b1;
+    logic [SLOT_W-1:0] slot;
+    merge_watch = '0;
+    for (int entry = 0; entry < STRAY_MAX; entry++) begin
+      if (stray_merge[entry] && (stray_merge_owner[entry] == watch_region)) begin
+        merge_watch = merge_watch + 1'b1;
       end
+    end
+    stage_add = '0;
+    stage_sub = '0;
+    for (int half = 0; half < 2; half++) begin
+      slot = {stage_slot_q[SLOT_W-1:1], half[0]};
+      if (stage_valid_q && stage_cover[half]) begin
+        if ((stage_op_q == FREE_ALLOC) && !model_used_q[slot] &&
+            (stage_region_q == watch_region)) begin
+          stage_add = stage_add + 1'b1;
+        end
+        if ((stage_op_q == FREE_HOLD) && !model_used_q[slot] && stage_owned[half] &&
+            (stage_owner[half] == watch_region)) begin
+          stage_add = stage_add + 1'b1;
+        end
+        if ((stage_op_q == FREE_RELEASE) && model_used_q[slot] &&
+            (stage_region_q == watch_region)) begin
+          stage_sub = stage_sub + 1'b1;
+        end
+        if ((stage_op_q == FREE_FLUSH_SLOT) && model_used_q[slot] && stage_owned[half] &&
+            (stage_owner[half] == watch_region)) begin
+          stage_sub = stage_sub + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_count_q <= '0;
+    end else begin
+      model_count_q <= model_count_q + merge_watch + stage_add - stage_sub;
     end
   end
 
@@ -327,7 +548,7 @@ module atc_free_formal
     end
     pair_alloc_head_q <= {stage_slot_q[SLOT_W-1:1], 1'b0};
     pair_alloc_watch_q <= (stage_region_q == watch_region);
-    count_before_q <= usage.used_count[watch_region];
+    count_before_q <= usage.used_count[watch_region] + merge_watch;
   end
 
   // Remember which port expects a response to each map operation
@@ -1091,7 +1312,7 @@ module atc_free_formal
         a_map_matches : assert (u_dut.used_map == model_used_q);
 
         // The used count of a region matches its used slots
-        a_used_count : assert (usage.used_count[watch_region] == model_count);
+        a_used_count : assert (usage.used_count[watch_region] == model_count_q);
 
         // A pair ALLOC of a free pair marks both slots and adds two to the count
         if (pair_alloc_q) begin
@@ -1100,6 +1321,54 @@ module atc_free_formal
           if (pair_alloc_watch_q) begin
             a_alloc_pair_adds_two :
             assert (usage.used_count[watch_region] == count_before_q + (SLOT_W + 1)'(2));
+          end
+        end
+
+        // The stray list holds the held slots that no enabled region holds, each once, in the
+        // entries the model gives them, and every one of them is used and outside every region
+        // enabled before this cycle
+        a_stray_list : assert ((u_dut.u_stray.entry_valid == stray_valid_q));
+        for (int entry = 0; entry < STRAY_MAX; entry++) begin
+          if (stray_valid_q[entry]) begin
+            assert (u_dut.u_stray.entry_slot[entry] == stray_slot_q[entry]);
+            assert (model_used_q[stray_slot_q[entry]]);
+            for (int other = entry + 1; other < STRAY_MAX; other++) begin
+              assert (!stray_valid_q[other] || (stray_slot_q[other] != stray_slot_q[entry]));
+            end
+            for (int r = 0; r < REGION_COUNT; r++) begin
+              if (owned_by(region_cfg[r], stray_slot_q[entry])) begin
+                assert (rise[r]);
+              end
+            end
+          end
+        end
+
+        // q_stray names a listed slot and stray_full a full list, on both ports
+        a_plan_stray :
+        assert (plan_port.q_stray == listed(stray_valid_q, stray_slot_q, plan_q_slot));
+        a_shuf_stray :
+        assert (shuf_port.q_stray == listed(stray_valid_q, stray_slot_q, shuf_q_slot));
+        a_stray_full :
+        assert ((plan_port.stray_full == (stray_room == '0)) &&
+                (shuf_port.stray_full == plan_port.stray_full));
+
+        // Helpers for induction: the map's first stage holds the staged operation, or a search
+        // of the band engine, and the copy of an enabled region's end is current
+        if (stage_pair_q) begin
+          assert ((stage_op_q == FREE_FIND) || (stage_op_q == FREE_ALLOC) ||
+                  (stage_op_q == FREE_HOLD));
+        end
+        if (stage_valid_q) begin
+          assert (u_dut.s1_valid && (u_dut.s1_op == stage_op_q) &&
+                  (u_dut.s1_slot == stage_slot_q) && (u_dut.s1_pair == stage_pair_q) &&
+                  (u_dut.s1_region == stage_region_q));
+        end else begin
+          assert (!u_dut.s1_valid || (u_dut.s1_op == FREE_FIND));
+        end
+        for (int r = 0; r < REGION_COUNT; r++) begin
+          if (region_cfg[r].enable) begin
+            assert (u_dut.u_stray.region_end_q[r] ==
+                    14'(region_cfg[r].base) + 14'(region_cfg[r].size));
           end
         end
 `endif

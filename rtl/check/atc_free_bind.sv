@@ -41,6 +41,10 @@ bind atc_free atc_free_chk #(
     .shuf_q_slot           (shuf_port.q_slot),
     .shuf_q_pair           (shuf_port.q_pair),
     .shuf_q_busy           (shuf_port.q_busy),
+    .plan_q_stray          (plan_port.q_stray),
+    .shuf_q_stray          (shuf_port.q_stray),
+    .plan_stray_full       (plan_port.stray_full),
+    .shuf_stray_full       (shuf_port.stray_full),
     .q_full                (queue_full),
     .queue_pop             (queue_pop),
     .queue_pop_slot        (queue_pop_slot),
@@ -89,5 +93,7 @@ bind atc_free atc_free_chk #(
     .band_search_pair      (band_find_pair),
     .band_search_rsp_valid (u_band.find_rsp_valid),
     .band_search_rsp_found (u_band.find_rsp_found),
-    .band_search_rsp_slot  (u_band.find_rsp_slot)
+    .band_search_rsp_slot  (u_band.find_rsp_slot),
+    .stray_valid           (u_stray.entry_valid),
+    .stray_slot            (u_stray.entry_slot)
 );

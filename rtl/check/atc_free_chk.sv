@@ -51,6 +51,10 @@ module atc_free_chk
     input logic [SLOT_W-1:0] shuf_q_slot,
     input logic              shuf_q_pair,
     input logic              shuf_q_busy,
+    input logic              plan_q_stray,
+    input logic              shuf_q_stray,
+    input logic              plan_stray_full,
+    input logic              shuf_stray_full,
 
     input logic                                         q_full,
     input logic                                         queue_pop,
@@ -105,7 +109,11 @@ module atc_free_chk
     input logic              band_search_pair,
     input logic              band_search_rsp_valid,
     input logic              band_search_rsp_found,
-    input logic [SLOT_W-1:0] band_search_rsp_slot
+    input logic [SLOT_W-1:0] band_search_rsp_slot,
+
+    // Internal: the stray list
+    input logic [STRAY_MAX-1:0]             stray_valid,
+    input logic [STRAY_MAX-1:0][SLOT_W-1:0] stray_slot
 );
 
   localparam int PTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
@@ -263,6 +271,21 @@ module atc_free_chk
       queue_pop)
   else $error("free: slot held past its release");
 
+  // Model map, counts and stray slots
+  localparam int STRAY_COUNT_W = $clog2(STRAY_MAX + 1);
+
+  logic [   SLOT_COUNT-1:0]               model_used;
+  logic [   SLOT_COUNT-1:0][REGION_W-1:0] model_owner;
+  logic [ REGION_COUNT-1:0][    SLOT_W:0] model_count;
+  logic [   SLOT_COUNT-1:0]               model_stray;
+  logic [STRAY_COUNT_W-1:0]               model_stray_count;
+  logic [ REGION_COUNT-1:0]               enable_q;
+  logic [ REGION_COUNT-1:0]               model_rise;
+  logic [ REGION_COUNT-1:0][    SLOT_W:0] model_merge;
+  logic [              1:0]               stage_cover;
+  logic                                   model_busy_plan;
+  logic                                   model_busy_shuf;
+
   // Map and counts
   a_alloc_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -294,7 +317,7 @@ module atc_free_chk
 
   always_ff @(posedge clk) begin
     stage_region_q <= stage_region;
-    stage_count_q  <= used_count[stage_region];
+    stage_count_q  <= used_count[stage_region] + model_merge[stage_region];
   end
 
   // A pair ALLOC of a free pair adds two to its region's used count
@@ -321,39 +344,146 @@ module atc_free_chk
       used_count[stage_region] != '0)
   else $error("free: used count underflow");
 
-  // Keep a map of used slots with the region that allocated each, from the requests alone
-  logic [  SLOT_COUNT-1:0]               model_used;
-  logic [  SLOT_COUNT-1:0][REGION_W-1:0] model_owner;
-  logic [REGION_COUNT-1:0][    SLOT_W:0] model_count;
-  logic                                  model_busy_plan;
-  logic                                  model_busy_shuf;
+  // Keep a map of used slots with the region that counts each, from the requests and the region
+  // registers alone. ALLOC and RELEASE count in the request's region, HOLD and FLUSH_SLOT in the
+  // enabled region that holds the slot. A held slot that no enabled region holds is a stray
+  // slot, counted nowhere until a region is enabled over it.
+  // Enabled region that holds a slot, or -1
+  function automatic int owner_of(int slot);
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      if (region_cfg[r].enable && (slot >= int'(region_cfg[r].base)) &&
+          (slot < int'(region_cfg[r].base) + int'(region_cfg[r].size))) begin
+        return r;
+      end
+    end
+    return -1;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      model_used  <= '0;
-      model_owner <= '0;
-      model_count <= '0;
-    end else if (stage_valid) begin
-      if ((stage_op == FREE_ALLOC) && stage_pair) begin
-        logic [SLOT_W:0] added;
-        added = '0;
-        for (int half = 0; half < 2; half++) begin
-          if (!model_used[{stage_slot[SLOT_W-1:1], half[0]}]) begin
-            model_used[{stage_slot[SLOT_W-1:1], half[0]}]  <= 1'b1;
-            model_owner[{stage_slot[SLOT_W-1:1], half[0]}] <= stage_region;
-            added = added + 1'b1;
+      enable_q <= '0;
+    end else begin
+      for (int r = 0; r < REGION_COUNT; r++) begin
+        enable_q[r] <= region_cfg[r].enable;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      model_rise[r] = region_cfg[r].enable && !enable_q[r];
+    end
+  end
+
+  // Count the stray slots inside each region whose enable rises
+  always_comb begin
+    int owner;
+    model_merge = '0;
+    if (model_rise != '0) begin
+      for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+        owner = owner_of(slot);
+        if (model_stray[slot] && (owner >= 0) && model_rise[owner]) begin
+          model_merge[owner] = model_merge[owner] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign stage_cover = stage_pair ? 2'b11 : {stage_slot[0], !stage_slot[0]};
+
+  always_ff @(posedge clk) begin
+    logic [ REGION_COUNT-1:0][SLOT_W:0] count;
+    logic [STRAY_COUNT_W-1:0]           stray_count;
+    int                                 room;
+    int                                 owner;
+    int                                 slot;
+    if (!rst_n) begin
+      model_used        <= '0;
+      model_owner       <= '0;
+      model_count       <= '0;
+      model_stray       <= '0;
+      model_stray_count <= '0;
+    end else begin
+      count = model_count;
+      stray_count = model_stray_count;
+      room = STRAY_MAX - int'(model_stray_count);
+
+      // Count the stray slots of a region whose enable rises in that region from now on
+      if (model_rise != '0) begin
+        for (int merged = 0; merged < SLOT_COUNT; merged++) begin
+          owner = owner_of(merged);
+          if (model_stray[merged] && (owner >= 0) && model_rise[owner]) begin
+            model_stray[merged] <= 1'b0;
+            model_owner[merged] <= REGION_W'(owner);
+            stray_count = stray_count - 1'b1;
           end
         end
-        model_count[stage_region] <= model_count[stage_region] + added;
-      end else if ((stage_op == FREE_ALLOC) && !model_used[stage_slot]) begin
-        model_used[stage_slot] <= 1'b1;
-        model_owner[stage_slot] <= stage_region;
-        model_count[stage_region] <= model_count[stage_region] + 1'b1;
-      end else if (((stage_op == FREE_RELEASE) || (stage_op == FREE_FLUSH_SLOT)) &&
-                   model_used[stage_slot]) begin
-        model_used[stage_slot] <= 1'b0;
-        model_count[model_owner[stage_slot]] <= model_count[model_owner[stage_slot]] - 1'b1;
+        for (int r = 0; r < REGION_COUNT; r++) begin
+          count[r] = count[r] + model_merge[r];
+        end
       end
+
+      // Apply the staged operation, which sees the regions enabled in this cycle
+      if (stage_valid) begin
+        if ((stage_op == FREE_ALLOC) && stage_pair) begin
+          logic [SLOT_W:0] added;
+          added = '0;
+          for (int half = 0; half < 2; half++) begin
+            if (!model_used[{stage_slot[SLOT_W-1:1], half[0]}]) begin
+              model_used[{stage_slot[SLOT_W-1:1], half[0]}]  <= 1'b1;
+              model_owner[{stage_slot[SLOT_W-1:1], half[0]}] <= stage_region;
+              added = added + 1'b1;
+            end
+          end
+          count[stage_region] = count[stage_region] + added;
+        end else if ((stage_op == FREE_ALLOC) && !model_used[stage_slot]) begin
+          model_used[stage_slot]  <= 1'b1;
+          model_owner[stage_slot] <= stage_region;
+          count[stage_region] = count[stage_region] + 1'b1;
+        end else if ((stage_op == FREE_RELEASE) && model_used[stage_slot]) begin
+          model_used[stage_slot] <= 1'b0;
+          count[model_owner[stage_slot]] = count[model_owner[stage_slot]] - 1'b1;
+        end else if (stage_op == FREE_HOLD) begin
+          for (int half = 0; half < 2; half++) begin
+            slot  = int'({stage_slot[SLOT_W-1:1], half[0]});
+            owner = owner_of(slot);
+            if (!stage_cover[half]) begin
+              continue;
+            end
+            if (owner >= 0) begin
+              if (!model_used[slot]) begin
+                model_used[slot]  <= 1'b1;
+                model_owner[slot] <= REGION_W'(owner);
+                count[owner] = count[owner] + 1'b1;
+              end
+            end else begin
+              model_used[slot] <= 1'b1;
+              if (!model_stray[slot] && (room > 0)) begin
+                model_stray[slot] <= 1'b1;
+                stray_count = stray_count + 1'b1;
+                room = room - 1;
+              end
+            end
+          end
+        end else if (stage_op == FREE_FLUSH_SLOT) begin
+          slot  = int'(stage_slot);
+          owner = owner_of(slot);
+          if (owner >= 0) begin
+            if (model_used[slot]) begin
+              model_used[slot] <= 1'b0;
+              count[owner] = count[owner] - 1'b1;
+            end
+          end else begin
+            model_used[slot] <= 1'b0;
+            if (model_stray[slot]) begin
+              model_stray[slot] <= 1'b0;
+              stray_count = stray_count - 1'b1;
+            end
+          end
+        end
+      end
+      model_count <= count;
+      model_stray_count <= stray_count;
     end
   end
 
@@ -378,25 +508,166 @@ module atc_free_chk
 
   a_release_own_region :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid && ((stage_op == FREE_RELEASE) || (stage_op == FREE_FLUSH_SLOT)) &&
-      model_used[stage_slot] |-> stage_region == model_owner[stage_slot])
+      stage_valid && (stage_op == FREE_RELEASE) && model_used[stage_slot] |->
+      !model_stray[stage_slot] && (stage_region == model_owner[stage_slot]))
   else $error("free: slot released in a region that did not allocate it");
+
+  // A flushed slot that counts in a region is still inside that region, because a region with
+  // used slots keeps its range and its enable
+  a_flush_own_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (stage_op == FREE_FLUSH_SLOT) && model_used[stage_slot] &&
+      !model_stray[stage_slot] |-> owner_of(
+      int'(stage_slot)
+  ) == int'(model_owner[stage_slot]))
+  else $error("free: flushed slot is outside the region that counts it");
+
+  // A held slot that already counts in a region is still inside that region
+  logic stage_hold_moved;
+
+  always_comb begin
+    int slot;
+    stage_hold_moved = 1'b0;
+    for (int half = 0; half < 2; half++) begin
+      slot = int'({stage_slot[SLOT_W-1:1], half[0]});
+      if (stage_cover[half] && model_used[slot] && !model_stray[slot] && (owner_of(
+              slot
+          ) != int'(model_owner[slot]))) begin
+        stage_hold_moved = 1'b1;
+      end
+    end
+  end
+
+  a_hold_own_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (stage_op == FREE_HOLD) |-> !stage_hold_moved)
+  else $error("free: held slot is outside the region that counts it");
 
   a_used_count_exact :
   assert property (@(posedge clk) disable iff (!rst_n) used_count == model_count)
   else $error("free: used count differs from the used slots");
 
+  // Stray slots: every listed slot is used and lies outside every region enabled before this
+  // cycle, is listed once, and is a stray slot of the model
+  logic                     stray_unused;
+  logic                     stray_inside;
+  logic                     stray_twice;
+  logic                     stray_unknown;
+  logic [STRAY_COUNT_W-1:0] stray_listed;
+
+  always_comb begin
+    int owner;
+    stray_unused  = 1'b0;
+    stray_inside  = 1'b0;
+    stray_twice   = 1'b0;
+    stray_unknown = 1'b0;
+    stray_listed  = '0;
+    for (int entry = 0; entry < STRAY_MAX; entry++) begin
+      if (stray_valid[entry]) begin
+        owner = owner_of(int'(stray_slot[entry]));
+        stray_unused |= !used_map[stray_slot[entry]];
+        stray_inside |= (owner >= 0) && !model_rise[owner];
+        stray_unknown |= !model_stray[stray_slot[entry]];
+        stray_listed = stray_listed + 1'b1;
+        for (int other = entry + 1; other < STRAY_MAX; other++) begin
+          stray_twice |= stray_valid[other] && (stray_slot[other] == stray_slot[entry]);
+        end
+      end
+    end
+  end
+
+  a_stray_used :
+  assert property (@(posedge clk) disable iff (!rst_n) !stray_unused)
+  else $error("free: listed stray slot is free in the map");
+
+  a_stray_outside :
+  assert property (@(posedge clk) disable iff (!rst_n) !stray_inside)
+  else $error("free: listed stray slot lies inside an enabled region");
+
+  a_stray_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !stray_twice)
+  else $error("free: stray slot listed twice");
+
+  a_stray_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !stray_unknown && (stray_listed == model_stray_count))
+  else $error("free: stray list differs from the held slots outside every region");
+
+  a_stray_query :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (plan_q_stray == model_stray[plan_q_slot]) && (shuf_q_stray == model_stray[shuf_q_slot]))
+  else $error("free: stray query wrong");
+
+  a_stray_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (plan_stray_full == (32'(model_stray_count) == STRAY_MAX)) &&
+      (shuf_stray_full == plan_stray_full))
+  else $error("free: stray_full wrong");
+
+  // The update engine skips a repair outside every region while the list is full, so a HOLD
+  // never needs more entries than are free
+  logic [1:0] stage_new_stray;
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      stage_new_stray[half] = stage_cover[half] &&
+          (owner_of(int'({stage_slot[SLOT_W-1:1], half[0]})) < 0) &&
+          !model_stray[{stage_slot[SLOT_W-1:1], half[0]}];
+    end
+  end
+
+  a_hold_stray_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (stage_op == FREE_HOLD) |->
+      32'(stage_new_stray[0]) + 32'(stage_new_stray[1]) + 32'(model_stray_count) <= STRAY_MAX)
+  else $error("free: HOLD of a slot outside every region while the stray list is full");
+
+  // The free map takes a region's range as fixed while the region is enabled, and enabled
+  // regions never overlap, as the register file keeps them
+  for (genvar r = 0; r < REGION_COUNT; r++) begin : g_region
+    a_range_fixed :
+    assert property (@(posedge clk) disable iff (!rst_n) region_cfg[r].enable |-> $stable(
+        region_cfg[r].base
+    ) && $stable(
+        region_cfg[r].size
+    ))
+    else $error("free: range of enabled region %0d changed", r);
+  end
+
+  logic regions_overlap;
+
+  always_comb begin
+    regions_overlap = 1'b0;
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      for (int other = r + 1; other < REGION_COUNT; other++) begin
+        if (region_cfg[r].enable && region_cfg[other].enable &&
+            (int'(region_cfg[r].base) < int'(region_cfg[other].base) +
+             int'(region_cfg[other].size)) &&
+            (int'(region_cfg[other].base) <
+             int'(region_cfg[r].base) + int'(region_cfg[r].size))) begin
+          regions_overlap = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_regions_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) !regions_overlap)
+  else $error("free: enabled regions overlap");
+
   // Every map operation is answered on its own port five cycles after it was taken
   a_plan_map_rsp :
   assert property (@(posedge clk) disable iff (!rst_n)
       plan_accept && ((plan_req_op == FREE_FIND) || (plan_req_op == FREE_ALLOC) ||
-      (plan_req_op == FREE_RELEASE) || (plan_req_op == FREE_FLUSH_SLOT)) |-> ##5 plan_rsp_valid)
+      (plan_req_op == FREE_HOLD) || (plan_req_op == FREE_RELEASE) ||
+      (plan_req_op == FREE_FLUSH_SLOT)) |-> ##5 plan_rsp_valid)
   else $error("free: plan map operation not answered in time");
 
   a_shuf_map_rsp :
   assert property (@(posedge clk) disable iff (!rst_n)
       shuf_accept && ((shuf_req_op == FREE_FIND) || (shuf_req_op == FREE_ALLOC) ||
-      (shuf_req_op == FREE_RELEASE) || (shuf_req_op == FREE_FLUSH_SLOT)) |-> ##5 shuf_rsp_valid)
+      (shuf_req_op == FREE_HOLD) || (shuf_req_op == FREE_RELEASE) ||
+      (shuf_req_op == FREE_FLUSH_SLOT)) |-> ##5 shuf_rsp_valid)
   else $error("free: shuf map operation not answered in time");
 
   // Work out each FIND from the model map as the search stage sees it

@@ -136,6 +136,12 @@ module tb_atc_free_env
   int                        wide_moves;
   int                        wide_moves_inside;
 
+  // Stray slots in the order listed, in the model and as the outputs show them this cycle
+  int                        model_stray               [$];
+  int                        visible_stray             [$];
+  int                        stray_queries;
+  int                        merges_seen;
+
   // ECC walk driver
   bit                        walk_enable;
   bit                        walk_pending;
@@ -181,17 +187,7 @@ module tb_atc_free_env
     end
   end
 
-  // Tie off the unused configuration; only the wide region is configured, since the free map
-  // reads nothing else of it
-  always_comb begin
-    region.cfg = '0;
-    if (WIDE_SIZE > 0) begin
-      region.cfg[WIDE_REGION].acl  = 1'b1;
-      region.cfg[WIDE_REGION].wide = 1'b1;
-      region.cfg[WIDE_REGION].base = 12'(WIDE_BASE);
-      region.cfg[WIDE_REGION].size = 13'(WIDE_SIZE);
-    end
-  end
+  // Tie off the configuration the free map does not read
   assign region.global_fail_action = '0;
   assign region.device_latency = '0;
   assign region.started = 1'b0;
@@ -223,6 +219,36 @@ module tb_atc_free_env
       return SPARE_BASE + draw(SLOT_COUNT - SPARE_BASE);
     end
     return draw(ROUTE_SIZE);
+  endfunction
+
+  // Enabled region whose range holds a slot, from the configuration driven here, or -1
+  function automatic int owner_of(int slot);
+    for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
+      if (region.cfg[region_id].enable && (slot >= int'(region.cfg[region_id].base)) &&
+          (slot < int'(region.cfg[region_id].base) + int'(region.cfg[region_id].size))) begin
+        return region_id;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit listed_in(int list[$], int slot);
+    foreach (list[member]) begin
+      if (list[member] == slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Hold one slot: count it in its region if it was free there, or keep it as a stray slot
+  function automatic void model_hold(int slot);
+    int owner;
+    owner = owner_of(slot);
+    if (owner >= 0) begin
+      if (!model_used[slot]) model_count[owner]++;
+    end else if (!listed_in(model_stray, slot) && (model_stray.size() < STRAY_MAX)) begin
+      model_stray.push_back(slot);
+    end
+    model_used[slot] = 1'b1;
   endfunction
 
   // Reference search over the model map; a pair search takes heads whose two slots match
@@ -858,14 +884,29 @@ module tb_atc_free_env
         quarantine_time[quarantine_tail] = accept_cycle;
         quarantine_tail = (quarantine_tail + 1) % QUEUE_MAX;
       end
+      FREE_HOLD: begin
+        expected.slot = op.slot;
+        if (op.pair) begin
+          model_hold(op.slot);
+          model_hold(op.slot + 1);
+        end else begin
+          model_hold(op.slot);
+        end
+      end
       FREE_FLUSH_SLOT: begin
         expected.slot = op.slot;
         if (model_used[op.slot]) begin
           model_used[op.slot] = 1'b0;
-          model_count[op.region]--;
+          if (owner_of(op.slot) >= 0) model_count[owner_of(op.slot)]--;
           flush_slots_used++;
         end else begin
           flush_slots_free++;
+        end
+        foreach (model_stray[member]) begin
+          if ((model_stray[member] == op.slot) && (owner_of(op.slot) < 0)) begin
+            model_stray.delete(member);
+            break;
+          end
         end
         quarantine_slot[quarantine_tail] = op.slot;
         quarantine_time[quarantine_tail] = accept_cycle;
@@ -1024,7 +1065,7 @@ module tb_atc_free_env
       FREE_BAND_ADD, FREE_BAND_REMOVE, FREE_FLUSH_BANDS: begin
         check(unc == expected.unc, $sformatf("%s uncorrectable flag", expected.op.name()));
       end
-      FREE_RELEASE, FREE_FLUSH_SLOT, FREE_ALLOC: begin
+      FREE_RELEASE, FREE_FLUSH_SLOT, FREE_ALLOC, FREE_HOLD: begin
         check(int'(slot) == expected.slot, $sformatf(
               "%s slot %0d, expected %0d", expected.op.name(), slot, expected.slot));
       end
@@ -1055,6 +1096,9 @@ module tb_atc_free_env
         quarantine_slot[(quarantine_tail+QUEUE_MAX-1-draw(2))%QUEUE_MAX] : draw(SLOT_COUNT);
     shuf_query = (quarantine_head != quarantine_tail && draw(2) == 0) ?
         quarantine_slot[quarantine_head] : draw(SLOT_COUNT);
+    if ((visible_stray.size() != 0) && (draw(2) == 0)) begin
+      shuf_query = visible_stray[draw(visible_stray.size())];
+    end
     plan_pair = 1'b0;
     shuf_pair = 1'b0;
     if (WIDE_SIZE > 0) begin
@@ -1074,6 +1118,13 @@ module tb_atc_free_env
     if (plan_pair && plan_free.q_busy && !model_busy(plan_query, 1'b0)) pair_queries_busy++;
     check(plan_free.q_full == (model_queue_count() == QUEUE_DEPTH), "q_full");
     check(shuf_free.q_full == plan_free.q_full, "q_full on both ports");
+    check(plan_free.q_stray == listed_in(visible_stray, plan_query), $sformatf(
+          "plan q_stray for slot %0d is %0d", plan_query, plan_free.q_stray));
+    check(shuf_free.q_stray == listed_in(visible_stray, shuf_query), $sformatf(
+          "shuf q_stray for slot %0d is %0d", shuf_query, shuf_free.q_stray));
+    if (shuf_free.q_stray) stray_queries++;
+    check(plan_free.stray_full == (visible_stray.size() == STRAY_MAX) &&
+              shuf_free.stray_full == plan_free.stray_full, "stray_full on both ports");
     for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
       check(int'(usage.used_count[region_id]) == visible_count[region_id], $sformatf(
             "used_count[%0d] is %0d, expected %0d",
@@ -1168,6 +1219,7 @@ module tb_atc_free_env
     for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
       visible_count[region_id] = model_count[region_id];
     end
+    visible_stray = model_stray;
     ready = (drive_port == PLAN) ? plan_free.req_ready : shuf_free.req_ready;
     if (drive_port != NO_PORT && !ready && drive_op.op == FREE_RELEASE) begin
       check(plan_free.q_full || dut.band_busy,
@@ -1206,6 +1258,8 @@ module tb_atc_free_env
     end
     for (int prio = 0; prio < PRIORITY_COUNT; prio++) band_count[prio] = 0;
     for (int prio = 0; prio < PRIORITY_COUNT; prio++) wide_count[prio] = 0;
+    model_stray.delete();
+    visible_stray.delete();
     quarantine_head = 0;
     quarantine_tail = 0;
     expect_head[PLAN] = 0;
@@ -1467,6 +1521,7 @@ module tb_atc_free_env
     for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
       visible_count[region_id] = model_count[region_id];
     end
+    visible_stray = model_stray;
     drain();
   endtask
 
@@ -1792,6 +1847,231 @@ module tb_atc_free_env
     window_query(PLAN, 106, 1'b1, lower_last, 1'b0, 0);
   endtask
 
+  // Set a disabled region's range and type, as register writes do while it is disabled
+  function automatic void place_region(int region_id, int base, int size, bit acl, bit wide);
+    check(!region.cfg[region_id].enable, $sformatf("region %0d placed while disabled", region_id));
+    region.cfg[region_id].base = 12'(base);
+    region.cfg[region_id].size = 13'(size);
+    region.cfg[region_id].acl  = acl;
+    region.cfg[region_id].wide = wide;
+  endfunction
+
+  // Enable or disable a region at once. An enable counts the listed stray slots inside the
+  // region in its used count from the next edge, both in the model and in what the outputs show.
+  function automatic void enable_region(int region_id, bit enable);
+    int base;
+    int size;
+    if (enable && !region.cfg[region_id].enable) begin
+      base = int'(region.cfg[region_id].base);
+      size = int'(region.cfg[region_id].size);
+      for (int member = model_stray.size() - 1; member >= 0; member--) begin
+        if ((model_stray[member] >= base) && (model_stray[member] < base + size)) begin
+          model_stray.delete(member);
+          model_count[region_id]++;
+        end
+      end
+      for (int member = visible_stray.size() - 1; member >= 0; member--) begin
+        if ((visible_stray[member] >= base) && (visible_stray[member] < base + size)) begin
+          visible_stray.delete(member);
+          visible_count[region_id]++;
+          merges_seen++;
+        end
+      end
+    end
+    if (!enable) begin
+      check(model_count[region_id] == 0, $sformatf(
+            "region %0d disabled with %0d used slots", region_id, model_count[region_id]));
+    end
+    region.cfg[region_id].enable = enable;
+  endfunction
+
+  // Lay the regions over the map as region_of() reads it and enable them
+  function automatic void configure_regions();
+    region.cfg = '0;
+    place_region(ROUTE_REGION, 0, ROUTE_SIZE, 1'b0, 1'b0);
+    place_region(ACL_REGION, ACL_BASE, ACL_SIZE, 1'b1, 1'b0);
+    place_region(SPARE_REGION, SPARE_BASE, SLOT_COUNT - SPARE_BASE, 1'b0, 1'b0);
+    place_region(WIDE_REGION, WIDE_BASE, WIDE_SIZE, 1'b1, 1'b1);
+    region.cfg[ROUTE_REGION].enable = ROUTE_SIZE > 0;
+    region.cfg[ACL_REGION].enable = 1'b1;
+    region.cfg[SPARE_REGION].enable = SPARE_BASE < SLOT_COUNT;
+    region.cfg[WIDE_REGION].enable = WIDE_SIZE > 0;
+  endfunction
+
+  // Run queued operations until the last is taken, then stage it and enable a region in the
+  // cycle that applies it
+  task automatic enable_with_staged(int region_id);
+    while ((program_head != program_tail) || (drive_port != NO_PORT)) step();
+    step();
+    enable_region(region_id, 1'b1);
+    drain();
+  endtask
+
+  // Ask both ports whether a slot is a stray slot once every operation has taken effect
+  task automatic stray_query_check(int slot, bit stray);
+    drain();
+    @(negedge clk);
+    retire_quarantine();
+    observe();
+    plan_free.q_slot = SLOT_W'(slot);
+    plan_free.q_pair = 1'b0;
+    shuf_free.q_slot = SLOT_W'(slot);
+    shuf_free.q_pair = 1'b0;
+    #1;
+    check(listed_in(model_stray, slot) == stray, $sformatf(
+          "directed stray case for slot %0d agrees with the model", slot));
+    check(plan_free.q_stray == stray && shuf_free.q_stray == stray, $sformatf(
+          "q_stray of slot %0d is %0d and %0d, expected %0d",
+          slot,
+          plan_free.q_stray,
+          shuf_free.q_stray,
+          stray
+          ));
+    check(plan_free.stray_full == (model_stray.size() == STRAY_MAX), "stray_full");
+  endtask
+
+  // Queue a search of one slot for a used slot
+  function automatic void push_used_probe(int slot);
+    tb_op_t made;
+    made = make_op(FREE_FIND, 0, 0, 0);
+    made.lo = slot;
+    made.hi = slot;
+    made.used = 1'b1;
+    push_program(made);
+  endfunction
+
+  function automatic tb_op_t make_pair_hold(int head);
+    tb_op_t made;
+    made = make_op(FREE_HOLD, head, 0, 0);
+    made.pair = 1'b1;
+    return made;
+  endfunction
+
+  // Directed HOLD, FLUSH_SLOT and stray-slot cases. The ACL region is emptied and disabled, so
+  // its slots lie outside every enabled region, and two spare regions are laid over its halves.
+  // The request region of HOLD and FLUSH_SLOT is left wrong on purpose, since the map takes
+  // their region from the registers.
+  task automatic stray_test();
+    localparam int LOWER_REGION = 4;
+    localparam int UPPER_REGION = 5;
+    int half;
+    int route_before;
+    walk_enable = 1'b0;
+    half = ACL_SIZE / 2;
+    drain();
+    plan_acl_flush();
+    for (int position = 0; position < 4; position++) begin
+      push_program(make_op(FREE_FLUSH_SLOT, position, SPARE_REGION, 0));
+    end
+    drain();
+    check(model_count[ACL_REGION] == 0, "ACL region empty after its flush");
+    enable_region(ACL_REGION, 1'b0);
+    place_region(LOWER_REGION, ACL_BASE, half, 1'b0, 1'b0);
+    place_region(UPPER_REGION, ACL_BASE + half, half, 1'b0, 1'b0);
+
+    $display("%s: HOLD of free and used slots inside a region", NAME);
+    route_before = model_count[ROUTE_REGION];
+    push_program(make_op(FREE_HOLD, 0, ACL_REGION, 0));
+    push_program(make_op(FREE_HOLD, 0, ACL_REGION, 0));
+    push_used_probe(0);
+    push_program(make_op(FREE_HOLD, 3, ACL_REGION, 0));
+    push_program(make_pair_hold(2));
+    drain();
+    check(model_count[ROUTE_REGION] == route_before + 3,
+          "three held slots count in the route region");
+    check(model_used[0] && model_used[2] && model_used[3], "held slots are used");
+    stray_query_check(0, 1'b0);
+
+    $display("%s: FLUSH_SLOT of a held slot inside a region", NAME);
+    push_program(make_op(FREE_FLUSH_SLOT, 0, ACL_REGION, 0));
+    drain();
+    check(model_count[ROUTE_REGION] == route_before + 2,
+          "flushed slot leaves the route region count");
+    check(!model_used[0], "flushed slot is free");
+
+    $display("%s: HOLD outside every region", NAME);
+    push_program(make_op(FREE_HOLD, ACL_BASE + 1, ROUTE_REGION, 0));
+    push_program(make_op(FREE_HOLD, ACL_BASE + 1, ROUTE_REGION, 0));
+    push_used_probe(ACL_BASE + 1);
+    stray_query_check(ACL_BASE + 1, 1'b1);
+    check(model_stray.size() == 1, "a repeated HOLD lists its slot once");
+    check(model_count[ROUTE_REGION] == route_before + 2, "stray slot counts in no region");
+
+    $display("%s: FLUSH_SLOT of a stray slot", NAME);
+    push_program(make_op(FREE_FLUSH_SLOT, ACL_BASE + 1, ACL_REGION, 0));
+    push_used_probe(ACL_BASE + 1);
+    stray_query_check(ACL_BASE + 1, 1'b0);
+    check(!model_used[ACL_BASE+1] && model_stray.size() == 0, "flushed stray slot is free");
+
+    $display("%s: pair HOLD outside every region, and a merge with an ALLOC staged", NAME);
+    push_program(make_pair_hold(ACL_BASE + 2));
+    push_program(make_op(FREE_HOLD, ACL_BASE + half, ROUTE_REGION, 0));
+    stray_query_check(ACL_BASE + 3, 1'b1);
+    check(model_stray.size() == 3, "pair HOLD lists both slots");
+    push_program(make_op(FREE_ALLOC, ACL_BASE, LOWER_REGION, 0));
+    enable_with_staged(LOWER_REGION);
+    check(model_count[LOWER_REGION] == 3, "merge of two stray slots and an ALLOC in one cycle");
+    stray_query_check(ACL_BASE + 2, 1'b0);
+    stray_query_check(ACL_BASE + half, 1'b1);
+
+    $display("%s: merge with a FLUSH_SLOT of a merged slot staged", NAME);
+    for (int position = ACL_BASE; position < ACL_BASE + 4; position++) begin
+      push_program(make_op(FREE_FLUSH_SLOT, position, ROUTE_REGION, 0));
+    end
+    drain();
+    check(model_count[LOWER_REGION] == 0, "lower region empty after its flush");
+    enable_region(LOWER_REGION, 1'b0);
+    push_program(make_op(FREE_HOLD, ACL_BASE + half + 1, ROUTE_REGION, 0));
+    push_program(make_op(FREE_FLUSH_SLOT, ACL_BASE + half, ROUTE_REGION, 0));
+    enable_with_staged(UPPER_REGION);
+    check(model_count[UPPER_REGION] == 1 && model_stray.size() == 0,
+          "merge of two stray slots and a FLUSH_SLOT of one in one cycle");
+    check(!model_used[ACL_BASE+half], "flushed merged slot is free");
+
+    $display("%s: merge with a HOLD staged", NAME);
+    push_program(make_op(FREE_FLUSH_SLOT, ACL_BASE + half + 1, ROUTE_REGION, 0));
+    drain();
+    enable_region(UPPER_REGION, 1'b0);
+    push_program(make_op(FREE_HOLD, ACL_BASE + half + 2, ROUTE_REGION, 0));
+    enable_with_staged(UPPER_REGION);
+    check(model_count[UPPER_REGION] == 1 && model_stray.size() == 0,
+          "HOLD staged in the cycle of the enable counts in the region");
+    push_program(make_op(FREE_FLUSH_SLOT, ACL_BASE + half + 2, ROUTE_REGION, 0));
+    drain();
+    enable_region(UPPER_REGION, 1'b0);
+
+    $display("%s: full stray list", NAME);
+    push_program(make_pair_hold(ACL_BASE));
+    push_program(make_pair_hold(ACL_BASE + 2));
+    for (int position = ACL_BASE + 4; position < ACL_BASE + STRAY_MAX; position++) begin
+      push_program(make_op(FREE_HOLD, position, ROUTE_REGION, 0));
+    end
+    stray_query_check(ACL_BASE + STRAY_MAX - 1, 1'b1);
+    check(plan_free.stray_full && model_stray.size() == STRAY_MAX, "list full");
+    push_program(make_op(FREE_HOLD, ACL_BASE + 5, ROUTE_REGION, 0));
+    push_program(make_op(FREE_HOLD, 1, ACL_REGION, 0));
+    stray_query_check(ACL_BASE + 5, 1'b1);
+    check(model_stray.size() == STRAY_MAX, "HOLD of a listed slot while full changes nothing");
+    push_program(make_op(FREE_FLUSH_SLOT, ACL_BASE + 2, ROUTE_REGION, 0));
+    stray_query_check(ACL_BASE + 2, 1'b0);
+    check(!plan_free.stray_full, "list not full after a stray slot is flushed");
+    push_program(make_op(FREE_HOLD, ACL_BASE + 2, ROUTE_REGION, 0));
+    stray_query_check(ACL_BASE + 2, 1'b1);
+    check(plan_free.stray_full, "list full again");
+
+    $display("%s: ACL region enabled over a full stray list", NAME);
+    enable_region(ACL_REGION, 1'b1);
+    stray_query_check(ACL_BASE, 1'b0);
+    check(model_count[ACL_REGION] == STRAY_MAX && model_stray.size() == 0,
+          "every stray slot counts in the ACL region");
+    for (int position = ACL_BASE; position < ACL_BASE + STRAY_MAX; position++) begin
+      push_program(make_op(FREE_FLUSH_SLOT, position, ROUTE_REGION, 0));
+    end
+    push_program(make_op(FREE_FLUSH_SLOT, 1, ACL_REGION, 0));
+    drain();
+    check(model_count[ACL_REGION] == 0, "ACL region empty again");
+  endtask
+
   // Main sequence
   initial begin
     finished = 1'b0;
@@ -1838,6 +2118,9 @@ module tb_atc_free_env
     walk_free.req_ram = WALK_BAND;
     walk_free.req_row = '0;
     random_state = SEED;
+    stray_queries = 0;
+    merges_seen = 0;
+    configure_regions();
     drive_op = make_op(FREE_FIND, 0, 0, 0);
     clear_model();
     rst_n = 1'b0;
@@ -1890,6 +2173,8 @@ module tb_atc_free_env
       wide_test();
       drain();
     end
+    stray_test();
+    drain();
     $display(
         "%s: %0d searches found, %0d missed, %0d band edge removes, %0d two-sided windows, %0d release stalls",
         NAME, finds_found, finds_missed, edge_removes, full_windows, release_stalls);
@@ -1920,6 +2205,9 @@ module tb_atc_free_env
       check(wide_moves > 0 && (WIDE_SIZE < 16 || wide_moves_inside > 0),
             "wide moves into and beside a band ran");
     end
+    $display("%s: %0d stray queries answered high, %0d stray slots merged", NAME, stray_queries,
+             merges_seen);
+    check(stray_queries > 0, "random queries met listed stray slots");
     $display("%s: done, %0d ops, %0d responses, %0d checks", NAME, ops_done, responses_seen,
              checks);
     finished = 1'b1;
