@@ -162,6 +162,7 @@ module atc_shuf
   logic record_busy;
   logic [SLOT_W-1:0] stuck_slot;
   logic [REGION_W-1:0] stuck_region;
+  logic stuck_region_valid;
   logic stuck_record;
 
   assign plan_start = (state_q == SHUF_IDLE) && plan.valid && rst_n;
@@ -619,6 +620,7 @@ module atc_shuf
       .repair_post_request      (repair_post_request),
       .stuck_slot               (stuck_slot),
       .stuck_region             (stuck_region),
+      .stuck_region_valid       (stuck_region_valid),
       .stuck_record             (stuck_record),
       .region                   (region),
       .repair                   (repair),
@@ -635,33 +637,36 @@ module atc_shuf
 
   // Keep the next command out of the execute stage while a repair waits or runs. The planner
   // and the repair share the free map, so a repair starts only once the stage is empty and no
-  // plan is offered.
+  // plan is offered. Region enables and disables are refused until the repair's outcome, so the
+  // owner of its slot cannot change between its start and the free map's hold or release.
   assign exec.hold = repair.req_valid || repair_active;
+  assign exec.repair = repair_active || repair.done_valid;
   assign repair_allow = (state_q == SHUF_IDLE) && !exec.busy && !plan.valid;
 
   // Fault records, events and region closing
   atc_shuf_report #(
       .SLOT_COUNT(SLOT_COUNT)
   ) u_report (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cpl_taken     (cpl_taken),
-      .reason        (reason_q),
-      .moved         (move_moved),
-      .error_valid   (ops_error_valid),
-      .error_op      (ops_error_op),
-      .error_missing (ops_error_missing),
-      .error_slot    (ops_error_slot),
-      .error_region  (stuck_region),
-      .stuck_capture (state_q != SHUF_STUCK_RECORD),
-      .stuck_slot    (stuck_slot),
-      .stuck_region  (stuck_region),
-      .stuck_record  (stuck_record),
-      .stuck_post    (stuck_post),
-      .record_busy   (record_busy),
-      .recover_valid (flush_done && flush_clean),
-      .recover_region(region_q),
-      .fault         (fault)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cpl_taken         (cpl_taken),
+      .reason            (reason_q),
+      .moved             (move_moved),
+      .error_valid       (ops_error_valid),
+      .error_op          (ops_error_op),
+      .error_missing     (ops_error_missing),
+      .error_slot        (ops_error_slot),
+      .error_region      (stuck_region),
+      .error_region_valid(stuck_region_valid),
+      .stuck_capture     (state_q != SHUF_STUCK_RECORD),
+      .stuck_slot        (stuck_slot),
+      .stuck_region      (stuck_region),
+      .stuck_record      (stuck_record),
+      .stuck_post        (stuck_post),
+      .record_busy       (record_busy),
+      .recover_valid     (flush_done && flush_clean),
+      .recover_region    (region_q),
+      .fault             (fault)
   );
 
   // Table swap and batch-error events

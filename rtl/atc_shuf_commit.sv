@@ -297,9 +297,10 @@ module atc_shuf_commit
     free.req_priority = '0;
     free.req_pair = 1'b0;
     unique case (state_q)
+      // A hold keeps a slot that may still be valid in the device out of placement
       COMMIT_ALLOC: begin
         free.req_valid = rst_n;
-        free.req_op = FREE_ALLOC;
+        free.req_op = (job_q == JOB_HOLD) ? FREE_HOLD : FREE_ALLOC;
         free.req_pair = pair;
       end
       COMMIT_BAND_ADD: begin

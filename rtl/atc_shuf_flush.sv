@@ -24,8 +24,9 @@ module atc_shuf_flush
     input  logic              answer_valid,
     input  logic              answer_error,
 
-    // Releases and table clears through the commit sequencer
+    // Releases, holds and table clears through the commit sequencer
     output logic              commit_slot_start,
+    output logic              commit_hold_start,
     output logic [SLOT_W-1:0] release_slot,
     output logic              commit_tables_start,
     input  logic              commit_done,
@@ -58,19 +59,24 @@ module atc_shuf_flush
     logic [ATTEMPT_W-1:0] attempts;
   } work_t;
 
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic              hold;
+  } release_t;
+
   flush_state_e state_q;
   logic [SIZE_W-1:0] left_q;
   logic [SLOT_W-1:0] next_slot_q;
   logic failed_q;
 
-  // Slots waiting to issue, waiting for their answer, and waiting for their release
+  // Slots waiting to issue, waiting for their answer, and waiting for their release or hold
   work_t [WORK_MAX-1:0] issue_q;
   logic [PTR_W-1:0] issue_head_q;
   logic [COUNT_W-1:0] issue_count_q;
   work_t [WORK_MAX-1:0] answer_q;
   logic [PTR_W-1:0] answer_head_q;
   logic [COUNT_W-1:0] answer_count_q;
-  logic [WORK_MAX-1:0][SLOT_W-1:0] release_q;
+  release_t [WORK_MAX-1:0] release_q;
   logic [PTR_W-1:0] release_head_q;
   logic [COUNT_W-1:0] release_count_q;
   logic release_pending_q;
@@ -80,6 +86,7 @@ module atc_shuf_flush
   logic take_new;
   logic retry;
   logic give_up;
+  logic finished;
   logic release_issue;
   logic release_done;
 
@@ -108,16 +115,18 @@ module atc_shuf_flush
       && (answer_head.attempts != ATTEMPT_W'(INVALIDATE_ATTEMPTS));
   assign give_up = answer_valid && answer_error
       && (answer_head.attempts == ATTEMPT_W'(INVALIDATE_ATTEMPTS));
+  assign finished = answer_valid && !retry;
 
   assign sweep_active = (state_q == FLUSH_SWEEP);
   assign issue_valid = (state_q == FLUSH_SWEEP) && (issue_count_q != '0);
   assign issue_slot = issue_q[issue_head_q].slot;
 
-  // Quarantine each cleanly invalidated slot, one release at a time
+  // Quarantine each cleanly invalidated slot and hold each slot given up, one job at a time
   assign release_issue = (release_count_q != '0) && !release_pending_q;
   assign release_done = release_pending_q && commit_done;
-  assign commit_slot_start = release_issue;
-  assign release_slot = release_q[release_head_q];
+  assign commit_slot_start = release_issue && !release_q[release_head_q].hold;
+  assign commit_hold_start = release_issue && release_q[release_head_q].hold;
+  assign release_slot = release_q[release_head_q].slot;
 
   assign active = (state_q != FLUSH_IDLE);
 
@@ -158,15 +167,16 @@ module atc_shuf_flush
       answer_count_q <= answer_count_q + COUNT_W'(issue_valid && issue_taken)
           - COUNT_W'(answer_valid);
 
-      // Release ring: a clean slot in, the head out when the free map took it
-      if (answer_valid && !answer_error) begin
-        release_q[tail_ptr(release_head_q, release_count_q)] <= answer_head.slot;
+      // Release ring: a finished slot in, the head out when the free map took it. A slot given
+      // up is held as used, because the device may still hold it valid.
+      if (finished) begin
+        release_q[tail_ptr(release_head_q, release_count_q)] <=
+            '{slot: answer_head.slot, hold: give_up};
       end
       if (release_done) begin
         release_head_q <= next_ptr(release_head_q);
       end
-      release_count_q <= release_count_q + COUNT_W'(answer_valid && !answer_error)
-          - COUNT_W'(release_done);
+      release_count_q <= release_count_q + COUNT_W'(finished) - COUNT_W'(release_done);
       if (release_issue) begin
         release_pending_q <= 1'b1;
       end else if (release_done) begin
@@ -185,7 +195,7 @@ module atc_shuf_flush
       candidate_valid[WORK_MAX+i] = (COUNT_W'(i) < issue_count_q);
       candidate_slot[WORK_MAX+i] = issue_q[tail_ptr(issue_head_q, COUNT_W'(i))].slot;
       candidate_valid[2*WORK_MAX+i] = (COUNT_W'(i) < release_count_q);
-      candidate_slot[2*WORK_MAX+i] = release_q[tail_ptr(release_head_q, COUNT_W'(i))];
+      candidate_slot[2*WORK_MAX+i] = release_q[tail_ptr(release_head_q, COUNT_W'(i))].slot;
     end
     busy = '0;
     busy_slot = '0;
@@ -220,7 +230,7 @@ module atc_shuf_flush
         next_slot_q <= next_slot_q - 1'b1;
       end
 
-      // A slot that stays valid is left counted as it was, and the region stays degraded
+      // Keep the region degraded after a slot that stays valid
       if (give_up) begin
         failed_q   <= 1'b1;
         stuck_slot <= answer_head.slot;

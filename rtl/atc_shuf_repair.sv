@@ -35,7 +35,12 @@ module atc_shuf_repair
     input  logic                  fetch_done,
     input  logic                  fetch_uncorrectable,
     output logic                  quarantine_start,
+    output logic                  hold_start,
     input  logic                  commit_done,
+
+    // Stray slot list of the free map; q_stray answers for the quarantine query slot
+    input logic stray_full,
+    input logic q_stray,
 
     // Shadow entry of the slot
     input logic                 entry_valid,
@@ -60,10 +65,15 @@ module atc_shuf_repair
     output logic [    ACTION_W-1:0] action_value,
     output logic [REGION_COUNT-1:0] override_repair,
 
-    // A failed repair asks for its region to be closed, with a record when an INVALIDATE stuck
+    // A failed repair asks for its region to be closed, with a record when an INVALIDATE stuck.
+    // A slot that no enabled region holds names no region.
     output logic                post_request,
     output logic                post_stuck,
-    output logic [REGION_W-1:0] post_region
+    output logic [REGION_W-1:0] post_region,
+    output logic                post_region_valid,
+
+    // Stray list sampled for the decision, with the quarantine query on the slot
+    output logic stray_sample
 );
 
   localparam int END_W = 14;
@@ -80,7 +90,8 @@ module atc_shuf_repair
     REPAIR_INVALIDATE,
     REPAIR_QUARANTINE,
     REPAIR_REWRITE,
-    REPAIR_CLOSE
+    REPAIR_CLOSE,
+    REPAIR_HOLD
   } repair_state_e;
 
   repair_state_e state_q;
@@ -101,6 +112,7 @@ module atc_shuf_repair
   logic stuck_q;
   logic [ATTEMPT_W-1:0] attempts_q;
   logic start_pending_q;
+  logic stray_block_q;
   logic in_region;
   logic [REGION_W-1:0] region_of_slot;
   logic agree;
@@ -149,6 +161,7 @@ module atc_shuf_repair
       !probe_entry_valid);
 
   assign probe_start = (state_q == REPAIR_PROBE) && start_pending_q;
+  assign stray_sample = (state_q == REPAIR_FETCH) && fetch_done;
   assign fetch_start = ((state_q == REPAIR_FETCH) || (state_q == REPAIR_PARTNER)) && start_pending_q;
 
   // Step through the repair
@@ -174,9 +187,11 @@ module atc_shuf_repair
       stuck_q <= 1'b0;
       attempts_q <= '0;
       start_pending_q <= 1'b0;
+      stray_block_q <= 1'b0;
       invalidate_start <= 1'b0;
       rewrite_start <= 1'b0;
       quarantine_start <= 1'b0;
+      hold_start <= 1'b0;
       override_repair <= '0;
       finish <= 1'b0;
       repair.done_result <= REPAIR_AGREED;
@@ -185,7 +200,14 @@ module atc_shuf_repair
       invalidate_start <= 1'b0;
       rewrite_start <= 1'b0;
       quarantine_start <= 1'b0;
+      hold_start <= 1'b0;
       finish <= 1'b0;
+
+      // Sample the stray list a cycle ahead of the decision, off the decision's path
+      if (stray_sample) begin
+        stray_block_q <= stray_full && !q_stray;
+      end
+
       unique case (state_q)
         REPAIR_IDLE: begin
           stuck_q <= 1'b0;
@@ -247,6 +269,12 @@ module atc_shuf_repair
             attempts_q <= ATTEMPT_W'(1);
             rewrite_start <= 1'b1;
             state_q <= REPAIR_REWRITE;
+          end else if (!in_region_q && stray_block_q) begin
+            // A slot outside every region that might stick would need a stray entry, and the
+            // list is full, so the slot is left as it is
+            repair.done_result <= REPAIR_SKIPPED;
+            finish <= 1'b1;
+            state_q <= REPAIR_IDLE;
           end else begin
             invalidate_start <= 1'b1;
             state_q <= REPAIR_INVALIDATE;
@@ -295,9 +323,17 @@ module atc_shuf_repair
             end else begin
               stuck_q <= 1'b1;
               repair.done_result <= REPAIR_FAILED;
-              state_q <= in_region_q ? REPAIR_CLOSE : REPAIR_IDLE;
-              finish <= !in_region_q;
+              hold_start <= 1'b1;
+              state_q <= REPAIR_HOLD;
             end
+          end
+        end
+
+        // Hold the slot that stayed valid as used before the region is closed
+        REPAIR_HOLD: begin
+          if (commit_done) begin
+            state_q <= in_region_q ? REPAIR_CLOSE : REPAIR_IDLE;
+            finish  <= !in_region_q;
           end
         end
 
@@ -350,6 +386,7 @@ module atc_shuf_repair
   assign post_request = (state_q == REPAIR_CLOSE);
   assign post_stuck = stuck_q;
   assign post_region = region_q;
+  assign post_region_valid = in_region_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{repair.req_cause};

@@ -14,12 +14,13 @@ module atc_shuf_report
     input atc_reason_e reason,
     input logic        moved,
 
-    // Failed device op, one cycle
+    // Failed device op, one cycle; a repair outside every region names none
     input logic                        error_valid,
     input atc_tcam_op_e                error_op,
     input logic                        error_missing,
     input logic         [  SLOT_W-1:0] error_slot,
     input logic         [REGION_W-1:0] error_region,
+    input logic                        error_region_valid,
 
     // Region to close, sampled while capture is high and posted by post
     input  logic                stuck_capture,
@@ -124,7 +125,7 @@ module atc_shuf_report
           rec_q <= '0;
           rec_q.code <= FLT_UPDATE_DEVICE_ERROR;
           rec_q.region <= error_region;
-          rec_q.region_valid <= 1'b1;
+          rec_q.region_valid <= error_region_valid;
           rec_q.slot <= FAULT_SLOT_W'(error_slot);
           rec_q.detail[DETAIL_OP_LSB+:TCAM_OP_W] <= error_op;
           rec_q.detail[DETAIL_MISSING_BIT] <= error_missing;

@@ -90,6 +90,7 @@ module atc_shuf_route
     // Slot and region that a failed op or a closing post names
     output logic [  SLOT_W-1:0] stuck_slot,
     output logic [REGION_W-1:0] stuck_region,
+    output logic                stuck_region_valid,
     output logic                stuck_record,
 
     atc_region_if.unit   region,
@@ -133,6 +134,7 @@ module atc_shuf_route
   logic commit_move_start;
   logic commit_copy_start;
   logic commit_hold_start;
+  logic commit_hold_any;
   logic commit_keep_tail;
   logic ops_failed_on_tail;
   logic commit_released;
@@ -185,6 +187,7 @@ module atc_shuf_route
 
   // Region flush
   logic flush_slot_start;
+  logic flush_hold_start;
   logic flush_active;
   logic [1:0] flush_busy;
   logic [1:0][SLOT_W-1:0] flush_busy_slot;
@@ -199,6 +202,7 @@ module atc_shuf_route
   logic repair_invalidate_start;
   logic repair_fetch_start;
   logic repair_release_start;
+  logic repair_hold_start;
   logic repair_busy;
   logic [SLOT_W-1:0] repair_slot;
   logic [SLOT_W-1:0] repair_work_slot;
@@ -213,6 +217,11 @@ module atc_shuf_route
   logic repair_close;
   logic repair_stuck;
   logic [REGION_W-1:0] repair_region;
+  logic repair_region_valid;
+  // The repair's stray list sample is read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic repair_stray_sample;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic repair_posted_q;
   logic repair_active_q;
   logic [SLOT_W-1:0] quarantine_slot;
@@ -266,6 +275,10 @@ module atc_shuf_route
       .action            (action)
   );
 
+  // Hold a stuck move or insert target, or a slot that a flush or repair could not invalidate
+  assign commit_hold_any = commit_hold_start || commit_keep_start || flush_hold_start
+      || repair_hold_start;
+
   // State access and commit sequencer
   atc_shuf_commit #(
       .SLOT_COUNT(SLOT_COUNT),
@@ -285,7 +298,7 @@ module atc_shuf_route
       .modify_start      (commit_modify_start),
       .move_start        (commit_move_start),
       .copy_start        (commit_copy_start),
-      .hold_start        (commit_hold_start || commit_keep_start),
+      .hold_start        (commit_hold_any),
       .keep_source_tail  (commit_keep_tail),
       .flush_slot_start  (commit_flush_slot_start),
       .flush_tables_start(commit_flush_tables_start),
@@ -320,7 +333,8 @@ module atc_shuf_route
   // late here, to keep its widely fanned-out decode off the path through the action write to
   // the shadow RAMs. The op sequencer waits on quarantine only inside a repair's rewrite, never
   // in the first or the last cycle of a repair, and never for a flush, which only sweeps, so
-  // this names the same slot as the op route below.
+  // this names the same slot as the op route below. The repair samples q_stray at the end of
+  // its shadow entry fetch, several cycles in, so the query names its slot then too.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       repair_active_q <= 1'b0;
@@ -428,6 +442,7 @@ module atc_shuf_route
       .answer_valid       (ops_sweep_answer_valid),
       .answer_error       (ops_sweep_answer_error),
       .commit_slot_start  (flush_slot_start),
+      .commit_hold_start  (flush_hold_start),
       .release_slot       (flush_release_slot),
       .commit_tables_start(commit_flush_tables_start),
       .commit_done        (commit_done),
@@ -466,7 +481,10 @@ module atc_shuf_route
       .fetch_done           (commit_done),
       .fetch_uncorrectable  (commit_uncorrectable),
       .quarantine_start     (repair_release_start),
+      .hold_start           (repair_hold_start),
       .commit_done          (commit_done),
+      .stray_full           (free.stray_full),
+      .q_stray              (free.q_stray),
       .entry_valid          (shadow.entry_rsp_entry_valid),
       .entry_region         (shadow.entry_rsp_region),
       .entry_key            (shadow.entry_rsp_key),
@@ -487,7 +505,9 @@ module atc_shuf_route
       .override_repair      (repair_override),
       .post_request         (repair_close),
       .post_stuck           (repair_stuck),
-      .post_region          (repair_region)
+      .post_region          (repair_region),
+      .post_region_valid    (repair_region_valid),
+      .stray_sample         (repair_stray_sample)
   );
 
   // Post a failed repair's region once
@@ -571,15 +591,17 @@ module atc_shuf_route
 
   // A flush names its own stuck slot, a repair its slot, anything else the last failed op
   always_comb begin
-    stuck_slot   = ops_error_slot;
-    stuck_region = cmd_region;
-    stuck_record = 1'b1;
+    stuck_slot         = ops_error_slot;
+    stuck_region       = cmd_region;
+    stuck_region_valid = 1'b1;
+    stuck_record       = 1'b1;
     if (flush_done) begin
       stuck_slot = flush_stuck_slot;
     end else if (repair_active) begin
-      stuck_slot   = repair_slot;
-      stuck_region = repair_region;
-      stuck_record = repair_stuck;
+      stuck_slot         = repair_slot;
+      stuck_region       = repair_region;
+      stuck_region_valid = repair_region_valid;
+      stuck_record       = repair_stuck;
     end
   end
 

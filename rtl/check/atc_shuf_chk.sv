@@ -39,6 +39,7 @@ module atc_shuf_chk
     input logic         [DEV_WORD_W-1:0] dev_req_data,
     input logic                          dev_req_word_sel,
     input logic                          dev_rsp_valid,
+    input logic                          dev_rsp_error,
 
     // Action bank writes
     input logic                action_wr_valid,
@@ -75,18 +76,28 @@ module atc_shuf_chk
     input logic         [    SLOT_W-1:0] free_req_slot,
     input logic         [  REGION_W-1:0] free_req_region,
     input logic         [PRIORITY_W-1:0] free_req_priority,
+    input logic                          free_req_pair,
+    input logic                          free_stray_full,
+    input logic                          free_q_stray,
 
     // Overrides
     input logic [             1:0]       busy_valid,
     input logic [             1:0][11:0] busy_slot,
     input logic [             1:0]       busy_pair,
     input logic [REGION_COUNT-1:0]       override_flush,
+    input logic [REGION_COUNT-1:0]       override_repair,
     input logic                          flush_active,
 
-    // Scrub repairs
-    input logic repair_req_valid,
-    input logic repair_req_ready,
-    input logic repair_done_valid,
+    // Region settings
+    input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg,
+
+    // Scrub repairs, and the cycle in which a repair samples the stray list
+    input logic                     repair_req_valid,
+    input logic                     repair_req_ready,
+    input logic        [SLOT_W-1:0] repair_req_slot,
+    input logic                     repair_done_valid,
+    input atc_repair_e              repair_done_result,
+    input logic                     repair_stray_sample,
 
     // Move under work, from the move loop
     input logic move_active,
@@ -623,6 +634,231 @@ module atc_shuf_chk
   else begin
     failures++;
     $error("route insert's WRITE_MASK_VALID offered before a good TRIE_INSERT answer");
+  end
+
+  // Follow the repair under work: its slot, whether an enabled region held the slot when the
+  // repair took it, whether it rewrites a live rule, and whether it met a full stray list
+  // without its slot in it
+  logic [SLOT_W-1:0] repair_slot_q;
+  logic repair_locate_q;
+  logic repair_in_region_q;
+  logic repair_rewrite_q;
+  logic stray_skip_q;
+
+  function automatic logic held_by_region(logic [SLOT_W-1:0] slot,
+                                          atc_region_cfg_t [REGION_COUNT-1:0] cfg);
+    logic held;
+    held = 1'b0;
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      if (cfg[r].enable && (int'(slot) >= int'(cfg[r].base))
+          && (int'(slot) < int'(cfg[r].base) + int'(cfg[r].size))) begin
+        held = 1'b1;
+      end
+    end
+    return held;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repair_slot_q <= '0;
+      repair_locate_q <= 1'b0;
+      repair_in_region_q <= 1'b0;
+      repair_rewrite_q <= 1'b0;
+      stray_skip_q <= 1'b0;
+    end else begin
+      repair_locate_q <= repair_req_valid && repair_req_ready;
+      if (repair_req_valid && repair_req_ready) begin
+        repair_slot_q <= repair_req_slot;
+        repair_rewrite_q <= 1'b0;
+        stray_skip_q <= 1'b0;
+      end
+      if (repair_locate_q) begin
+        repair_in_region_q <= held_by_region(repair_slot_q, region_cfg);
+      end
+      if (repair_open_q && (override_repair != '0)) begin
+        repair_rewrite_q <= 1'b1;
+      end
+      if (repair_open_q && repair_stray_sample) begin
+        stray_skip_q <= !repair_in_region_q && free_stray_full && !free_q_stray;
+      end
+    end
+  end
+
+  // The stray query answers for the repair's own slot when the repair samples it
+  a_stray_query_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      repair_open_q && repair_stray_sample |-> (quarantine_slot == repair_slot_q))
+  else begin
+    failures++;
+    $error("stray list sampled with quarantine query slot %0d, repair slot %0d", quarantine_slot,
+           repair_slot_q);
+  end
+
+  // A repair of a slot outside every region that met a full stray list without its slot issues
+  // no device op after the sample, unless it rewrites a live rule, and does not fail
+  a_stray_skip_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_req_valid && repair_open_q && stray_skip_q
+      |-> repair_rewrite_q || (override_repair != '0))
+  else begin
+    failures++;
+    $error("device op at slot %0d of a repair that the full stray list skips", dev_req_index);
+  end
+
+  a_stray_skip_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      repair_done_valid && stray_skip_q && !repair_rewrite_q
+      |-> (repair_done_result == REPAIR_SKIPPED) || (repair_done_result == REPAIR_AGREED))
+  else begin
+    failures++;
+    $error("repair met a full stray list and finished with outcome %0d", repair_done_result);
+  end
+
+  // Follow the INVALIDATEs of a flush, and of a repair of a slot that should be free. A slot
+  // whose INVALIDATE failed every attempt owes a HOLD of itself alone before that flush or
+  // repair ends. A flush works on two slots at a time, so four entries are enough.
+  localparam int STUCK_DEPTH = 4;
+  localparam int ATTEMPT_W = $clog2(INVALIDATE_ATTEMPTS + 1);
+  logic [STUCK_DEPTH-1:0] stuck_valid_q;
+  logic [STUCK_DEPTH-1:0] stuck_owed_q;
+  logic [STUCK_DEPTH-1:0][SLOT_W-1:0] stuck_slot_q;
+  logic [STUCK_DEPTH-1:0][ATTEMPT_W-1:0] stuck_fails_q;
+  logic stuck_overflow_q;
+  logic flush_open;
+  logic invalidate_watch;
+  logic invalidate_answer;
+  logic hold_taken;
+  logic hold_owed;
+  logic stuck_end;
+  int stuck_hit;
+  int stuck_room;
+
+  assign flush_open = cmd_open_q && !cmd_rejected_q && (cmd_opcode_q == OPC_FLUSH_REGION);
+  assign invalidate_watch = flush_open
+      || (repair_open_q && !repair_rewrite_q && (override_repair == '0));
+  assign invalidate_answer = invalidate_watch && dev_rsp_valid && dev_outstanding_q
+      && (dev_op_q == TCAM_INVALIDATE);
+  assign hold_taken = free_req_valid && free_req_ready && (free_req_op == FREE_HOLD);
+  assign stuck_end = (flush_open && cpl_taken) || repair_done_valid;
+
+  // Entry of the answered slot, a free entry, and whether the HOLD's slot is owed one
+  always_comb begin
+    stuck_hit  = -1;
+    stuck_room = -1;
+    hold_owed  = 1'b0;
+    for (int i = 0; i < STUCK_DEPTH; i++) begin
+      if (stuck_valid_q[i] && (stuck_slot_q[i] == dev_slot_q)) begin
+        stuck_hit = i;
+      end
+      if (!stuck_valid_q[i] && (stuck_room < 0)) begin
+        stuck_room = i;
+      end
+      if (stuck_valid_q[i] && stuck_owed_q[i] && (stuck_slot_q[i] == free_req_slot)) begin
+        hold_owed = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || plan_taken || (repair_req_valid && repair_req_ready)) begin
+      stuck_valid_q <= '0;
+      stuck_owed_q <= '0;
+      stuck_slot_q <= '0;
+      stuck_fails_q <= '0;
+      stuck_overflow_q <= 1'b0;
+    end else begin
+      stuck_overflow_q <= 1'b0;
+
+      // Count the failures of each slot, and forget a slot at its clean answer
+      if (invalidate_answer && !dev_rsp_error) begin
+        if (stuck_hit >= 0) begin
+          stuck_valid_q[stuck_hit] <= 1'b0;
+        end
+      end else if (invalidate_answer && (stuck_hit >= 0)) begin
+        stuck_fails_q[stuck_hit] <= stuck_fails_q[stuck_hit] + 1'b1;
+        if (stuck_fails_q[stuck_hit] == ATTEMPT_W'(INVALIDATE_ATTEMPTS - 1)) begin
+          stuck_owed_q[stuck_hit] <= 1'b1;
+        end
+      end else if (invalidate_answer && (stuck_room >= 0)) begin
+        stuck_valid_q[stuck_room] <= 1'b1;
+        stuck_owed_q[stuck_room]  <= (INVALIDATE_ATTEMPTS == 1);
+        stuck_slot_q[stuck_room]  <= dev_slot_q;
+        stuck_fails_q[stuck_room] <= ATTEMPT_W'(1);
+      end else if (invalidate_answer) begin
+        stuck_overflow_q <= 1'b1;
+      end
+
+      // Settle an owed slot with its HOLD
+      if (hold_taken) begin
+        for (int i = 0; i < STUCK_DEPTH; i++) begin
+          if (stuck_valid_q[i] && stuck_owed_q[i] && (stuck_slot_q[i] == free_req_slot)) begin
+            stuck_valid_q[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_stuck_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) !stuck_overflow_q)
+  else begin
+    failures++;
+    $error("more slots failing their INVALIDATE at once than the checker follows");
+  end
+
+  a_stuck_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stuck_end |-> ((stuck_owed_q & stuck_valid_q) == '0))
+  else begin
+    failures++;
+    $error("flush or repair ended before a HOLD of every slot whose INVALIDATE stuck");
+  end
+
+  // A flush, or a repair of a slot that should be free, holds only a slot it owes, and alone
+  a_stuck_hold_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_taken && invalidate_watch |-> hold_owed && !free_req_pair)
+  else begin
+    failures++;
+    $error("HOLD of slot %0d (pair %0d) that no stuck INVALIDATE asked for", free_req_slot,
+           free_req_pair);
+  end
+
+  // Records name a region unless a repair works on a slot that no enabled region held. The
+  // context is taken in the cycle of the failed op, the one before its record is offered.
+  logic rec_region_expected_q;
+  logic rec_offered_q;
+  logic rec_new;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rec_region_expected_q <= 1'b1;
+      rec_offered_q <= 1'b0;
+    end else begin
+      rec_region_expected_q <= !repair_open_q || repair_in_region_q || repair_rewrite_q
+          || (override_repair != '0);
+      rec_offered_q <= fault_rec_valid && !fault_rec_ready;
+    end
+  end
+
+  assign rec_new = fault_rec_valid && !rec_offered_q;
+
+  a_rec_region_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_new && (fault_rec.code == FLT_UPDATE_DEVICE_ERROR)
+      |-> (fault_rec.region_valid == rec_region_expected_q))
+  else begin
+    failures++;
+    $error("UPDATE_DEVICE_ERROR record at slot %0d with region valid %0d, expected %0d",
+           fault_rec.slot, fault_rec.region_valid, rec_region_expected_q);
+  end
+
+  a_rec_stuck_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_new && (fault_rec.code == FLT_INVALIDATE_FAILED) |-> fault_rec.region_valid)
+  else begin
+    failures++;
+    $error("INVALIDATE_FAILED record without a region");
   end
 
   logic unused_inputs;

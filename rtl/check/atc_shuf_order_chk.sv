@@ -684,7 +684,7 @@ module atc_shuf_order_chk
     $error("failed pair write not taken back on both slots");
   end
 
-  // Follow a rollback INVALIDATE that fails every attempt, and the ALLOC that keeps its target
+  // Follow a rollback INVALIDATE that fails every attempt, and the HOLD that keeps its target
   localparam int ATTEMPT_W = $clog2(INVALIDATE_ATTEMPTS + 1);
   logic [ATTEMPT_W-1:0] rollback_fails_q;
   logic [   SLOT_W-1:0] rollback_fail_slot_q;
@@ -720,7 +720,7 @@ module atc_shuf_order_chk
         rollback_stuck_q <= 1'b1;
         rollback_stuck_slot_q <= dev_slot_q;
       end
-      if (free_req_valid && free_req_ready && (free_req_op == FREE_ALLOC) && rollback_stuck_q
+      if (free_req_valid && free_req_ready && (free_req_op == FREE_HOLD) && rollback_stuck_q
           && ((free_req_slot == rollback_stuck_slot_q) || (pair_cmd_q && same_pair(
               free_req_slot, rollback_stuck_slot_q
           )))) begin
@@ -729,7 +729,7 @@ module atc_shuf_order_chk
     end
   end
 
-  // A target that the rollback could not invalidate stays allocated, its whole pair for a pair
+  // A target that the rollback could not invalidate is held as used, its whole pair for a pair
   a_rollback_stuck_kept :
   assert property (@(posedge clk) disable iff (!rst_n) cpl_taken && rollback_stuck_q |-> target_kept_q)
   else begin

@@ -223,6 +223,27 @@ module tb_atc_shuf #(
     if (rst_n && repair.req_valid && repair.req_ready) repair_valid <= 1'b0;
   end
 
+  // The repair flag to the register file is high from the cycle after a repair is taken up to
+  // its outcome
+  logic repair_open_ref;
+  int   repair_flag_mismatches;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      repair_open_ref <= 1'b0;
+    end else begin
+      if (exec.repair !== repair_open_ref) begin
+        repair_flag_mismatches++;
+        $error("execute stage repair flag %b, expected %b", exec.repair, repair_open_ref);
+      end
+      if (repair.req_valid && repair.req_ready) begin
+        repair_open_ref <= 1'b1;
+      end else if (repair.done_valid) begin
+        repair_open_ref <= 1'b0;
+      end
+    end
+  end
+
   // Plan move list, read by index
   logic [SW-1:0] move_list[MOVE_MAX];
   int move_reads;
@@ -629,6 +650,67 @@ module tb_atc_shuf #(
   // ------------------------------------------------------------------
   logic used[SC];
 
+  // Slots held as used while no enabled region held them, and the enables seen last cycle
+  logic stray[SC];
+  int stray_count;
+  logic [REGION_COUNT-1:0] enable_seen;
+  int stray_overflows;
+
+  // Enabled region whose range holds the slot, -1 for none
+  function automatic int owner_of(int slot);
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      if (cfg[r].enable && slot >= int'(cfg[r].base)
+          && slot < int'(cfg[r].base) + int'(cfg[r].size)) begin
+        return r;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic drop_stray(input int slot);
+    if (stray[slot]) stray_count--;
+    stray[slot] = 1'b0;
+  endtask
+
+  // REGION_STATUS.USED: used slots of the region's range, strays included once it is enabled
+  function automatic int used_in(int region_id);
+    int n;
+    n = 0;
+    for (
+        int i = int'(cfg[region_id].base);
+        i < int'(cfg[region_id].base) + int'(cfg[region_id].size);
+        i++
+    ) begin
+      if (used[i]) n++;
+    end
+    return n;
+  endfunction
+
+  // A HOLD of a slot that no enabled region holds keeps it as a stray slot
+  task automatic hold_slot(input int slot);
+    used[slot] = 1'b1;
+    if (owner_of(slot) < 0 && !stray[slot]) begin
+      if (stray_count >= STRAY_MAX) begin
+        $error("HOLD of slot %0d found the stray list full", slot);
+        errors++;
+        stray_overflows++;
+      end else begin
+        stray[slot] = 1'b1;
+        stray_count++;
+      end
+    end
+  endtask
+
+  // The free map takes a HOLD's region from its registers, so its log value carries none
+  function automatic logic [WW-1:0] hold_value(logic pair);
+    return WW'({pair, REGION_W'(0), 8'h00});
+  endfunction
+
+  always_comb begin
+    free.q_stray = stray[free.q_slot];
+    free.stray_full = (stray_count >= STRAY_MAX);
+  end
+
   // A pair query is busy while either slot of the aligned pair is
   always_comb begin
     free.q_busy = (q_left[free.q_slot] > 0)
@@ -653,20 +735,24 @@ module tb_atc_shuf #(
     end else begin
       rng_free = xorshift(rng_free);
       free.req_ready <= (int'(rng_free % 100) < ready_pct);
+      // A region enabled over stray slots counts them from then on
+      for (int r = 0; r < REGION_COUNT; r++) begin
+        if (cfg[r].enable && !enable_seen[r]) begin
+          for (int i = 0; i < SC; i++) begin
+            if (stray[i] && owner_of(i) == r) drop_stray(i);
+          end
+        end
+        enable_seen[r] = cfg[r].enable;
+      end
       // Count quarantine down with nonblocking updates, the engine samples q_busy at this edge
       for (int i = 0; i < SC; i++) begin
         if (q_left[i] > 0) q_left[i] <= q_left[i] - 1;
       end
       if (force_busy_left > 0) force_busy_left <= force_busy_left - 1;
       if (free.req_valid && free.req_ready) begin
-        log_q.push_back(mk(
-                        LG_FREE,
-                        int'(free.req_op),
-                        int'(free.req_slot),
-                        WW'({
-                          free.req_pair, free.req_region, free.req_priority
-                        })
-                        ));
+        automatic logic [WW-1:0] logged = WW'({free.req_pair, free.req_region, free.req_priority});
+        if (free.req_op == FREE_HOLD) logged = hold_value(free.req_pair);
+        log_q.push_back(mk(LG_FREE, int'(free.req_op), int'(free.req_slot), logged));
         unique case (free.req_op)
           FREE_ALLOC: begin
             used[free.req_slot] = 1'b1;
@@ -684,7 +770,18 @@ module tb_atc_shuf #(
           end
           FREE_FLUSH_SLOT: begin
             used[free.req_slot] = 1'b0;
+            drop_stray(int'(free.req_slot));
             q_left[free.req_slot] <= QUARANTINE_CYCLES + 2;
+          end
+          FREE_HOLD: begin
+            hold_slot(int'(free.req_slot));
+            if (free.req_pair) begin
+              if (free.req_slot[0]) begin
+                $error("pair HOLD at odd slot %0d", free.req_slot);
+                errors++;
+              end
+              hold_slot(int'(free.req_slot ^ 1));
+            end
           end
           FREE_BAND_ADD, FREE_BAND_REMOVE, FREE_FLUSH_BANDS: begin
           end
@@ -1170,7 +1267,25 @@ module tb_atc_shuf #(
     trie_uncorrectable_next = 1'b0;
     trie_extra_delay = 0;
     force_busy_left = 0;
+    for (int i = 0; i < SC; i++) stray[i] = 1'b0;
+    stray_count = 0;
   endtask
+
+  // Fault records from index from name the region, or none for -1
+  function automatic logic records_name(int from, int region_id);
+    logic ok;
+    ok = 1'b1;
+    for (int i = from; i < rec_log.size(); i++) begin
+      automatic atc_fault_t f = rec_log[i];
+      if (f.code != FLT_UPDATE_DEVICE_ERROR && f.code != FLT_INVALIDATE_FAILED) continue;
+      if (region_id < 0) begin
+        ok &= !f.region_valid && (f.code == FLT_UPDATE_DEVICE_ERROR);
+      end else begin
+        ok &= f.region_valid && (int'(f.region) == region_id);
+      end
+    end
+    return ok;
+  endfunction
 
   task automatic reset_dut(input int cycles_low);
     @(negedge clk);
@@ -1332,10 +1447,12 @@ module tb_atc_shuf #(
     int node;
     int err_before;
     int rec_before;
+    int rec_start;
     $display("[%0d] test: %s delete, %0d INVALIDATE failures", cycle, acl ? "ACL" : "route",
              failures);
     err_before = event_count[EV_UPDATE_DEVICE_ERROR];
     rec_before = rec_log.size() + drop_count;
+    rec_start = rec_log.size();
     degraded_seen = '0;
     fail_closed_seen = '0;
     c = acl ? acl_rule(30 + failures, 90 + failures, 3) :
@@ -1354,6 +1471,7 @@ module tb_atc_shuf #(
     end
     check(r.slot == 16'(c.slot), "delete reports its slot");
     check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + failures, "update errors counted");
+    check(records_name(rec_start, c.region), "delete records name the command's region");
     if (failures < INVALIDATE_ATTEMPTS) begin
       check(r.reason == RSN_OK, "delete OK");
       expect_delete_commit(exp, c, node);
@@ -1609,7 +1727,7 @@ module tb_atc_shuf #(
 
     // A target that could not be invalidated stays counted used
     if (invalidate_failures >= INVALIDATE_ATTEMPTS) begin
-      exp.push_back(mk(LG_FREE, FREE_ALLOC, c.slot, WW'({c.region, 8'h00})));
+      exp.push_back(mk(LG_FREE, FREE_HOLD, c.slot, hold_value(1'b0)));
     end
     check_log(exp, "slow trie failure: no WRITE_MASK_VALID, target invalidated");
     check(
@@ -1689,7 +1807,7 @@ module tb_atc_shuf #(
       exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, c.slot, '0));
     end
     if (!after_trie_full) exp.push_back(mk(LG_TRIE, TRIE_DELETE, 0, WW'(node)));
-    exp.push_back(mk(LG_FREE, FREE_ALLOC, c.slot, WW'({c.region, 8'h00})));
+    exp.push_back(mk(LG_FREE, FREE_HOLD, c.slot, hold_value(1'b0)));
     check_log(exp, "insert taken back, INVALIDATE stuck");
     check(!sh_entry[c.slot].valid && !hm_mapped[c.handle], "nothing committed");
     check(used[c.slot], "stuck target counted used");
@@ -2260,7 +2378,7 @@ module tb_atc_shuf #(
 
         // A target that could not be invalidated stays counted used
         if (fault == MV_TARGET_STUCK) begin
-          exp_state.push_back(mk(LG_FREE, FREE_ALLOC, dst[fail_at], WW'({c.region, 8'h00})));
+          exp_state.push_back(mk(LG_FREE, FREE_HOLD, dst[fail_at], hold_value(1'b0)));
         end
       end
     end
@@ -2409,6 +2527,8 @@ module tb_atc_shuf #(
     int recover_before;
     int failed_before;
     int first_seen;
+    int held;
+    int rec_start;
     int top;
     int tries[SC];
     logic released[SC];
@@ -2426,6 +2546,7 @@ module tb_atc_shuf #(
     size = int'(rc.size);
     err_before = event_count[EV_UPDATE_DEVICE_ERROR];
     rec_before = rec_log.size() + drop_count;
+    rec_start = rec_log.size();
     recover_before = recover_count[region_id];
     failed_before = event_count[EV_COMMANDS_FAILED];
 
@@ -2466,6 +2587,7 @@ module tb_atc_shuf #(
     dev_seen = 0;
     free_seen = 0;
     first_seen = 0;
+    held = 0;
     ok = 1'b1;
     for (int i = 0; i < SC; i++) begin
       tries[i] = 0;
@@ -2490,9 +2612,17 @@ module tb_atc_shuf #(
         if (!ok) $display("  release %0d at slot %0d out of order", free_seen, slot);
         released[slot] = 1'b1;
         free_seen++;
+      end else if (log_q[i].kind == LG_FREE && log_q[i].op == FREE_HOLD) begin
+        automatic int slot = int'(log_q[i].slot);
+        ok &= stuck && (slot == top) && (tries[slot] == INVALIDATE_ATTEMPTS) && !released[slot];
+        ok &= (log_q[i].value == hold_value(1'b0));
+        if (!ok) $display("  HOLD at slot %0d unexpected", slot);
+        held++;
       end
     end
     check(ok, "flush invalidates from the top down and quarantines each clean slot");
+    check(held == (stuck ? 1 : 0), $sformatf(
+          "slot that stayed valid held alone after its last attempt (%0d HOLDs)", held));
     check(dev_seen == size + (stuck ? INVALIDATE_ATTEMPTS - 1 : stuck_invalidates), $sformatf(
           "flush INVALIDATE count %0d", dev_seen));
     check(!stuck || tries[top] == INVALIDATE_ATTEMPTS, "stuck slot tried exactly four times");
@@ -2545,8 +2675,8 @@ module tb_atc_shuf #(
               && rec_log[rec_log.size()-1].slot == 12'(base + size - 1),
           "INVALIDATE_FAILED names the stuck slot");
       check(event_count[EV_COMMANDS_FAILED] == failed_before + 1, "failed flush counted");
-      check(used[base+size-1] == top_used, $sformatf(
-            "slot that stayed valid keeps its free map state (used %0d)", top_used));
+      check(used[top] && !stray[top] && used_in(region_id) == 1, $sformatf(
+            "slot that stayed valid counted used in the region (it was used %0d)", top_used));
     end else begin
       check(r.reason == RSN_OK, "flush OK");
       check(recover_count[region_id] == recover_before + 1, "flush recovers the region");
@@ -2556,6 +2686,7 @@ module tb_atc_shuf #(
     end
     check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + stuck_invalidates,
           "update errors of the flush counted");
+    check(records_name(rec_start, region_id), "flush records name the region");
     check(
         rec_log.size() + drop_count == rec_before + stuck_invalidates
             + ((stuck_invalidates >= INVALIDATE_ATTEMPTS) ? 1 : 0),
@@ -2628,6 +2759,7 @@ module tb_atc_shuf #(
     int slot;
     int seen;
     int rec_before;
+    int rec_start;
     int err_before;
     longint unsigned cpl_at;
     $display("[%0d] test: repair case %0d%s", cycle, kind, during_command ? " during a fence" : "");
@@ -2635,6 +2767,7 @@ module tb_atc_shuf #(
     degraded_seen = '0;
     fail_closed_seen = '0;
     rec_before = rec_log.size() + drop_count;
+    rec_start = rec_log.size();
     err_before = event_count[EV_UPDATE_DEVICE_ERROR];
     slot = 52 + kind;
     c = acl_rule(slot, 700 + kind, 9);
@@ -2746,6 +2879,7 @@ module tb_atc_shuf #(
       for (int i = 0; i < INVALIDATE_ATTEMPTS; i++) begin
         exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
       end
+      exp.push_back(mk(LG_FREE, FREE_HOLD, slot, hold_value(1'b0)));
     end else if (kind == RP_REWRITTEN || kind == RP_REWRITTEN_PARITY || kind == RP_FAILED_LIVE
         || kind == RP_REWRITTEN_MISSING || kind == RP_REWRITTEN_RETRY) begin
       for (int i = 0; i < rewrite_failures(kind); i++) begin
@@ -2790,6 +2924,11 @@ module tb_atc_shuf #(
           rec_log.size() + drop_count == rec_before + ((kind == RP_FAILED_FREE) ?
               INVALIDATE_ATTEMPTS + 1 : INVALIDATE_ATTEMPTS),
           "records of the failed repair");
+      check(records_name(rec_start, 5), "failed repair's records name its region");
+      if (kind == RP_FAILED_FREE) begin
+        check(used[slot] && !stray[slot] && used_in(5) == 1,
+              "slot that stayed valid counted used in its region");
+      end
       @(negedge clk);
       degraded_q[5] = 1'b0;
       fail_closed_q[5] = 1'b0;
@@ -2813,6 +2952,159 @@ module tb_atc_shuf #(
       check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before, "no update errors");
       check(rec_log.size() + drop_count == rec_before, "no fault records");
     end
+  endtask
+
+  // Raise one repair request and wait for its outcome and its last record
+  task automatic run_repair(input int slot, output atc_repair_e result);
+    int seen;
+    seen = repair_results.size();
+    log_q.delete();
+    @(negedge clk);
+    repair_slot  = SW'(slot);
+    repair_valid = 1'b1;
+    while (repair_results.size() == seen) @(posedge clk);
+    repeat (4) @(posedge clk);
+    while (fault.rec_valid) @(posedge clk);
+    result = repair_results[seen];
+  endtask
+
+  // The re-read and the shadow entry read that open every repair
+  task automatic expect_repair_reads(inout log_t q[$], input int slot);
+    q.push_back(mk(LG_DEV, TCAM_READ, slot, '0));
+    q.push_back(mk(LG_DEV, TCAM_READ, slot, '0));
+    q.push_back(mk(LG_ENTRY_READ, 0, slot, '0));
+  endtask
+
+  // The free map takes a FLUSH_SLOT's region from its registers, so the logged one is cleared
+  task automatic clear_flush_slot_region();
+    foreach (log_q[i]) begin
+      if (log_q[i].kind == LG_FREE && log_q[i].op == FREE_FLUSH_SLOT) log_q[i].value = '0;
+    end
+  endtask
+
+  // Repair of a free slot that reads valid and fails every INVALIDATE, outside every region
+  task automatic repair_outside_stuck(input int slot, input string what);
+    atc_repair_e result;
+    log_t exp[$];
+    int rec_start;
+    int rec_before;
+    int err_before;
+    int strays_before;
+    rec_start = rec_log.size();
+    rec_before = rec_log.size() + drop_count;
+    err_before = event_count[EV_UPDATE_DEVICE_ERROR];
+    strays_before = stray_count + (stray[slot] ? 0 : 1);
+    degraded_seen = '0;
+    fail_closed_seen = '0;
+    dv_valid[slot] = 1'b1;
+    fail_count[TCAM_INVALIDATE] = INVALIDATE_ATTEMPTS;
+    run_repair(slot, result);
+    fail_count[TCAM_INVALIDATE] = 0;
+    check(result == REPAIR_FAILED, $sformatf("%s: repair result %0d, expected FAILED", what, result
+          ));
+    expect_repair_reads(exp, slot);
+    expect_invalidates(exp, slot, INVALIDATE_ATTEMPTS);
+    exp.push_back(mk(LG_FREE, FREE_HOLD, slot, hold_value(1'b0)));
+    check_log(exp, what);
+    check(used[slot] && stray[slot] && stray_count == strays_before, $sformatf(
+          "%s: slot held as a stray slot (%0d stray slots)", what, stray_count));
+    check(degraded_seen == '0 && fail_closed_seen == '0, {what, ": no region degraded"});
+    check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + INVALIDATE_ATTEMPTS, {
+          what, ": every failed INVALIDATE counted"});
+    check(rec_log.size() + drop_count == rec_before + INVALIDATE_ATTEMPTS, {
+          what, ": one record per failed INVALIDATE and no INVALIDATE_FAILED"});
+    check(rec_log.size() > rec_start && records_name(rec_start, -1), {
+          what, ": records name no region"});
+  endtask
+
+  // Repair of a free slot that reads valid and is invalidated cleanly
+  task automatic repair_clean(input int slot, input string what);
+    atc_repair_e result;
+    log_t exp[$];
+    int rec_before;
+    rec_before = rec_log.size() + drop_count;
+    dv_valid[slot] = 1'b1;
+    run_repair(slot, result);
+    check(result == REPAIR_INVALIDATED, $sformatf(
+          "%s: repair result %0d, expected INVALIDATED", what, result));
+    expect_repair_reads(exp, slot);
+    exp.push_back(mk(LG_DEV, TCAM_INVALIDATE, slot, '0));
+    exp.push_back(mk(LG_FREE, FREE_FLUSH_SLOT, slot, '0));
+    clear_flush_slot_region();
+    check_log(exp, what);
+    check(!dv_valid[slot] && !used[slot] && !stray[slot], {what, ": slot invalid and free"});
+    check(rec_log.size() + drop_count == rec_before, {what, ": no records"});
+  endtask
+
+  // A failed repair outside every region holds its slot as a stray slot and names no region.
+  // A region enabled over it counts it, and a clean repair frees it, inside a region or not.
+  task automatic test_repair_outside();
+    int slot;
+    $display("[%0d] test: repair outside every region", cycle);
+    clear_models();
+    slot = 100;
+    check(owner_of(slot) < 0 && cfg[4].enable == 1'b0, "slot 100 outside every enabled region");
+    repair_outside_stuck(slot, "failed repair outside every region");
+
+    // Enable a region over the stray slot, and repair it there
+    @(negedge clk);
+    cfg[4] = region_cfg(1'b1, 96, 16);
+    repeat (3) @(posedge clk);
+    check(!stray[slot] && used_in(4) == 1, "region enabled over the stray slot counts it");
+    repair_clean(slot, "clean repair of the held slot in its new region");
+    check(used_in(4) == 0, "region no longer counts the slot");
+    @(negedge clk);
+    cfg[4] = '0;
+
+    // Hold it again outside every region, then free it with a clean repair
+    repair_outside_stuck(slot, "second failed repair outside every region");
+    repair_clean(slot, "clean repair of the stray slot");
+    check(stray_count == 0, "stray list empty again");
+  endtask
+
+  // With eight stray slots kept, a repair outside every region that would need a ninth is
+  // skipped before its INVALIDATE; a listed slot, or one inside a region, is repaired
+  task automatic test_repair_stray_full();
+    atc_repair_e result;
+    log_t exp[$];
+    int rec_before;
+    int err_before;
+    $display("[%0d] test: repairs with the stray list full", cycle);
+    clear_models();
+    for (int i = 0; i < STRAY_MAX; i++) begin
+      stray[104+i] = 1'b1;
+      used[104+i]  = 1'b1;
+    end
+    stray_count = STRAY_MAX;
+    rec_before = rec_log.size() + drop_count;
+    err_before = event_count[EV_UPDATE_DEVICE_ERROR];
+    dv_valid[100] = 1'b1;
+    run_repair(100, result);
+    check(result == REPAIR_SKIPPED, $sformatf("repair result %0d, expected SKIPPED", result));
+    expect_repair_reads(exp, 100);
+    check_log(exp, "repair skipped for a full stray list");
+    check(dv_valid[100] && !used[100] && !stray[100] && stray_count == STRAY_MAX,
+          "skipped slot left as it is");
+    check(
+        rec_log.size() + drop_count == rec_before && event_count[EV_UPDATE_DEVICE_ERROR]
+              == err_before,
+        "skipped repair records and counts nothing");
+
+    // A listed slot that sticks again needs no new entry
+    repair_outside_stuck(104, "failed repair of a listed slot with the list full");
+    check(stray_count == STRAY_MAX, "list still full");
+
+    // A clean repair of a listed slot makes room, and the skipped slot is then repaired
+    repair_clean(105, "clean repair of a listed slot");
+    check(stray_count == STRAY_MAX - 1, "one stray slot freed");
+    repair_clean(100, "repair of the slot skipped before");
+
+    // A slot inside a region is never skipped
+    stray[105]  = 1'b1;
+    used[105]   = 1'b1;
+    stray_count = STRAY_MAX;
+    repair_clean(58, "repair inside a region with the list full");
+    check(stray_count == STRAY_MAX, "list unchanged");
   endtask
 
   // ------------------------------------------------------------------
@@ -3083,7 +3375,7 @@ module tb_atc_shuf #(
 
       // A stuck slot keeps its whole pair counted used
       if (kind == WI_TAIL_STUCK || kind == WI_HEAD_STUCK) begin
-        exp.push_back(mk(LG_FREE, FREE_ALLOC, d, free_value(c, 1'b1, 1'b0)));
+        exp.push_back(mk(LG_FREE, FREE_HOLD, d, hold_value(1'b1)));
       end
     end else begin
       expect_wide_insert_commit(exp, c, d);
@@ -3441,8 +3733,7 @@ module tb_atc_shuf #(
       exp_state.push_back(
           mk(LG_FREE, FREE_ALLOC, dst[fail_at], free_value(rules[fail_at], 1'b1, 1'b0)));
     end else if (fault == WM_TARGET_STUCK) begin
-      exp_state.push_back(
-          mk(LG_FREE, FREE_ALLOC, dst[fail_at], free_value(rules[fail_at], 1'b1, 1'b0)));
+      exp_state.push_back(mk(LG_FREE, FREE_HOLD, dst[fail_at], hold_value(1'b1)));
     end
 
     // Source reads: head then tail of each source in list order, at most one move ahead
@@ -4150,6 +4441,9 @@ module tb_atc_shuf #(
     watch_repair = -1;
     repair_valid = 1'b0;
     repair_slot = '0;
+    enable_seen = '0;
+    stray_overflows = 0;
+    repair_flag_mismatches = 0;
     for (int r = 0; r < REGION_COUNT; r++) begin
       cfg[r] = '0;
       recover_count[r] = 0;
@@ -4223,6 +4517,9 @@ module tb_atc_shuf #(
     // Every repair outcome
     for (int k = 0; k <= RP_REWRITTEN_RETRY; k++) test_repair(repair_case_e'(k), 1'b0);
     test_repair(RP_REWRITTEN, 1'b1);
+    test_repair_outside();
+    test_repair_stray_full();
+    check(stray_overflows == 0, "no HOLD found the stray list full");
     clear_models();
     plans_before = plan_count;
     test_random();
@@ -4274,6 +4571,7 @@ module tb_atc_shuf #(
     test_swap_reset();
     test_batch_events();
 
+    check(repair_flag_mismatches == 0, "repair flag high exactly while each repair ran");
     check(
         dut.u_atc_shuf_chk.failures == 0 && dut.u_atc_shuf_order_chk.failures == 0
               && dut.u_atc_shuf_swap_chk.failures == 0,
