@@ -206,6 +206,7 @@ module atc_csr
       .exec_busy         (exec.busy),
       .exec_region       (exec.region),
       .exec_swap         (exec.swap),
+      .exec_repair       (exec.repair),
       .flush             (override.flush),
       .degrade_request   (degrade_request),
       .fail_close_request(fail_close_request),

@@ -17,6 +17,7 @@ module atc_csr_region
     input  logic                                                 exec_busy,
     input  logic            [    REGION_W-1:0]                   exec_region,
     input  logic                                                 exec_swap,
+    input  logic                                                 exec_repair,
     input  logic            [REGION_COUNT-1:0]                   flush,
     input  logic            [REGION_COUNT-1:0]                   degrade_request,
     input  logic            [REGION_COUNT-1:0]                   fail_close_request,
@@ -155,10 +156,15 @@ module atc_csr_region
   // Judge a configuration write
   assign shape_changed = (new_acl != target_acl) || (new_wide != target_wide) ||
       (new_key_width != target_key_width);
+
+  // A scrub repair takes its slot's region from these registers when it starts, and the free map
+  // counts its hold or release in the region that holds the slot at the end. Refuse every enable
+  // and disable in between, so the two always name the same region.
   assign enable_legal = (target_size != '0) && (region_end[write_region] <= {1'b0, SLOT_LIMIT}) &&
-      (new_key_width != '0) && (new_key_width <= width_limit) && wide_legal && !overlap;
+      (new_key_width != '0) && (new_key_width <= width_limit) && wide_legal && !overlap &&
+      !exec_repair;
   assign disable_legal = (used_count[write_region] == '0) &&
-      !(exec_busy && exec_region == write_region) && !exec_swap;
+      !(exec_busy && exec_region == write_region) && !exec_swap && !exec_repair;
 
   always_comb begin
     cfg_error = 1'b0;

@@ -45,6 +45,7 @@ bind atc_csr atc_csr_chk #(
     .irq_status(u_ctrl.irq_status),
     .region_cfg(region.cfg),
     .exec_swap(exec.swap),
+    .exec_repair(exec.repair),
     .table_map(region.table_map),
     .swap_commit(swap.commit),
     .swap_table_map(swap.table_map),

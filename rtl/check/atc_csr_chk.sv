@@ -38,6 +38,7 @@ module atc_csr_chk
     input logic            [                  1:0]                   irq_status,
     input atc_region_cfg_t [     REGION_COUNT-1:0]                   region_cfg,
     input logic                                                      exec_swap,
+    input logic                                                      exec_repair,
     input atc_table_map_t                                            table_map,
     input logic                                                      swap_commit,
     input atc_table_map_t                                            swap_table_map,
@@ -258,6 +259,12 @@ module atc_csr_chk
     swap_no_disable :
     assert property (@(posedge clk) disable iff (!rst_n)
         rst_n && exec_swap && region_cfg[r].enable |=> region_cfg[r].enable);
+
+    // Keep every enable as it is while a scrub repair runs
+    repair_no_toggle :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && exec_repair |=> $stable(
+        region_cfg[r].enable
+    ));
   end
 
 endmodule

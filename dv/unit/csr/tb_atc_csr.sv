@@ -197,6 +197,7 @@ module tb_atc_csr;
   assign reduced_exec.busy = exec.busy;
   assign reduced_exec.region = exec.region;
   assign reduced_exec.swap = exec.swap;
+  assign reduced_exec.repair = exec.repair;
   always_comb begin
     for (int r = 0; r < REGION_COUNT; r++) begin
       reduced_usage.used_count[r] = REDUCED_USED_W'(usage.used_count[r]);
@@ -467,7 +468,7 @@ module tb_atc_csr;
 
   // Expected SLVERR of a REGION_CFG write, applying it to the model when it is taken
   function automatic bit model_cfg_write(input int r, input logic [31:0] data, input int used,
-                                         input bit disable_blocked);
+                                         input bit disable_blocked, input bit repair);
     bit enable;
     bit acl;
     bit wide;
@@ -477,6 +478,7 @@ module tb_atc_csr;
     acl = data[1];
     wide = data[2];
     key_width = int'(data[16:8]);
+    if (repair && enable != region_model[r].enable) return 1'b1;
     if (region_model[r].enable) begin
       if (acl != region_model[r].acl || wide != region_model[r].wide ||
           key_width != region_model[r].key_width) begin
@@ -539,6 +541,7 @@ module tb_atc_csr;
     exec.busy = 1'b0;
     exec.region = '0;
     exec.swap = 1'b0;
+    exec.repair = 1'b0;
     exec.done = 1'b0;
     swap.commit = 1'b0;
     swap.table_map = TABLE_MAP_IDENTITY;
@@ -898,6 +901,7 @@ module tb_atc_csr;
     usage.used_count = '0;
     exec.busy = 1'b0;
     exec.swap = 1'b0;
+    exec.repair = 1'b0;
     for (int r = 0; r < REGION_COUNT; r++) begin
       axil_read(region_addr(r, CSR_REGION_CFG), data);
       wr(region_addr(r, CSR_REGION_CFG), data & ~32'h1, 0);
@@ -914,7 +918,8 @@ module tb_atc_csr;
     bit disable_blocked;
     atc_region_cfg_t held;
     disable_blocked = (exec.busy && exec.region == REGION_W'(r)) || exec.swap;
-    expect_error = model_cfg_write(r, data, int'(usage.used_count[r]), disable_blocked);
+    expect_error =
+        model_cfg_write(r, data, int'(usage.used_count[r]), disable_blocked, exec.repair);
     wr(region_addr(r, CSR_REGION_CFG), data, expect_error);
     held = unit_cfg(r);
     check_eq(region_cfg(held.enable, held.acl, int'(held.key_width), held.wide), model_cfg_value(r),
@@ -960,7 +965,7 @@ module tb_atc_csr;
     refused = (slot_count == REDUCED_SLOTS) ? refused_reduced : refused_full;
     name = $sformatf("%s at %0d slots", what, slot_count);
     set_range(0, base, size);
-    check(model_cfg_write(0, value, 0, 1'b0) == refused, {name, ": reference agrees"});
+    check(model_cfg_write(0, value, 0, 1'b0, 1'b0) == refused, {name, ": reference agrees"});
     wr(region_addr(0, CSR_REGION_CFG), value, refused);
     check(unit_cfg(0).enable == !refused, {name, ": enable to units"});
     rd_check(region_addr(0, CSR_REGION_CFG), model_cfg_value(0), {name, ": REGION_CFG"});
@@ -1080,6 +1085,7 @@ module tb_atc_csr;
       exec.busy = ($urandom_range(0, 4) == 0);
       exec.region = REGION_W'($urandom_range(0, REGION_COUNT - 1));
       exec.swap = ($urandom_range(0, 5) == 0);
+      exec.repair = ($urandom_range(0, 5) == 0);
       unique case ($urandom_range(
           0, 5
       ))
@@ -1117,6 +1123,7 @@ module tb_atc_csr;
     usage.used_count = '0;
     exec.busy = 1'b0;
     exec.swap = 1'b0;
+    exec.repair = 1'b0;
     regions_to_rest();
   endtask
 
@@ -1545,6 +1552,54 @@ module tb_atc_csr;
     regions_to_rest();
   endtask
 
+  // One REGION_CFG write with its response and resulting enable given by the register rules,
+  // checked against the reference too
+  task automatic repair_write(input int r, input logic [31:0] value, input bit refused,
+                              input bit enabled, input string what);
+    check(model_cfg_write(r, value, int'(usage.used_count[r]), 1'b0, exec.repair) == refused, {
+          what, ": reference agrees"});
+    wr(region_addr(r, CSR_REGION_CFG), value, refused);
+    check(unit_cfg(r).enable == enabled, {what, ": enable to units"});
+    rd_check(region_addr(r, CSR_REGION_CFG), model_cfg_value(r), {what, ": REGION_CFG"});
+  endtask
+
+  // Enable and disable refused while a scrub repair runs, other writes taken
+  task automatic test_repair_enable();
+    $display("[%0d] enable and disable during a scrub repair, %0d slots", cycle, slot_count);
+    regions_to_rest();
+    set_range(0, 0, 64);
+    set_range(1, 64, 64);
+    set_range(2, 128, 64);
+    repair_write(0, region_cfg(1, 0, 32), 0, 1, "enable region 0");
+    repair_write(1, region_cfg(1, 1, 140), 0, 1, "enable region 1");
+
+    // Refuse both directions while the repair is in progress
+    exec.repair = 1'b1;
+    repair_write(0, region_cfg(0, 0, 32), 1, 1, "disable region 0 during a repair");
+    repair_write(2, region_cfg(1, 1, 280, 1), 1, 0, "enable region 2 during a repair");
+    repair_write(1, region_cfg(0, 1, 140), 1, 1, "disable region 1 during a repair");
+
+    // Take writes that keep ENABLE as it is
+    repair_write(1, region_cfg(1, 1, 140), 0, 1, "same value during a repair");
+    repair_write(2, region_cfg(0, 1, 280, 1), 0, 0,
+                 "new shape of a disabled region during a repair");
+    repair_write(0, region_cfg(1, 1, 32), 1, 1, "new shape of an enabled region during a repair");
+    wr(region_addr(0, CSR_REGION_DEFAULT_ACTION), 32'h0000_5678, 0);
+    check(unit_cfg(0).default_action == 32'h0000_5678, "action written during a repair");
+    range_write(2, 1'b1, 32, "size of a disabled region during a repair");
+    range_write(0, 1'b0, 8, "base of an enabled region during a repair");
+    check(unit_cfg(0).enable && unit_cfg(1).enable && !unit_cfg(2).enable,
+          "enables held through the repair");
+
+    // Take both once the repair has ended
+    exec.repair = 1'b0;
+    repair_write(0, region_cfg(0, 0, 32), 0, 0, "disable region 0 after the repair");
+    repair_write(2, region_cfg(1, 1, 280, 1), 0, 1, "enable region 2 after the repair");
+    repair_write(1, region_cfg(0, 1, 140), 0, 0, "disable region 1 after the repair");
+    repair_write(2, region_cfg(0, 1, 280, 1), 0, 0, "disable region 2 after the repair");
+    regions_to_rest();
+  endtask
+
   // Reset returns the identity map and clears every flag, also against a commit in reset
   task automatic test_swap_reset();
     $display("[%0d] table map and flags through reset", cycle);
@@ -1619,6 +1674,7 @@ module tb_atc_csr;
     select_build(BUILD_REDUCED);
     test_slot_limit();
     test_regions_random(1500);
+    test_repair_enable();
     select_build(BUILD_FULL);
     test_fault_queue();
     test_counters();
@@ -1626,6 +1682,7 @@ module tb_atc_csr;
     test_table_map();
     test_batch_flags();
     test_swap_disable();
+    test_repair_enable();
     test_swap_reset();
     test_reset_under_traffic();
     step(5);
