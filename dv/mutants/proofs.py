@@ -313,13 +313,6 @@ PROOFS = {
 """,
         kind="proved equal at every output, assuming that the device answers only ops it took",
     ),
-    # The count's sum is cut back to the count's own width either way. eqy ran for minutes on
-    # the free map without an answer, so every register is compared here instead.
-    "M74": Proof(
-        module="atc_free",
-        seconds=900,
-        kind="proved equal at every output",
-    ),
     # The search's pair flag is only taken up with a valid search, and the pipeline takes the
     # search's slot only at a FIND, whose search is valid in the same stage
     "M75": Proof(
