@@ -20,6 +20,8 @@ from atc_defs import (
     RESP_SLVERR,
     ROUTE_KEY_MAX,
     SLOT_COUNT,
+    STRAY_MAX,
+    RepairOutcome,
     Csr,
     Opcode,
     Reason,
@@ -216,8 +218,12 @@ class AtcModel:
         self.versions = [self._snapshot(float("-inf"), float("-inf"), "initial")]
         self.answers = [self._all_answers(self.versions[0])]
         self.commands = 0
-        # Slots held by a stranded copy (a move whose source INVALIDATE failed)
+        # Used slots of each region that hold no rule: a stranded copy (a move
+        # whose source INVALIDATE failed), or a slot whose INVALIDATE failed
+        # every retry in a flush or a repair
         self.stuck = [set() for _ in range(REGION_COUNT)]
+        # Held slots that no enabled region holds, in the order held
+        self.stray = []
         self.inserts = []
         self.last_moves = ()
         self.failed_move = None
@@ -536,7 +542,10 @@ class AtcModel:
             return
         if cfg == self.regions[region]:
             return
+        enabled = cfg.enable and not self.regions[region].enable
         self.regions[region] = cfg
+        if enabled:
+            self._take_stray(region)
         self._push_version(start, end, f"region {region} register 0x{offset:02x}", table=region)
 
     def set_region_flags(self, region, start=None, end=None, **flags):
@@ -1178,7 +1187,9 @@ class AtcModel:
         is the empty table, so a clean flush is one change that also clears
         DEGRADED and FAIL_CLOSED. A failed flush empties the region as well and
         leaves it degraded and fail-closed, a second change inside the same
-        window."""
+        window. Every held slot of the region is freed here, and the caller
+        holds again (hold_slot) each slot whose INVALIDATE failed every retry
+        in a failed flush."""
         start = float("-inf") if start is None else start
         end = float("inf") if end is None else end
         for handle in list(self.rules[region]):
@@ -1579,6 +1590,84 @@ class AtcModel:
 
     def clear_stuck(self, region):
         self.stuck[region] = set()
+
+    # Slots held after an INVALIDATE that failed every retry
+
+    def region_holding(self, slot):
+        """The enabled region whose slot range holds slot, or None."""
+        for region, cfg in enumerate(self.regions):
+            if cfg.enable and cfg.holds_slot(slot):
+                return region
+        return None
+
+    def hold_slot(self, slot):
+        """An INVALIDATE of slot failed every retry in a flush or a repair,
+        whether or not the slot held a rule. It is used, and no rule is placed
+        there, until an INVALIDATE of it is answered cleanly. In an enabled
+        region it counts in that region's USED. Outside every enabled region
+        it is kept as a stray slot, which counts in no region. Returns the
+        region, or None for a stray slot.
+
+        A failed flush names no slot in its completion, so its caller holds
+        the slots that the device op log shows failing, after step()."""
+        region = self.region_holding(slot)
+        if region is not None:
+            self.stuck[region].add(slot)
+            return region
+        if slot not in self.stray:
+            if len(self.stray) >= STRAY_MAX:
+                raise ModelError(f"slot {slot} would be stray slot {STRAY_MAX + 1}, whose repair "
+                                 "is skipped before its INVALIDATE")
+            self.stray.append(slot)
+        return None
+
+    def release_slot(self, slot):
+        """An INVALIDATE of slot was answered cleanly, by a repair or a flush:
+        a held slot is free again. Returns True when the slot was held."""
+        if slot in self.stray:
+            self.stray.remove(slot)
+            return True
+        region = self.region_holding(slot)
+        if region is not None and slot in self.stuck[region]:
+            self.stuck[region].discard(slot)
+            return True
+        return False
+
+    def stray_full(self):
+        """The block keeps STRAY_MAX stray slots."""
+        return len(self.stray) >= STRAY_MAX
+
+    def _take_stray(self, region):
+        """A region was enabled: the stray slots in its range count in its
+        USED from now on."""
+        cfg = self.regions[region]
+        taken = [slot for slot in self.stray if cfg.holds_slot(slot)]
+        self.stray = [slot for slot in self.stray if slot not in taken]
+        self.stuck[region].update(taken)
+
+    def free_slot_repair(self, slot, invalidate_failed, start=None, end=None):
+        """Apply the scrub repair of a slot that should be free and return its
+        outcome (RepairOutcome).
+
+        The repair is skipped, with nothing written, when the enabled region
+        that holds the slot is degraded by the time it runs, or when the slot
+        lies outside every enabled region, is not a stray slot and STRAY_MAX
+        stray slots are kept. Otherwise the slot is invalidated:
+        invalidate_failed tells that all four attempts failed, and the slot
+        is then held and its region, if any, degraded and fail-closed within
+        [start, end]. A clean INVALIDATE frees a held slot."""
+        region = self.region_holding(slot)
+        if region is not None and self.regions[region].degraded:
+            return RepairOutcome.SKIPPED
+        if region is None and slot not in self.stray and self.stray_full():
+            return RepairOutcome.SKIPPED
+        if not invalidate_failed:
+            self.release_slot(slot)
+            return RepairOutcome.INVALIDATED
+        self.hold_slot(slot)
+        if region is not None:
+            self.set_region_flags(region, start=start, end=end, degraded=True, fail_closed=True)
+        return RepairOutcome.FAILED
 
     def forget_history(self):
         """Drop every table version but the current one (no search may be pending)."""

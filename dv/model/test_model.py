@@ -11,6 +11,7 @@ from atc_defs import (
     Opcode,
     Reason,
     RegionCsr,
+    RepairOutcome,
     Status,
     TABLE_MAP_IDENTITY,
     TABLE_MAP_IDENTITY_WORD,
@@ -23,7 +24,7 @@ from atc_defs import (
     swap_entries,
     unpack_table_map,
 )
-from atc_model import AtcModel, Plan
+from atc_model import AtcModel, ModelError, Plan
 from atc_ordering import OrderingChecker
 
 ROUTE, ACL = 0, 1
@@ -1596,3 +1597,184 @@ def test_wide_command_and_its_extension_count_once():
         want = Reason.BATCH_FAILED if model.batch_error[region] else Reason.OK
         assert swap_run(model, desc, reason=want) == []
     assert model.batch_error == [False, False, True, False, True, False, False, False]
+
+
+# Slots held after an INVALIDATE that failed every retry
+
+HELD = 3
+HELD_BASE = 512
+HELD_SIZE = 4
+
+
+def disable_word(acl=False, width=32):
+    return region_cfg_word(False, acl, width)
+
+
+def failed_flush(model, region, kept, index=0, start=100, end=200):
+    """A FLUSH_REGION that completes DEVICE_ERROR, with the slots of `kept`
+    failing every INVALIDATE retry."""
+    flush = Descriptor.flush(region)
+    failed = Completion(index=index, opcode=flush.opcode, reason=Reason.DEVICE_ERROR)
+    assert model.step(flush, failed, index, start=start, end=end, device_fault=True) == []
+    for slot in kept:
+        assert model.hold_slot(slot) == region
+
+
+def test_failed_flush_holds_a_free_slot():
+    model = make_model()
+    add_route_region(model, HELD, HELD_BASE, HELD_SIZE)
+    assert run(model, route(1, 0x0A, 8, 0x100, table=HELD), slot=HELD_BASE + 3) == []
+    assert run(model, route(2, 0x0A01, 16, 0x200, table=HELD), slot=HELD_BASE + 1, index=1) == []
+
+    # The free slot 512 and the rule's slot 515 both fail: both stay used
+    failed_flush(model, HELD, [HELD_BASE, HELD_BASE + 3], index=2)
+    assert model.rules[HELD] == {} and model.stuck[HELD] == {HELD_BASE, HELD_BASE + 3}
+    assert model.region_used(HELD) == 2
+    assert model.region_status_word(HELD) >> 16 == 2
+    assert model.regions[HELD].degraded and model.regions[HELD].fail_closed
+    cfg = region_csr(HELD, RegionCsr.CFG)
+    assert model.csr_write_responses(cfg, disable_word()) == {RESP_SLVERR}
+
+    # A second flush that fails on 512 alone frees 515
+    failed_flush(model, HELD, [HELD_BASE], index=3, start=300, end=400)
+    assert model.stuck[HELD] == {HELD_BASE} and model.region_used(HELD) == 1
+    assert model.csr_write_responses(cfg, disable_word()) == {RESP_SLVERR}
+
+    # A clean flush frees it, and another region may then use the slots
+    assert run(model, Descriptor.flush(HELD), index=4, start=500, end=600) == []
+    assert model.region_used(HELD) == 0 and model.stuck[HELD] == set()
+    assert model.csr_write(cfg, disable_word(), RESP_OKAY) == []
+    assert model.region_holding(HELD_BASE) is None
+    assert model.csr_write(cfg, region_cfg_word(True, True, 104), RESP_OKAY) == []
+    assert run(model, Descriptor.insert(HELD, 5, 0x1, 0xF, 0x500), slot=HELD_BASE, index=5) == []
+
+
+def test_failed_flush_of_a_wide_region_holds_one_slot_of_a_pair():
+    model = make_wide_model(size=6)
+    assert run_wide(model, wide_rule(80, 0, 0, 0x80, 1), slot=WIDE_BASE + 2) == []
+    failed_flush(model, WIDE, [WIDE_BASE + 3], index=2)
+    assert model.stuck[WIDE] == {WIDE_BASE + 3}
+    assert model.region_used(WIDE) == 1
+    assert model.free_units(WIDE) == [WIDE_BASE, WIDE_BASE + 4]
+    cfg = region_csr(WIDE, RegionCsr.CFG)
+    assert model.csr_write_responses(cfg, region_cfg_word(False, True, 280, wide=True)) == {RESP_SLVERR}
+    assert run(model, Descriptor.flush(WIDE), index=3) == []
+    assert model.region_used(WIDE) == 0
+    assert model.free_units(WIDE) == [WIDE_BASE, WIDE_BASE + 2, WIDE_BASE + 4]
+
+
+def test_failed_repair_in_a_region_holds_the_slot_until_a_flush():
+    model = make_model()
+    slot = 70
+    assert model.region_holding(slot) == ACL
+    assert model.free_slot_repair(slot, invalidate_failed=True, start=10, end=20) == RepairOutcome.FAILED
+    assert model.stuck[ACL] == {slot} and model.region_used(ACL) == 1 and model.stray == []
+    assert model.regions[ACL].degraded and model.regions[ACL].fail_closed
+    assert model.expect_lookup(ACL, 0x5) == {(0, 0xF1, Status.FAIL_CLOSED, 0)}
+    cfg = region_csr(ACL, RegionCsr.CFG)
+    assert model.csr_write_responses(cfg, disable_word(True, 104)) == {RESP_SLVERR}
+
+    # The degraded region's slots are not repaired, so only a flush frees it
+    assert model.free_slot_repair(slot, invalidate_failed=False) == RepairOutcome.SKIPPED
+    assert model.region_used(ACL) == 1
+    assert run(model, Descriptor.flush(ACL), start=30, end=40) == []
+    assert model.region_used(ACL) == 0
+    assert model.csr_write_responses(cfg, disable_word(True, 104)) == {RESP_OKAY}
+
+    # An empty region of one slot, full with its held slot alone
+    lone = narrow_acl_model(size=1)
+    assert lone.free_slot_repair(64, invalidate_failed=True) == RepairOutcome.FAILED
+    assert lone.region_used(ACL) == 1 and lone.free_units(ACL) == []
+    lone.set_region_flags(ACL, degraded=False, fail_closed=False)
+    assert lone.expected_reasons(Descriptor.insert(ACL, 9, 0x1, 0xF, 0x9)) == {Reason.REGION_FULL}
+
+
+def test_stray_slot_counts_in_a_region_enabled_over_it():
+    model = make_model()
+    slot = HELD_BASE + 2
+    assert model.region_holding(slot) is None
+    assert model.free_slot_repair(slot, invalidate_failed=True) == RepairOutcome.FAILED
+    assert model.stray == [slot]
+    assert all(model.region_used(region) == 0 for region in range(8))
+    assert not any(cfg.degraded for cfg in model.regions)
+
+    # Failing again changes nothing
+    assert model.free_slot_repair(slot, invalidate_failed=True) == RepairOutcome.FAILED
+    assert model.stray == [slot]
+
+    # A region enabled over it counts it, cannot be disabled, and places no rule there
+    add_route_region(model, HELD, HELD_BASE, HELD_SIZE)
+    assert model.stray == [] and model.stuck[HELD] == {slot}
+    assert model.region_used(HELD) == 1 and not model.regions[HELD].degraded
+    cfg = region_csr(HELD, RegionCsr.CFG)
+    assert model.csr_write_responses(cfg, disable_word()) == {RESP_SLVERR}
+    assert run(model, route(1, 0x0A, 8, 0x100, table=HELD), slot=HELD_BASE + 3) == []
+    assert run(model, route(2, 0x0B, 8, 0x200, table=HELD), slot=HELD_BASE + 1, index=1) == []
+    errors = run(model, route(3, 0x0C, 8, 0x300, table=HELD), slot=slot, index=2)
+    assert any("used" in error for error in errors)
+
+    # Filled to its last free slot, the region is full
+    full = make_model()
+    full.hold_slot(slot)
+    add_route_region(full, HELD, HELD_BASE, HELD_SIZE)
+    for handle, place in ((1, 3), (2, 1), (3, 0)):
+        desc = route(handle, 0x0A + handle, 8, 0x100 * handle, table=HELD)
+        assert run(full, desc, slot=HELD_BASE + place, index=handle) == []
+    assert full.region_used(HELD) == 4
+    assert full.expected_reasons(route(4, 0x0F, 8, 0x400, table=HELD)) == {Reason.REGION_FULL}
+
+    # A clean repair frees it in a region that is not degraded
+    assert full.free_slot_repair(slot, invalidate_failed=False) == RepairOutcome.INVALIDATED
+    assert full.region_used(HELD) == 3 and full.stuck[HELD] == set()
+    assert run(full, route(4, 0x0F, 8, 0x400, table=HELD), slot=slot, index=4) == []
+
+    # A stray slot outside the range of a region enabled elsewhere stays stray
+    other = make_model()
+    other.hold_slot(HELD_BASE + HELD_SIZE)
+    add_route_region(other, HELD, HELD_BASE, HELD_SIZE)
+    assert other.stray == [HELD_BASE + HELD_SIZE] and other.region_used(HELD) == 0
+
+
+def test_stray_slot_freed_by_a_flush_of_the_region_enabled_over_it():
+    model = make_model()
+    model.hold_slot(HELD_BASE)
+    add_route_region(model, HELD, HELD_BASE, HELD_SIZE)
+    assert model.region_used(HELD) == 1
+    assert run(model, Descriptor.flush(HELD)) == []
+    assert model.region_used(HELD) == 0 and model.stray == []
+    assert model.csr_write(region_csr(HELD, RegionCsr.CFG), disable_word(), RESP_OKAY) == []
+
+
+def test_ninth_stray_slot_is_skipped():
+    model = make_model()
+    strays = list(range(1000, 1008))
+    for slot in strays:
+        assert model.free_slot_repair(slot, invalidate_failed=True) == RepairOutcome.FAILED
+    assert model.stray == strays and model.stray_full()
+
+    # A ninth slot outside every region is left as it is, whether its INVALIDATE would fail or not
+    ninth = 990
+    for failing in (True, False):
+        assert model.free_slot_repair(ninth, invalidate_failed=failing) == RepairOutcome.SKIPPED
+    assert ninth not in model.stray and len(model.stray) == 8
+    try:
+        model.hold_slot(ninth)
+    except ModelError:
+        pass
+    else:
+        raise AssertionError("a ninth stray slot was held")
+
+    # A listed slot is repaired again; a slot of an enabled region is repaired as usual
+    assert model.free_slot_repair(strays[3], invalidate_failed=True) == RepairOutcome.FAILED
+    assert model.free_slot_repair(10, invalidate_failed=False) == RepairOutcome.INVALIDATED
+
+    # Once a stray slot is freed, the ninth is repaired
+    assert model.free_slot_repair(strays[0], invalidate_failed=False) == RepairOutcome.INVALIDATED
+    assert model.stray == strays[1:] and not model.stray_full()
+    assert model.free_slot_repair(ninth, invalidate_failed=True) == RepairOutcome.FAILED
+    assert model.stray == strays[1:] + [ninth] and model.stray_full()
+
+    # Enabling a region over stray slots also makes room
+    add_route_region(model, HELD, 1000, 8)
+    assert model.stuck[HELD] == set(strays[1:]) and model.stray == [ninth]
+    assert model.region_used(HELD) == 7
