@@ -254,13 +254,14 @@ async def test_flush_failing_invalidate(dut):
     await bench.pull_records()
     bench.check_record_codes("failed flush", bench.take_records(),
                              {FaultCode.INVALIDATE_FAILED: 1, FaultCode.UPDATE_DEVICE_ERROR: 4})
-    # The slot that could not be invalidated stays counted as used when it held
-    # a rule, since the rule may still be valid in the device
+    # The slot that could not be invalidated stays counted as used, whether or
+    # not it held a rule, since the device may still hold it valid
+    bench.model.hold_slot(victim)
     status = await env.region_status(small.region)
     used = (status >> 16) & 0x1FFF
-    bench.expect(status & 0x7 == REGION_DEGRADED | REGION_FAIL_CLOSED and used == int(victim_held),
+    bench.expect(status & 0x7 == REGION_DEGRADED | REGION_FAIL_CLOSED and used == 1,
                  f"after the failed flush: region status 0x{status:x}, expected degraded, "
-                 f"fail-closed and USED {int(victim_held)}")
+                 f"fail-closed and USED 1")
     await bench.search(pool, count=400)
     completion, ops = await run_flush(bench, small, pool, "second flush")
     bench.expect(completion.reason == Reason.OK, f"second flush: {completion}")
