@@ -6,6 +6,7 @@ SIM_VERILATE := poppy verilate
 SIM_COCOTB_ARGS = --timescale 1ns/1ps -vpi $(shell cocotb-config --lib-name-path vpi icarus)
 SIM_RANDOM_INIT_ARGS = --two-state=random:$(RANDOM_INIT_SEED) --two-state-module atc_top
 SIM_SEED_ARG = --seed
+SIM_PARAM_ARG = -G
 
 # Synthesis tool's design read: latches, loops, undriven and multiply driven nets refused.
 # The SRAM macro models are trusted and their macros stay black boxes, as in synthesis.
