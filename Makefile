@@ -24,6 +24,7 @@ TOP_TESTS ?= $(patsubst dv/tests/%.py,%,$(wildcard dv/tests/test_*.py))
 export ATC_SIM := $(SIM)
 export ATC_SIM_ARGS := $(SIM_COCOTB_ARGS)
 export ATC_SIM_SEED_ARG := $(SIM_SEED_ARG)
+export ATC_SIM_PARAM_ARG := $(SIM_PARAM_ARG)
 export ATC_SIM_RANDOM_INIT_ARGS := $(SIM_RANDOM_INIT_ARGS)
 
 .PHONY: all ci ci-checks coverage-timings model mutants mutants-ci lint lint-verilator lint-slang lint-units test test-units test-model test-top elab synth clean

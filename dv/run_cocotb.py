@@ -2,9 +2,10 @@
 """Build and run one cocotb test module on the simulator, then judge results.xml.
 
 The simulator command comes from the environment: ATC_SIM (the command),
-ATC_SIM_ARGS (its cocotb VPI arguments), and optionally ATC_SIM_SEED_ARG and
-ATC_SIM_RANDOM_INIT_ARGS. The project Makefile sets them. A module whose name
-ends in _random_init always runs from random initial design state.
+ATC_SIM_ARGS (its cocotb VPI arguments), and optionally ATC_SIM_SEED_ARG,
+ATC_SIM_RANDOM_INIT_ARGS and ATC_SIM_PARAM_ARG (the option that sets a parameter of the top). The project Makefile sets them. A module whose name
+ends in _random_init always runs from random initial design state, and one whose
+name ends in _slots_N is built with N TCAM slots.
 """
 
 import argparse
@@ -52,6 +53,17 @@ def cocotb_setting(option):
 
 KNOWN_FAILURES = os.path.join(ROOT, "dv", "tests", "known_failures.txt")
 
+SLOT_COUNT_SUFFIX = re.compile(r"_slots_(\d+)$")
+
+
+def slot_count_of(module, option):
+    """The slot count to build a module at: the option, else the module's name, else None
+    (the testbench's default)."""
+    if option is not None:
+        return option
+    match = SLOT_COUNT_SUFFIX.search(module)
+    return int(match.group(1)) if match else None
+
 
 def known_failures(module):
     """Return the tests of a module that the known-issues list expects to fail."""
@@ -94,6 +106,9 @@ def main():
     parser.add_argument("--testcase", default=None, help="run only tests whose name matches this regex")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--random-init", action="store_true", help="start the design from random state")
+    parser.add_argument("--slot-count", type=int, default=None,
+                        help="TCAM slots of the build (default: from a module name ending in _slots_N, "
+                             "else the testbench's)")
     parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit in seconds")
     args = parser.parse_args()
 
@@ -129,6 +144,14 @@ def main():
             print("FAIL: --random-init needs ATC_SIM_RANDOM_INIT_ARGS")
             return 2
         command += shlex.split(random_args)
+    slot_count = slot_count_of(args.module, args.slot_count)
+    if slot_count is not None:
+        param_arg = os.environ.get("ATC_SIM_PARAM_ARG")
+        if not param_arg:
+            print("FAIL: a build with its own SLOT_COUNT needs ATC_SIM_PARAM_ARG")
+            return 2
+        print(f"build {args.top} with SLOT_COUNT {slot_count}", flush=True)
+        command += [param_arg, f"SLOT_COUNT={slot_count}"]
     command += ["-f", file_list, "--top", args.top]
 
     # Run the known failures apart, so that they cannot hide another test's assertion

@@ -96,8 +96,14 @@ logic                  tcam_rsp_parity_error;
 logic                  irq_completion;
 logic                  irq_fault;
 
-// Design under test
+// Design under test, with the includer's SLOT_COUNT where ATC_TB_DUT_SIZED is defined
+`ifdef ATC_TB_DUT_SIZED
+atc_top #(
+    .SLOT_COUNT(SLOT_COUNT)
+) dut (
+`else
 atc_top dut (
+`endif
     .clk                  (clk),
     .rst_n                (rst_n),
     .s_axil_awvalid       (s_axil_awvalid),

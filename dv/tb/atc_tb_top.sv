@@ -1,8 +1,10 @@
 // Top-level testbench
 
-module atc_tb;
-
+module atc_tb
   import atc_pkg::*;
+#(
+    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT
+);
 
   localparam int POOL_DEPTH = 16384;
   localparam int POOL_W = 160;
@@ -99,12 +101,17 @@ module atc_tb;
 
   assign check_errors = stat_window_errors + stat_latency_errors + stat_reset_errors;
 
-  // Ports and design under test
+  // Ports and design under test, built at SLOT_COUNT unless it is the netlist, which synthesis sized
+`ifndef ATC_TB_NETLIST
+  `define ATC_TB_DUT_SIZED
+`endif
   `include "atc_tb_dut.svh"
+  `undef ATC_TB_DUT_SIZED
 
   // TCAM device
   atc_tcam_model #(
-      .OP_LOG(OP_LOG)
+      .SLOT_COUNT(SLOT_COUNT),
+      .OP_LOG    (OP_LOG)
   ) device (
       .clk                   (clk),
       .latency               (device_latency),
