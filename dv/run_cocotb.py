@@ -3,9 +3,10 @@
 
 The simulator command comes from the environment: ATC_SIM (the command),
 ATC_SIM_ARGS (its cocotb VPI arguments), and optionally ATC_SIM_SEED_ARG,
-ATC_SIM_RANDOM_INIT_ARGS and ATC_SIM_PARAM_ARG (the option that sets a parameter of the top). The project Makefile sets them. A module whose name
-ends in _random_init always runs from random initial design state, and one whose
-name ends in _slots_N is built with N TCAM slots.
+ATC_SIM_RANDOM_INIT_ARGS and ATC_SIM_PARAM_ARG (the option that sets a
+parameter of the top). The project Makefile sets them. A module whose name
+ends in _random_init always runs from random initial design state, and one
+whose name ends in _slots_N is built with N TCAM slots.
 """
 
 import argparse
