@@ -173,6 +173,7 @@ PROOFS = {
   localparam [3:0] REPAIR_PARTNER = 4'd5;
   localparam [3:0] REPAIR_PAIR_DECIDE = 4'd6;
   localparam [3:0] REPAIR_CLOSE = 4'd10;
+  localparam [3:0] REPAIR_HOLD = 4'd11;
   localparam [4:0] COMMIT_IDLE = 5'd0;
   localparam [4:0] COMMIT_FETCH_REQ = 5'd1;
   localparam [4:0] COMMIT_FETCH_RSP = 5'd2;
@@ -254,7 +255,7 @@ PROOFS = {
 
   always @* begin
     if (reset_seen_q) begin
-      assert (repair_state <= REPAIR_CLOSE);
+      assert (repair_state <= REPAIR_HOLD);
       assert (!{original:u_route.u_repair.finish} || (repair_state == REPAIR_IDLE));
 
       // The commit sequencer is idle when it reports a job done
@@ -341,6 +342,19 @@ PROOFS = {
     end
   end
 """,
+        kind="proved equal at every output",
+    ),
+    # The response's uncorrectable flag is written in every cycle after reset, and only the
+    # planner reads it, with the response's valid. The update engine's commit sequencer takes
+    # the same port but leaves the flag unread, so both readers are kept, the engine's route
+    # with every sequencer that shares its interface ports.
+    "M89": Proof(
+        module="atc_top",
+        kept=["atc_free", "atc_plan", "atc_plan_window", "atc_plan_find", "atc_shuf", "atc_shuf_route",
+              "atc_shuf_ops", "atc_shuf_commit", "atc_shuf_move", "atc_shuf_flush", "atc_shuf_repair"],
+        drop_undriven=True,
+        seconds=900,
+        registers={"u_free.rsp_uncorrectable_q": "{original:u_free.rsp_valid_q}"},
         kind="proved equal at every output",
     ),
     # The plan's extended flag is written as a command is taken, which is the only way out of
