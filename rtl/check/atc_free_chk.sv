@@ -378,6 +378,7 @@ module atc_free_chk
   // Count the stray slots inside each region whose enable rises
   always_comb begin
     int owner;
+    owner = -1;
     model_merge = '0;
     if (model_rise != '0) begin
       for (int slot = 0; slot < SLOT_COUNT; slot++) begin
@@ -557,6 +558,7 @@ module atc_free_chk
 
   always_comb begin
     int owner;
+    owner = -1;
     stray_unused  = 1'b0;
     stray_inside  = 1'b0;
     stray_twice   = 1'b0;
