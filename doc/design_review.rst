@@ -7,7 +7,9 @@ the plan was fixed before the RTL was written. A second review of the plan
 added the S rows. The plan for double-slot entries was reviewed in turn by one
 reviewer who had the requirements and the whole plan, and added rows R14 to
 R17. The plan for atomic batches by table swap was reviewed in the same way
-and added rows R18 to R20. The last column names the test or run that covers the case, and says so
+and added rows R18 to R20. The repair that holds every slot whose
+INVALIDATE failed every retry, with stray slots outside every region, was
+reviewed in the same way and added rows R21 to R26. The last column names the test or run that covers the case, and says so
 plainly where none exists yet.
 
 First review
@@ -343,3 +345,69 @@ table swap. The tests named below are in the table swap modules
      - ``test_swap_stale_map`` in ``test_swap``: two SWAPs built from one
        reading of TABLE_MAP, the second refused with the map and the tables
        unchanged.
+
+Review of the held-slot repair
+------------------------------
+
+One reviewer read the requirements, the faults being mended and the plan for
+held slots (HOLD, the region taken from the region registers, stray slots,
+the merge when a region is enabled and the skip on a full stray list), and
+worked concrete cases through it. R23 to R26 are not fixed and stand in the
+README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R21
+     - A region is disabled while a repair of one of its free slots retries
+       its INVALIDATE. The hold then finds no region and a full stray list,
+       or it is counted in the region in the same cycle as the disable is
+       accepted, which leaves a disabled region with USED 1 and a later
+       flush of another region counting a slot down that it never held.
+     - high
+     - A REGION_CFG write that sets or clears ENABLE answers SLVERR while a
+       scrub repair is in progress.
+     - test_repair_enable in the register file's unit testbench, the
+       register file checker's assertion that no enable changes during a
+       repair, and test_repair_failed_stray_slot
+   * - R22
+     - A stray hold or release meets the cycle in which a region is enabled
+       over its slot, and the slot is counted twice or not at all.
+     - medium
+     - The interlock of R21, and the free map takes the owner and the merge
+       from the same cycle's registers.
+     - the stray cases of the free map's unit testbench, with a merge and an
+       operation on the same region's count in one cycle
+   * - R23
+     - A stray slot whose INVALIDATE took effect despite its parity flag
+       reads invalid and is never repaired again, so eight such slots keep
+       the stray list full and a later corruption outside every region is
+       skipped on every pass.
+     - medium
+     - None yet. Listed in the README's known issues.
+     - none
+   * - R24
+     - The start-up sweep keeps no record of a slot whose INVALIDATE failed
+       in all four passes, so an INSERT can write it while it may be valid.
+     - high, reported by INIT_ERROR
+     - None yet. Listed in the README's known issues.
+     - none
+   * - R25
+     - A stray slot stays valid in the device and matches searches of the
+       region named in its data word, with no region fail-closed.
+     - medium
+     - None yet. Listed in the README's known issues.
+     - none
+   * - R26
+     - A region disable accepted in the cycle in which a command for that
+       region enters the execute stage is not refused, and the command runs
+       on the disabled region.
+     - medium
+     - None yet. Listed in the README's known issues.
+     - none

@@ -687,8 +687,8 @@ REGION_STATUS, USED, the counters and the fault queue are read after it.
      - A 48-slot region with 30 rules is flushed while the INVALIDATE of one
        slot fails four times: DEVICE_ERROR after 51 INVALIDATEs, exact
        counters and records, the region empty but degraded and fail-closed,
-       with USED 1 when the failing slot held a rule and 0 otherwise. A second
-       flush with a clean device recovers the region.
+       with the failing slot counted in USED whether or not it held a rule. A
+       second flush with a clean device recovers the region.
      - 1
      - R6
    * - test_flush_after_uncorrectable_words
@@ -2201,6 +2201,97 @@ region's flush begin between the beats.
      - 1, 5, 6
      -
 
+Held-slot tests
+---------------
+
+A slot whose INVALIDATE failed every retry must stay counted as used and get
+no write until an INVALIDATE of it is answered cleanly. The tests in
+``dv/tests/test_kept_slots.py`` (``make top-test_kept_slots``) make the device
+answer four INVALIDATEs of one slot with the parity flag and not execute them,
+then read USED, try the disable, fill the slot's range with INSERTs and read
+the device op log, which must show no WRITE_DATA or WRITE_MASK_VALID of the
+slot before a clean INVALIDATE of it. Commands and searches are checked
+against the model, which holds the slot and keeps the stray slots.
+``dv/tests/test_repair_records.py`` checks the fault records of a failed
+repair, and ``dv/tests/test_slots_2048.py`` runs at 2,048 slots (``make
+top-test_slots_2048``, built with ``SLOT_COUNT`` 2048 because its name ends
+in ``_slots_2048``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_flush_failed_slot_stays_used
+     - FLUSH_REGION of a route region in which a free slot is held valid by
+       the device and its INVALIDATEs fail: DEVICE_ERROR, USED 1, the disable
+       refused, no write of the slot by an overlapping region's INSERTs, and
+       a clean flush that frees it. The same with a slot that held a rule.
+     - 3, 4
+     - R6, R21
+   * - test_flush_failed_slot_of_a_pair_stays_used
+     - The same in an ACL_WIDE region with the tail of a free pair stuck.
+     - 3, 4
+     - R6
+   * - test_repair_failed_slot_stays_used
+     - A scrub repair of a free slot of an enabled, empty ACL region fails
+       four times: the region degraded, USED 1, the disable refused and no
+       write of the slot until a flush invalidates it cleanly.
+     - 3, 4
+     - R6
+   * - test_repair_failed_stray_slot
+     - A repair of a valid slot outside every enabled region fails four
+       times: records with no region, no degrade, a region enabled over the
+       slot shows it in USED and never writes it, and a later clean repair
+       frees it.
+     - 3, 4
+     - R21
+   * - test_ninth_stray_slot_skipped
+     - Eight stray slots kept, then a ninth mismatch outside every region:
+       outcome 4 and no INVALIDATE of it. Once a stray slot is freed, the
+       ninth is repaired. A clean flush frees the rest.
+     - 3
+     -
+   * - test_failed_repair_outside_regions (``test_repair_records``)
+     - The four UPDATE_DEVICE_ERROR records of a failed repair outside every
+       region name no region (FAULT_HEAD0 bit 11 clear), SCRUB_REPAIR gives
+       outcome 3, no region is degraded, counters exact, and the next pass
+       repairs the slot.
+     - 5
+     -
+   * - test_failed_repair_inside_region (``test_repair_records``)
+     - The same inside region 2: every record names region 2, the region is
+       degraded and fail-closed with the slot in USED, and a flush recovers
+       it.
+     - 5
+     - R6
+   * - test_region_enable_at_slot_count (``test_slots_2048``)
+     - Eight base and size cases of the enable rule at 2,048 slots: a base
+       of 2040 with a size of 16 refused, a range ending at slot 2,047
+       accepted, each read back.
+     -
+     -
+   * - test_rules_at_top_slots (``test_slots_2048``)
+     - A route and an ACL region ending at slot 2,047: inserts, moves,
+       REGION_FULL, deletes, READs and searches checked by the model.
+     - 1, 2
+     -
+   * - test_scrub_and_ecc_walk (``test_slots_2048``)
+     - The scrub reads slots 0 to 2,047 in order, and the ECC walk writes back
+       planted single-bit errors in handle map rows 2,048 and 4,095 and in the
+       last row of every other RAM, with every checker bound.
+     -
+     - R13
+
+The unit testbenches of the free map, the update engine and the register file
+test the rules inside the block: HOLD, the stray list and its merge at a
+region's enable, the hold of every slot given up by a flush or a repair, the
+skip on a full stray list, and region enables and disables refused while a
+repair is in progress. The register file's and the shadow's testbenches also
+run at 2,048 slots.
+
 Design review cases
 -------------------
 
@@ -2283,6 +2374,13 @@ Design review cases
      - test_swap_route_and_acl_together
    * - R20 a stale SWAP undoes an earlier one
      - test_swap_stale_map
+   * - R21 a region enabled or disabled while a repair runs
+     - test_repair_enable in the register file's unit testbench, and
+       test_repair_failed_stray_slot and test_flush_failed_slot_stays_used
+   * - R22 a merge at enable races a stray hold or release
+     - the stray cases of the free map's unit testbench
+   * - R23 to R26 (known issues)
+     - none, listed in the README's known issues
 
 Lookup-path tests
 -----------------

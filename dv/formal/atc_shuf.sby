@@ -28,6 +28,10 @@ move_prove_wide_repair
 move_cover_wide_flush
 move_cover_wide_repair
 move_prove_wide_help_latency2
+move_prove_flush_hold
+move_prove_repair_hold
+move_cover_flush_hold
+move_cover_repair_hold
 prove
 
 [options]
@@ -70,6 +74,12 @@ move_cover_wide_flush: depth 30
 move_cover_wide_repair: mode cover
 move_cover_wide_repair: depth 60
 move_prove_wide_help_latency2: mode prove
+move_prove_flush_hold: mode prove
+move_prove_repair_hold: mode prove
+move_cover_flush_hold: mode cover
+move_cover_flush_hold: depth 40
+move_cover_repair_hold: mode cover
+move_cover_repair_hold: depth 50
 prove: mode prove
 
 [engines]
@@ -100,6 +110,10 @@ move_prove_wide_repair: abc pdr
 move_cover_wide_flush: smtbmc yices
 move_cover_wide_repair: smtbmc yices
 move_prove_wide_help_latency2: abc pdr
+move_prove_flush_hold: abc pdr
+move_prove_repair_hold: abc pdr
+move_cover_flush_hold: smtbmc yices
+move_cover_repair_hold: smtbmc yices
 prove: abc pdr
 
 [script]
@@ -128,6 +142,10 @@ move_prove_wide_repair: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_REPAIR -D PR
 move_cover_wide_flush: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_FLUSH -D PROVE_UPKEEP -D COVER_UPKEEP --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_wide_repair: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_REPAIR -D PROVE_UPKEEP -D COVER_UPKEEP --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_prove_wide_help_latency2: read_slang -D MOVE_ENV -D MOVE_WIDE -D MOVE_LATENCY -D HELP_DEVICE -D PROVE_HELPERS --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_flush_hold: read_slang -D MOVE_ENV -D MOVE_FLUSH -D PROVE_HOLD --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_prove_repair_hold: read_slang -D MOVE_ENV -D MOVE_REPAIR -D PROVE_HOLD --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_cover_flush_hold: read_slang -D MOVE_ENV -D MOVE_FLUSH -D PROVE_HOLD -D COVER_HOLD --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
+move_cover_repair_hold: read_slang -D MOVE_ENV -D MOVE_REPAIR -D PROVE_HOLD -D COVER_HOLD --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover: read_slang -D MOVE_ENV -D COVER --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_long: read_slang -D MOVE_ENV -D COVER -D COVER_LONG --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f
 move_cover_longest: read_slang -D MOVE_ENV -D COVER -D COVER_LONG -D COVER_LONGEST --top atc_shuf_formal -G KEY_WIDTH=4 -f dv/formal/atc_shuf_formal.f

@@ -2,7 +2,9 @@
 
 // Pick the properties of a run: the quarantine rule, the source order, the write order or the
 // close of a pair. A run that names none of them proves them all. The flush and repair runs of
-// pairs name PROVE_UPKEEP alone, and the run that proves the device helpers names PROVE_HELPERS.
+// pairs name PROVE_UPKEEP alone, the run that proves the device helpers names PROVE_HELPERS, and
+// the runs of the hold after a failed INVALIDATE name PROVE_HOLD.
+`ifndef PROVE_HOLD
 `ifndef PROVE_UPKEEP
 `ifndef PROVE_HELPERS
 `ifndef PROVE_QUARANTINE
@@ -13,6 +15,7 @@
 `define PROVE_SOURCE
 `define PROVE_WRITES
 `define PROVE_CLOSE
+`endif
 `endif
 `endif
 `endif
@@ -106,7 +109,12 @@ module atc_shuf_formal
   // Leave q_busy free. A slot counts as cleared once the engine has seen it out of quarantine
   // and stays cleared until the engine releases it again. The free map proof shows that q_busy
   // covers RELEASE_DELAY cycles after each release, so a write to a cleared slot is one that
-  // every search before the release has finished with.
+  // every search before the release has finished with. A FREE_HOLD marks a slot used and puts
+  // nothing in quarantine, so it is no release here.
+  //
+  // Leave q_stray and stray_full free as well. The engine reads them only to skip a repair of a
+  // slot outside every region before its INVALIDATE, and a skipped repair sends no device op and
+  // no free map request, so every answer the stray list can give is covered without a rule on it.
   logic                  release_taken;
   logic [SLOT_COUNT-1:0] cleared_q;
 
@@ -1041,6 +1049,228 @@ module atc_shuf_formal
       c_repair_pair_tail :
       cover (repair.done_valid && (repair.done_result == REPAIR_REWRITTEN) &&
              u_dut.u_route.repair_pair && repair_slot_q[0]);
+`endif
+`endif
+    end
+  end
+`endif
+
+`ifdef PROVE_HOLD
+  // Watch one slot, picked freely in reset and then held, so that the properties on it stand
+  // for every slot
+  logic [SLOT_W-1:0] watch_pick;
+  logic [SLOT_W-1:0] watch_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_q <= watch_pick;
+    end
+  end
+
+  // Follow whether the free map holds the watched slot: FREE_HOLD marks its slot used, or both
+  // slots of an aligned pair with req_pair, and only a RELEASE or FLUSH_SLOT of the slot frees it
+  // again. Whether the free map counts a held slot in a region or keeps it as a stray slot, it
+  // is used either way.
+  logic hold_taken;
+  logic watch_held;
+  logic held_q;
+
+  assign hold_taken = free.req_valid && free.req_ready && (free.req_op == FREE_HOLD);
+  assign watch_held = hold_taken && ((free.req_slot == watch_q) || (free.req_pair && same_pair(
+      free.req_slot, watch_q
+  )));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+    end else if (watch_held) begin
+      held_q <= 1'b1;
+    end else if (release_taken && (free.req_slot == watch_q)) begin
+      held_q <= 1'b0;
+    end
+  end
+
+  // Find the watched slot in a slot the plan names, or in its pair for a pair plan
+  function automatic logic names_watched(logic [SLOT_W-1:0] slot);
+    return (slot == watch_q) || (plan_pair && same_pair(slot, watch_q));
+  endfunction
+
+  // Let the planner place rules and actions only where the free map allows. The target of an
+  // INSERT and its first move destination are slots that the free map gave as free, and the
+  // slot of a MODIFY_ACTION holds a live rule, so none of them is held. A command enters the
+  // execute stage only after the one before it has completed, and no repair runs while a
+  // command is there, so every hold taken before the command starts is in the map that the
+  // planner searched. Move sources are left free, because the engine writes a move's source
+  // only after a clean INVALIDATE of it.
+  always_comb begin
+    if (rst_n && u_dut.plan_start && (plan.reason == RSN_OK) && held_q) begin
+      if (plan.opcode == OPC_INSERT) begin
+        assume (!names_watched(plan.target));
+        if (plan.move_count != '0) begin
+          assume (!names_watched(plan.first_dst));
+        end
+      end
+      if (plan.opcode == OPC_MODIFY_ACTION) begin
+        assume (!names_watched(plan.slot));
+      end
+    end
+  end
+
+  // Follow the flushes, and the repairs whose shadow entry holds no rule, where an INVALIDATE
+  // that fails every attempt leaves a slot that should be free. A repair that rewrites a live
+  // rule keeps its slot used by the rule, so it is left out.
+  logic              flush_open_q;
+  logic              hold_repair_q;
+  logic [SLOT_W-1:0] hold_repair_slot_q;
+  logic              own_fetch_q;
+  logic              repair_free_q;
+  logic              upkeep;
+
+  assign upkeep = flush_open_q || (hold_repair_q && repair_free_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_open_q <= 1'b0;
+      hold_repair_q <= 1'b0;
+      hold_repair_slot_q <= '0;
+      own_fetch_q <= 1'b0;
+      repair_free_q <= 1'b0;
+    end else begin
+      if (u_dut.plan_start) begin
+        flush_open_q <= (plan.opcode == OPC_FLUSH_REGION);
+      end else if (cpl.valid) begin
+        flush_open_q <= 1'b0;
+      end
+
+      // Note whether the repair's read of its own slot's shadow entry found no rule
+      if (repair.req_valid && repair.req_ready) begin
+        hold_repair_q <= 1'b1;
+        hold_repair_slot_q <= repair.req_slot;
+        own_fetch_q <= 1'b0;
+        repair_free_q <= 1'b0;
+      end else begin
+        if (repair.done_valid) begin
+          hold_repair_q <= 1'b0;
+        end
+        if (shadow.entry_req_valid && shadow.entry_req_ready && !shadow.entry_req_write &&
+            hold_repair_q && (shadow.entry_req_slot == hold_repair_slot_q)) begin
+          own_fetch_q <= 1'b1;
+        end else if (shadow.entry_rsp_valid && own_fetch_q) begin
+          own_fetch_q   <= 1'b0;
+          repair_free_q <= !shadow.entry_rsp_entry_valid;
+        end
+      end
+    end
+  end
+
+  // Mark each op that is an INVALIDATE of the watched slot, to find its answer
+  logic [RSP_DELAY-1:0] watch_due_q;
+  logic                 watch_answer;
+
+  assign watch_answer = dev.rsp_valid && watch_due_q[RSP_DELAY-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_due_q <= '0;
+    end else begin
+      watch_due_q <= {
+        watch_due_q[RSP_DELAY-2:0],
+        dev_taken && (dev.req_op == TCAM_INVALIDATE) && (dev.req_index == watch_q)
+      };
+    end
+  end
+
+  // Note a failed INVALIDATE of the watched slot in a flush or repair. It owes a hold until a
+  // FREE_HOLD of the slot or a clean INVALIDATE of it, and the slot stays stuck until an
+  // INVALIDATE of it is answered cleanly. The engine makes four attempts, so a flush or repair
+  // that ends with the slot's last answer failed is one whose fourth attempt failed.
+  logic hold_owed_q;
+  logic stuck_q;
+  logic stuck_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_owed_q <= 1'b0;
+      stuck_q <= 1'b0;
+      stuck_held_q <= 1'b0;
+    end else begin
+      if (u_dut.plan_start || (repair.req_valid && repair.req_ready)) begin
+        stuck_held_q <= 1'b0;
+      end
+      if (watch_answer && dev.rsp_error && upkeep) begin
+        hold_owed_q <= 1'b1;
+        stuck_q <= 1'b1;
+      end else if (watch_answer && !dev.rsp_error) begin
+        hold_owed_q <= 1'b0;
+        stuck_q <= 1'b0;
+      end else if (watch_held && hold_owed_q) begin
+        hold_owed_q  <= 1'b0;
+        stuck_held_q <= 1'b1;
+      end
+    end
+  end
+
+`ifdef COVER_HOLD
+  // Find whether a slot lies in an enabled region, by the settings held from reset
+  localparam int REGION_END_W = 14;
+
+  function automatic logic in_enabled_region(logic [SLOT_W-1:0] slot);
+    logic found;
+    found = 1'b0;
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      if (region.cfg[r].enable &&
+          (REGION_END_W'(slot) >= REGION_END_W'(region.cfg[r].base)) &&
+          (REGION_END_W'(slot) <
+           REGION_END_W'(region.cfg[r].base) + REGION_END_W'(region.cfg[r].size))) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Let the covers reach a hold quickly: the bus is granted at once, no slot is in quarantine,
+  // the shadow reads clean, and the plans are flushes or no plan comes at all
+  always_comb begin
+    if (rst_n) begin
+      assume (dev.req_ready && !free.q_busy && !shadow.entry_rsp_uncorrectable);
+`ifdef MOVE_REPAIR
+      assume (!plan.valid);
+`else
+      assume (plan.opcode == OPC_FLUSH_REGION);
+`endif
+    end
+  end
+`endif
+
+  // Hold properties
+  always_comb begin
+    if (!first_cycle && rst_n) begin
+      // A flush or repair that leaves a slot after a failed INVALIDATE holds it before it ends
+      if ((flush_open_q && cpl.valid) || repair.done_valid) begin
+        a_stuck_held : assert (!hold_owed_q || watch_held);
+      end
+
+`ifdef HOLD_WRITES
+      // Such a slot takes no WRITE_DATA, WRITE_MASK_VALID or action write until an INVALIDATE
+      // of it is answered cleanly
+      if (stuck_q) begin
+        a_stuck_unwritten :
+        assert (!(dev_taken && (dev.req_index == watch_q) &&
+                  ((dev.req_op == TCAM_WRITE_DATA) || (dev.req_op == TCAM_WRITE_MASK_VALID))) &&
+                !(action.wr_valid && (action.wr_slot == watch_q)));
+      end
+`endif
+
+`ifdef COVER_HOLD
+`ifdef MOVE_REPAIR
+      // Finish a failed repair that held its slot, inside a region and outside every region
+      c_repair_hold_region :
+      cover (repair.done_valid && stuck_held_q && in_enabled_region(watch_q));
+      c_repair_hold_stray :
+      cover (repair.done_valid && stuck_held_q && !in_enabled_region(watch_q));
+`else
+      // Complete a flush that held a slot given up
+      c_flush_hold : cover (flush_open_q && cpl.valid && stuck_held_q);
 `endif
 `endif
     end
