@@ -37,7 +37,8 @@ export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(LAYOUT_DIR)/pdn.tcl
 
 # Timing repair
-export HOLD_SLACK_MARGIN = 0.2
+# Hold into the SRAM macros' data pins closed at -0.03 ns with a margin of 0.2 ns
+export HOLD_SLACK_MARGIN = 0.3
 export TNS_END_PERCENT = 100
 
 # Fill cells alone, since the decap cells break rule M1.b
