@@ -238,7 +238,12 @@ After reset:
    A pass that meets any response error or missing response is repeated, up
    to four passes in all. After four passes with errors, fault
    ``INIT_SWEEP_ERROR`` is queued and ``STATUS.INIT_ERROR`` is set. The block
-   still finishes start-up.
+   still finishes start-up. Every slot whose INVALIDATE failed in the fourth
+   pass is then kept as used, as a slot whose repair INVALIDATE failed four
+   times is (see Scrub): in the USED of the enabled region that holds it, or
+   else as a stray slot. When such a slot would be a ninth stray slot, every
+   later region enable answers SLVERR until reset, since the block could not
+   count that slot in the region.
 #. ``STATUS.INIT_DONE`` rises when both sweeps have ended. Until then
    ``lookup_ready`` is low and no descriptor is fetched.
 
@@ -363,6 +368,11 @@ that applies gives the result.
      - 0
      - region default action
      - OK
+   * - Hit at a slot outside the region's slot range, or at a kept slot (one
+       counted as used after a failed INVALIDATE, see Scrub)
+     - 0
+     - region fail action
+     - FAIL_CLOSED
    * - Hit, action word uncorrectable
      - 0
      - region fail action
@@ -382,7 +392,9 @@ in different slots over time. Compare results by hit and action. A request
 with bad parity or no table still takes its bus cycle, and its response is
 ignored. An uncorrectable action word also marks the region degraded and
 queues fault ``ECC_ACTION``. A hit that an earlier row of the table decides
-does not read the action bank, so its word is neither counted nor reported.
+neither counts nor reports its action word. The slot range of the region is
+read with its actions, and for a wide search the slot tested is the head of
+the pair.
 
 .. list-table:: Result status codes
    :header-rows: 1
@@ -940,7 +952,9 @@ region it names (see Batch-error flags).
      - TABLE_INVALID
      - (state check) The region is not enabled, or an INSERT or READ was
        taken as wide and the region is not ACL_WIDE now, or the other way
-       round. FENCE and SWAP name no table and are never refused here.
+       round. The enable is read again in the cycle after the command enters
+       the execute stage. FENCE and SWAP name no table and are never refused
+       here.
    * - 0x14
      - STALE_TABLE_MAP
      - (state check) SWAP: the table map differs from the expected map. An
@@ -1373,7 +1387,9 @@ Where requests meet on one resource, the outcome is:
      - Before or after the head's WRITE_MASK_VALID or INVALIDATE bus cycle.
        A pair with only its tail valid matches nothing.
    * - A region disable while a command for it is in the execute stage
-     - Refused with SLVERR.
+     - Refused with SLVERR from the cycle after the command enters the stage.
+       A disable that takes effect in the entry cycle itself makes the command
+       complete TABLE_INVALID with nothing changed.
    * - A register write and a command of the same region
      - Only the actions can change while the region is enabled, and a search
        uses them as they are when its result is selected (see Results).
@@ -1791,7 +1807,10 @@ that region's USED, so the region cannot be disabled until it is flushed. A
 slot that no enabled region holds is kept as a stray slot, which counts in no
 region. Enabling a region over a stray slot counts it in that region's USED
 from then on, and a clean INVALIDATE of a stray slot by a later repair frees
-it. The block keeps up to eight stray slots. While it keeps eight, a repair of
+it. A kept slot holds no rule. It is never moved or copied, and a search that
+hits it fails closed (see Results). In an ACL region it is passed over as a
+slot that is neither free nor a member of any band. The block keeps up to
+eight stray slots. While it keeps eight, a repair of
 a slot that no enabled region holds and that is not one of them is skipped
 (outcome 4) before its INVALIDATE, so the slot is left as it is. Every failed
 op counts and queues ``UPDATE_DEVICE_ERROR`` as the device error rules say,
@@ -1980,12 +1999,14 @@ nothing when:
   region or over 128 in a route region,
 - WIDE is set without ACL,
 - it is ACL_WIDE and its base or its size is odd,
-- its slot range overlaps another enabled region.
+- its slot range overlaps another enabled region,
+- the start-up sweep left more slots kept as used outside every enabled region
+  than the eight stray slots (see Reset and start-up), until reset.
 
 Disabling a region answers SLVERR while its USED count is not 0 (rules, or
 slots kept as used after a failed INVALIDATE, stray slots included once the
 region is enabled over them), while the execute stage holds
-a command for it, or while a SWAP is in the execute stage (see SWAP).
+a command for it (from the cycle after the command enters it), or while a SWAP is in the execute stage (see SWAP).
 
 A REGION_CFG write that sets or clears ENABLE answers SLVERR and changes
 nothing while a scrub repair is in progress, from its re-read of the slot to

@@ -19,6 +19,8 @@ rtl/interfaces/atc_usage_if.sv
 rtl/interfaces/atc_walk_if.sv
 rtl/interfaces/atc_repair_if.sv
 rtl/interfaces/atc_swap_if.sv
+rtl/interfaces/atc_held_if.sv
+rtl/interfaces/atc_sweep_hold_if.sv
 rtl/ram/atc_ram_1p_flops.sv
 rtl/ram/atc_ram_1p_macros.sv
 rtl/ram/atc_ram_1p.sv

@@ -11,8 +11,12 @@ interface atc_usage_if
   logic [REGION_COUNT-1:0][SLOT_W:0] used_count;
   logic [        NODE_W:0]           free_nodes;
 
-  modport free(output used_count);
+  // A slot kept as used outside every enabled region found the stray list full, so the count of
+  // some region may miss it and no region may be enabled again before reset
+  logic                              stray_lost;
+
+  modport free(output used_count, output stray_lost);
   modport trie(output free_nodes);
-  modport sink(input used_count, input free_nodes);
+  modport sink(input used_count, input free_nodes, input stray_lost);
 
 endinterface

@@ -1,0 +1,18 @@
+// Kept-slot read port of the free map
+
+interface atc_held_if #(
+    parameter int SLOT_COUNT = atc_pkg::SLOT_COUNT
+);
+
+  localparam int SLOT_W = $clog2(SLOT_COUNT);
+
+  // rd_held answers one cycle after rd_valid: the slot is counted as used after a failed
+  // INVALIDATE (a kept slot, stray or in a region) and holds no rule
+  logic              rd_valid;
+  logic [SLOT_W-1:0] rd_slot;
+  logic              rd_held;
+
+  modport reader(output rd_valid, output rd_slot, input rd_held);
+  modport map(input rd_valid, input rd_slot, output rd_held);
+
+endinterface
