@@ -37,7 +37,7 @@ export MACRO_PLACE_HALO = 20 20
 export PDN_TCL = $(LAYOUT_DIR)/pdn.tcl
 
 # Timing repair
-# Hold into the SRAM macros' data pins closed at -0.03 ns with a margin of 0.2 ns
+# Hold margin, kept above the small hold slack into the SRAM macros' data pins
 export HOLD_SLACK_MARGIN = 0.3
 export TNS_END_PERCENT = 100
 
