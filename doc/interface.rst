@@ -238,12 +238,19 @@ After reset:
    A pass that meets any response error or missing response is repeated, up
    to four passes in all. After four passes with errors, fault
    ``INIT_SWEEP_ERROR`` is queued and ``STATUS.INIT_ERROR`` is set. The block
-   still finishes start-up. Every slot whose INVALIDATE failed in the fourth
-   pass is then kept as used, as a slot whose repair INVALIDATE failed four
-   times is (see Scrub): in the USED of the enabled region that holds it, or
-   else as a stray slot. When such a slot would be a ninth stray slot, every
-   later region enable answers SLVERR until reset, since the block could not
-   count that slot in the region.
+   still finishes start-up. A slot whose INVALIDATE failed in every pass
+   may still be valid, so it is then kept as used, as a slot whose repair
+   INVALIDATE failed four times is (see Scrub): in the USED of the enabled
+   region that holds it, or else as a stray slot. A slot with one clean
+   INVALIDATE in any pass is invalid and is not kept. The block follows up
+   to sixteen such slots from pass to pass. A pass that fails on more slots
+   than it follows (the first pass, or one after a pass that did) makes it
+   follow that pass's failed slots instead, so a slot is kept when it failed
+   in every pass since the last such pass. When the fourth pass fails on
+   more than sixteen slots that it follows, every later region enable
+   answers SLVERR until reset, because the block cannot tell which slots
+   are still valid. Region enables and disables answer SLVERR from START
+   until ``STATUS.INIT_DONE`` (see Registers).
 #. ``STATUS.INIT_DONE`` rises when both sweeps have ended. Until then
    ``lookup_ready`` is low and no descriptor is fetched.
 
@@ -1173,8 +1180,9 @@ anywhere. REGION_FULL is given only when every slot of the region is used.
   128.
 - ACL region: at most one rule moves per priority band. Upward, the first rule
   of each band between the window and the nearest free slot above it moves to
-  the slot beyond its band, and downward the last rule of each band moves the
-  other way. The block takes the direction with fewer moves, so an insert
+  the slot of the next band's moving rule, and the last of them into the free
+  slot. Downward, the last rule of each band moves the other way. Kept slots
+  (see Scrub) are passed over. The block takes the direction with fewer moves, so an insert
   moves at most 255 rules.
 
 - ACL_WIDE region: the unit of placement is an aligned pair of slots (2i,
@@ -1792,9 +1800,8 @@ repair is one repair, reported and counted once, for the slot that mismatched.
 Every finished repair queues fault ``SCRUB_REPAIR`` with the outcome in the
 detail field (0 agreed, 1 invalidated, 2 rewritten, 3 failed, 4 skipped), and
 an invalidated or rewritten slot counts SCRUB_REPAIRS. A repair is skipped,
-with nothing written, when the slot's shadow entry cannot be read, its
-region is degraded by the time the repair runs, or it would need a ninth
-stray slot (below). A repair fails when an
+with nothing written, when the slot's shadow entry cannot be read or its
+region is degraded by the time the repair runs. A repair fails when an
 INVALIDATE fails four times or the fourth rewrite attempt fails. The region is
 then degraded and fail-closed, and an INVALIDATE that failed four times also
 queues ``INVALIDATE_FAILED``. A slot that no enabled region holds has no region
@@ -1810,9 +1817,9 @@ from then on, and a clean INVALIDATE of a stray slot by a later repair frees
 it. A kept slot holds no rule. It is never moved or copied, and a search that
 hits it fails closed (see Results). In an ACL region it is passed over as a
 slot that is neither free nor a member of any band. The block keeps up to
-eight stray slots. While it keeps eight, a repair of
-a slot that no enabled region holds and that is not one of them is skipped
-(outcome 4) before its INVALIDATE, so the slot is left as it is. Every failed
+eight stray slots. A slot that would be a ninth is still kept as used, but
+counted in no region, so from then on every region enable answers SLVERR
+until reset (see Registers). Every failed
 op counts and queues ``UPDATE_DEVICE_ERROR`` as the device error rules say,
 except a parity flag on the re-read of step 1, which is the corruption under
 repair. A missing response to that re-read does count.
@@ -2000,8 +2007,9 @@ nothing when:
 - WIDE is set without ACL,
 - it is ACL_WIDE and its base or its size is odd,
 - its slot range overlaps another enabled region,
-- the start-up sweep left more slots kept as used outside every enabled region
-  than the eight stray slots (see Reset and start-up), until reset.
+- a slot was kept as used outside every enabled region while eight stray
+  slots were kept, or the start-up sweep could not tell which slots are still
+  valid (see Scrub and Reset and start-up), until reset.
 
 Disabling a region answers SLVERR while its USED count is not 0 (rules, or
 slots kept as used after a failed INVALIDATE, stray slots included once the
@@ -2011,7 +2019,9 @@ a command for it (from the cycle after the command enters it), or while a SWAP i
 A REGION_CFG write that sets or clears ENABLE answers SLVERR and changes
 nothing while a scrub repair is in progress, from its re-read of the slot to
 its ``SCRUB_REPAIR`` record, so that the region that holds the slot under
-repair cannot change during the repair.
+repair cannot change during the repair. For the same reason it answers
+SLVERR from START until ``STATUS.INIT_DONE``, while the start-up sweep's kept
+slots are counted.
 
 A degraded region refuses every command but READ and FLUSH_REGION. A
 fail-closed region answers every search with its fail action. DEGRADED and

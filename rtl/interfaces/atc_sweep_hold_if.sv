@@ -6,12 +6,16 @@ interface atc_sweep_hold_if #(
 
   localparam int SLOT_W = $clog2(SLOT_COUNT);
 
-  // One slot whose INVALIDATE failed in the last pass, to be kept as used by the free map
+  // One slot whose INVALIDATE failed in every pass the sweep followed it, to be kept as used by
+  // the free map
   logic              valid;
   logic              ready;
   logic [SLOT_W-1:0] slot;
 
-  modport sweep(output valid, output slot, input ready);
-  modport map(input valid, input slot, output ready);
+  // The last pass failed on more slots than the sweep follows, so it cannot tell which are valid
+  logic              lost;
+
+  modport sweep(output valid, output slot, output lost, input ready);
+  modport map(input valid, input slot, input lost, output ready);
 
 endinterface
