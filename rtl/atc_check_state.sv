@@ -70,6 +70,9 @@ module atc_check_state
   logic        [      REGION_W-1:0] exec_region_q;
   logic                             handle_pending_q;
   logic                             cmd_valid_q;
+  logic                             entered_q;
+  logic                             disabled_late_q;
+  logic                             disabled_late;
 
   // Command under check
   logic        [   CMD_INDEX_W-1:0] cur_index_q;
@@ -370,6 +373,23 @@ module atc_check_state
   // end of the entry cycle is not refused, since exec.swap rises one cycle later.
   assign swap_disabled_late = (swap_targets_q & ~region_enable) != '0;
 
+  // Read the enable of the command's region again in the cycle after entry. A disable that lands
+  // at the end of the entry cycle is not refused, since exec.busy rises one cycle later. Keep the
+  // reading until the decision, since the region may be enabled again before a handle response.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entered_q <= 1'b0;
+      disabled_late_q <= 1'b0;
+    end else begin
+      entered_q <= entry;
+      if (entered_q) begin
+        disabled_late_q <= !region.cfg[cur_region_q].enable;
+      end
+    end
+  end
+
+  assign disabled_late = entered_q ? !region.cfg[cur_region_q].enable : disabled_late_q;
+
   // Step through the checks, one command in the execute stage at a time
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -391,7 +411,11 @@ module atc_check_state
           end
         end
         STEP_HANDLE: begin
-          if (shadow.handle_rsp_valid) begin
+          if (disabled_late) begin
+            step_q <= STEP_SEND;
+            cmd_valid_q <= 1'b1;
+            handle_pending_q <= 1'b0;
+          end else if (shadow.handle_rsp_valid) begin
             step_q <= STEP_SEND;
             cmd_valid_q <= 1'b1;
           end
@@ -466,7 +490,9 @@ module atc_check_state
   logic unused_flush;
   assign unused_flush = ^{shadow.flush_req_ready, shadow.flush_rsp_valid, shadow.flush_rsp_rebuilt};
 
-  // Drive the handle map read, from the entry cycle on
+  // Drive the handle map read from the cycle after entry, once the enable has been read again.
+  // A command refused for a late disable must not read the map, as for any refusal ranked ahead
+  // of the handle map word.
   always_comb begin
     shadow.entry_req_valid = 1'b0;
     shadow.entry_req_write = 1'b0;
@@ -480,9 +506,9 @@ module atc_check_state
     shadow.entry_wr_priority = '0;
     shadow.entry_wr_node = '0;
     shadow.entry_wr_tail = 1'b0;
-    shadow.handle_req_valid = handle_pending_q || (entry && entry_reads_handle);
+    shadow.handle_req_valid = handle_pending_q && !disabled_late;
     shadow.handle_req_write = 1'b0;
-    shadow.handle_req_handle = entry ? held_desc.handle[HANDLE_W-1:0] : cur_handle_q[HANDLE_W-1:0];
+    shadow.handle_req_handle = cur_handle_q[HANDLE_W-1:0];
     shadow.handle_wr_mapped = 1'b0;
     shadow.handle_wr_slot = '0;
   end
@@ -500,7 +526,8 @@ module atc_check_state
   assign handle_uncorrectable = shadow.handle_rsp_valid ? shadow.handle_rsp_uncorrectable :
       handle_uncorrectable_q;
   assign handle_slot = shadow.handle_rsp_valid ? shadow.handle_rsp_slot : handle_slot_q;
-  assign decide = ((step_q == STEP_HANDLE) && shadow.handle_rsp_valid) || (step_q == STEP_DECIDE);
+  assign decide = ((step_q == STEP_HANDLE) && (shadow.handle_rsp_valid || disabled_late)) ||
+      (step_q == STEP_DECIDE);
 
   // Apply the state rules in precedence order
   assign is_insert = cur_opcode_q == OPC_INSERT;
@@ -527,7 +554,7 @@ module atc_check_state
       decision = RSN_BATCH_FAILED;
     end else if (cur_swap_q) begin
       decision = RSN_OK;
-    end else if (!enable_q || wide_changed_q) begin
+    end else if (!enable_q || disabled_late || wide_changed_q) begin
       decision = RSN_TABLE_INVALID;
     end else if (degraded_q && (cur_opcode_q != OPC_READ) && (cur_opcode_q != OPC_FLUSH_REGION)) begin
       decision = RSN_REGION_DEGRADED;

@@ -119,6 +119,10 @@ module atc_check_chk
   logic late_disabled_q;
   logic [REGION_COUNT-1:0] region_enable;
 
+  // Enable of the execute stage's region in the cycle after entry
+  logic enabled_after_entry_q;
+  logic names_region;
+
   // Note a SWAP whose fields outside its maps and commit set are clear
   logic desc_swap_clean;
   assign desc_swap_clean = (desc.desc.word0_reserved == '0) &&
@@ -178,8 +182,7 @@ module atc_check_chk
     end
   end
 
-  // Note a handle map read in this execute period. The read of a new command comes in its
-  // entry cycle, before busy rises, so it wins over the clear.
+  // Note a handle map read in this execute period
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       handle_read_q <= 1'b0;
@@ -237,8 +240,12 @@ module atc_check_chk
     end
     if (entry_after_q) begin
       late_disabled_q <= (entry_targets_q & ~region_enable) != '0;
+      enabled_after_entry_q <= region.cfg[exec.region].enable;
     end
   end
+
+  assign names_region = cmd.opcode inside {OPC_INSERT, OPC_DELETE, OPC_MODIFY_ACTION, OPC_READ,
+      OPC_FLUSH_REGION};
 
   // Track the command handed on in this execute period
   always_ff @(posedge clk) begin
@@ -391,6 +398,13 @@ module atc_check_chk
   assert property (@(posedge clk) disable iff (checks_off) cmd.valid |-> !issued_q);
   a_enter_when_empty :
   assert property (@(posedge clk) disable iff (checks_off) held_take |-> !exec.busy);
+
+  // Pass a command of a region on as OK only if the region was enabled in the cycle after entry
+  // and still is
+  a_ok_region_enabled :
+  assert property (@(posedge clk) disable iff (checks_off)
+      cmd.valid && (cmd.reason == RSN_OK) && names_region |-> enabled_after_entry_q &&
+      region.cfg[cmd.region].enable);
 
   // SWAP reasons
   a_swap_bad_map :

@@ -11,6 +11,8 @@ module tb_atc_check;
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int RANDOM_COMMANDS = 1500;
   localparam int FREE_NODES_PLENTY = 100;
+  localparam int DISABLE_DELAY_MAX = 8;
+  localparam int TRIAL_CYCLES_MAX = 500;
 
   typedef struct {
     bit          fetch_error;
@@ -151,7 +153,8 @@ module tb_atc_check;
   assign region.table_map = current_map;
   assign region.batch_error = batch_error;
 
-  // Region state at a command's entry into the execute stage, and the enables one cycle later
+  // Region state at a command's entry into the execute stage, and the enables one cycle later,
+  // which the state check reads for every command that names a region
   atc_region_cfg_t [REGION_COUNT-1:0] entry_cfg;
   logic [REGION_COUNT-1:0] entry_degraded;
   logic [REGION_COUNT-1:0] entry_batch_error;
@@ -368,7 +371,7 @@ module tb_atc_check;
     if (d.opcode == OPC_FENCE) return result;
 
     // State rules
-    if (!config_now.enable) begin
+    if (!entry_cfg[table_id].enable || !late_enable[table_id]) begin
       result.reason = RSN_TABLE_INVALID;
       return result;
     end
@@ -498,7 +501,8 @@ module tb_atc_check;
       result.reason = RSN_HANDLE_RANGE;
       return result;
     end
-    if (!config_now.enable || !(config_now.acl && config_now.wide)) begin
+    if (!entry_cfg[table_id].enable || !late_enable[table_id] ||
+        !(config_now.acl && config_now.wide)) begin
       result.reason = RSN_TABLE_INVALID;
       return result;
     end
@@ -629,6 +633,20 @@ module tb_atc_check;
 
   task automatic add_wide_read(string name, int table_id, int handle, atc_reason_e reason);
     add_pair(name, by_handle(OPC_READ, table_id, handle), extension(table_id, handle), reason);
+  endtask
+
+  // Queue an entry whose reason only the reference gives
+  task automatic add_unscored(string name, atc_desc_t d);
+    item_t item;
+    item.fetch_error = 1'b0;
+    item.desc = d;
+    item.index = 16'(entries_added % index_span);
+    item.name = name;
+    item.has_reason = 1'b0;
+    item.reason = RSN_OK;
+    item.wide = 1'b0;
+    entries_added++;
+    pending_q.push_back(item);
   endtask
 
   // Feed descriptors with random gaps, holding each until taken
@@ -1524,6 +1542,167 @@ module tb_atc_check;
     cfg[3] = region_of(0, 0, 32, 112, 16);
   endtask
 
+  // A command of one region, with its reason while the region stays enabled
+  typedef struct {
+    string       name;
+    int          region_id;
+    bit          pair;
+    atc_desc_t   command;
+    atc_desc_t   tail;
+    atc_reason_e enabled_reason;
+  } disable_case_t;
+
+  // Offsets of the disable from the command's entry, tried for each case
+  int disable_offsets_seen[string][int];
+
+  // Try one region disable a given number of cycles after the last cycle of the command ahead.
+  // Act as the register file, which takes the disable unless exec.busy names the region. Either
+  // the disable is refused and the command completes as in an enabled region, or the disable is
+  // taken and the command completes TABLE_INVALID without reading the handle map.
+  task automatic disable_trial(disable_case_t test_case, int delay, bit enable_again);
+    string name;
+    logic [CMD_INDEX_W-1:0] index;
+    int count;
+    int entry_at;
+    int attempt_at;
+    int done_at;
+    bit accepted;
+    bit scored;
+    bit map_read;
+    bit degrade_seen;
+    bit refused_by_rule;
+    atc_reason_e got;
+    name = $sformatf("%s, disable at step %0d%s", test_case.name, delay,
+                     enable_again ? ", enabled again" : "");
+
+    // Hold the command behind a blocker of region 0
+    hold_done = 1'b1;
+    add({name, ", blocker"}, by_handle(OPC_READ, 0, 10), RSN_OK);
+    index = CMD_INDEX_W'(entries_added % index_span);
+    add_unscored(name, test_case.command);
+    if (test_case.pair) add_unscored({name, ", EXTENSION"}, test_case.tail);
+    while (pending_q.size() != 0 || desc.valid || !exec.busy || !dut.held_valid) @(posedge clk);
+    wait_cycles(10);
+    #1 hold_done = 1'b0;
+    do @(posedge clk); while (!exec.done);
+
+    // Step from the blocker's last cycle through the disable and the command's hand-off
+    count = 0;
+    entry_at = -1;
+    attempt_at = -1;
+    done_at = -1;
+    accepted = 1'b0;
+    scored = 1'b0;
+    map_read = 1'b0;
+    degrade_seen = 1'b0;
+    got = RSN_OK;
+    while (!scored || attempt_at < 0) begin
+      if (dut.held_valid && dut.held_ready && entry_at < 0) entry_at = count;
+      if (entry_at >= 0 && check_shadow.handle_req_valid && check_shadow.handle_req_ready) begin
+        map_read = 1'b1;
+      end
+      if (fault.degrade != '0) degrade_seen = 1'b1;
+      if (entry_at >= 0 && entry_at < count && exec.done && done_at < 0) done_at = count;
+      if (cmd.valid && cmd.ready && cmd.index == index) begin
+        got = cmd.reason;
+        scored = 1'b1;
+      end
+      if (count == delay) begin
+        attempt_at = count;
+        accepted   = !(exec.busy && exec.region == REGION_W'(test_case.region_id));
+        if (accepted) #1 cfg[test_case.region_id].enable = 1'b0;
+      end else if (enable_again && accepted && entry_at >= 0 && count == entry_at + 1) begin
+        #1 cfg[test_case.region_id].enable = 1'b1;
+      end
+      count++;
+      if (count > TRIAL_CYCLES_MAX) $fatal(1, "%s: no hand-off after %0d cycles", name, count);
+      @(posedge clk);
+    end
+
+    // Refused from the cycle after entry until the command is done, and taken before
+    refused_by_rule = (attempt_at > entry_at) && ((done_at < 0) || (attempt_at <= done_at));
+    check_true(entry_at >= 0, {name, ": command never entered"});
+    check_true(accepted == !refused_by_rule, $sformatf(
+               "%s: disable %s at offset %0d from entry",
+               name,
+               accepted ? "taken" : "refused",
+               attempt_at - entry_at
+               ));
+    if (accepted && attempt_at <= entry_at) begin
+      check_true(got == RSN_TABLE_INVALID, $sformatf(
+                 "%s: disable taken, command completed %s", name, got.name()));
+      check_true(!map_read && !degrade_seen, {name, ": handle map read after the disable"});
+    end else if (!accepted) begin
+      check_true(got == test_case.enabled_reason, $sformatf(
+                 "%s: disable refused, command completed %s, expected %s",
+                 name,
+                 got.name(),
+                 test_case.enabled_reason.name()
+                 ));
+    end
+    disable_offsets_seen[test_case.name][attempt_at-entry_at]++;
+    drain();
+    cfg[test_case.region_id].enable = 1'b1;
+  endtask
+
+  // Sweep the disable across the cycles around entry for each case
+  task automatic disable_sweep(disable_case_t cases[$]);
+    foreach (cases[k]) begin
+      for (int delay = 0; delay <= DISABLE_DELAY_MAX; delay++) begin
+        disable_trial(cases[k], delay, 1'b0);
+        if (cases[k].command.opcode != OPC_FLUSH_REGION) disable_trial(cases[k], delay, 1'b1);
+      end
+    end
+  endtask
+
+  function automatic disable_case_t single_case(string name, int region_id, atc_desc_t command,
+                                                atc_reason_e enabled_reason);
+    return '{name, region_id, 1'b0, command, '0, enabled_reason};
+  endfunction
+
+  // Region disables in the cycle before entry, the entry cycle and the cycle after it
+  task automatic disable_at_entry();
+    disable_case_t cases[$];
+    logic [2*KW_MAX-1:0] key;
+    string offsets;
+    disable_offsets_seen.delete();
+    set_up();
+    cases = {};
+    cases.push_back(single_case("ACL INSERT", 1, insert(1, 80, 140'h5, 140'hF), RSN_OK));
+    cases.push_back(single_case(
+                    "route INSERT", 5, insert(5, 81, 140'h1 << 127, top_mask(128, 1)), RSN_OK));
+    cases.push_back(single_case("DELETE", 1, by_handle(OPC_DELETE, 1, 11), RSN_OK));
+    cases.push_back(single_case("MODIFY_ACTION", 1, by_handle(OPC_MODIFY_ACTION, 1, 11), RSN_OK));
+    cases.push_back(single_case("READ", 1, by_handle(OPC_READ, 1, 16), RSN_OK));
+    cases.push_back(single_case("FLUSH_REGION", 1, by_handle(OPC_FLUSH_REGION, 1, 0), RSN_OK));
+    cases.push_back(
+        single_case(
+        "DELETE of an uncorrectable handle word", 1, by_handle(OPC_DELETE, 1, 14), RSN_ECC_ERROR));
+    disable_sweep(cases);
+
+    set_up_wide();
+    key   = wide_bit(279) | wide_bit(3);
+    cases = {};
+    cases.push_back('{"wide INSERT", 5, 1'b1,
+                    insert(5, 82, key[2*KW_MAX-1:KW_MAX], key[2*KW_MAX-1:KW_MAX]),
+                    extension(5, 82, key[KW_MAX-1:0], key[KW_MAX-1:0]), RSN_OK});
+    cases.push_back('{"wide READ", 5, 1'b1, by_handle(OPC_READ, 5, 17), extension(5, 17), RSN_OK});
+    disable_sweep(cases);
+
+    // Require the cycle before entry, the entry cycle and the cycle after it for every case
+    foreach (disable_offsets_seen[name]) begin
+      offsets = "";
+      foreach (disable_offsets_seen[name][offset]) begin
+        offsets = {offsets, $sformatf(" %0d", offset)};
+      end
+      $display("check: %s, disables at offsets%s from entry", name, offsets);
+      for (int offset = -1; offset <= 1; offset++) begin
+        check_true(disable_offsets_seen[name].exists(offset), $sformatf(
+                   "%s: no disable at offset %0d from entry", name, offset));
+      end
+    end
+  endtask
+
   // Random descriptors, scored by the reference rules
   task automatic random_commands(int count);
     item_t item;
@@ -2070,6 +2249,14 @@ module tb_atc_check;
     drain();
 
     check_true(commands_seen > 0, "no command seen after reset");
+
+    $display("check: region disables around entry, no backpressure");
+    disable_at_entry();
+
+    $display("check: region disables around entry with backpressure and slow completion");
+    cmd_ready_percent = 30;
+    done_delay_max = 12;
+    disable_at_entry();
 
     $display("check: wide commands and EXTENSION entries, no backpressure");
     index_span = 32;
