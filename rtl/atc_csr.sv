@@ -82,6 +82,7 @@ module atc_csr
   logic       [REGION_COUNT-1:0]             fail_close_request;
   logic       [REGION_COUNT-1:0]             recover_request;
   logic       [REGION_COUNT-1:0][USED_W-1:0] used_count;
+  logic                                      startup_active;
 
   // Registers are whole words, so byte lanes and protection carry no meaning here
   logic                                      unused_axil;
@@ -190,6 +191,9 @@ module atc_csr
   // Hold further writes until the last index fault record is taken
   assign write_hold = own_rec_valid;
 
+  // Flag start-up from START until INIT_DONE
+  assign startup_active = region.started & ~init.all_done;
+
   // Region registers and interlocks
   atc_csr_region #(
       .SLOT_COUNT(SLOT_COUNT)
@@ -207,6 +211,8 @@ module atc_csr
       .exec_region       (exec.region),
       .exec_swap         (exec.swap),
       .exec_repair       (exec.repair),
+      .stray_lost        (usage.stray_lost),
+      .startup_active    (startup_active),
       .flush             (override.flush),
       .degrade_request   (degrade_request),
       .fail_close_request(fail_close_request),

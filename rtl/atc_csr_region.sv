@@ -18,6 +18,8 @@ module atc_csr_region
     input  logic            [    REGION_W-1:0]                   exec_region,
     input  logic                                                 exec_swap,
     input  logic                                                 exec_repair,
+    input  logic                                                 stray_lost,
+    input  logic                                                 startup_active,
     input  logic            [REGION_COUNT-1:0]                   flush,
     input  logic            [REGION_COUNT-1:0]                   degrade_request,
     input  logic            [REGION_COUNT-1:0]                   fail_close_request,
@@ -159,12 +161,16 @@ module atc_csr_region
 
   // A scrub repair takes its slot's region from these registers when it starts, and the free map
   // counts its hold or release in the region that holds the slot at the end. Refuse every enable
-  // and disable in between, so the two always name the same region.
+  // and disable in between, so the two always name the same region. The start-up sweep's kept
+  // slots are counted in the region that holds them, so refuse both during start-up as well.
+  // Refuse every enable once a kept slot found the stray list full, since no region's USED could
+  // count that slot.
   assign enable_legal = (target_size != '0) && (region_end[write_region] <= {1'b0, SLOT_LIMIT}) &&
       (new_key_width != '0) && (new_key_width <= width_limit) && wide_legal && !overlap &&
-      !exec_repair;
+      !exec_repair && !startup_active && !stray_lost;
   assign disable_legal = (used_count[write_region] == '0) &&
-      !(exec_busy && exec_region == write_region) && !exec_swap && !exec_repair;
+      !(exec_busy && exec_region == write_region) && !exec_swap && !exec_repair &&
+      !startup_active;
 
   always_comb begin
     cfg_error = 1'b0;

@@ -39,6 +39,9 @@ module atc_csr_chk
     input atc_region_cfg_t [     REGION_COUNT-1:0]                   region_cfg,
     input logic                                                      exec_swap,
     input logic                                                      exec_repair,
+    input logic                                                      stray_lost,
+    input logic                                                      started,
+    input logic                                                      init_done,
     input atc_table_map_t                                            table_map,
     input logic                                                      swap_commit,
     input atc_table_map_t                                            swap_table_map,
@@ -265,6 +268,17 @@ module atc_csr_chk
     assert property (@(posedge clk) disable iff (!rst_n) rst_n && exec_repair |=> $stable(
         region_cfg[r].enable
     ));
+
+    // Keep every enable as it is from START until INIT_DONE
+    startup_no_toggle :
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && started && !init_done |=> $stable(
+        region_cfg[r].enable
+    ));
+
+    // Enable no region once a kept slot found the stray list full
+    stray_lost_no_enable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rst_n && stray_lost && !region_cfg[r].enable |=> !region_cfg[r].enable);
   end
 
 endmodule

@@ -57,6 +57,9 @@ module tb_atc_csr;
   int target;
   int slot_count;
 
+  // START as the reference sees it, per build, cleared by reset
+  bit [BUILDS-1:0] started_model;
+
   // Outputs of each build
   logic [BUILDS-1:0] build_awready;
   logic [BUILDS-1:0] build_wready;
@@ -204,16 +207,17 @@ module tb_atc_csr;
     end
   end
   assign reduced_usage.free_nodes = '0;
+  assign reduced_usage.stray_lost = usage.stray_lost;
   assign reduced_ring.cmd_cons_advance = 1'b0;
   assign reduced_ring.cpl_prod_advance = 1'b0;
   assign reduced_ring.idle = 1'b1;
   assign reduced_ring.cpl_halted = 1'b0;
   assign reduced_ring.fetch_error = 1'b0;
-  assign reduced_init.arb_done = 1'b1;
+  assign reduced_init.arb_done = init.arb_done;
   assign reduced_init.arb_error = 1'b0;
-  assign reduced_init.shadow_done = 1'b1;
-  assign reduced_init.trie_done = 1'b1;
-  assign reduced_init.free_done = 1'b1;
+  assign reduced_init.shadow_done = init.shadow_done;
+  assign reduced_init.trie_done = init.trie_done;
+  assign reduced_init.free_done = init.free_done;
   assign reduced_override.flush = '0;
   assign reduced_override.repair = '0;
   assign reduced_override.busy_valid = '0;
@@ -263,6 +267,10 @@ module tb_atc_csr;
     if (cycle > longint'(WATCHDOG_CYCLES)) begin
       $fatal(1, "watchdog: %0d cycles", cycle);
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) started_model = '0;
   end
 
   // Reset-time output rule, for both builds
@@ -367,6 +375,7 @@ module tb_atc_csr;
     axil_write(addr, data, int'($urandom_range(0, 2)), resp);
     check_eq(32'(resp), expect_error ? 32'(AXI_RESP_SLVERR) : 32'(AXI_RESP_OKAY), $sformatf(
              "bresp of write 0x%08x to 0x%03x", data, addr));
+    if (addr == CSR_CTRL && data[0]) started_model[target] = 1'b1;
   endtask
 
   task automatic rd_check(input logic [11:0] addr, input logic [31:0] want, input string what);
@@ -466,9 +475,15 @@ module tb_atc_csr;
     return 1'b0;
   endfunction
 
+  // Start-up runs from START until INIT_DONE
+  function automatic bit model_startup();
+    return started_model[target] && !init.all_done;
+  endfunction
+
   // Expected SLVERR of a REGION_CFG write, applying it to the model when it is taken
   function automatic bit model_cfg_write(input int r, input logic [31:0] data, input int used,
-                                         input bit disable_blocked, input bit repair);
+                                         input bit disable_blocked, input bit repair,
+                                         input bit startup);
     bit enable;
     bit acl;
     bit wide;
@@ -479,6 +494,8 @@ module tb_atc_csr;
     wide = data[2];
     key_width = int'(data[16:8]);
     if (repair && enable != region_model[r].enable) return 1'b1;
+    if (startup && enable != region_model[r].enable) return 1'b1;
+    if (usage.stray_lost && enable && !region_model[r].enable) return 1'b1;
     if (region_model[r].enable) begin
       if (acl != region_model[r].acl || wide != region_model[r].wide ||
           key_width != region_model[r].key_width) begin
@@ -554,6 +571,7 @@ module tb_atc_csr;
     init.free_done = 1'b0;
     usage.used_count = '0;
     usage.free_nodes = '0;
+    usage.stray_lost = 1'b0;
     override.flush = '0;
     override.repair = '0;
     override.busy_valid = 1'b0;
@@ -899,6 +917,7 @@ module tb_atc_csr;
   task automatic regions_to_rest();
     logic [31:0] data;
     usage.used_count = '0;
+    usage.stray_lost = 1'b0;
     exec.busy = 1'b0;
     exec.swap = 1'b0;
     exec.repair = 1'b0;
@@ -918,8 +937,8 @@ module tb_atc_csr;
     bit disable_blocked;
     atc_region_cfg_t held;
     disable_blocked = (exec.busy && exec.region == REGION_W'(r)) || exec.swap;
-    expect_error =
-        model_cfg_write(r, data, int'(usage.used_count[r]), disable_blocked, exec.repair);
+    expect_error = model_cfg_write(r, data, int'(usage.used_count[r]), disable_blocked, exec.repair,
+                                   model_startup());
     wr(region_addr(r, CSR_REGION_CFG), data, expect_error);
     held = unit_cfg(r);
     check_eq(region_cfg(held.enable, held.acl, int'(held.key_width), held.wide), model_cfg_value(r),
@@ -965,7 +984,8 @@ module tb_atc_csr;
     refused = (slot_count == REDUCED_SLOTS) ? refused_reduced : refused_full;
     name = $sformatf("%s at %0d slots", what, slot_count);
     set_range(0, base, size);
-    check(model_cfg_write(0, value, 0, 1'b0, 1'b0) == refused, {name, ": reference agrees"});
+    check(model_cfg_write(0, value, 0, 1'b0, 1'b0, model_startup()) == refused, {
+          name, ": reference agrees"});
     wr(region_addr(0, CSR_REGION_CFG), value, refused);
     check(unit_cfg(0).enable == !refused, {name, ": enable to units"});
     rd_check(region_addr(0, CSR_REGION_CFG), model_cfg_value(0), {name, ": REGION_CFG"});
@@ -1086,6 +1106,7 @@ module tb_atc_csr;
       exec.region = REGION_W'($urandom_range(0, REGION_COUNT - 1));
       exec.swap = ($urandom_range(0, 5) == 0);
       exec.repair = ($urandom_range(0, 5) == 0);
+      usage.stray_lost = ($urandom_range(0, 7) == 0);
       unique case ($urandom_range(
           0, 5
       ))
@@ -1121,6 +1142,7 @@ module tb_atc_csr;
       endcase
     end
     usage.used_count = '0;
+    usage.stray_lost = 1'b0;
     exec.busy = 1'b0;
     exec.swap = 1'b0;
     exec.repair = 1'b0;
@@ -1556,8 +1578,10 @@ module tb_atc_csr;
   // checked against the reference too
   task automatic repair_write(input int r, input logic [31:0] value, input bit refused,
                               input bit enabled, input string what);
-    check(model_cfg_write(r, value, int'(usage.used_count[r]), 1'b0, exec.repair) == refused, {
-          what, ": reference agrees"});
+    bit expect_error;
+    expect_error =
+        model_cfg_write(r, value, int'(usage.used_count[r]), 1'b0, exec.repair, model_startup());
+    check(expect_error == refused, {what, ": reference agrees"});
     wr(region_addr(r, CSR_REGION_CFG), value, refused);
     check(unit_cfg(r).enable == enabled, {what, ": enable to units"});
     rd_check(region_addr(r, CSR_REGION_CFG), model_cfg_value(r), {what, ": REGION_CFG"});
@@ -1597,6 +1621,217 @@ module tb_atc_csr;
     repair_write(2, region_cfg(1, 1, 280, 1), 0, 1, "enable region 2 after the repair");
     repair_write(1, region_cfg(0, 1, 140), 0, 0, "disable region 1 after the repair");
     repair_write(2, region_cfg(0, 1, 280, 1), 0, 0, "disable region 2 after the repair");
+    regions_to_rest();
+  endtask
+
+  // Enables refused while a kept slot is lost to the full stray list, other writes taken
+  task automatic test_stray_lost(input bit with_reset);
+    $display("[%0d] enables with a lost stray slot, %0d slots", cycle, slot_count);
+    regions_to_rest();
+    set_range(0, 0, 64);
+    set_range(1, 64, 64);
+    set_range(2, 128, 64);
+    repair_write(0, region_cfg(1, 0, 32), 0, 1, "enable region 0");
+
+    // Refuse every enable, whatever the region's shape, and change nothing
+    usage.stray_lost = 1'b1;
+    repair_write(1, region_cfg(1, 1, 140), 1, 0, "enable region 1 with a lost stray slot");
+    repair_write(2, region_cfg(1, 1, 280, 1), 1, 0, "enable wide region 2 with a lost stray slot");
+    for (int r = 1; r <= 2; r++) begin
+      check_eq(region_cfg(
+               unit_cfg(r).enable, unit_cfg(r).acl, int'(unit_cfg(r).key_width), unit_cfg(r).wide),
+               model_cfg_value(r), $sformatf("refused enable of region %0d changes no field", r));
+    end
+
+    // Take writes that enable nothing
+    repair_write(0, region_cfg(1, 0, 32), 0, 1, "same value with a lost stray slot");
+    repair_write(1, region_cfg(0, 1, 100), 0, 0, "new shape of a disabled region");
+    range_write(2, 1'b1, 32, "size of a disabled region with a lost stray slot");
+    wr(region_addr(1, CSR_REGION_DEFAULT_ACTION), 32'h0000_9ABC, 0);
+    check(unit_cfg(1).default_action == 32'h0000_9ABC, "action written with a lost stray slot");
+    repair_write(0, region_cfg(0, 0, 32), 0, 0, "disable region 0 with a lost stray slot");
+    repair_write(0, region_cfg(1, 0, 32), 1, 0, "enable region 0 again with a lost stray slot");
+    check(!unit_cfg(0).enable && !unit_cfg(1).enable && !unit_cfg(2).enable,
+          "no region enabled with a lost stray slot");
+
+    // Clear the flag by a reset, or by the input here, then enable in the first cycle after
+    if (with_reset) begin
+      rst_n = 1'b0;
+      step(2);
+      usage.stray_lost = 1'b0;
+      rst_n = 1'b1;
+      for (int r = 0; r < REGION_COUNT; r++) region_model[r] = '{0, 0, 0, 0, 0, 0};
+      map_model = TABLE_MAP_IDENTITY;
+      flag_model = '0;
+      degraded_model = '0;
+      set_range(1, 64, 64);
+    end else begin
+      usage.stray_lost = 1'b0;
+    end
+    repair_write(1, region_cfg(1, 1, 140), 0, 1, "enable region 1 once the flag is clear");
+    regions_to_rest();
+  endtask
+
+  // Write with address and data together and take the response at once, so that a write can
+  // follow in the first cycle the bus allows. The write takes effect in the cycle after its
+  // handshake, which the response right after it confirms. Raise INIT_DONE in that cycle (rise 0),
+  // in the cycle after it (rise 1), or leave it alone (rise -1).
+  task automatic write_timed(input logic [11:0] addr, input logic [31:0] data, input int rise,
+                             output logic [1:0] resp);
+    bit fire;
+    s_axil_awaddr  = addr;
+    s_axil_wdata   = data;
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid  = 1'b1;
+    s_axil_bready  = 1'b1;
+    do begin
+      @(negedge clk);
+      fire = s_axil_awready || s_axil_wready;
+      if (fire) check(s_axil_awready && s_axil_wready, "address and data taken together");
+      @(posedge clk);
+      #1;
+    end while (!fire);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    if (rise == 0) finish_startup();
+    @(posedge clk);
+    #1;
+    if (rise == 1) finish_startup();
+    @(negedge clk);
+    check(s_axil_bvalid, "response in the cycle after the write takes effect");
+    resp = s_axil_bresp;
+    @(posedge clk);
+    #1;
+    s_axil_bready = 1'b0;
+    if (addr == CSR_CTRL && data[0]) started_model[target] = 1'b1;
+  endtask
+
+  // End every start-up sweep, so INIT_DONE rises
+  task automatic finish_startup();
+    init.arb_done = 1'b1;
+    init.shadow_done = 1'b1;
+    init.trie_done = 1'b1;
+    init.free_done = 1'b1;
+  endtask
+
+  // One timed REGION_CFG write scored by the reference at the cycle it takes effect
+  task automatic cfg_write_timed(input int r, input logic [31:0] data, input int rise,
+                                 input string what);
+    bit startup;
+    bit expect_error;
+    bit disable_blocked;
+    logic [1:0] resp;
+    atc_region_cfg_t held;
+    startup = model_startup() && (rise != 0);
+    disable_blocked = (exec.busy && exec.region == REGION_W'(r)) || exec.swap;
+    expect_error =
+        model_cfg_write(r, data, int'(usage.used_count[r]), disable_blocked, exec.repair, startup);
+    write_timed(region_addr(r, CSR_REGION_CFG), data, rise, resp);
+    check_eq(32'(resp), 32'(expect_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY), {what, ": bresp"});
+    held = unit_cfg(r);
+    check_eq(region_cfg(held.enable, held.acl, int'(held.key_width), held.wide), model_cfg_value(r),
+             {what, ": region cfg to units"});
+  endtask
+
+  // Reset both builds, with every sweep still to run, and the reference with them
+  task automatic reset_for_startup();
+    idle_inputs();
+    rst_n = 1'b0;
+    step(2);
+    rst_n = 1'b1;
+    for (int r = 0; r < REGION_COUNT; r++) region_model[r] = '{0, 0, 0, 0, 0, 0};
+    map_model = TABLE_MAP_IDENTITY;
+    flag_model = '0;
+    degraded_model = '0;
+  endtask
+
+  // Enable and disable around start-up: before START, in the first write after it, during the
+  // sweeps and at the cycle INIT_DONE rises, in both directions and on both sides of the edge
+  task automatic test_startup_enable();
+    logic  [ 1:0] resp;
+    logic  [31:0] first_value;
+    int           first_region;
+    bit           rise_after;
+    string        first_name;
+    $display("[%0d] enable and disable during start-up, %0d slots", cycle, slot_count);
+    for (int pass = 0; pass < 4; pass++) begin
+      first_region = (pass % 2 == 0) ? 2 : 1;
+      first_value  = (pass % 2 == 0) ? region_cfg(1, 1, 280, 1) : region_cfg(0, 1, 140);
+      first_name   = (pass % 2 == 0) ? "enable region 2" : "disable region 1";
+      rise_after   = (pass >= 2);
+      $display("[%0d] start-up pass %0d: %s", cycle, pass, first_name);
+      reset_for_startup();
+
+      // Take both directions before START
+      set_range(0, 0, 64);
+      set_range(1, 64, 64);
+      set_range(2, 128, 64);
+      set_range(3, 192, 64);
+      cfg_write(0, region_cfg(1, 0, 32), "enable region 0 before START");
+      cfg_write(1, region_cfg(1, 1, 140), "enable region 1 before START");
+      cfg_write(1, region_cfg(0, 1, 140), "disable region 1 before START");
+      cfg_write(1, region_cfg(1, 1, 140), "enable region 1 again before START");
+      check(unit_cfg(0).enable && unit_cfg(1).enable && !unit_cfg(2).enable,
+            "enables taken before START");
+
+      // Set START and follow it with the first write that the bus can take
+      write_timed(CSR_CTRL, 32'h1, -1, resp);
+      check_eq(32'(resp), 32'(AXI_RESP_OKAY), "START taken");
+      cfg_write_timed(first_region, first_value, -1, {first_name, " right after START"});
+
+      // Refuse both directions while the sweeps run, and take writes that keep ENABLE
+      step($urandom_range(0, 20));
+      cfg_write(2, region_cfg(1, 1, 280, 1), "enable wide region 2 during start-up");
+      cfg_write(3, region_cfg(1, 0, 128), "enable region 3 during start-up");
+      cfg_write(0, region_cfg(0, 0, 32), "disable region 0 during start-up");
+      cfg_write(1, region_cfg(0, 1, 140), "disable region 1 during start-up");
+      cfg_write(0, region_cfg(1, 0, 32), "same value during start-up");
+      cfg_write(3, region_cfg(0, 1, 100), "new shape of a disabled region during start-up");
+      cfg_write(0, region_cfg(1, 1, 32), "new shape of an enabled region during start-up");
+      range_write(3, 1'b1, 32, "size of a disabled region during start-up");
+      range_write(0, 1'b0, 8, "base of an enabled region during start-up");
+      wr(region_addr(2, CSR_REGION_DEFAULT_ACTION), 32'h0000_4321, 0);
+      check(unit_cfg(2).default_action == 32'h0000_4321, "action written during start-up");
+
+      // Keep refusing while one sweep still runs
+      init.arb_done = 1'b1;
+      init.shadow_done = 1'b1;
+      init.trie_done = 1'b1;
+      cfg_write(3, region_cfg(1, 1, 100), "enable region 3 with the free map sweep running");
+      init.trie_done = 1'b0;
+      init.free_done = 1'b1;
+      cfg_write(0, region_cfg(0, 0, 32), "disable region 0 with the trie sweep running");
+      init.free_done = 1'b0;
+      check(unit_cfg(0).enable && unit_cfg(1).enable && !unit_cfg(2).enable && !unit_cfg(3).enable,
+            "enables held through start-up");
+
+      // Write at the INIT_DONE edge, taking effect in its first cycle or the cycle before
+      cfg_write_timed(first_region, first_value, rise_after ? 1 : 0,
+                      rise_after ?
+                      {first_name, " in the last cycle before INIT_DONE"} :
+                      {first_name, " in the first cycle of INIT_DONE"});
+      rd_check(CSR_STATUS, 32'h07, "STATUS after start-up");
+
+      // Take both directions after start-up
+      cfg_write(first_region, first_value, {first_name, " after start-up"});
+      cfg_write(3, region_cfg(1, 1, 100), "enable region 3 after start-up");
+      cfg_write(0, region_cfg(0, 0, 32), "disable region 0 after start-up");
+      cfg_write(3, region_cfg(0, 1, 100), "disable region 3 after start-up");
+    end
+
+    // Reset in mid start-up, write in the first cycle after it, and enable as before START
+    reset_for_startup();
+    set_range(4, 256, 64);
+    write_timed(CSR_CTRL, 32'h1, -1, resp);
+    step($urandom_range(0, 20));
+    cfg_write(4, region_cfg(1, 0, 64), "enable region 4 during start-up");
+    reset_for_startup();
+    write_timed(region_addr(4, CSR_REGION_BASE), 32'd256, -1, resp);
+    check_eq(32'(resp), 32'(AXI_RESP_OKAY), "base written in the first cycle after reset");
+    region_model[4].base = 256;
+    range_write(4, 1'b1, 64, "size after reset");
+    cfg_write(4, region_cfg(1, 0, 64), "enable region 4 after a reset in start-up");
+    rd_check(CSR_STATUS, 32'h04, "STATUS after a reset in start-up");
     regions_to_rest();
   endtask
 
@@ -1675,6 +1910,7 @@ module tb_atc_csr;
     test_slot_limit();
     test_regions_random(1500);
     test_repair_enable();
+    test_stray_lost(1'b0);
     select_build(BUILD_FULL);
     test_fault_queue();
     test_counters();
@@ -1685,6 +1921,10 @@ module tb_atc_csr;
     test_repair_enable();
     test_swap_reset();
     test_reset_under_traffic();
+    test_stray_lost(1'b1);
+    test_startup_enable();
+    select_build(BUILD_REDUCED);
+    test_startup_enable();
     step(5);
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
