@@ -10,13 +10,15 @@ module atc_free
     input logic clk,
     input logic rst_n,
 
-    atc_free_if.server  plan_port,
-    atc_free_if.server  shuf_port,
-    atc_usage_if.free   usage,
-    atc_region_if.unit  region,
-    atc_init_if.free    init,
-    atc_walk_if.owner   walk,
-    atc_fault_if.source fault
+    atc_free_if.server    plan_port,
+    atc_free_if.server    shuf_port,
+    atc_usage_if.free     usage,
+    atc_region_if.unit    region,
+    atc_init_if.free      init,
+    atc_held_if.map       held,
+    atc_sweep_hold_if.map sweep_hold,
+    atc_walk_if.owner     walk,
+    atc_fault_if.source   fault
 );
 
   localparam int SLOT_W = $clog2(SLOT_COUNT);
@@ -26,7 +28,8 @@ module atc_free
   typedef enum logic [1:0] {
     OWNER_PLAN,
     OWNER_SHUF,
-    OWNER_BAND
+    OWNER_BAND,
+    OWNER_SWEEP
   } owner_e;
 
   typedef logic [REGION_COUNT-1:0] region_mask_t;
@@ -47,6 +50,8 @@ module atc_free
   logic                                       shuf_ready;
   logic                                       accept;
   logic                                       band_start;
+  logic                                       sweep_ready;
+  logic                                       sweep_take;
 
   // Operation pipeline
   logic                                       s1_valid;
@@ -81,6 +86,12 @@ module atc_free
   logic         [              1:0]           map_flip;
   logic         [              1:0]           used_delta;
 
+  // Kept slots: used, but holding no rule
+  logic         [   SLOT_COUNT-1:0]           held_map;
+  logic         [              1:0]           s1_pair_held;
+  logic         [              1:0]           held_flip;
+  logic                                       held_rd_q;
+
   // Region owners of the staged pair, stray slots and the counts they add
   logic         [              1:0]           stage_hold;
   logic         [              1:0]           stage_flush;
@@ -91,6 +102,8 @@ module atc_free
   logic                                       count_by_owner;
   logic                                       count_down;
   logic                                       stray_full;
+  logic                                       stray_overflow;
+  logic                                       stray_lost;
 
   // Search
   logic                                       find_out_valid;
@@ -191,6 +204,11 @@ module atc_free
   assign accept = (plan_port.req_valid && plan_ready) || (shuf_port.req_valid && shuf_ready);
   assign band_start = accept && is_band_op(sel_op);
 
+  // Take a start-up sweep hold only while no port request waits and the band engine is idle
+  assign sweep_ready = rst_n && !band_busy && !plan_port.req_valid && !shuf_port.req_valid;
+  assign sweep_take = sweep_hold.valid && sweep_ready;
+  assign sweep_hold.ready = sweep_ready;
+
   // Register the accepted map operation or the band engine's own search
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -215,6 +233,17 @@ module atc_free
       s1_slot <= sel_slot;
       s1_region <= sel_region;
       s1_pair <= sel_pair && is_pair_op(sel_op);
+    end else if (sweep_take) begin
+      s1_valid <= 1'b1;
+      s1_op <= FREE_HOLD;
+      s1_owner <= OWNER_SWEEP;
+      s1_lo <= '0;
+      s1_hi <= '0;
+      s1_first <= 1'b0;
+      s1_used <= 1'b0;
+      s1_slot <= sweep_hold.slot;
+      s1_region <= '0;
+      s1_pair <= 1'b0;
     end else if (band_find_valid) begin
       s1_valid <= 1'b1;
       s1_op <= FREE_FIND;
@@ -268,10 +297,44 @@ module atc_free
     end
   end
 
+  // Mark every slot that a HOLD covers as kept, used or not, and clear it on its release
+  assign s1_pair_held = {
+    held_map[{s1_slot[SLOT_W-1:1], 1'b1}], held_map[{s1_slot[SLOT_W-1:1], 1'b0}]
+  };
+
+  always_comb begin
+    held_flip = '0;
+    if (s1_valid && (s1_op == FREE_HOLD)) begin
+      held_flip = s1_cover & ~s1_pair_held;
+    end else if (s1_valid && is_release_op(s1_op)) begin
+      held_flip = s1_cover & s1_pair_held;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_map <= '0;
+    end else if (held_flip != '0) begin
+      held_map[{s1_slot[SLOT_W-1:1], 1'b0}] <= s1_pair_held[0] ^ held_flip[0];
+      held_map[{s1_slot[SLOT_W-1:1], 1'b1}] <= s1_pair_held[1] ^ held_flip[1];
+    end
+  end
+
+  // Answer the lookup unit's kept-slot read a cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_rd_q <= 1'b0;
+    end else if (held.rd_valid) begin
+      held_rd_q <= held_map[held.rd_slot];
+    end
+  end
+
+  assign held.rd_held = held_rd_q;
+
   // Resolve HOLD and FLUSH_SLOT to the enabled region that holds each slot, and keep the held
   // slots that no enabled region holds
-  assign stage_hold  = (s1_valid && (s1_op == FREE_HOLD)) ? s1_cover : 2'b00;
-  assign stage_flush = (s1_valid && (s1_op == FREE_FLUSH_SLOT)) ? s1_cover : 2'b00;
+  assign stage_hold   = (s1_valid && (s1_op == FREE_HOLD)) ? s1_cover : 2'b00;
+  assign stage_flush  = (s1_valid && (s1_op == FREE_FLUSH_SLOT)) ? s1_cover : 2'b00;
 
   atc_free_stray #(
       .SLOT_COUNT(SLOT_COUNT),
@@ -289,8 +352,19 @@ module atc_free
       .stray_a    (plan_port.q_stray),
       .query_b    (shuf_port.q_slot),
       .stray_b    (shuf_port.q_stray),
-      .full       (stray_full)
+      .full       (stray_full),
+      .overflow   (stray_overflow)
   );
+
+  // Keep the lost flag until reset: a stray slot found the list full, or the start-up sweep
+  // could not follow every slot that failed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stray_lost <= 1'b0;
+    end else if (stray_overflow || sweep_hold.lost) begin
+      stray_lost <= 1'b1;
+    end
+  end
 
   assign plan_port.stray_full = stray_full;
   assign shuf_port.stray_full = stray_full;
@@ -328,6 +402,7 @@ module atc_free
   end
 
   assign usage.used_count = used_count;
+  assign usage.stray_lost = stray_lost;
 
   // Search the map in four stages
   atc_free_find #(
@@ -336,7 +411,9 @@ module atc_free
       .clk          (clk),
       .rst_n        (rst_n),
       .used_map     (used_map),
+      .held_map     (held_map),
       .map_flip     (map_flip),
+      .held_flip    (held_flip),
       .map_flip_pair(s1_slot[SLOT_W-1:1]),
       .in_valid     (s1_valid && (s1_op == FREE_FIND)),
       .in_lo        (s1_lo),

@@ -8,7 +8,9 @@ module atc_free_find #(
     input logic rst_n,
 
     input logic [SLOT_COUNT-1:0] used_map,
+    input logic [SLOT_COUNT-1:0] held_map,
     input logic [           1:0] map_flip,
+    input logic [           1:0] held_flip,
     input logic [    SLOT_W-2:0] map_flip_pair,
 
     input logic              in_valid,
@@ -56,6 +58,7 @@ module atc_free_find #(
   logic                   pick_used;
   logic                   pick_pair;
   logic [            1:0] pick_flip;
+  logic [            1:0] pick_held_flip;
   logic [     SLOT_W-2:0] pick_flip_pair;
   logic [    INNER_W-1:0] group_word;
   logic                   word_valid;
@@ -93,7 +96,8 @@ module atc_free_find #(
     return folded;
   endfunction
 
-  // Summarize every group over the requested range
+  // Summarize every group over the requested range. A search for used slots takes rule slots
+  // only, since a kept slot is used but holds no rule.
   always_comb begin
     logic [GROUP_LOG-1:0] lo_group;
     logic [GROUP_LOG-1:0] hi_group;
@@ -119,7 +123,9 @@ module atc_free_find #(
         high_edge = '0;
       end
       range_mask = low_edge & high_edge;
-      match_word = in_used ? used_map[group*INNER_W+:INNER_W] : ~used_map[group*INNER_W+:INNER_W];
+      match_word = in_used ?
+          (used_map[group*INNER_W+:INNER_W] & ~held_map[group*INNER_W+:INNER_W]) :
+          ~used_map[group*INNER_W+:INNER_W];
       summary[group] = |(pair_fold(match_word, in_pair) & range_mask);
     end
   end
@@ -175,6 +181,7 @@ module atc_free_find #(
       pick_used <= 1'b0;
       pick_pair <= 1'b0;
       pick_flip <= '0;
+      pick_held_flip <= '0;
       pick_flip_pair <= '0;
     end else begin
       pick_valid <= summary_valid;
@@ -189,29 +196,35 @@ module atc_free_find #(
       pick_used <= summary_used;
       pick_pair <= summary_pair;
       pick_flip <= map_flip;
+      pick_held_flip <= held_flip;
       pick_flip_pair <= map_flip_pair;
     end
   end
 
   // Select the group word as the summary saw it and trim it at the range edges.
   // The operation behind the search has changed up to two bits of one aligned
-  // pair since, so those bits are turned back.
+  // pair since, in the used and the kept bits, so those bits are turned back.
   always_comb begin
     logic [  INNER_W-1:0] raw_word;
+    logic [  INNER_W-1:0] raw_held;
     logic [  INNER_W-1:0] match_word;
     logic [INNER_LOG-1:0] flip_head;
     logic [INNER_LOG-1:0] flip_tail;
     raw_word = '0;
+    raw_held = '0;
     for (int group = 0; group < GROUP_COUNT; group++) begin
       raw_word = raw_word | ({INNER_W{pick_onehot[group]}} & used_map[group*INNER_W+:INNER_W]);
+      raw_held = raw_held | ({INNER_W{pick_onehot[group]}} & held_map[group*INNER_W+:INNER_W]);
     end
     flip_head = {pick_flip_pair[INNER_LOG-2:0], 1'b0};
     flip_tail = {pick_flip_pair[INNER_LOG-2:0], 1'b1};
     if (pick_flip_pair[SLOT_W-2:INNER_LOG-1] == pick_index) begin
       raw_word[flip_head] = raw_word[flip_head] ^ pick_flip[0];
       raw_word[flip_tail] = raw_word[flip_tail] ^ pick_flip[1];
+      raw_held[flip_head] = raw_held[flip_head] ^ pick_held_flip[0];
+      raw_held[flip_tail] = raw_held[flip_tail] ^ pick_held_flip[1];
     end
-    match_word = pair_fold(pick_used ? raw_word : ~raw_word, pick_pair);
+    match_word = pair_fold(pick_used ? (raw_word & ~raw_held) : ~raw_word, pick_pair);
     if (pick_index == pick_lo_group) begin
       match_word = match_word & mask_from(pick_lo_inner);
     end

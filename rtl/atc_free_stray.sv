@@ -24,7 +24,8 @@ module atc_free_stray
     output logic              stray_a,
     input  logic [SLOT_W-1:0] query_b,
     output logic              stray_b,
-    output logic              full
+    output logic              full,
+    output logic              overflow
 );
 
   localparam int BASE_W = $bits(cfg[0].base);
@@ -46,6 +47,7 @@ module atc_free_stray
   logic [             1:0]             stage_listed;
   logic [             1:0]             stage_add;
   logic [             1:0][SLOT_W-1:0] stage_slot;
+  logic [             1:0]             stage_unplaced;
 
   // Test a slot against a region's range
   function automatic logic in_range(logic [SLOT_W-1:0] slot, logic [BASE_W-1:0] base,
@@ -123,6 +125,11 @@ module atc_free_stray
   assign free_second = (entry_free & ~free_first) & (~(entry_free & ~free_first) + 1'b1);
   assign put_even = stage_add[0] ? free_first : '0;
   assign put_odd = !stage_add[1] ? '0 : (stage_add[0] ? free_second : free_first);
+
+  // Flag a new stray slot that finds no free entry. It stays used in the map but counts in no
+  // region.
+  assign stage_unplaced = stage_add & {put_odd == '0, put_even == '0};
+  assign overflow = stage_unplaced != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -95,5 +95,15 @@ bind atc_free atc_free_chk #(
     .band_search_rsp_found (u_band.find_rsp_found),
     .band_search_rsp_slot  (u_band.find_rsp_slot),
     .stray_valid           (u_stray.entry_valid),
-    .stray_slot            (u_stray.entry_slot)
+    .stray_slot            (u_stray.entry_slot),
+    .held_map              (held_map),
+    .held_rd_valid         (held.rd_valid),
+    .held_rd_slot          (held.rd_slot),
+    .held_rd_held          (held.rd_held),
+    .sweep_valid           (sweep_hold.valid),
+    .sweep_ready           (sweep_hold.ready),
+    .sweep_slot            (sweep_hold.slot),
+    .sweep_lost            (sweep_hold.lost),
+    .stage_sweep           (s1_owner == OWNER_SWEEP),
+    .stray_lost            (usage.stray_lost)
 );

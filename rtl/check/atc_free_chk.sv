@@ -113,7 +113,19 @@ module atc_free_chk
 
     // Internal: the stray list
     input logic [STRAY_MAX-1:0]             stray_valid,
-    input logic [STRAY_MAX-1:0][SLOT_W-1:0] stray_slot
+    input logic [STRAY_MAX-1:0][SLOT_W-1:0] stray_slot,
+
+    // Kept slots, their read port, the start-up sweep's holds and the lost stray flag
+    input logic [SLOT_COUNT-1:0] held_map,
+    input logic                  held_rd_valid,
+    input logic [    SLOT_W-1:0] held_rd_slot,
+    input logic                  held_rd_held,
+    input logic                  sweep_valid,
+    input logic                  sweep_ready,
+    input logic [    SLOT_W-1:0] sweep_slot,
+    input logic                  sweep_lost,
+    input logic                  stage_sweep,
+    input logic                  stray_lost
 );
 
   localparam int PTR_W = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
@@ -275,6 +287,9 @@ module atc_free_chk
   localparam int STRAY_COUNT_W = $clog2(STRAY_MAX + 1);
 
   logic [   SLOT_COUNT-1:0]               model_used;
+  logic [   SLOT_COUNT-1:0]               model_held;
+  logic                                   model_lost;
+  logic [   SLOT_COUNT-1:0]               model_nowhere;
   logic [   SLOT_COUNT-1:0][REGION_W-1:0] model_owner;
   logic [ REGION_COUNT-1:0][    SLOT_W:0] model_count;
   logic [   SLOT_COUNT-1:0]               model_stray;
@@ -285,6 +300,13 @@ module atc_free_chk
   logic [              1:0]               stage_cover;
   logic                                   model_busy_plan;
   logic                                   model_busy_shuf;
+
+  // Rule slots: used and not kept, in the model and in the map
+  logic [   SLOT_COUNT-1:0]               model_rule;
+  logic [   SLOT_COUNT-1:0]               rule_map;
+
+  assign model_rule = model_used & ~model_held;
+  assign rule_map   = used_map & ~held_map;
 
   // Map and counts
   a_alloc_free_slot :
@@ -347,7 +369,8 @@ module atc_free_chk
   // Keep a map of used slots with the region that counts each, from the requests and the region
   // registers alone. ALLOC and RELEASE count in the request's region, HOLD and FLUSH_SLOT in the
   // enabled region that holds the slot. A held slot that no enabled region holds is a stray
-  // slot, counted nowhere until a region is enabled over it.
+  // slot, counted nowhere until a region is enabled over it, or with the stray list full it is
+  // counted nowhere at all. Every held slot is kept until its release.
   // Enabled region that holds a slot, or -1
   function automatic int owner_of(int slot);
     for (int r = 0; r < REGION_COUNT; r++) begin
@@ -400,6 +423,9 @@ module atc_free_chk
     int                                 slot;
     if (!rst_n) begin
       model_used        <= '0;
+      model_held        <= '0;
+      model_lost        <= 1'b0;
+      model_nowhere     <= '0;
       model_owner       <= '0;
       model_count       <= '0;
       model_stray       <= '0;
@@ -443,6 +469,8 @@ module atc_free_chk
           count[stage_region] = count[stage_region] + 1'b1;
         end else if ((stage_op == FREE_RELEASE) && model_used[stage_slot]) begin
           model_used[stage_slot] <= 1'b0;
+          model_held[stage_slot] <= 1'b0;
+          model_nowhere[stage_slot] <= 1'b0;
           count[model_owner[stage_slot]] = count[model_owner[stage_slot]] - 1'b1;
         end else if (stage_op == FREE_HOLD) begin
           for (int half = 0; half < 2; half++) begin
@@ -450,6 +478,13 @@ module atc_free_chk
             owner = owner_of(slot);
             if (!stage_cover[half]) begin
               continue;
+            end
+            model_held[slot] <= 1'b1;
+            if ((owner < 0) && !model_stray[slot]) begin
+              model_nowhere[slot] <= room <= 0;
+              if (room <= 0) begin
+                model_lost <= 1'b1;
+              end
             end
             if (owner >= 0) begin
               if (!model_used[slot]) begin
@@ -469,6 +504,8 @@ module atc_free_chk
         end else if (stage_op == FREE_FLUSH_SLOT) begin
           slot  = int'(stage_slot);
           owner = owner_of(slot);
+          model_held[slot] <= 1'b0;
+          model_nowhere[slot] <= 1'b0;
           if (owner >= 0) begin
             if (model_used[slot]) begin
               model_used[slot] <= 1'b0;
@@ -482,6 +519,9 @@ module atc_free_chk
             end
           end
         end
+      end
+      if (sweep_lost) begin
+        model_lost <= 1'b1;
       end
       model_count <= count;
       model_stray_count <= stray_count;
@@ -510,7 +550,8 @@ module atc_free_chk
   a_release_own_region :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid && (stage_op == FREE_RELEASE) && model_used[stage_slot] |->
-      !model_stray[stage_slot] && (stage_region == model_owner[stage_slot]))
+      !model_stray[stage_slot] && !model_nowhere[stage_slot] &&
+      (stage_region == model_owner[stage_slot]))
   else $error("free: slot released in a region that did not allocate it");
 
   // A flushed slot that counts in a region is still inside that region, because a region with
@@ -518,7 +559,7 @@ module atc_free_chk
   a_flush_own_region :
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid && (stage_op == FREE_FLUSH_SLOT) && model_used[stage_slot] &&
-      !model_stray[stage_slot] |-> owner_of(
+      !model_stray[stage_slot] && !model_nowhere[stage_slot] |-> owner_of(
       int'(stage_slot)
   ) == int'(model_owner[stage_slot]))
   else $error("free: flushed slot is outside the region that counts it");
@@ -531,7 +572,8 @@ module atc_free_chk
     stage_hold_moved = 1'b0;
     for (int half = 0; half < 2; half++) begin
       slot = int'({stage_slot[SLOT_W-1:1], half[0]});
-      if (stage_cover[half] && model_used[slot] && !model_stray[slot] && (owner_of(
+      if (stage_cover[half] && model_used[slot] && !model_stray[slot] && !model_nowhere[slot] &&
+          (owner_of(
               slot
           ) != int'(model_owner[slot]))) begin
         stage_hold_moved = 1'b1;
@@ -559,11 +601,11 @@ module atc_free_chk
   always_comb begin
     int owner;
     owner = -1;
-    stray_unused  = 1'b0;
-    stray_inside  = 1'b0;
-    stray_twice   = 1'b0;
+    stray_unused = 1'b0;
+    stray_inside = 1'b0;
+    stray_twice = 1'b0;
     stray_unknown = 1'b0;
-    stray_listed  = '0;
+    stray_listed = '0;
     for (int entry = 0; entry < STRAY_MAX; entry++) begin
       if (stray_valid[entry]) begin
         owner = owner_of(int'(stray_slot[entry]));
@@ -606,23 +648,89 @@ module atc_free_chk
       (shuf_stray_full == plan_stray_full))
   else $error("free: stray_full wrong");
 
-  // The update engine skips a repair outside every region while the list is full, so a HOLD
-  // never needs more entries than are free
-  logic [1:0] stage_new_stray;
+  // Kept slots
+  a_held_map_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) held_map == model_held)
+  else $error("free: kept-slot map differs from the holds and releases");
 
-  always_comb begin
-    for (int half = 0; half < 2; half++) begin
-      stage_new_stray[half] = stage_cover[half] &&
-          (owner_of(int'({stage_slot[SLOT_W-1:1], half[0]})) < 0) &&
-          !model_stray[{stage_slot[SLOT_W-1:1], half[0]}];
-    end
+  a_held_used :
+  assert property (@(posedge clk) disable iff (!rst_n) (held_map & ~used_map) == '0)
+  else $error("free: kept slot is free in the map");
+
+  // A kept slot may still be valid in the device, so no client allocates it
+  a_alloc_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && (stage_op == FREE_ALLOC) |->
+      ((stage_cover & {held_map[{stage_slot[SLOT_W-1:1], 1'b1}],
+                       held_map[{stage_slot[SLOT_W-1:1], 1'b0}]}) == 2'b00))
+  else $error("free: allocation of a kept slot");
+
+  // A band takes rule slots only, so no client adds a kept slot to one
+  a_band_add_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_start && (band_op == FREE_BAND_ADD) |-> !held_map[band_slot] &&
+      !(region_cfg[band_region].acl && region_cfg[band_region].wide &&
+        held_map[{band_slot[SLOT_W-1:1], 1'b1}]))
+  else $error("free: kept slot added to a band");
+
+  // The lost flag rises exactly when a new stray slot finds the list full or the start-up sweep
+  // loses track of its failed slots, and only reset clears it
+  a_stray_lost_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) stray_lost == model_lost)
+  else $error("free: stray_lost differs from the holds that found the stray list full");
+
+  a_stray_lost_sticky :
+  assert property (@(posedge clk) disable iff (!rst_n) stray_lost |=> stray_lost)
+  else $error("free: stray_lost fell without a reset");
+
+  a_stray_lost_reset :
+  assert property (@(posedge clk) $past(!rst_n) |-> !stray_lost)
+  else $error("free: stray_lost set in the cycle after reset");
+
+  // The kept-slot read answers the map as it stood in the cycle of the read
+  logic held_rd_due_q;
+  logic held_rd_expect_q;
+
+  always_ff @(posedge clk) begin
+    held_rd_due_q <= rst_n && held_rd_valid;
+    held_rd_expect_q <= held_map[held_rd_slot];
   end
 
-  a_hold_stray_room :
+  a_held_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid && (stage_op == FREE_HOLD) |->
-      32'(stage_new_stray[0]) + 32'(stage_new_stray[1]) + 32'(model_stray_count) <= STRAY_MAX)
-  else $error("free: HOLD of a slot outside every region while the stray list is full");
+      held_rd_due_q |-> held_rd_held == held_rd_expect_q)
+  else $error("free: kept-slot read differs from the map a cycle earlier");
+
+  // Start-up sweep holds: one slot at a time, kept on the port until taken, each taken one
+  // staged next as a HOLD of that slot alone
+  a_sweep_hold_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_valid && !sweep_ready |=> sweep_valid && $stable(
+      sweep_slot
+  ))
+  else $error("free: sweep hold changed while waiting");
+
+  a_sweep_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !sweep_ready)
+  else $error("free: sweep hold ready during reset");
+
+  logic              sweep_taken_q;
+  logic [SLOT_W-1:0] sweep_slot_q;
+
+  always_ff @(posedge clk) begin
+    sweep_taken_q <= rst_n && sweep_valid && sweep_ready;
+    sweep_slot_q  <= sweep_slot;
+  end
+
+  a_sweep_hold_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_taken_q |-> stage_valid && stage_sweep && (stage_op == FREE_HOLD) && !stage_pair &&
+      (stage_slot == sweep_slot_q))
+  else $error("free: taken sweep hold not staged as a HOLD of its slot");
+
+  a_sweep_staged_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_valid && stage_sweep |-> sweep_taken_q)
+  else $error("free: sweep hold staged that was never taken");
 
   // The free map takes a region's range as fixed while the region is enabled, and enabled
   // regions never overlap, as the register file keeps them
@@ -709,8 +817,9 @@ module atc_free_chk
     find_due_slot_q <= {find_due_slot_q[FIND_DELAY-2:0], find_expect_slot};
   end
 
-  // Scan the bounds for the nearest matching slot, from the low end or the high end. A pair
-  // search takes only head slots whose two slots both match.
+  // Scan the bounds for the nearest matching slot, from the low end or the high end. A search
+  // for used slots takes rule slots only, and a pair search only head slots whose two slots both
+  // match.
   function automatic logic slot_matches(logic [SLOT_COUNT-1:0] map, int slot, logic used,
                                         logic pair);
     if (!pair) begin
@@ -724,7 +833,7 @@ module atc_free_chk
     find_expect_slot  = '0;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       if ((slot >= 32'(find_lo_q)) && (slot <= 32'(find_hi_q)) && slot_matches(
-              model_used, slot, find_used_q, find_pair_q
+              find_used_q ? model_rule : model_used, slot, find_used_q, find_pair_q
           ) && (!find_expect_found || !find_first_q)) begin
         find_expect_found = 1'b1;
         find_expect_slot  = SLOT_W'(slot);
@@ -758,11 +867,17 @@ module atc_free_chk
   always_comb begin
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       find_match[slot] = (slot >= 32'(find_lo_q)) && (slot <= 32'(find_hi_q)) &&
-          slot_matches(model_used, slot, find_used_q, find_pair_q);
+          slot_matches(find_used_q ? model_rule : model_used, slot, find_used_q, find_pair_q);
     end
   end
 
+  // Kept slots as the search stage sees them, for a search of used slots
+  logic [FIND_DELAY-1:0]                 find_due_used_q;
+  logic [FIND_DELAY-1:0][SLOT_COUNT-1:0] find_due_held_q;
+
   always_ff @(posedge clk) begin
+    find_due_used_q  <= {find_due_used_q[FIND_DELAY-2:0], find_used_q};
+    find_due_held_q  <= {find_due_held_q[FIND_DELAY-2:0], model_held};
     find_due_pair_q  <= {find_due_pair_q[FIND_DELAY-2:0], find_pair_q};
     find_due_lo_q    <= {find_due_lo_q[FIND_DELAY-2:0], find_lo_q};
     find_due_hi_q    <= {find_due_hi_q[FIND_DELAY-2:0], find_hi_q};
@@ -789,6 +904,21 @@ module atc_free_chk
       ((find_due_plan_q[FIND_DELAY-1] ? plan_rsp_slot : shuf_rsp_slot) <=
        find_due_hi_q[FIND_DELAY-1]))
   else $error("free: pair FIND answered a tail slot or a slot outside its bounds");
+
+  // A search for used slots never answers a slot kept at the time of the search, nor the head of
+  // a pair with a kept slot
+  logic [SLOT_W-1:0] find_due_slot;
+  logic              find_due_found;
+
+  assign find_due_slot  = find_due_plan_q[FIND_DELAY-1] ? plan_rsp_slot : shuf_rsp_slot;
+  assign find_due_found = find_due_plan_q[FIND_DELAY-1] ? plan_rsp_found : shuf_rsp_found;
+
+  a_find_used_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      find_due_q[FIND_DELAY-1] && find_due_used_q[FIND_DELAY-1] && find_due_found |->
+      !find_due_held_q[FIND_DELAY-1][find_due_slot] && !(find_due_pair_q[FIND_DELAY-1] &&
+      find_due_held_q[FIND_DELAY-1][{find_due_slot[SLOT_W-1:1], 1'b1}]))
+  else $error("free: search for used slots answered a kept slot");
 
   // A released slot is busy from the cycle after its release until it is due
   a_plan_busy_window :
@@ -1026,12 +1156,13 @@ module atc_free_chk
       row_check_q |-> row_written_q && (row_newest_q == row_expect_code))
   else $error("free: band row differs from the band's members");
 
-  // Used slots of a band's span that are not its members, and in a wide region their heads
+  // Rule slots of a band's span that are not its members, and in a wide region their heads. A
+  // kept slot in the span is neither.
   logic [SLOT_COUNT-1:0] span_extra_heads;
 
   always_comb begin
     span_slots = span_mask(members_before_q, band_slot_q, op_pair_q);
-    span_extra = used_map & span_slots & ~member_slots(members_after_q, op_pair_q);
+    span_extra = rule_map & span_slots & ~member_slots(members_after_q, op_pair_q);
     span_extra_heads = op_pair_q ? heads_of(span_extra) : span_extra;
     extra_slot = '0;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
@@ -1041,20 +1172,21 @@ module atc_free_chk
     end
   end
 
-  // When the engine searches a band, the used slots inside its span are its other members and at
-  // most one move target, which the next band operation adds to the band. In a wide region the
-  // move target is a whole pair.
+  // When the engine searches a band, its other members are rule slots, and the rule slots inside
+  // its span are those members and at most one move target, which the next band operation adds
+  // to the band. In a wide region the move target is a whole pair. Kept slots may lie anywhere in
+  // the span.
   a_band_span_members :
   assert property (@(posedge clk) disable iff (!rst_n)
       band_search && (band_search_row == op_row_q) |->
       ((member_slots(
       members_after_q, op_pair_q
-  ) & span_slots & ~used_map) == '0) && $onehot0(
+  ) & span_slots & ~rule_map) == '0) && $onehot0(
       span_extra_heads
   ) && (span_extra == member_slots(
       span_extra_heads, op_pair_q
   )))
-  else $error("free: used slots inside a band's span are not its members");
+  else $error("free: rule slots inside a band's span are not its members");
 
   // The band engine searches a wide region's band by pairs, and a narrow one by slots
   a_band_search_pair :
@@ -1091,6 +1223,26 @@ module atc_free_chk
       (band_ram_addr == op_row_q) && (written_row.count != '0) |->
       !written_row.first[0] && !written_row.last[0])
   else $error("free: band row of a wide region holds a tail slot");
+
+  // A band's first and last members are rule slots, both where an update writes them and where
+  // a window or a next-band search returns them
+  a_band_row_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_ram_write && op_update_q && !walk_pending && (band_ram_addr == op_row_q) &&
+      (written_row.count != '0) |->
+      !held_map[written_row.first] && !held_map[written_row.last])
+  else $error("free: band row written with a kept first or last slot");
+
+  a_band_bounds_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_done && !band_uncorrectable && (op_window_q || op_next_q) |->
+      !(band_lo_valid && held_map[band_lo]) && !(band_hi_valid && held_map[band_hi]))
+  else $error("free: band bounds name a kept slot");
+
+  a_band_search_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_search_rsp_valid && band_search_rsp_found |-> !held_map[band_search_rsp_slot])
+  else $error("free: band search answered a kept slot");
 
   a_band_move_target :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1170,7 +1322,7 @@ module atc_free_chk
       slot_found = '0;
       for (int slot = 0; slot < SLOT_COUNT; slot++) begin
         if ((slot >= int'(band_search_lo)) && (slot <= int'(band_search_hi)) && slot_matches(
-                used_map, slot, 1'b1, op_pair_q
+                rule_map, slot, 1'b1, op_pair_q
             ) && (!found || !band_search_first)) begin
           found = 1'b1;
           slot_found = SLOT_W'(slot);
@@ -1190,13 +1342,13 @@ module atc_free_chk
   assert property (@(posedge clk) disable iff (!rst_n) band_search |-> pipe_empty)
   else $error("free: band search issued behind other map operations");
 
-  // The band engine's search answers the nearest used slot inside its bounds, or the nearest
-  // used pair's head in a wide region
+  // The band engine's search answers the nearest rule slot inside its bounds, or the nearest
+  // rule pair's head in a wide region
   a_band_search_result :
   assert property (@(posedge clk) disable iff (!rst_n)
       band_search_rsp_valid |-> band_search_pending_q &&
       (band_search_rsp_found == band_search_found_q) &&
       (!band_search_found_q || (band_search_rsp_slot == band_search_slot_q)))
-  else $error("free: band search answer differs from the nearest used slot");
+  else $error("free: band search answer differs from the nearest rule slot");
 
 endmodule

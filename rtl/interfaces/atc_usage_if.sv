@@ -11,8 +11,9 @@ interface atc_usage_if
   logic [REGION_COUNT-1:0][SLOT_W:0] used_count;
   logic [        NODE_W:0]           free_nodes;
 
-  // A slot kept as used outside every enabled region found the stray list full, so the count of
-  // some region may miss it and no region may be enabled again before reset
+  // A slot kept as used outside every enabled region found the stray list full, or the start-up
+  // sweep lost track of its failed slots, so the count of some region may miss a kept slot and
+  // no region may be enabled again before reset
   logic                              stray_lost;
 
   modport free(output used_count, output stray_lost);

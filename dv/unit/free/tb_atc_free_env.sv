@@ -73,6 +73,8 @@ module tb_atc_free_env
   atc_fault_if fault ();
 
   atc_walk_if walk_free ();
+  atc_held_if #(.SLOT_COUNT(SLOT_COUNT)) held ();
+  atc_sweep_hold_if #(.SLOT_COUNT(SLOT_COUNT)) sweep_hold ();
 
   atc_free #(
       .SLOT_COUNT   (SLOT_COUNT),
@@ -81,13 +83,15 @@ module tb_atc_free_env
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
-      .plan_port(plan_free),
-      .shuf_port(shuf_free),
-      .usage    (usage),
-      .region   (region),
-      .init     (init),
-      .walk     (walk_free),
-      .fault    (fault)
+      .plan_port (plan_free),
+      .shuf_port (shuf_free),
+      .usage     (usage),
+      .region    (region),
+      .init      (init),
+      .held      (held),
+      .sweep_hold(sweep_hold),
+      .walk      (walk_free),
+      .fault     (fault)
   );
 
   // Reference state
@@ -108,6 +112,7 @@ module tb_atc_free_env
   int                        program_head;
   int                        program_tail;
   logic    [           31:0] random_state;
+  logic    [           31:0] side_state;
   int                        cycle;
   int                        ops_done;
   int                        records_taken;
@@ -141,6 +146,30 @@ module tb_atc_free_env
   int                        visible_stray             [$];
   int                        stray_queries;
   int                        merges_seen;
+
+  // Kept slots and the lost stray flag, in the model and as the outputs show them this cycle
+  logic    [ SLOT_COUNT-1:0] model_held;
+  logic    [ SLOT_COUNT-1:0] visible_held;
+  bit                        model_lost;
+  bit                        visible_lost;
+
+  // Kept-slot reads: the slot read in the last cycle and the answer due in this one
+  bit                        held_read_due;
+  bit                        held_read_expect;
+  int                        held_read_slot;
+  int                        held_read_slot_cycle;
+  int                        held_reads_high;
+  int                        held_reads_low;
+
+  // Start-up sweep holds waiting to be offered, and the one on the port
+  int                        sweep_queue               [$];
+  bit                        sweep_offered;
+  int                        sweep_slot;
+  int                        sweep_stalls;
+  int                        sweep_holds_taken;
+  int                        sweep_random_holds;
+  int                        sweep_banded_holds;
+  bit                        sweep_random;
 
   // ECC walk driver
   bit                        walk_enable;
@@ -207,6 +236,15 @@ module tb_atc_free_env
     return (range == 0) ? 0 : random_state % range;
   endfunction
 
+  // Draw from a second sequence for the sweep holds and kept-slot reads, so they leave the
+  // traffic's own draws as they were
+  function automatic int unsigned side_draw(int unsigned range);
+    side_state = side_state ^ (side_state << 13);
+    side_state = side_state ^ (side_state >> 17);
+    side_state = side_state ^ (side_state << 5);
+    return (range == 0) ? 0 : side_state % range;
+  endfunction
+
   function automatic int region_of(int slot);
     if (slot < WIDE_BASE) return ROUTE_REGION;
     if (slot < ACL_BASE) return WIDE_REGION;
@@ -239,23 +277,30 @@ module tb_atc_free_env
     return 1'b0;
   endfunction
 
-  // Hold one slot: count it in its region if it was free there, or keep it as a stray slot
+  // Hold one slot: count it in its region if it was free there, or keep it as a stray slot. A
+  // new stray slot that finds the list full is counted nowhere and raises the lost flag.
   function automatic void model_hold(int slot);
     int owner;
     owner = owner_of(slot);
     if (owner >= 0) begin
       if (!model_used[slot]) model_count[owner]++;
-    end else if (!listed_in(model_stray, slot) && (model_stray.size() < STRAY_MAX)) begin
-      model_stray.push_back(slot);
+    end else if (!listed_in(model_stray, slot)) begin
+      if (model_stray.size() < STRAY_MAX) model_stray.push_back(slot);
+      else model_lost = 1'b1;
     end
     model_used[slot] = 1'b1;
+    model_held[slot] = 1'b1;
   endfunction
 
-  // Reference search over the model map; a pair search takes heads whose two slots match
+  // Reference search over the model map; a search for used slots takes rule slots only, and a
+  // pair search takes heads whose two slots match
+  function automatic bit slot_is(int position, bit used);
+    return used ? (model_used[position] && !model_held[position]) : !model_used[position];
+  endfunction
+
   function automatic bit slot_matches(int position, bit used, bit pair);
-    if (!pair) return model_used[position] == used;
-    return ((position % 2) == 0) && (model_used[position] == used) &&
-        (model_used[position+1] == used);
+    if (!pair) return slot_is(position, used);
+    return ((position % 2) == 0) && slot_is(position, used) && slot_is(position + 1, used);
   endfunction
 
   function automatic void model_find(input int lo, input int hi, input bit first, input bit used,
@@ -879,6 +924,7 @@ module tb_atc_free_env
       FREE_RELEASE: begin
         expected.slot = op.slot;
         model_used[op.slot] = 1'b0;
+        model_held[op.slot] = 1'b0;
         model_count[op.region]--;
         quarantine_slot[quarantine_tail] = op.slot;
         quarantine_time[quarantine_tail] = accept_cycle;
@@ -895,6 +941,7 @@ module tb_atc_free_env
       end
       FREE_FLUSH_SLOT: begin
         expected.slot = op.slot;
+        model_held[op.slot] = 1'b0;
         if (model_used[op.slot]) begin
           model_used[op.slot] = 1'b0;
           if (owner_of(op.slot) >= 0) model_count[owner_of(op.slot)]--;
@@ -1125,6 +1172,8 @@ module tb_atc_free_env
     if (shuf_free.q_stray) stray_queries++;
     check(plan_free.stray_full == (visible_stray.size() == STRAY_MAX) &&
               shuf_free.stray_full == plan_free.stray_full, "stray_full on both ports");
+    check(usage.stray_lost == visible_lost, $sformatf(
+          "stray_lost is %0d, expected %0d", usage.stray_lost, visible_lost));
     for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
       check(int'(usage.used_count[region_id]) == visible_count[region_id], $sformatf(
             "used_count[%0d] is %0d, expected %0d",
@@ -1195,6 +1244,73 @@ module tb_atc_free_env
     walk_accepting = walk_free.req_valid && walk_free.req_ready;
   endtask
 
+  // Pick a slot that a hold may take now: a free slot inside a banded region that no band
+  // counts as a member, or any slot of the route and spare regions
+  function automatic int sweep_pick();
+    int slot;
+    if (side_draw(2) == 0) begin
+      slot = ACL_BASE + side_draw(ACL_SIZE);
+      if ((WIDE_SIZE > 0) && (side_draw(2) == 0)) slot = WIDE_BASE + side_draw(WIDE_SIZE);
+      if (model_used[slot] || (model_band[slot] != NO_BAND) ||
+          ((region_of(slot) == WIDE_REGION) && (model_band[slot&~1] != NO_BAND))) begin
+        return -1;
+      end
+      return slot;
+    end
+    if ((SPARE_BASE < SLOT_COUNT) && (side_draw(2) == 1)) begin
+      return SPARE_BASE + side_draw(SLOT_COUNT - SPARE_BASE);
+    end
+    return side_draw(ROUTE_SIZE);
+  endfunction
+
+  // Offer the next sweep hold, keeping it on the port with its slot until it is taken. A random
+  // one is drawn only while no operation is planned, and no new one is planned until it is
+  // taken, so the traffic never picks its slot.
+  task automatic drive_sweep();
+    int slot;
+    if (sweep_random && !sweep_offered && (sweep_queue.size() == 0) &&
+        (program_head == program_tail) && (drive_port == NO_PORT) && (side_draw(20) == 0)) begin
+      slot = sweep_pick();
+      if (slot >= 0) begin
+        sweep_queue.push_back(slot);
+        sweep_random_holds++;
+        if ((region_of(slot) == ACL_REGION) || (region_of(slot) == WIDE_REGION)) begin
+          sweep_banded_holds++;
+        end
+      end
+    end
+    if (!sweep_offered && (sweep_queue.size() != 0)) begin
+      sweep_slot = sweep_queue.pop_front();
+      sweep_offered = 1'b1;
+    end
+    sweep_hold.valid = sweep_offered;
+    sweep_hold.slot  = SLOT_W'(sweep_slot);
+  endtask
+
+  // Read the kept bit of a slot, often a kept one, and check the answer of the last cycle's read
+  task automatic drive_held_read();
+    int kept[$];
+    if (held_read_due && (cycle == held_read_slot_cycle + 1)) begin
+      check(held.rd_held == held_read_expect, $sformatf(
+            "rd_held of slot %0d is %0d, expected %0d", held_read_slot, held.rd_held,
+            held_read_expect));
+      if (held_read_expect) held_reads_high++;
+      else held_reads_low++;
+    end
+    held_read_due = side_draw(2) == 0;
+    held_read_slot = side_draw(SLOT_COUNT);
+    if (held_read_due && (visible_held != '0) && (side_draw(2) == 0)) begin
+      for (int position = 0; position < SLOT_COUNT; position++) begin
+        if (visible_held[position]) kept.push_back(position);
+      end
+      held_read_slot = kept[side_draw(kept.size())];
+    end
+    held_read_expect = visible_held[held_read_slot];
+    held_read_slot_cycle = cycle;
+    held.rd_valid = held_read_due;
+    held.rd_slot = SLOT_W'(held_read_slot);
+  endtask
+
   // Run one cycle: observe, drive, and note an acceptance at the coming edge
   task automatic step();
     bit ready;
@@ -1208,6 +1324,8 @@ module tb_atc_free_env
     end
     drive_request(PLAN, drive_port == PLAN, drive_op);
     drive_request(SHUF, drive_port == SHUF, drive_op);
+    drive_sweep();
+    drive_held_read();
     fault.rec_ready = rec_ready_hold ? 1'b0 : (draw(4) != 0);
     check_cycle_outputs();
     drive_walk();
@@ -1220,6 +1338,24 @@ module tb_atc_free_env
       visible_count[region_id] = model_count[region_id];
     end
     visible_stray = model_stray;
+    visible_held = model_held;
+    visible_lost = model_lost;
+
+    // Take a sweep hold at the coming edge, and drop its valid after that edge
+    if (sweep_offered && sweep_hold.ready) begin
+      model_hold(sweep_slot);
+      sweep_offered = 1'b0;
+      sweep_holds_taken++;
+      fork
+        begin
+          @(posedge clk);
+          #1;
+          if (!sweep_offered) sweep_hold.valid = 1'b0;
+        end
+      join_none
+    end else if (sweep_offered) begin
+      sweep_stalls++;
+    end
     ready = (drive_port == PLAN) ? plan_free.req_ready : shuf_free.req_ready;
     if (drive_port != NO_PORT && !ready && drive_op.op == FREE_RELEASE) begin
       check(plan_free.q_full || dut.band_busy,
@@ -1238,7 +1374,7 @@ module tb_atc_free_env
     int waited;
     waited = 0;
     while ((program_head != program_tail) || (drive_port != NO_PORT) || walk_pending ||
-           walk_free.req_valid || walk_force ||
+           walk_free.req_valid || walk_force || sweep_offered || (sweep_queue.size() != 0) ||
            (expect_head[PLAN] != expect_tail[PLAN]) || (expect_head[SHUF] != expect_tail[SHUF])) begin
       step();
       waited++;
@@ -1260,6 +1396,14 @@ module tb_atc_free_env
     for (int prio = 0; prio < PRIORITY_COUNT; prio++) wide_count[prio] = 0;
     model_stray.delete();
     visible_stray.delete();
+    model_held = '0;
+    visible_held = '0;
+    model_lost = 1'b0;
+    visible_lost = 1'b0;
+    sweep_queue.delete();
+    sweep_offered = 1'b0;
+    sweep_hold.valid = 1'b0;
+    held_read_due = 1'b0;
     quarantine_head = 0;
     quarantine_tail = 0;
     expect_head[PLAN] = 0;
@@ -1272,7 +1416,7 @@ module tb_atc_free_env
   endfunction
 
   // Offer a band operation until the sweep ends, checking that it waits for the sweep
-  task automatic wait_sweep();
+  task automatic wait_sweep(int spent = 0);
     tb_op_t probe;
     int waited;
     bit taken;
@@ -1298,7 +1442,8 @@ module tb_atc_free_env
     end
     @(negedge clk);
     drive_request(SHUF, 1'b0, probe);
-    check(waited >= REGION_COUNT * PRIORITY_COUNT - 16, $sformatf("sweep took %0d cycles", waited));
+    check(waited + spent >= REGION_COUNT * PRIORITY_COUNT - 16, $sformatf(
+          "sweep took %0d cycles", waited + spent));
   endtask
 
   // Reset in mid-traffic, then use the first cycle after it
@@ -1311,11 +1456,19 @@ module tb_atc_free_env
     walk_accepting = 1'b0;
     drive_request(PLAN, 1'b1, make_find());
     drive_request(SHUF, 1'b0, make_find());
+    sweep_random = 1'b0;
+    sweep_hold.valid = 1'b1;
+    sweep_hold.slot = SLOT_W'(side_draw(SLOT_COUNT));
+    held.rd_valid = 1'b1;
+    held.rd_slot = sweep_hold.slot;
     repeat (3) begin
       #1;
       check(!plan_free.req_ready && !shuf_free.req_ready, "ready during reset");
+      check(!sweep_hold.ready, "sweep hold ready during reset");
       @(negedge clk);
     end
+    check(!held.rd_held, "kept-slot read answers 0 in reset");
+    check(!usage.stray_lost, "stray_lost cleared by reset");
     check(!init.free_done, "free_done cleared by reset");
     clear_model();
     probe = make_op(FREE_FIND, 0, 0, 0);
@@ -1328,11 +1481,26 @@ module tb_atc_free_env
     accept_op(PLAN, probe, cycle + 1);
     @(negedge clk);
     drive_request(PLAN, 1'b0, probe);
+
+    // Offer a sweep hold as soon as the port is quiet, and expect it taken at once
+    sweep_hold.valid = 1'b1;
+    sweep_hold.slot  = SLOT_W'(1);
+    #1;
+    check(sweep_hold.ready, "sweep hold taken in the second cycle after reset");
+    model_hold(1);
+    for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
+      visible_count[region_id] = model_count[region_id];
+    end
+    visible_stray = model_stray;
+    visible_held  = model_held;
     for (int wait_cycle = 0; wait_cycle < RSP_LATENCY + 1; wait_cycle++) begin
       observe();
       @(negedge clk);
+      sweep_hold.valid = 1'b0;
     end
     check(expect_head[PLAN] == expect_tail[PLAN], "search after reset answered");
+    check(int'(usage.used_count[owner_of(1)]) == model_count[owner_of(1)],
+          "sweep hold after reset counts its slot");
     wait_sweep();
   endtask
 
@@ -2072,8 +2240,329 @@ module tb_atc_free_env
     check(model_count[ACL_REGION] == 0, "ACL region empty again");
   endtask
 
+  // Whether any slot of a range is kept, in the model
+  function automatic bit held_in(int lo, int hi);
+    for (int position = lo; position <= hi; position++) begin
+      if (model_held[position]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Queue a search of a slot range for rule slots, or for rule pairs
+  function automatic void push_rule_find(int lo, int hi, bit first, bit pair);
+    tb_op_t made;
+    made = make_op(FREE_FIND, 0, 0, 0);
+    made.lo = lo;
+    made.hi = hi;
+    made.first = first;
+    made.used = 1'b1;
+    made.pair = pair;
+    push_program(made);
+  endfunction
+
+  // Queue an ACL insert at a given slot, or a wide one at a given head
+  function automatic void push_insert(int region_id, int slot, int prio);
+    tb_op_t made;
+    made = make_op(FREE_ALLOC, slot, region_id, 0);
+    made.pair = region_id == WIDE_REGION;
+    push_program(made);
+    push_program(make_op(FREE_BAND_ADD, slot, region_id, prio));
+  endfunction
+
+  // Queue a move in the update engine's order: the target allocated, the source released, the
+  // source taken out of its band and the target put in
+  function automatic void push_move(int region_id, int source, int target, int prio);
+    tb_op_t made;
+    made = make_op(FREE_ALLOC, target, region_id, 0);
+    made.pair = region_id == WIDE_REGION;
+    push_program(made);
+    push_program(make_op(FREE_RELEASE, source, region_id, 0));
+    if (region_id == WIDE_REGION) push_program(make_op(FREE_RELEASE, source + 1, region_id, 0));
+    push_program(make_op(FREE_BAND_REMOVE, source, region_id, prio));
+    push_program(make_op(FREE_BAND_ADD, target, region_id, prio));
+  endfunction
+
+  // Queue a delete: the rule taken out of its band, then its slots released
+  function automatic void push_delete(int region_id, int slot, int prio);
+    push_program(make_op(FREE_BAND_REMOVE, slot, region_id, prio));
+    push_program(make_op(FREE_RELEASE, slot, region_id, 0));
+    if (region_id == WIDE_REGION) push_program(make_op(FREE_RELEASE, slot + 1, region_id, 0));
+  endfunction
+
+  // Queue a window and a next-band search on each side of a band
+  function automatic void push_band_queries(int region_id, int prio);
+    tb_op_t made;
+    push_program(make_op(FREE_BAND_WINDOW, 0, region_id, prio - 1));
+    push_program(make_op(FREE_BAND_WINDOW, 0, region_id, prio + 1));
+    made = make_op(FREE_BAND_NEXT, 0, region_id, prio - 1);
+    made.first = 1'b1;
+    push_program(made);
+    made = make_op(FREE_BAND_NEXT, 0, region_id, prio + 1);
+    made.first = 1'b0;
+    push_program(made);
+  endfunction
+
+  // Kept slots inside the span of a narrow ACL band: held by a HOLD of a free slot, and a stray
+  // slot merged when the region is enabled. The band engine must pass over them when it looks
+  // for a band's new first or last rule, and so must a search for rule slots.
+  task automatic held_band_test();
+    walk_enable = 1'b0;
+    drain();
+    plan_acl_flush();
+    drain();
+
+    $display("%s: first rule of a band moved past a kept slot in its span", NAME);
+    push_insert(ACL_REGION, ACL_BASE + 0, 40);
+    push_insert(ACL_REGION, ACL_BASE + 2, 40);
+    push_program(make_op(FREE_HOLD, ACL_BASE + 1, ROUTE_REGION, 0));
+    push_rule_find(ACL_BASE + 1, ACL_BASE + 2, 1'b1, 1'b0);
+    push_rule_find(ACL_BASE + 0, ACL_BASE + 1, 1'b0, 1'b0);
+    drain();
+    check(model_held[ACL_BASE+1] && model_count[ACL_REGION] == 3,
+          "kept slot inside the band counts in the ACL region");
+    push_move(ACL_REGION, ACL_BASE + 0, ACL_BASE + 3, 40);
+    drain();
+    check(band_first(40) == ACL_BASE + 2 && band_last(40) == ACL_BASE + 3,
+          "moved band's reference bounds");
+    check_row(40, "band moved past a kept slot");
+    push_band_queries(ACL_REGION, 40);
+    drain();
+
+    $display("%s: band end search that meets a kept slot", NAME);
+    push_insert(ACL_REGION, ACL_BASE + 5, 40);
+    push_program(make_op(FREE_HOLD, ACL_BASE + 4, ACL_REGION, 0));
+    push_rule_find(ACL_BASE + 2, ACL_BASE + 5, 1'b0, 1'b0);
+    push_rule_find(ACL_BASE + 2, ACL_BASE + 4, 1'b0, 1'b0);
+    push_delete(ACL_REGION, ACL_BASE + 5, 40);
+    drain();
+    check(band_last(40) == ACL_BASE + 3, "band's reference last after the delete");
+    check_row(40, "band end search past a kept slot");
+    push_band_queries(ACL_REGION, 40);
+    push_rule_find(ACL_BASE, SPARE_BASE - 1, 1'b1, 1'b0);
+    push_rule_find(ACL_BASE, SPARE_BASE - 1, 1'b0, 1'b0);
+    drain();
+    plan_acl_flush();
+    drain();
+    check(!held_in(ACL_BASE, SPARE_BASE - 1) && model_count[ACL_REGION] == 0,
+          "flush releases the kept slots");
+
+    $display("%s: stray slot merged into a band's span at the region's enable", NAME);
+    enable_region(ACL_REGION, 1'b0);
+    sweep_queue.push_back(ACL_BASE + 2);
+    stray_query_check(ACL_BASE + 2, 1'b1);
+    enable_region(ACL_REGION, 1'b1);
+    stray_query_check(ACL_BASE + 2, 1'b0);
+    check(model_count[ACL_REGION] == 1, "merged stray slot counts in the ACL region");
+    push_insert(ACL_REGION, ACL_BASE + 1, 60);
+    push_insert(ACL_REGION, ACL_BASE + 3, 60);
+    push_insert(ACL_REGION, ACL_BASE + 4, 60);
+    push_move(ACL_REGION, ACL_BASE + 1, ACL_BASE + 5, 60);
+    drain();
+    check(band_first(60) == ACL_BASE + 3 && band_last(60) == ACL_BASE + 5,
+          "band's reference bounds after the move");
+    check_row(60, "band moved past a merged stray slot");
+    push_band_queries(ACL_REGION, 60);
+    push_rule_find(ACL_BASE, ACL_BASE + 4, 1'b1, 1'b0);
+    drain();
+    plan_acl_flush();
+    drain();
+    check(!held_in(ACL_BASE, SPARE_BASE - 1) && model_count[ACL_REGION] == 0,
+          "ACL region empty again");
+
+    // Searches answer the map as it stood when they were taken, also when the next operation
+    // holds or releases a slot of the group being searched
+    $display("%s: rule searches with a hold or release of their slot right behind", NAME);
+    push_program(make_op(FREE_ALLOC, ACL_BASE + 0, ACL_REGION, 0));
+    push_program(make_op(FREE_ALLOC, ACL_BASE + 1, ACL_REGION, 0));
+    push_rule_find(ACL_BASE + 1, ACL_BASE + 1, 1'b1, 1'b0);
+    push_program(make_op(FREE_HOLD, ACL_BASE + 1, ACL_REGION, 0));
+    push_rule_find(ACL_BASE + 0, ACL_BASE + 1, 1'b0, 1'b0);
+    push_program(make_op(FREE_RELEASE, ACL_BASE + 1, ACL_REGION, 0));
+    push_program(make_op(FREE_HOLD, ACL_BASE + 2, ACL_REGION, 0));
+    push_rule_find(ACL_BASE + 0, ACL_BASE + 2, 1'b0, 1'b0);
+    push_program(make_op(FREE_FLUSH_SLOT, ACL_BASE + 2, ACL_REGION, 0));
+    push_rule_find(ACL_BASE + 0, ACL_BASE + 2, 1'b0, 1'b0);
+    push_program(make_op(FREE_HOLD, ACL_BASE + 0, ACL_REGION, 0));
+    push_rule_find(ACL_BASE + 0, ACL_BASE + 2, 1'b0, 1'b0);
+    drain();
+    plan_acl_flush();
+    drain();
+  endtask
+
+  // Kept pairs inside the span of a wide ACL band: a pair HOLD of a free pair, and two stray
+  // slots of one pair merged when the region is enabled
+  task automatic held_wide_test();
+    walk_enable = 1'b0;
+    drain();
+    plan_wide_flush();
+    drain();
+
+    $display("%s: first pair of a wide band moved past a kept pair in its span", NAME);
+    push_insert(WIDE_REGION, WIDE_BASE + 0, 70);
+    push_insert(WIDE_REGION, WIDE_BASE + 4, 70);
+    push_program(make_pair_hold(WIDE_BASE + 2));
+    push_rule_find(WIDE_BASE + 1, WIDE_BASE + 5, 1'b1, 1'b1);
+    drain();
+    push_move(WIDE_REGION, WIDE_BASE + 0, WIDE_BASE + 6, 70);
+    drain();
+    check(edge_of(WIDE_REGION, 70, 1'b1) == WIDE_BASE + 4, "wide band's reference first");
+    check_row_in(WIDE_REGION, 70, "wide band moved past a kept pair");
+
+    $display("%s: wide band end search that meets a kept pair", NAME);
+    push_insert(WIDE_REGION, WIDE_BASE + 10, 70);
+    push_program(make_pair_hold(WIDE_BASE + 8));
+    push_rule_find(WIDE_BASE + 4, WIDE_BASE + 9, 1'b0, 1'b1);
+    push_delete(WIDE_REGION, WIDE_BASE + 10, 70);
+    drain();
+    check(edge_of(WIDE_REGION, 70, 1'b0) == WIDE_BASE + 6, "wide band's reference last");
+    check_row_in(WIDE_REGION, 70, "wide band end search past a kept pair");
+    push_band_queries(WIDE_REGION, 70);
+    drain();
+    plan_wide_flush();
+    drain();
+
+    $display("%s: stray pair merged into a wide band's span at the region's enable", NAME);
+    enable_region(WIDE_REGION, 1'b0);
+    sweep_queue.push_back(WIDE_BASE + 2);
+    sweep_queue.push_back(WIDE_BASE + 3);
+    stray_query_check(WIDE_BASE + 3, 1'b1);
+    enable_region(WIDE_REGION, 1'b1);
+    check(model_count[WIDE_REGION] == 2, "merged stray pair counts in the wide region");
+    push_insert(WIDE_REGION, WIDE_BASE + 0, 80);
+    push_insert(WIDE_REGION, WIDE_BASE + 4, 80);
+    push_rule_find(WIDE_BASE, WIDE_BASE + 3, 1'b0, 1'b1);
+    push_delete(WIDE_REGION, WIDE_BASE + 4, 80);
+    drain();
+    check(edge_of(WIDE_REGION, 80, 1'b0) == WIDE_BASE + 0, "wide band's reference last");
+    check_row_in(WIDE_REGION, 80, "wide band end search past a merged stray pair");
+    push_band_queries(WIDE_REGION, 80);
+    drain();
+    plan_wide_flush();
+    drain();
+    check(!held_in(WIDE_BASE, WIDE_END - 1) && model_count[WIDE_REGION] == 0,
+          "wide region empty again");
+  endtask
+
+  // Start-up sweep holds offered while band operations and port requests keep ready low, so
+  // each waits on the port with its slot
+  task automatic sweep_hold_test();
+    int stalls_before;
+    int taken_before;
+    int held_count;
+    walk_enable = 1'b0;
+    drain();
+    $display("%s: sweep holds while band operations run", NAME);
+    stalls_before = sweep_stalls;
+    taken_before  = sweep_holds_taken;
+    held_count    = 0;
+    for (int round = 0; round < 6; round++) begin
+      push_program(make_op(FREE_BAND_WINDOW, 0, ACL_REGION, draw(PRIORITY_COUNT)));
+      push_program(make_find());
+      push_program(make_op(FREE_BAND_NEXT, 0, ACL_REGION, draw(PRIORITY_COUNT)));
+    end
+    for (int position = 0; position < SLOT_COUNT; position++) begin
+      if (!model_used[position] && (region_of(position) == ROUTE_REGION) && (held_count < 4)) begin
+        sweep_queue.push_back(position);
+        held_count++;
+      end
+    end
+    sweep_queue.push_back(draw(ROUTE_SIZE));
+    drain();
+    check(sweep_holds_taken == taken_before + held_count + 1, "every sweep hold taken once");
+    check(sweep_stalls > stalls_before, "sweep hold waited with ready low");
+    push_rule_find(0, ROUTE_SIZE - 1, 1'b1, 1'b0);
+    push_find_all(1'b0, 1'b0, 1'b0);
+    drain();
+    for (int position = 0; position < ROUTE_SIZE; position++) begin
+      if (model_held[position]) push_program(make_op(FREE_FLUSH_SLOT, position, ROUTE_REGION, 0));
+    end
+    drain();
+  endtask
+
+  // Sweep holds offered at start-up, while the band table is swept
+  task automatic startup_sweep_holds(output int spent);
+    spent = 0;
+    for (int position = 0; position < 3; position++) sweep_queue.push_back(position);
+    while (sweep_offered || (sweep_queue.size() != 0)) begin
+      step();
+      spent++;
+    end
+    check(!init.free_done, "sweep holds taken while the band table is swept");
+    repeat (2) begin
+      step();
+      spent++;
+    end
+  endtask
+
+  // A stray slot that finds the list full is kept but counted nowhere, and the lost flag stays
+  // up until reset, as it does after the sweep's own lost signal. The ACL and route regions are
+  // emptied and disabled, so both lie outside every enabled region.
+  task automatic stray_lost_test();
+    int spare_before;
+    walk_enable = 1'b0;
+    drain();
+    plan_acl_flush();
+    drain();
+    for (int position = 0; position < ROUTE_SIZE; position++) begin
+      push_program(make_op(FREE_FLUSH_SLOT, position, ROUTE_REGION, 0));
+      if ((position % 256) == 255) drain();
+    end
+    drain();
+    enable_region(ACL_REGION, 1'b0);
+    enable_region(ROUTE_REGION, 1'b0);
+
+    $display("%s: sweep hold that finds the stray list full", NAME);
+    for (int position = ACL_BASE; position < ACL_BASE + STRAY_MAX; position++) begin
+      sweep_queue.push_back(position);
+    end
+    stray_query_check(ACL_BASE + STRAY_MAX - 1, 1'b1);
+    check(plan_free.stray_full && !usage.stray_lost, "list full, nothing lost yet");
+    spare_before = model_count[SPARE_REGION];
+    sweep_queue.push_back(ACL_BASE + 2);
+    stray_query_check(ACL_BASE + 2, 1'b1);
+    check(!usage.stray_lost, "sweep hold of a listed slot loses nothing");
+    sweep_queue.push_back(0);
+    stray_query_check(0, 1'b0);
+    check(model_lost && usage.stray_lost, "stray_lost set by a ninth stray slot");
+    check(model_used[0] && model_held[0], "lost slot kept as used");
+    push_used_probe(0);
+    push_find_all(1'b1, 1'b0, 1'b0);
+    drain();
+    check(model_count[SPARE_REGION] == spare_before && model_count[ROUTE_REGION] == 0 &&
+              model_count[ACL_REGION] == 0, "lost slot counted in no region");
+
+    $display("%s: lost flag stays up after the stray slots are flushed", NAME);
+    for (int position = ACL_BASE; position < ACL_BASE + STRAY_MAX; position++) begin
+      push_program(make_op(FREE_FLUSH_SLOT, position, ACL_REGION, 0));
+    end
+    push_program(make_op(FREE_FLUSH_SLOT, 0, ROUTE_REGION, 0));
+    drain();
+    check(usage.stray_lost && model_stray.size() == 0 && !model_used[0],
+          "stray_lost stays set with the list empty");
+    enable_region(ACL_REGION, 1'b1);
+    enable_region(ROUTE_REGION, 1'b1);
+
+    $display("%s: reset clears the lost flag", NAME);
+    reset_under_traffic();
+    check(!usage.stray_lost, "stray_lost cleared by reset");
+
+    $display("%s: sweep's lost signal", NAME);
+    @(negedge clk);
+    sweep_hold.lost = 1'b1;
+    @(negedge clk);
+    sweep_hold.lost = 1'b0;
+    model_lost = 1'b1;
+    visible_lost = 1'b1;
+    check(usage.stray_lost, "stray_lost set by the sweep's lost signal");
+    repeat (4) step();
+    check(usage.stray_lost, "stray_lost stays set after the sweep's lost signal falls");
+    reset_under_traffic();
+    check(!usage.stray_lost, "stray_lost cleared by reset");
+  endtask
+
   // Main sequence
   initial begin
+    int startup_cycles;
     finished = 1'b0;
     checks = 0;
     errors = 0;
@@ -2118,8 +2607,23 @@ module tb_atc_free_env
     walk_free.req_ram = WALK_BAND;
     walk_free.req_row = '0;
     random_state = SEED;
+    side_state = SEED ^ 32'h9E37_79B9;
     stray_queries = 0;
     merges_seen = 0;
+    held_reads_high = 0;
+    held_reads_low = 0;
+    held_read_slot = 0;
+    held_read_slot_cycle = 0;
+    held_read_expect = 1'b0;
+    sweep_slot = 0;
+    sweep_stalls = 0;
+    sweep_holds_taken = 0;
+    sweep_random_holds = 0;
+    sweep_banded_holds = 0;
+    sweep_random = 1'b0;
+    held.rd_valid = 1'b0;
+    held.rd_slot = '0;
+    sweep_hold.slot = '0;
     configure_regions();
     drive_op = make_op(FREE_FIND, 0, 0, 0);
     clear_model();
@@ -2131,16 +2635,25 @@ module tb_atc_free_env
     plan_free.q_pair = 1'b0;
     shuf_free.q_pair = 1'b0;
     fault.rec_ready  = 1'b1;
+    sweep_hold.valid = 1'b0;
+    sweep_hold.lost = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+    $display("%s: sweep holds during the band table sweep", NAME);
+    startup_sweep_holds(startup_cycles);
     $display("%s: waiting for the band table sweep", NAME);
-    wait_sweep();
+    wait_sweep(startup_cycles);
+    for (int position = 0; position < 3; position++) begin
+      push_program(make_op(FREE_FLUSH_SLOT, position, region_of(position), 0));
+    end
+    drain();
 
     $display("%s: back-to-back releases", NAME);
     quarantine_fill();
 
-    $display("%s: random traffic with band walks, %0d actions", NAME, OP_COUNT);
+    $display("%s: random traffic with band walks and sweep holds, %0d actions", NAME, OP_COUNT);
     walk_enable = 1'b1;
+    sweep_random = 1'b1;
     for (int action = 0; action < OP_COUNT; action++) begin
       if (action == OP_COUNT / 2) begin
         drain();
@@ -2150,8 +2663,12 @@ module tb_atc_free_env
         repeat (2) step();
         reset_under_traffic();
         walk_enable = 1'b1;
+        sweep_random = 1'b1;
       end
-      if ((program_head == program_tail) && (drive_port == NO_PORT)) plan_action();
+      if ((program_head == program_tail) && (drive_port == NO_PORT) && !sweep_offered &&
+          (sweep_queue.size() == 0)) begin
+        plan_action();
+      end
       step();
       if (draw(4) == 0) step();
       if ((action % 500) == 0) begin
@@ -2159,6 +2676,7 @@ module tb_atc_free_env
       end
     end
     walk_enable = 1'b0;
+    sweep_random = 1'b0;
     drain();
 
     check(corrected_seen == 0 && uncorrectable_seen == 0, "clean band words count no ECC event");
@@ -2174,6 +2692,16 @@ module tb_atc_free_env
       drain();
     end
     stray_test();
+    drain();
+    held_band_test();
+    drain();
+    if (WIDE_SIZE >= 8) begin
+      held_wide_test();
+      drain();
+    end
+    sweep_hold_test();
+    drain();
+    stray_lost_test();
     drain();
     $display(
         "%s: %0d searches found, %0d missed, %0d band edge removes, %0d two-sided windows, %0d release stalls",
@@ -2208,6 +2736,13 @@ module tb_atc_free_env
     $display("%s: %0d stray queries answered high, %0d stray slots merged", NAME, stray_queries,
              merges_seen);
     check(stray_queries > 0, "random queries met listed stray slots");
+    $display(
+        "%s: %0d sweep holds taken, %0d of them random and %0d in a banded region, %0d cycles offered with ready low",
+        NAME, sweep_holds_taken, sweep_random_holds, sweep_banded_holds, sweep_stalls);
+    $display("%s: %0d kept-slot reads high, %0d low", NAME, held_reads_high, held_reads_low);
+    check(sweep_holds_taken > 0 && sweep_stalls > 0, "sweep holds taken, some after waiting");
+    check(sweep_banded_holds > 0, "random sweep holds in banded regions");
+    check(held_reads_high > 0 && held_reads_low > 0, "kept-slot reads answered both ways");
     $display("%s: done, %0d ops, %0d responses, %0d checks", NAME, ops_done, responses_seen,
              checks);
     finished = 1'b1;
