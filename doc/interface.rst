@@ -399,9 +399,14 @@ in different slots over time. Compare results by hit and action. A request
 with bad parity or no table still takes its bus cycle, and its response is
 ignored. An uncorrectable action word also marks the region degraded and
 queues fault ``ECC_ACTION``. A hit that an earlier row of the table decides
-neither counts nor reports its action word. The slot range of the region is
-read with its actions, and for a wide search the slot tested is the head of
-the pair.
+does not read the action bank, so its word is neither counted nor reported.
+The one exception is a hit at a kept slot inside the region's range, whose
+word is read before the slot is known to be kept. A bit error in it counts
+in ECC_CORRECTED or ECC_UNCORRECTABLE, but it is not reported, does not count
+in ACTION_ECC and does not degrade the region. A hit counts as inside the
+range only when it lies in ``[base, base + size)`` both in cycle ``L + 2``,
+when the device answers, and in cycle ``L + 3``, with the actions. For a wide
+search the slot tested is the head of the pair.
 
 .. list-table:: Result status codes
    :header-rows: 1

@@ -30,6 +30,7 @@ module atc_lkp
 
     atc_search_if.lkp    search,
     atc_action_if.reader action,
+    atc_held_if.reader   held,
     atc_region_if.unit   region,
     atc_override_if.unit override,
     atc_init_if.sink     init,
@@ -40,6 +41,12 @@ module atc_lkp
   localparam int CONTEXT_DEPTH = DEVICE_LATENCY_MAX + 2;
   localparam logic [LATENCY_W-1:0] LATENCY_MIN = LATENCY_W'(DEVICE_LATENCY_MIN);
   localparam logic [LATENCY_W-1:0] LATENCY_MAX = LATENCY_W'(DEVICE_LATENCY_MAX);
+
+  // A region's end, base plus size, needs one bit over the size field
+  localparam atc_region_cfg_t CFG_ZERO = '0;
+  localparam int BASE_W = $bits(CFG_ZERO.base);
+  localparam int SIZE_W = $bits(CFG_ZERO.size);
+  localparam int RANGE_W = SIZE_W + 1;
 
   // What the result needs, and what the response stage needs besides
   typedef struct packed {
@@ -84,6 +91,8 @@ module atc_lkp
   logic                            load_parity_error_q;
   logic                            tap_load_missing;
   logic                            tap_load_parity_error;
+  logic        [ REGION_COUNT-1:0] region_in_range;
+  logic                            tap_in_range;
 
   logic        [    LATENCY_W-1:0] latency_q;
 
@@ -100,10 +109,20 @@ module atc_lkp
   logic                            response_device_error_q;
   logic                            response_missing_q;
   logic                            response_parity_error_q;
+  logic                            response_in_range_q;
 
   // Result selection
   logic        [     ACTION_W-1:0] fail_action;
   logic        [     ACTION_W-1:0] default_action;
+  logic        [       BASE_W-1:0] select_base;
+  logic        [       SIZE_W-1:0] select_size;
+  logic                            select_in_range;
+  logic                            select_no_rule;
+  logic                            early_decided;
+  logic        [     ACTION_W-1:0] early_action;
+  atc_status_e                     early_status;
+  logic                            hit_no_rule;
+  logic                            hit_ecc;
   logic                            select_hit;
   logic        [       SLOT_W-1:0] select_slot;
   logic        [     ACTION_W-1:0] select_action;
@@ -116,6 +135,16 @@ module atc_lkp
   atc_fault_t                      new_record_value;
   logic        [  EVENT_COUNT-1:0] event_q;
   logic        [ REGION_COUNT-1:0] degrade_q;
+
+  // Slot inside [base, base + size) of a region
+  function automatic logic slot_in_range(logic [SLOT_W-1:0] slot, logic [BASE_W-1:0] base,
+                                         logic [SIZE_W-1:0] size);
+    logic [RANGE_W-1:0] first;
+    logic [RANGE_W-1:0] index;
+    first = RANGE_W'(base);
+    index = RANGE_W'(slot);
+    return (index >= first) && (index < first + RANGE_W'(size));
+  endfunction
 
   // Accept when the sweeps are done and the next bus cycle is free for searches
   assign lookup_ready = rst_n && init.all_done && search.slot_open;
@@ -244,13 +273,27 @@ module atc_lkp
   assign tap_load_missing = tap.wide && load_missing_q;
   assign tap_load_parity_error = tap.wide && load_parity_error_q;
 
+  // Test the hit index against every region's range, then take the result's region. The tap
+  // multiplexer and the compares then run side by side ahead of the action read.
+  always_comb begin
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      region_in_range[r] = slot_in_range(search.rsp_index, region.cfg[r].base, region.cfg[r].size);
+    end
+  end
+
+  assign tap_in_range = region_in_range[tap.lookup.region];
+
   // Read the action bank at the response index, only for a result that uses the word. A word
   // read for nothing would count as uncorrectable without its fault record.
   assign action.rd_valid = tap_valid && tap.result && !tap.lookup.framing && search.rsp_valid &&
       search.rsp_hit && !search.rsp_missing && !search.rsp_parity_error && !tap_load_missing &&
       !tap_load_parity_error && !tap.lookup.no_table && !tap.lookup.parity_error &&
-      !tap.lookup.fail_closed && !tap.lookup.flush;
+      !tap.lookup.fail_closed && !tap.lookup.flush && tap_in_range;
   assign action.rd_slot = search.rsp_index;
+
+  // Ask the free map whether the slot is kept, alongside the action word
+  assign held.rd_valid = action.rd_valid;
+  assign held.rd_slot = search.rsp_index;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -264,6 +307,7 @@ module atc_lkp
     response_context_q <= tap.lookup;
     response_hit_q <= search.rsp_valid && search.rsp_hit && !search.rsp_missing;
     response_index_q <= search.rsp_index;
+    response_in_range_q <= tap_in_range;
     response_missing_q <= !search.rsp_valid || search.rsp_missing || tap_load_missing;
     response_parity_error_q <= (search.rsp_valid && search.rsp_parity_error) ||
         tap_load_parity_error;
@@ -274,36 +318,61 @@ module atc_lkp
   // Select the result, first rule that applies
   assign fail_action = region.cfg[response_context_q.region].fail_action;
   assign default_action = region.cfg[response_context_q.region].default_action;
+  assign select_base = region.cfg[response_context_q.region].base;
+  assign select_size = region.cfg[response_context_q.region].size;
+
+  // Decide every row that the context and the response settle alone, the miss included
+  always_comb begin
+    early_decided = 1'b1;
+    early_action  = fail_action;
+    early_status  = ST_OK;
+    if (response_context_q.framing) begin
+      if (response_context_q.no_table) begin
+        early_action = region.global_fail_action;
+      end
+      early_status = ST_FRAMING;
+    end else if (response_context_q.no_table) begin
+      early_action = region.global_fail_action;
+      early_status = ST_NO_TABLE;
+    end else if (response_context_q.parity_error) begin
+      early_status = ST_KEY_PARITY;
+    end else if (response_context_q.fail_closed) begin
+      early_status = ST_FAIL_CLOSED;
+    end else if (response_device_error_q) begin
+      early_status = ST_DEVICE_ERROR;
+    end else if (response_context_q.flush || !response_hit_q) begin
+      early_action = default_action;
+    end else begin
+      early_decided = 1'b0;
+    end
+  end
+
+  // Fail closed on a hit that holds no rule of the region: out of range, or kept. The range is
+  // tested again with the actions, and a hit must pass both tests, since a slot out of range at
+  // the response had no action read.
+  assign select_in_range = response_in_range_q && slot_in_range(
+      response_index_q, select_base, select_size
+  );
+  assign select_no_rule = !select_in_range || held.rd_held;
+
+  // Settle a hit by the kept bit and the action word. They arrive last, so they only pick
+  // between results that are already formed.
+  assign hit_no_rule = !early_decided && select_no_rule;
+  assign hit_ecc = !early_decided && !select_no_rule && action.rd_uncorrectable;
 
   always_comb begin
     select_hit = 1'b0;
     select_slot = '0;
-    select_action = fail_action;
-    select_status = ST_OK;
-    if (response_context_q.framing) begin
-      if (response_context_q.no_table) begin
-        select_action = region.global_fail_action;
-      end
-      select_status = ST_FRAMING;
-    end else if (response_context_q.no_table) begin
-      select_action = region.global_fail_action;
-      select_status = ST_NO_TABLE;
-    end else if (response_context_q.parity_error) begin
-      select_status = ST_KEY_PARITY;
-    end else if (response_context_q.fail_closed) begin
+    select_action = early_action;
+    select_status = early_status;
+    if (hit_no_rule) begin
       select_status = ST_FAIL_CLOSED;
-    end else if (response_device_error_q) begin
-      select_status = ST_DEVICE_ERROR;
-    end else if (response_context_q.flush) begin
-      select_action = default_action;
-    end else if (response_hit_q && action.rd_uncorrectable) begin
+    end else if (hit_ecc) begin
       select_status = ST_ECC;
-    end else if (response_hit_q) begin
+    end else if (!early_decided) begin
       select_hit = 1'b1;
       select_slot = response_index_q;
       select_action = action.rd_action;
-    end else begin
-      select_action = default_action;
     end
   end
 
@@ -355,16 +424,16 @@ module atc_lkp
     end
   end
 
-  // Build a fault record for parity, device and ECC errors
+  // Build a fault record for parity, device and ECC errors. Only the ECC record waits for the
+  // action word, and only to be queued, not to be formed.
   always_comb begin
-    new_record = response_valid_q && ((select_status == ST_KEY_PARITY) ||
-        (select_status == ST_DEVICE_ERROR) || (select_status == ST_ECC) ||
-        (select_status == ST_FRAMING));
+    new_record = response_valid_q && ((early_status == ST_KEY_PARITY) ||
+        (early_status == ST_DEVICE_ERROR) || (early_status == ST_FRAMING) || hit_ecc);
     new_record_value = '0;
     new_record_value.region = response_context_q.region;
     new_record_value.region_valid = !response_context_q.no_table;
     new_record_value.detail[TAG_W-1:0] = response_context_q.tag;
-    unique case (select_status)
+    unique case (early_status)
       ST_FRAMING: begin
         new_record_value.code = FLT_FRAMING;
       end

@@ -1,6 +1,7 @@
 rtl/atc_pkg.sv
 rtl/interfaces/atc_search_if.sv
 rtl/interfaces/atc_action_if.sv
+rtl/interfaces/atc_held_if.sv
 rtl/interfaces/atc_region_if.sv
 rtl/interfaces/atc_override_if.sv
 rtl/interfaces/atc_init_if.sv

@@ -28,6 +28,7 @@ module atc_lkp_formal
 
     input logic [ACTION_W-1:0] rd_action,
     input logic                rd_uncorrectable,
+    input logic                rd_held,
 
     input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg,
     input atc_table_map_t                     table_map,
@@ -46,6 +47,8 @@ module atc_lkp_formal
   localparam int RESULT_DEPTH = DEVICE_LATENCY_MAX + 4;
   localparam logic [LATENCY_W-1:0] LATENCY_MIN = LATENCY_W'(DEVICE_LATENCY_MIN);
   localparam logic [LATENCY_W-1:0] LATENCY_MAX = LATENCY_W'(DEVICE_LATENCY_MAX);
+  localparam atc_region_cfg_t CFG_ZERO = '0;
+  localparam int RANGE_W = $bits(CFG_ZERO.size) + 1;
 
   logic                lookup_ready;
   logic                result_valid;
@@ -60,6 +63,7 @@ module atc_lkp_formal
       .KEY_WIDTH (KEY_WIDTH)
   ) search ();
   atc_action_if #(.SLOT_COUNT(SLOT_COUNT)) action ();
+  atc_held_if #(.SLOT_COUNT(SLOT_COUNT)) held ();
   atc_region_if region ();
   atc_override_if override ();
   atc_init_if init ();
@@ -77,6 +81,7 @@ module atc_lkp_formal
   assign action.wr_valid = 1'b0;
   assign action.wr_slot = '0;
   assign action.wr_action = '0;
+  assign held.rd_held = rd_held;
   assign region.cfg = region_cfg;
   assign region.global_fail_action = global_fail_action;
   assign region.device_latency = device_latency;
@@ -120,6 +125,7 @@ module atc_lkp_formal
       .result_status(result_status),
       .search       (search.lkp),
       .action       (action.reader),
+      .held         (held.reader),
       .region       (region.unit),
       .override     (override.unit),
       .init         (init.sink),
@@ -320,6 +326,34 @@ module atc_lkp_formal
     response_region_q <= u_dut.response_context_q.region;
   end
 
+  // Follow each kept-slot read to its result, with its answer and the range as the result was
+  // selected
+  logic                          held_read_q  [2];
+  logic            [ SLOT_W-1:0] held_slot_q  [2];
+  logic                          held_kept_q;
+  atc_region_cfg_t               select_cfg_q;
+  logic            [RANGE_W-1:0] rule_slot;
+  logic                          rule_slot_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_read_q[0] <= 1'b0;
+      held_read_q[1] <= 1'b0;
+    end else begin
+      held_read_q[0] <= held.rd_valid;
+      held_read_q[1] <= held_read_q[0];
+    end
+    held_slot_q[0] <= held.rd_slot;
+    held_slot_q[1] <= held_slot_q[0];
+    held_kept_q <= rd_held;
+    select_cfg_q <= region_cfg[u_dut.response_context_q.region];
+  end
+
+  assign rule_slot = RANGE_W'(held_slot_q[1]);
+  assign rule_slot_ok = held_read_q[1] && !held_kept_q &&
+      (rule_slot >= RANGE_W'(select_cfg_q.base)) &&
+      (rule_slot < RANGE_W'(select_cfg_q.base) + RANGE_W'(select_cfg_q.size));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       seen_framing_q <= 1'b0;
@@ -359,6 +393,29 @@ module atc_lkp_formal
         a_framing : assert ((result_status == ST_FRAMING) == due_framing);
       end
 
+      // The kept bit is read with the action word at the hit's index, and a hit reports a slot
+      // inside its region's range, as read with the actions, that is not kept
+      a_held_read : assert (held.rd_valid == action.rd_valid);
+      if (held.rd_valid) begin
+        a_held_read_slot :
+        assert (rsp_valid && rsp_hit && (held.rd_slot == rsp_index) &&
+                (action.rd_slot == rsp_index));
+      end
+      if (result_valid && result_hit) begin
+        a_hit_in_region : assert (rule_slot_ok && (result_slot == held_slot_q[1]));
+      end
+
+      // A hit whose word was read takes it or fails ECC when the slot holds a rule, and fails
+      // closed otherwise
+      if (result_valid && (result_status == ST_ECC)) begin
+        a_ecc_in_region : assert (rule_slot_ok);
+      end
+      if (result_valid && held_read_q[1]) begin
+        a_held_hit_outcome :
+        assert (rule_slot_ok ? (result_hit || (result_status == ST_ECC)) :
+                               (!result_hit && (result_status == ST_FAIL_CLOSED)));
+      end
+
       // A result's context takes its region from the map at its beat, and keeps it
       if (beat_result) begin
         a_context_region : assert (u_dut.accept_context.lookup.region == result_region);
@@ -396,6 +453,9 @@ module atc_lkp_formal
       c_framing_pair : cover (result_valid && (due_case == CASE_BAD_PAIR));
       c_framing_lone : cover (result_valid && (due_case == CASE_LONE));
       c_latency_max : cover (result_valid && (latency_q == LATENCY_MAX) && !due_framing);
+      c_hit : cover (result_valid && result_hit);
+      c_kept_fail_closed :
+      cover (result_valid && held_read_q[1] && held_kept_q && (result_status == ST_FAIL_CLOSED));
       c_framing_then_pair :
       cover (result_valid && due_gap && (due_case == CASE_REQUEST) &&
                                    (result_status == ST_OK) && seen_framing_q);

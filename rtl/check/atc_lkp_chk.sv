@@ -31,11 +31,17 @@ module atc_lkp_chk
     input logic [TCAM_OP_W-1:0] search_req_op,
     input logic [   WORD_W-1:0] search_req_word,
     input logic                 search_rsp_valid,
+    input logic                 search_rsp_hit,
+    input logic [   SLOT_W-1:0] search_rsp_index,
     input logic                 search_rsp_missing,
     input logic                 search_rsp_parity_error,
 
-    input logic action_rd_valid,
-    input logic init_done,
+    input logic              action_rd_valid,
+    input logic [SLOT_W-1:0] action_rd_slot,
+    input logic              held_rd_valid,
+    input logic [SLOT_W-1:0] held_rd_slot,
+    input logic              held_rd_held,
+    input logic              init_done,
 
     input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg,
     input atc_table_map_t                     table_map,
@@ -53,6 +59,8 @@ module atc_lkp_chk
 );
 
   localparam int HISTORY_DEPTH = DEVICE_LATENCY_MAX + 5;
+  localparam atc_region_cfg_t CFG_ZERO = '0;
+  localparam int RANGE_W = $bits(CFG_ZERO.size) + 1;
 
   default clocking @(posedge clk);
   endclocking
@@ -258,6 +266,35 @@ module atc_lkp_chk
     end
   end
 
+  // Follow the kept-slot read to its result: the slot read, its answer and the region's range
+  // as the result was selected
+  logic                          held_read_q        [2];
+  logic            [ SLOT_W-1:0] held_slot_q        [2];
+  logic                          held_kept_q;
+  atc_region_cfg_t               select_cfg_q;
+  logic            [RANGE_W-1:0] rule_slot;
+  logic                          rule_slot_in_range;
+  logic                          rule_slot_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_read_q[0] <= 1'b0;
+      held_read_q[1] <= 1'b0;
+    end else begin
+      held_read_q[0] <= held_rd_valid;
+      held_read_q[1] <= held_read_q[0];
+    end
+    held_slot_q[0] <= held_rd_slot;
+    held_slot_q[1] <= held_slot_q[0];
+    held_kept_q <= held_rd_held;
+    select_cfg_q <= region_cfg[response_region];
+  end
+
+  assign rule_slot = RANGE_W'(held_slot_q[1]);
+  assign rule_slot_in_range = (rule_slot >= RANGE_W'(select_cfg_q.base)) &&
+      (rule_slot < RANGE_W'(select_cfg_q.base) + RANGE_W'(select_cfg_q.size));
+  assign rule_slot_ok = held_read_q[1] && !held_kept_q && rule_slot_in_range;
+
   // Ready only after init, outside the reserved slot and out of reset
   a_ready_rule :
   assert property (lookup_ready == (init_done && search_slot_open));
@@ -321,6 +358,33 @@ module atc_lkp_chk
 
   a_action_read :
   assert property (action_rd_valid |-> search_rsp_valid);
+
+  // The kept bit is read with the action word, at the index of a hit
+  a_held_read :
+  assert property (held_rd_valid == action_rd_valid);
+
+  a_held_read_slot :
+  assert property (held_rd_valid |->
+                   search_rsp_valid && search_rsp_hit && (held_rd_slot == search_rsp_index) &&
+                   (action_rd_slot == search_rsp_index));
+
+  // A hit reports a slot inside its region's range, as read with the actions, that is not kept
+  a_hit_in_region :
+  assert property (result_valid && result_hit |-> rule_slot_ok && (result_slot == held_slot_q[1]));
+
+  // The ECC row comes after the kept-slot row, so only a slot that holds a rule can fail ECC
+  a_ecc_in_region :
+  assert property (result_valid && (result_status == ST_ECC) |-> rule_slot_ok);
+
+  // A hit read for its action either takes it, fails ECC, or fails closed on a slot with no rule
+  a_held_hit_outcome :
+  assert property (result_valid && held_read_q[1] |->
+                   (rule_slot_ok ? (result_hit || (result_status == ST_ECC)) :
+                                   (!result_hit && (result_status == ST_FAIL_CLOSED))));
+
+  a_fail_closed_count :
+  assert property (event_strobe[EV_FAIL_CLOSED_RESULTS] ==
+                   (result_valid && (result_status == ST_FAIL_CLOSED)));
 
   // One result L+4 cycles after each beat that ends a request and none otherwise
   a_result_time :

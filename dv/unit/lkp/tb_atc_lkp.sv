@@ -29,6 +29,12 @@ module tb_atc_lkp;
   localparam int FORCE_MISSING = 2;
   localparam int FORCE_PARITY = 3;
 
+  // Where a device hit lands against the searched region
+  localparam int PLACE_RULE = 0;
+  localparam int PLACE_BELOW = 1;
+  localparam int PLACE_ABOVE = 2;
+  localparam int PLACE_KEPT = 3;
+
   // Cases the reference model saw
   typedef enum int {
     CASE_NARROW,
@@ -61,6 +67,19 @@ module tb_atc_lkp;
     CASE_PAIR_MAP_NARROWED,
     CASE_PAIR_MAP_WIDENED,
     CASE_HELD_END_MAP_MOVED,
+    CASE_HIT_BELOW,
+    CASE_HIT_ABOVE,
+    CASE_HIT_KEPT,
+    CASE_WIDE_HIT_BELOW,
+    CASE_WIDE_HIT_ABOVE,
+    CASE_WIDE_HIT_KEPT,
+    CASE_WIDE_TAIL_KEPT,
+    CASE_HIT_RANGE_EDGE,
+    CASE_KEPT_UNCORRECTABLE,
+    CASE_NO_RULE_FLUSH,
+    CASE_NO_RULE_FAIL_CLOSED,
+    CASE_NO_RULE_DEVICE_ERROR,
+    CASE_NO_RULE_KEY_PARITY,
     CASE_COUNT
   } case_e;
 
@@ -77,14 +96,17 @@ module tb_atc_lkp;
 
   // Lookup op on the bus and the response the arbiter side gave it
   typedef struct {
-    int                accept_cycle;
-    atc_tcam_op_e      op;
-    bit                rsp_driven;
-    bit                rsp_hit;
-    bit                rsp_missing;
-    bit                rsp_parity_error;
-    logic [SLOT_W-1:0] rsp_index;
-    bit                uncorrectable;
+    int                  accept_cycle;
+    atc_tcam_op_e        op;
+    bit                  rsp_driven;
+    bit                  rsp_hit;
+    bit                  rsp_missing;
+    bit                  rsp_parity_error;
+    logic [SLOT_W-1:0]   rsp_index;
+    bit                  uncorrectable;
+    logic [REGION_W-1:0] region;
+    bit                  kept;
+    bit                  tail_kept;
   } bus_op_t;
 
   typedef struct {
@@ -127,6 +149,7 @@ module tb_atc_lkp;
 
   atc_search_if search ();
   atc_action_if action ();
+  atc_held_if held_map ();
   atc_region_if region ();
   atc_override_if override ();
   atc_init_if init ();
@@ -150,6 +173,7 @@ module tb_atc_lkp;
       .result_status(result_status),
       .search       (search),
       .action       (action),
+      .held         (held_map),
       .region       (region),
       .override     (override),
       .init         (init),
@@ -183,6 +207,10 @@ module tb_atc_lkp;
   logic    [REGION_COUNT-1:0] force_flush;
   int                         force_load;
   int                         force_wide;
+  int                         force_search;
+  int                         force_index;
+  bit                         force_uncorrectable;
+  int                         outside_percent;
 
   // Stimulus and reference model
   beat_t                      beats                 [           $];
@@ -217,8 +245,32 @@ module tb_atc_lkp;
   logic    [      SLOT_W-1:0] bank_slot_q;
   bit                         bank_uncorrectable_q;
 
+  // Free map model: slots counted as used after a failed INVALIDATE
+  bit                         kept_slot             [  SLOT_COUNT];
+  bit                         held_read_q;
+  logic    [      SLOT_W-1:0] held_slot_q;
+
+  // A region's base moved in one chosen cycle
+  int                         last_accept_cycle;
+  int                         range_move_cycle;
+  logic    [    REGION_W-1:0] range_move_region;
+  logic    [            11:0] range_move_base;
+
   function automatic logic [ACTION_W-1:0] bank_action(logic [SLOT_W-1:0] slot);
     return {8'hA5, 12'(slot), 12'(~slot)};
+  endfunction
+
+  function automatic bit in_range(logic [SLOT_W-1:0] slot, atc_region_cfg_t cfg);
+    return (int'(slot) >= int'(cfg.base)) && (int'(slot) < int'(cfg.base) + int'(cfg.size));
+  endfunction
+
+  function automatic int hit_place(logic [SLOT_W-1:0] slot, bit kept, atc_region_cfg_t cfg);
+    if (int'(slot) < int'(cfg.base)) begin
+      return PLACE_BELOW;
+    end else if (int'(slot) >= int'(cfg.base) + int'(cfg.size)) begin
+      return PLACE_ABOVE;
+    end
+    return kept ? PLACE_KEPT : PLACE_RULE;
   endfunction
 
   function automatic bit chance(int percent);
@@ -295,6 +347,8 @@ module tb_atc_lkp;
       cfg[r].acl = 1'($urandom());
       cfg[r].wide = cfg[r].acl && chance(50);
       cfg[r].key_width = 9'd32;
+      cfg[r].base = 12'(r * SLOT_COUNT / REGION_COUNT + 2 * $urandom_range(63));
+      cfg[r].size = 13'(2 * $urandom_range(8, 96));
       cfg[r].default_action = $urandom();
       cfg[r].fail_action = $urandom();
     end
@@ -306,8 +360,19 @@ module tb_atc_lkp;
     cfg[7].enable = 1'b1;
     cfg[7].acl = 1'b1;
     cfg[7].wide = 1'b0;
+
+    // Give the narrow region 7 an odd base and size, to test both ends off the pair grid
+    cfg[7].base = cfg[7].base + 12'd1;
+    cfg[7].size = cfg[7].size + 13'd1;
     region.cfg = cfg;
     region.global_fail_action = $urandom();
+
+    // Keep two slots inside every range and eight stray slots anywhere
+    foreach (kept_slot[i]) kept_slot[i] = 1'b0;
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      repeat (2) kept_slot[int'(cfg[r].base)+$urandom_range(int'(cfg[r].size)-1)] = 1'b1;
+    end
+    repeat (8) kept_slot[$urandom_range(SLOT_COUNT-1)] = 1'b1;
   endtask
 
   // Stimulus: queue the beats of one request
@@ -454,6 +519,9 @@ module tb_atc_lkp;
     end else if (lookup.flush) begin
       action_value = cfg.default_action;
       status = ST_OK;
+    end else if (rsp_hit && (!in_range(op.rsp_index, cfg) || op.kept)) begin
+      action_value = cfg.fail_action;
+      status = ST_FAIL_CLOSED;
     end else if (rsp_hit && op.uncorrectable) begin
       action_value = cfg.fail_action;
       status = ST_ECC;
@@ -468,6 +536,51 @@ module tb_atc_lkp;
     end
   endtask
 
+  // Count the hits that hold no rule of the region, by the row that decided them
+  task automatic count_place_cases(result_t lookup, atc_status_e status, bit hit, bit missing,
+                                   bit device_parity);
+    bus_op_t         op;
+    atc_region_cfg_t cfg;
+    int              place;
+    bit              wide;
+    if ((lookup.kind == RESULT_FRAMING) || (lookup.op_id < 0)) begin
+      return;
+    end
+    op = bus_ops[lookup.op_id];
+    if (!op.rsp_hit || lookup.no_table) begin
+      return;
+    end
+    cfg   = region.cfg[lookup.region];
+    place = hit_place(op.rsp_index, op.kept, cfg);
+    wide  = (lookup.kind == RESULT_WIDE);
+    if (hit) begin
+      if ((int'(op.rsp_index) == int'(cfg.base)) ||
+          (int'(op.rsp_index) == int'(cfg.base) + int'(cfg.size) - (wide ? 2 : 1))) begin
+        case_count[CASE_HIT_RANGE_EDGE]++;
+      end
+      case_count[CASE_WIDE_TAIL_KEPT] += wide && op.tail_kept;
+    end else if (place == PLACE_RULE) begin
+      return;
+    end else if (status == ST_KEY_PARITY) begin
+      case_count[CASE_NO_RULE_KEY_PARITY]++;
+    end else if (lookup.fail_closed) begin
+      case_count[CASE_NO_RULE_FAIL_CLOSED]++;
+    end else if (missing || device_parity) begin
+      case_count[CASE_NO_RULE_DEVICE_ERROR]++;
+    end else if (lookup.flush) begin
+      case_count[CASE_NO_RULE_FLUSH]++;
+    end else begin
+      case (place)
+        PLACE_BELOW: case_count[wide?CASE_WIDE_HIT_BELOW : CASE_HIT_BELOW]++;
+        PLACE_ABOVE: case_count[wide?CASE_WIDE_HIT_ABOVE : CASE_HIT_ABOVE]++;
+        default: begin
+          case_count[wide?CASE_WIDE_HIT_KEPT : CASE_HIT_KEPT]++;
+          case_count[CASE_KEPT_UNCORRECTABLE] += op.uncorrectable;
+        end
+      endcase
+    end
+  endtask
+
   // Does the result of this lookup read the action bank at its response
   function automatic bit uses_action(result_t lookup);
     bus_op_t op;
@@ -476,7 +589,10 @@ module tb_atc_lkp;
     load_error = (lookup.load_id >= 0) &&
         (bus_ops[lookup.load_id].rsp_missing || bus_ops[lookup.load_id].rsp_parity_error);
     return op.rsp_hit && !op.rsp_missing && !op.rsp_parity_error && !load_error &&
-        !lookup.no_table && !lookup.parity_error && !lookup.fail_closed && !lookup.flush;
+        !lookup.no_table && !lookup.parity_error && !lookup.fail_closed && !lookup.flush &&
+        in_range(
+        op.rsp_index, region.cfg[lookup.region]
+    );
   endfunction
 
   // Reference pairing of an accepted beat
@@ -630,6 +746,9 @@ module tb_atc_lkp;
       op.rsp_parity_error = 1'b0;
       op.rsp_index = '0;
       op.uncorrectable = 1'b0;
+      op.region = beat_region;
+      op.kept = 1'b0;
+      op.tail_kept = 1'b0;
       bus_ops[next_op_id] = op;
       op_order.push_back(next_op_id);
       if (expect_op != TCAM_LOAD_KEY) begin
@@ -657,6 +776,7 @@ module tb_atc_lkp;
     records_received = 0;
     records_dropped = 0;
     bank_read_q = 1'b0;
+    held_read_q = 1'b0;
     slot_counter = 0;
     wide_issued_q = 1'b0;
   endtask
@@ -684,6 +804,7 @@ module tb_atc_lkp;
       wide_issued_q = 1'b0;
       if (lookup_valid && lookup_ready) begin
         accept_beat();
+        last_accept_cycle = cycle;
         void'(beats.pop_front());
       end else begin
         check(search.req_valid == 1'b0, "search request without a beat");
@@ -720,7 +841,7 @@ module tb_atc_lkp;
               ));
         if (action.rd_valid) begin
           check(action.rd_slot == op.rsp_index, "action read at the wrong slot");
-          op.uncorrectable = chance(ecc_percent);
+          op.uncorrectable = force_uncorrectable || chance(ecc_percent);
           bus_ops[op_id] = op;
           bank_read_q = 1'b1;
           bank_slot_q = action.rd_slot;
@@ -728,6 +849,15 @@ module tb_atc_lkp;
         end
       end else begin
         check(action.rd_valid == 1'b0, "action read without a response");
+      end
+
+      // Kept bit read with the action word, at the same slot
+      check(held_map.rd_valid == action.rd_valid, $sformatf(
+            "kept-slot read %0b, action read %0b", held_map.rd_valid, action.rd_valid));
+      held_read_q = held_map.rd_valid;
+      if (held_map.rd_valid) begin
+        check(held_map.rd_slot == action.rd_slot, "kept-slot read at the wrong slot");
+        held_slot_q = held_map.rd_slot;
       end
 
       // Result in cycle L+4 after its beat, nothing otherwise
@@ -753,6 +883,7 @@ module tb_atc_lkp;
               "action %08h, expected %08h", result_action, action_value));
         status_count[status]++;
         results++;
+        count_place_cases(lookup, status, hit, missing, device_parity);
         if (lookup.kind == RESULT_WIDE) begin
           case_count[CASE_WIDE_HIT] += hit;
           if (lookup.load_id >= 0) begin
@@ -848,7 +979,7 @@ module tb_atc_lkp;
       int      forced;
       op = bus_ops[op_order[0]];
       forced = (op.op == TCAM_LOAD_KEY) ? force_load : (op.op == TCAM_SEARCH_WIDE) ? force_wide :
-          FORCE_NONE;
+          force_search;
       op.rsp_driven = 1'b1;
       if (forced == FORCE_NONE) begin
         op.rsp_missing = chance(missing_percent);
@@ -859,9 +990,20 @@ module tb_atc_lkp;
       end
       op.rsp_hit   = !op.rsp_missing && chance(hit_percent);
       op.rsp_index = SLOT_W'($urandom());
+      if ((op.op != TCAM_LOAD_KEY) && !chance(outside_percent)) begin
+        atc_region_cfg_t cfg;
+        cfg = region.cfg[op.region];
+        op.rsp_index = SLOT_W'(int'(cfg.base) + $urandom_range(int'(cfg.size) - 1));
+      end
+      if ((op.op != TCAM_LOAD_KEY) && (force_index >= 0)) begin
+        op.rsp_hit   = !op.rsp_missing;
+        op.rsp_index = SLOT_W'(force_index);
+      end
       if (op.op == TCAM_SEARCH_WIDE) begin
         op.rsp_index[0] = 1'b0;
       end
+      op.kept = kept_slot[op.rsp_index];
+      op.tail_kept = kept_slot[op.rsp_index|SLOT_W'(1)];
       bus_ops[op_order[0]] = op;
       search.rsp_valid = 1'b1;
       search.rsp_hit = op.rsp_hit;
@@ -872,13 +1014,22 @@ module tb_atc_lkp;
 
     // Action bank, one cycle after the read
     action.rd_action = bank_read_q ? bank_action(bank_slot_q) : ACTION_W'($urandom());
-    action.rd_uncorrectable = bank_read_q ? bank_uncorrectable_q : 1'($urandom());
+    action.rd_uncorrectable = bank_read_q ? bank_uncorrectable_q :
+        (force_uncorrectable || 1'($urandom()));
+
+    // Free map, one cycle after the read
+    held_map.rd_held = held_read_q ? kept_slot[held_slot_q] : 1'($urandom());
 
     // Overrides change every cycle
     region.fail_closed = (chance(override_percent) ? REGION_COUNT'($urandom()) : '0) |
         force_fail_closed;
     override.flush = (chance(override_percent) ? REGION_COUNT'($urandom()) : '0) | force_flush;
     override.repair = chance(override_percent) ? REGION_COUNT'($urandom()) : '0;
+
+    // Move a range in the cycle a result is selected
+    if (cycle == range_move_cycle) begin
+      region.cfg[range_move_region].base = range_move_base;
+    end
 
     // Regions enabled and disabled under traffic
     if (chance(enable_flip_percent)) begin
@@ -946,6 +1097,7 @@ module tb_atc_lkp;
     device_parity_percent = 0;
     ecc_percent = 0;
     gap_percent = 0;
+    outside_percent = 0;
     enable_flip_percent = 0;
     map_change_percent = 0;
     ready_percent = 100;
@@ -1263,6 +1415,161 @@ module tb_atc_lkp;
     hit_percent = 50;
   endtask
 
+  // One request whose search hits a given slot, then its result
+  task automatic held_case(string label, string name, logic [TABLE_W-1:0] table_id, bit wide,
+                           int index, bit bad_parity, bit uncorrectable, bit move = 1'b0);
+    int                failures_before;
+    logic  [TAG_W-1:0] tag;
+    beat_t             stream          [$];
+    failures_before = failures;
+    force_index = index;
+    force_uncorrectable = uncorrectable;
+    tag = new_tag();
+    if (wide) begin
+      stream = {
+        make_beat(1'b1, table_id, tag, 1'b0, 0), make_beat(1'b0, table_id, tag, bad_parity, 0)
+      };
+    end else begin
+      stream = {make_beat(1'b0, table_id, tag, bad_parity, 0)};
+    end
+    send(stream);
+
+    // Move the range one slot up as the result is selected, after the action read
+    if (move) begin
+      range_move_region = region.table_map[table_id];
+      range_move_base   = 12'(index + 1);
+      range_move_cycle  = last_accept_cycle + latency + 3;
+    end
+    run_cycles(latency + 6);
+    force_index = -1;
+    force_uncorrectable = 1'b0;
+    $display("cycle %0d: %s kept-slot case %s: %s", cycle, label, name,
+             (failures == failures_before) ? "pass" : $sformatf("FAIL, %0d checks",
+                                                                failures - failures_before));
+  endtask
+
+  // Hits at slots that hold no rule of the searched region, with the rows around them
+  task automatic run_held_directed(string label);
+    atc_region_cfg_t               saved;
+    int                            narrow_first;
+    int                            narrow_end;
+    int                            narrow_kept;
+    int                            wide_first;
+    int                            wide_end;
+    int                            wide_kept;
+    int                            tail_kept;
+    logic            [TABLE_W-1:0] narrow_table;
+    logic            [TABLE_W-1:0] wide_table;
+    $display("cycle %0d: %s directed kept-slot cases", cycle, label);
+    quiet_errors();
+    flush_beats();
+    request_percent = 100;
+    hit_percent = 100;
+    force_load = FORCE_NONE;
+    force_wide = FORCE_NONE;
+    force_search = FORCE_NONE;
+    region.cfg[6].enable = 1'b1;
+    region.cfg[7].enable = 1'b1;
+    region.table_map = random_map();
+    narrow_table = table_of(7);
+    wide_table = table_of(6);
+
+    // Mark one kept slot in each range and the tail of a pair, and clear the slots around them
+    narrow_first = int'(region.cfg[7].base);
+    narrow_end = narrow_first + int'(region.cfg[7].size);
+    narrow_kept = narrow_first + 2;
+    wide_first = int'(region.cfg[6].base);
+    wide_end = wide_first + int'(region.cfg[6].size);
+    wide_kept = wide_first + 2;
+    tail_kept = wide_first + 5;
+    for (int i = 0; i < 8; i++) begin
+      kept_slot[narrow_first+i] = 1'b0;
+      kept_slot[wide_first+i]   = 1'b0;
+    end
+    kept_slot[narrow_end-1] = 1'b0;
+    kept_slot[wide_end-2] = 1'b0;
+    kept_slot[narrow_kept] = 1'b1;
+    kept_slot[wide_kept] = 1'b1;
+    kept_slot[tail_kept] = 1'b1;
+
+    // Narrow: both ends of the range, one slot past each, a kept slot and its neighbour
+    held_case(label, "narrow hit at the first slot", narrow_table, 1'b0, narrow_first, 1'b0, 1'b0);
+    held_case(label, "narrow hit at the last slot", narrow_table, 1'b0, narrow_end - 1, 1'b0, 1'b0);
+    held_case(label, "narrow hit below the range", narrow_table, 1'b0, narrow_first - 1, 1'b0,
+              1'b0);
+    held_case(label, "narrow hit above the range", narrow_table, 1'b0, narrow_end, 1'b0, 1'b0);
+    held_case(label, "narrow hit on a kept slot", narrow_table, 1'b0, narrow_kept, 1'b0, 1'b0);
+    held_case(label, "narrow hit next to a kept slot", narrow_table, 1'b0, narrow_kept + 1, 1'b0,
+              1'b0);
+
+    // Uncorrectable action words: a kept slot fails closed without the ECC row's effects
+    held_case(label, "narrow kept slot, word uncorrectable", narrow_table, 1'b0, narrow_kept, 1'b0,
+              1'b1);
+    held_case(label, "narrow hit below, word uncorrectable", narrow_table, 1'b0, narrow_first - 1,
+              1'b0, 1'b1);
+    held_case(label, "narrow rule slot, word uncorrectable", narrow_table, 1'b0, narrow_first, 1'b0,
+              1'b1);
+
+    // Earlier rows win: key parity, fail-closed, device error and flush
+    held_case(label, "narrow hit above, bad key parity", narrow_table, 1'b0, narrow_end, 1'b1,
+              1'b0);
+    force_fail_closed[7] = 1'b1;
+    held_case(label, "narrow kept slot, region fail-closed", narrow_table, 1'b0, narrow_kept, 1'b0,
+              1'b1);
+    force_fail_closed = '0;
+    force_search = FORCE_PARITY;
+    held_case(label, "narrow hit below, device parity", narrow_table, 1'b0, narrow_first - 1, 1'b0,
+              1'b0);
+    force_search   = FORCE_NONE;
+    force_flush[7] = 1'b1;
+    held_case(label, "narrow kept slot, flush", narrow_table, 1'b0, narrow_kept, 1'b0, 1'b1);
+    held_case(label, "narrow hit above, flush", narrow_table, 1'b0, narrow_end, 1'b0, 1'b0);
+    force_flush = '0;
+
+    // The range is read again with the actions: a slot that leaves it after the read fails closed
+    saved = region.cfg[7];
+    held_case(label, "narrow first slot, range moved at selection", narrow_table, 1'b0,
+              narrow_first, 1'b0, 1'b0, 1'b1);
+    region.cfg[7] = saved;
+
+    // Wide: the head slot is the one tested
+    held_case(label, "wide hit at the first pair", wide_table, 1'b1, wide_first, 1'b0, 1'b0);
+    held_case(label, "wide hit at the last pair", wide_table, 1'b1, wide_end - 2, 1'b0, 1'b0);
+    held_case(label, "wide hit below the range", wide_table, 1'b1, wide_first - 2, 1'b0, 1'b0);
+    held_case(label, "wide hit above the range", wide_table, 1'b1, wide_end, 1'b0, 1'b0);
+    held_case(label, "wide hit on a kept head", wide_table, 1'b1, wide_kept, 1'b0, 1'b0);
+    held_case(label, "wide hit with a kept tail", wide_table, 1'b1, tail_kept - 1, 1'b0, 1'b0);
+    held_case(label, "wide kept head, word uncorrectable", wide_table, 1'b1, wide_kept, 1'b0, 1'b1);
+    held_case(label, "wide hit above, bad key parity", wide_table, 1'b1, wide_end, 1'b1, 1'b0);
+    force_load = FORCE_MISSING;
+    held_case(label, "wide hit below, LOAD_KEY missing", wide_table, 1'b1, wide_first - 2, 1'b0,
+              1'b0);
+    force_load = FORCE_NONE;
+    force_fail_closed[6] = 1'b1;
+    held_case(label, "wide hit above, region fail-closed", wide_table, 1'b1, wide_end, 1'b0, 1'b0);
+    force_fail_closed = '0;
+    force_flush[6] = 1'b1;
+    held_case(label, "wide kept head, flush", wide_table, 1'b1, wide_kept, 1'b0, 1'b1);
+    force_flush = '0;
+
+    // A stray slot outside every region: region 2 of 16 slots below slot 2048, searched by
+    // table 2, hit at the stray slot 2448
+    saved = region.cfg[2];
+    region.cfg[2].enable = 1'b1;
+    region.cfg[2].acl = 1'b1;
+    region.cfg[2].wide = 1'b0;
+    region.cfg[2].key_width = 9'd140;
+    region.cfg[2].base = 12'd2032;
+    region.cfg[2].size = 13'd16;
+    region.cfg[2].default_action = 32'hd2;
+    region.cfg[2].fail_action = 32'hf2;
+    region.table_map = exchanged_map(3'd2, table_of(2));
+    kept_slot[2448] = 1'b1;
+    held_case(label, "stray slot outside every region", 3'd2, 1'b0, 2448, 1'b0, 1'b0);
+    region.cfg[2] = saved;
+    hit_percent   = 50;
+  endtask
+
   // Reset with a first beat held, then the second beat alone
   task automatic reset_between_beats(logic [TABLE_W-1:0] table_id);
     logic  [TAG_W-1:0] tag;
@@ -1306,6 +1613,14 @@ module tb_atc_lkp;
     force_flush = '0;
     force_load = FORCE_NONE;
     force_wide = FORCE_NONE;
+    force_search = FORCE_NONE;
+    force_index = -1;
+    force_uncorrectable = 1'b0;
+    held_read_q = 1'b0;
+    last_accept_cycle = -1;
+    range_move_cycle = -1;
+    range_move_region = '0;
+    range_move_base = '0;
     region.started = 1'b0;
     region.device_latency = LATENCY_W'(DEVICE_LATENCY_MAX);
     region.scrub_enable = 1'b0;
@@ -1361,6 +1676,7 @@ module tb_atc_lkp;
       missing_percent = 8;
       device_parity_percent = 8;
       ecc_percent = 15;
+      outside_percent = 10;
       map_change_percent = 1;
       ready_percent = 50;
       request_percent = 80;
@@ -1379,6 +1695,7 @@ module tb_atc_lkp;
       missing_percent = 6;
       device_parity_percent = 6;
       ecc_percent = 15;
+      outside_percent = 10;
       gap_percent = 20;
       enable_flip_percent = 2;
       map_change_percent = 2;
@@ -1392,6 +1709,8 @@ module tb_atc_lkp;
       drain_and_check($sformatf("phase %0d directed", phase));
       run_map_directed($sformatf("phase %0d", phase));
       drain_and_check($sformatf("phase %0d directed map", phase));
+      run_held_directed($sformatf("phase %0d", phase));
+      drain_and_check($sformatf("phase %0d directed kept-slot", phase));
       reset_between_beats(table_of(6));
       reset_between_beats(table_of(7));
       drain_and_check($sformatf("phase %0d reset between beats", phase));
