@@ -38,10 +38,6 @@ module atc_shuf_repair
     output logic                  hold_start,
     input  logic                  commit_done,
 
-    // Stray slot list of the free map; q_stray answers for the quarantine query slot
-    input logic stray_full,
-    input logic q_stray,
-
     // Shadow entry of the slot
     input logic                 entry_valid,
     input logic [ REGION_W-1:0] entry_region,
@@ -70,10 +66,7 @@ module atc_shuf_repair
     output logic                post_request,
     output logic                post_stuck,
     output logic [REGION_W-1:0] post_region,
-    output logic                post_region_valid,
-
-    // Stray list sampled for the decision, with the quarantine query on the slot
-    output logic stray_sample
+    output logic                post_region_valid
 );
 
   localparam int END_W = 14;
@@ -112,7 +105,6 @@ module atc_shuf_repair
   logic stuck_q;
   logic [ATTEMPT_W-1:0] attempts_q;
   logic start_pending_q;
-  logic stray_block_q;
   logic in_region;
   logic [REGION_W-1:0] region_of_slot;
   logic agree;
@@ -161,7 +153,6 @@ module atc_shuf_repair
       !probe_entry_valid);
 
   assign probe_start = (state_q == REPAIR_PROBE) && start_pending_q;
-  assign stray_sample = (state_q == REPAIR_FETCH) && fetch_done;
   assign fetch_start = ((state_q == REPAIR_FETCH) || (state_q == REPAIR_PARTNER)) && start_pending_q;
 
   // Step through the repair
@@ -187,7 +178,6 @@ module atc_shuf_repair
       stuck_q <= 1'b0;
       attempts_q <= '0;
       start_pending_q <= 1'b0;
-      stray_block_q <= 1'b0;
       invalidate_start <= 1'b0;
       rewrite_start <= 1'b0;
       quarantine_start <= 1'b0;
@@ -202,11 +192,6 @@ module atc_shuf_repair
       quarantine_start <= 1'b0;
       hold_start <= 1'b0;
       finish <= 1'b0;
-
-      // Sample the stray list a cycle ahead of the decision, off the decision's path
-      if (stray_sample) begin
-        stray_block_q <= stray_full && !q_stray;
-      end
 
       unique case (state_q)
         REPAIR_IDLE: begin
@@ -269,12 +254,6 @@ module atc_shuf_repair
             attempts_q <= ATTEMPT_W'(1);
             rewrite_start <= 1'b1;
             state_q <= REPAIR_REWRITE;
-          end else if (!in_region_q && stray_block_q) begin
-            // A slot outside every region that might stick would need a stray entry, and the
-            // list is full, so the slot is left as it is
-            repair.done_result <= REPAIR_SKIPPED;
-            finish <= 1'b1;
-            state_q <= REPAIR_IDLE;
           end else begin
             invalidate_start <= 1'b1;
             state_q <= REPAIR_INVALIDATE;

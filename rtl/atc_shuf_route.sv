@@ -218,10 +218,6 @@ module atc_shuf_route
   logic repair_stuck;
   logic [REGION_W-1:0] repair_region;
   logic repair_region_valid;
-  // The repair's stray list sample is read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic repair_stray_sample;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic repair_posted_q;
   logic repair_active_q;
   logic [SLOT_W-1:0] quarantine_slot;
@@ -333,8 +329,7 @@ module atc_shuf_route
   // late here, to keep its widely fanned-out decode off the path through the action write to
   // the shadow RAMs. The op sequencer waits on quarantine only inside a repair's rewrite, never
   // in the first or the last cycle of a repair, and never for a flush, which only sweeps, so
-  // this names the same slot as the op route below. The repair samples q_stray at the end of
-  // its shadow entry fetch, several cycles in, so the query names its slot then too.
+  // this names the same slot as the op route below.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       repair_active_q <= 1'b0;
@@ -483,8 +478,6 @@ module atc_shuf_route
       .quarantine_start     (repair_release_start),
       .hold_start           (repair_hold_start),
       .commit_done          (commit_done),
-      .stray_full           (free.stray_full),
-      .q_stray              (free.q_stray),
       .entry_valid          (shadow.entry_rsp_entry_valid),
       .entry_region         (shadow.entry_rsp_region),
       .entry_key            (shadow.entry_rsp_key),
@@ -506,8 +499,7 @@ module atc_shuf_route
       .post_request         (repair_close),
       .post_stuck           (repair_stuck),
       .post_region          (repair_region),
-      .post_region_valid    (repair_region_valid),
-      .stray_sample         (repair_stray_sample)
+      .post_region_valid    (repair_region_valid)
   );
 
   // Post a failed repair's region once
@@ -652,7 +644,7 @@ module atc_shuf_route
   assign override.repair = repair_override;
 
   logic unused_free;
-  assign unused_free = ^{free.q_full};
+  assign unused_free = ^{free.q_full, free.q_stray, free.stray_full};
 
   logic unused_region;
   assign unused_region = ^{

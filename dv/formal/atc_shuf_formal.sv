@@ -112,9 +112,7 @@ module atc_shuf_formal
   // every search before the release has finished with. A FREE_HOLD marks a slot used and puts
   // nothing in quarantine, so it is no release here.
   //
-  // Leave q_stray and stray_full free as well. The engine reads them only to skip a repair of a
-  // slot outside every region before its INVALIDATE, and a skipped repair sends no device op and
-  // no free map request, so every answer the stray list can give is covered without a rule on it.
+  // Leave q_stray and stray_full free as well, since the engine does not read them.
   logic                  release_taken;
   logic [SLOT_COUNT-1:0] cleared_q;
 

@@ -50,6 +50,8 @@ module atc_shuf_chk
     input logic                shadow_entry_req_ready,
     input logic                shadow_entry_req_write,
     input logic [  SLOT_W-1:0] shadow_entry_req_slot,
+    input logic                shadow_entry_rsp_valid,
+    input logic                shadow_entry_rsp_uncorrectable,
     input logic                shadow_entry_wr_valid,
     input logic [ACTION_W-1:0] shadow_entry_wr_action,
     input logic                shadow_handle_req_valid,
@@ -77,8 +79,6 @@ module atc_shuf_chk
     input logic         [  REGION_W-1:0] free_req_region,
     input logic         [PRIORITY_W-1:0] free_req_priority,
     input logic                          free_req_pair,
-    input logic                          free_stray_full,
-    input logic                          free_q_stray,
 
     // Overrides
     input logic [             1:0]       busy_valid,
@@ -88,16 +88,16 @@ module atc_shuf_chk
     input logic [REGION_COUNT-1:0]       override_repair,
     input logic                          flush_active,
 
-    // Region settings
+    // Region settings and state
     input atc_region_cfg_t [REGION_COUNT-1:0] region_cfg,
+    input logic            [REGION_COUNT-1:0] region_degraded,
 
-    // Scrub repairs, and the cycle in which a repair samples the stray list
+    // Scrub repairs
     input logic                     repair_req_valid,
     input logic                     repair_req_ready,
     input logic        [SLOT_W-1:0] repair_req_slot,
     input logic                     repair_done_valid,
     input atc_repair_e              repair_done_result,
-    input logic                     repair_stray_sample,
 
     // Move under work, from the move loop
     input logic move_active,
@@ -636,26 +636,29 @@ module atc_shuf_chk
     $error("route insert's WRITE_MASK_VALID offered before a good TRIE_INSERT answer");
   end
 
-  // Follow the repair under work: its slot, whether an enabled region held the slot when the
-  // repair took it, whether it rewrites a live rule, and whether it met a full stray list
-  // without its slot in it
+  // Follow the repair under work: its slot, the enabled region that held the slot when the
+  // repair took it, whether it rewrites a live rule, and whether a shadow entry read came back
+  // uncorrectable or the slot's region was degraded while it ran
   logic [SLOT_W-1:0] repair_slot_q;
   logic repair_locate_q;
   logic repair_in_region_q;
+  logic [REGION_W-1:0] repair_region_q;
   logic repair_rewrite_q;
-  logic stray_skip_q;
+  logic repair_unreadable_q;
+  logic repair_degraded_q;
 
-  function automatic logic held_by_region(logic [SLOT_W-1:0] slot,
-                                          atc_region_cfg_t [REGION_COUNT-1:0] cfg);
-    logic held;
-    held = 1'b0;
+  // Enabled region whose range holds the slot, -1 for none
+  function automatic int region_holding(logic [SLOT_W-1:0] slot,
+                                        atc_region_cfg_t [REGION_COUNT-1:0] cfg);
+    int region_id;
+    region_id = -1;
     for (int r = 0; r < REGION_COUNT; r++) begin
       if (cfg[r].enable && (int'(slot) >= int'(cfg[r].base))
           && (int'(slot) < int'(cfg[r].base) + int'(cfg[r].size))) begin
-        held = 1'b1;
+        region_id = r;
       end
     end
-    return held;
+    return region_id;
   endfunction
 
   always_ff @(posedge clk) begin
@@ -663,55 +666,45 @@ module atc_shuf_chk
       repair_slot_q <= '0;
       repair_locate_q <= 1'b0;
       repair_in_region_q <= 1'b0;
+      repair_region_q <= '0;
       repair_rewrite_q <= 1'b0;
-      stray_skip_q <= 1'b0;
+      repair_unreadable_q <= 1'b0;
+      repair_degraded_q <= 1'b0;
     end else begin
       repair_locate_q <= repair_req_valid && repair_req_ready;
       if (repair_req_valid && repair_req_ready) begin
         repair_slot_q <= repair_req_slot;
         repair_rewrite_q <= 1'b0;
-        stray_skip_q <= 1'b0;
+        repair_unreadable_q <= 1'b0;
+        repair_degraded_q <= 1'b0;
       end
       if (repair_locate_q) begin
-        repair_in_region_q <= held_by_region(repair_slot_q, region_cfg);
+        repair_in_region_q <= (region_holding(repair_slot_q, region_cfg) >= 0);
+        repair_region_q <= REGION_W'(region_holding(repair_slot_q, region_cfg));
       end
       if (repair_open_q && (override_repair != '0)) begin
         repair_rewrite_q <= 1'b1;
       end
-      if (repair_open_q && repair_stray_sample) begin
-        stray_skip_q <= !repair_in_region_q && free_stray_full && !free_q_stray;
+      if (repair_open_q && shadow_entry_rsp_valid && shadow_entry_rsp_uncorrectable) begin
+        repair_unreadable_q <= 1'b1;
+      end
+      if (repair_open_q && !repair_locate_q && repair_in_region_q
+          && region_degraded[repair_region_q]) begin
+        repair_degraded_q <= 1'b1;
       end
     end
   end
 
-  // The stray query answers for the repair's own slot when the repair samples it
-  a_stray_query_slot :
+  // A repair is skipped only for an unreadable shadow entry or a degraded region, so a slot
+  // outside every region is skipped only when its shadow entry cannot be read
+  a_repair_skip_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      repair_open_q && repair_stray_sample |-> (quarantine_slot == repair_slot_q))
+      repair_done_valid && repair_open_q && (repair_done_result == REPAIR_SKIPPED)
+      |-> repair_unreadable_q || repair_degraded_q)
   else begin
     failures++;
-    $error("stray list sampled with quarantine query slot %0d, repair slot %0d", quarantine_slot,
-           repair_slot_q);
-  end
-
-  // A repair of a slot outside every region that met a full stray list without its slot issues
-  // no device op after the sample, unless it rewrites a live rule, and does not fail
-  a_stray_skip_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      dev_req_valid && repair_open_q && stray_skip_q
-      |-> repair_rewrite_q || (override_repair != '0))
-  else begin
-    failures++;
-    $error("device op at slot %0d of a repair that the full stray list skips", dev_req_index);
-  end
-
-  a_stray_skip_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      repair_done_valid && stray_skip_q && !repair_rewrite_q
-      |-> (repair_done_result == REPAIR_SKIPPED) || (repair_done_result == REPAIR_AGREED))
-  else begin
-    failures++;
-    $error("repair met a full stray list and finished with outcome %0d", repair_done_result);
+    $error("repair of slot %0d skipped with its shadow entry read and %s", repair_slot_q,
+           repair_in_region_q ? "its region not degraded" : "no region holding it");
   end
 
   // Follow the INVALIDATEs of a flush, and of a repair of a slot that should be free. A slot

@@ -650,9 +650,11 @@ module tb_atc_shuf #(
   // ------------------------------------------------------------------
   logic used[SC];
 
-  // Slots held as used while no enabled region held them, and the enables seen last cycle
+  // Slots held as used while no enabled region held them, and the enables seen last cycle. A
+  // HOLD that finds the list full keeps its slot as used in no region and sets stray_lost.
   logic stray[SC];
   int stray_count;
+  logic stray_lost;
   logic [REGION_COUNT-1:0] enable_seen;
   int stray_overflows;
 
@@ -691,8 +693,7 @@ module tb_atc_shuf #(
     used[slot] = 1'b1;
     if (owner_of(slot) < 0 && !stray[slot]) begin
       if (stray_count >= STRAY_MAX) begin
-        $error("HOLD of slot %0d found the stray list full", slot);
-        errors++;
+        stray_lost = 1'b1;
         stray_overflows++;
       end else begin
         stray[slot] = 1'b1;
@@ -1269,6 +1270,7 @@ module tb_atc_shuf #(
     force_busy_left = 0;
     for (int i = 0; i < SC; i++) stray[i] = 1'b0;
     stray_count = 0;
+    stray_lost  = 1'b0;
   endtask
 
   // Fault records from index from name the region, or none for -1
@@ -2982,7 +2984,8 @@ module tb_atc_shuf #(
     end
   endtask
 
-  // Repair of a free slot that reads valid and fails every INVALIDATE, outside every region
+  // Repair of a free slot that reads valid and fails every INVALIDATE, outside every region.
+  // The HOLD lists the slot as a stray slot, or with the list full keeps it in no region.
   task automatic repair_outside_stuck(input int slot, input string what);
     atc_repair_e result;
     log_t exp[$];
@@ -2990,10 +2993,14 @@ module tb_atc_shuf #(
     int rec_before;
     int err_before;
     int strays_before;
+    logic listed;
+    logic lost;
     rec_start = rec_log.size();
     rec_before = rec_log.size() + drop_count;
     err_before = event_count[EV_UPDATE_DEVICE_ERROR];
-    strays_before = stray_count + (stray[slot] ? 0 : 1);
+    listed = stray[slot] || (stray_count < STRAY_MAX);
+    lost = stray_lost || !listed;
+    strays_before = stray_count + ((stray[slot] || !listed) ? 0 : 1);
     degraded_seen = '0;
     fail_closed_seen = '0;
     dv_valid[slot] = 1'b1;
@@ -3006,8 +3013,12 @@ module tb_atc_shuf #(
     expect_invalidates(exp, slot, INVALIDATE_ATTEMPTS);
     exp.push_back(mk(LG_FREE, FREE_HOLD, slot, hold_value(1'b0)));
     check_log(exp, what);
-    check(used[slot] && stray[slot] && stray_count == strays_before, $sformatf(
-          "%s: slot held as a stray slot (%0d stray slots)", what, stray_count));
+    check(used[slot] && stray_count == strays_before, $sformatf(
+          "%s: slot held as used (%0d stray slots)", what, stray_count));
+    check(stray[slot] == listed, $sformatf(
+          "%s: slot listed %0d, expected %0d", what, stray[slot], listed));
+    check(stray_lost == lost, $sformatf(
+          "%s: stray slot lost %0d, expected %0d", what, stray_lost, lost));
     check(degraded_seen == '0 && fail_closed_seen == '0, {what, ": no region degraded"});
     check(event_count[EV_UPDATE_DEVICE_ERROR] == err_before + INVALIDATE_ATTEMPTS, {
           what, ": every failed INVALIDATE counted"});
@@ -3062,13 +3073,15 @@ module tb_atc_shuf #(
     check(stray_count == 0, "stray list empty again");
   endtask
 
-  // With eight stray slots kept, a repair outside every region that would need a ninth is
-  // skipped before its INVALIDATE; a listed slot, or one inside a region, is repaired
+  // With eight stray slots kept, a repair outside every region that would need a ninth runs its
+  // INVALIDATEs all the same. A clean one frees the slot, and one that sticks holds the slot as
+  // used in no region. Only an unreadable shadow entry still skips a repair there.
   task automatic test_repair_stray_full();
     atc_repair_e result;
     log_t exp[$];
     int rec_before;
     int err_before;
+    int overflows_before;
     $display("[%0d] test: repairs with the stray list full", cycle);
     clear_models();
     for (int i = 0; i < STRAY_MAX; i++) begin
@@ -3076,35 +3089,50 @@ module tb_atc_shuf #(
       used[104+i]  = 1'b1;
     end
     stray_count = STRAY_MAX;
+    overflows_before = stray_overflows;
+
+    // Invalidate an unlisted slot cleanly
+    repair_clean(100, "clean repair of an unlisted slot with the list full");
+    check(stray_count == STRAY_MAX && !stray_lost, "list unchanged and no stray slot lost");
+
+    // Skip an unlisted slot whose shadow entry cannot be read
     rec_before = rec_log.size() + drop_count;
     err_before = event_count[EV_UPDATE_DEVICE_ERROR];
-    dv_valid[100] = 1'b1;
-    run_repair(100, result);
-    check(result == REPAIR_SKIPPED, $sformatf("repair result %0d, expected SKIPPED", result));
-    expect_repair_reads(exp, 100);
-    check_log(exp, "repair skipped for a full stray list");
-    check(dv_valid[100] && !used[100] && !stray[100] && stray_count == STRAY_MAX,
+    dv_valid[102] = 1'b1;
+    sh_uncorrectable[102] = 1'b1;
+    run_repair(102, result);
+    sh_uncorrectable[102] = 1'b0;
+    check(result == REPAIR_SKIPPED, $sformatf(
+          "unreadable shadow entry: repair result %0d, expected SKIPPED", result));
+    expect_repair_reads(exp, 102);
+    check_log(exp, "repair skipped for an unreadable shadow entry with the list full");
+    check(dv_valid[102] && !used[102] && !stray[102] && stray_count == STRAY_MAX,
           "skipped slot left as it is");
     check(
         rec_log.size() + drop_count == rec_before && event_count[EV_UPDATE_DEVICE_ERROR]
               == err_before,
         "skipped repair records and counts nothing");
 
+    // Hold an unlisted slot that sticks, as used in no region
+    repair_outside_stuck(101, "failed repair of an unlisted slot with the list full");
+    check(stray_overflows == overflows_before + 1,
+          "the ninth stray slot's HOLD found the list full");
+
     // A listed slot that sticks again needs no new entry
     repair_outside_stuck(104, "failed repair of a listed slot with the list full");
     check(stray_count == STRAY_MAX, "list still full");
 
-    // A clean repair of a listed slot makes room, and the skipped slot is then repaired
+    // A clean repair of a listed slot makes room
     repair_clean(105, "clean repair of a listed slot");
     check(stray_count == STRAY_MAX - 1, "one stray slot freed");
-    repair_clean(100, "repair of the slot skipped before");
 
-    // A slot inside a region is never skipped
+    // A slot inside a region is repaired as before
     stray[105]  = 1'b1;
     used[105]   = 1'b1;
     stray_count = STRAY_MAX;
     repair_clean(58, "repair inside a region with the list full");
     check(stray_count == STRAY_MAX, "list unchanged");
+    check(stray_overflows == overflows_before + 1, "no other HOLD found the list full");
   endtask
 
   // ------------------------------------------------------------------
@@ -4519,7 +4547,7 @@ module tb_atc_shuf #(
     test_repair(RP_REWRITTEN, 1'b1);
     test_repair_outside();
     test_repair_stray_full();
-    check(stray_overflows == 0, "no HOLD found the stray list full");
+    check(stray_overflows == 1, "only the ninth stray slot's HOLD found the list full");
     clear_models();
     plans_before = plan_count;
     test_random();
