@@ -182,9 +182,9 @@ module tb_atc_plan;
   prefix_t         route_prefix       [TB_SLOT_COUNT];
   int              route_len          [TB_SLOT_COUNT];
   int              band               [TB_SLOT_COUNT];
-  int              band_count         [ REGION_COUNT] [PRIORITY_COUNT];
-  int              band_first         [ REGION_COUNT] [PRIORITY_COUNT];
-  int              band_last          [ REGION_COUNT] [PRIORITY_COUNT];
+  int              band_count         [ REGION_COUNT]                    [PRIORITY_COUNT];
+  int              band_first         [ REGION_COUNT]                    [PRIORITY_COUNT];
+  int              band_last          [ REGION_COUNT]                    [PRIORITY_COUNT];
   bit              loose_bounds;
 
   logic     [31:0] main_random;
@@ -393,8 +393,9 @@ module tb_atc_plan;
   // A free place for one rule: a free slot, or in a wide region the head of a free pair
   function automatic bit slot_free(int region_id, int slot);
     if (!pair_region(region_id)) return !used[slot];
-    return ((slot % 2) == 0) && (slot + 1 <= region_last(region_id)) && !used[slot] &&
-        !used[slot+1];
+    return ((slot % 2) == 0) && (slot + 1 <= region_last(
+        region_id
+    )) && !used[slot] && !used[slot+1];
   endfunction
 
   // Prefix bits are kept at the top of the field, the rest zero
@@ -997,8 +998,10 @@ module tb_atc_plan;
             // Slots in quarantine are not used, so they are found as free. A pair search
             // takes head slots whose two slots match.
             check(free.req_pair == (current.acl && current.wide), $sformatf(
-                  "search pair flag %0d for a %s insert", free.req_pair,
-                  current.wide ? "wide" : "narrow"));
+                  "search pair flag %0d for a %s insert",
+                  free.req_pair,
+                  current.wide ? "wide" : "narrow"
+                  ));
             for (int offset = 0; offset <= hi - lo; offset++) begin
               int slot;
               slot = free.req_first ? lo + offset : hi - offset;
@@ -1082,6 +1085,8 @@ module tb_atc_plan;
   ) shuf_trie ();
   atc_usage_if #(.SLOT_COUNT(TB_SLOT_COUNT)) usage ();
   atc_init_if init ();
+  atc_held_if #(.SLOT_COUNT(TB_SLOT_COUNT)) held ();
+  atc_sweep_hold_if #(.SLOT_COUNT(TB_SLOT_COUNT)) sweep_hold ();
   atc_fault_if free_fault ();
   atc_fault_if trie_fault ();
   atc_walk_if walk_free ();
@@ -1098,21 +1103,28 @@ module tb_atc_plan;
   assign walk_free.req_ram = WALK_BAND;
   assign walk_free.req_row = '0;
   assign walk_trie.req_valid = 1'b0;
+  assign held.rd_valid = 1'b0;
+  assign held.rd_slot = '0;
+  assign sweep_hold.valid = 1'b0;
+  assign sweep_hold.slot = '0;
+  assign sweep_hold.lost = 1'b0;
   assign walk_trie.req_ram = WALK_TRIE;
   assign walk_trie.req_row = '0;
 
   atc_free #(
       .SLOT_COUNT(TB_SLOT_COUNT)
   ) u_free (
-      .clk      (clk),
-      .rst_n    (units_rst_n),
-      .plan_port(free),
-      .shuf_port(shuf_free),
-      .usage    (usage),
-      .region   (region),
-      .init     (init),
-      .walk     (walk_free),
-      .fault    (free_fault)
+      .clk       (clk),
+      .rst_n     (units_rst_n),
+      .plan_port (free),
+      .shuf_port (shuf_free),
+      .usage     (usage),
+      .region    (region),
+      .init      (init),
+      .held      (held),
+      .sweep_hold(sweep_hold),
+      .walk      (walk_free),
+      .fault     (free_fault)
   );
 
   atc_trie #(
@@ -2120,11 +2132,11 @@ module tb_atc_plan;
   // Make the last region a wide ACL region of the given size, emptied first
   task automatic configure_wide(int size);
     clear_region(R_WIDE);
-    region_base[R_WIDE] = WIDE_BASE;
-    region_size[R_WIDE] = size;
+    region_base[R_WIDE]  = WIDE_BASE;
+    region_size[R_WIDE]  = size;
     region_width[R_WIDE] = WIDE_KEY_WIDTH;
-    region_acl[R_WIDE] = 1'b1;
-    region_wide[R_WIDE] = 1'b1;
+    region_acl[R_WIDE]   = 1'b1;
+    region_wide[R_WIDE]  = 1'b1;
     @(negedge clk);
   endtask
 
@@ -2141,7 +2153,8 @@ module tb_atc_plan;
     middle = 100;
     pairs  = region_size[R_WIDE] / 2;
     clear_region(R_WIDE);
-    for (int index = 0; index < middle - down_cost - 1; index++) put_pair(R_WIDE, pair_head(index), 0);
+    for (int index = 0; index < middle - down_cost - 1; index++)
+    put_pair(R_WIDE, pair_head(index), 0);
     for (int index = 0; index < down_cost; index++) begin
       put_pair(R_WIDE, pair_head(middle - down_cost + index), 128 - down_cost + index);
     end
@@ -2187,8 +2200,8 @@ module tb_atc_plan;
     check(got.reason == RSN_OK && got.move_count == 255, $sformatf(
           "wide down through every band: %0d moves, expected 255", got.move_count));
     check(got.first_dst == TB_SLOT_W'(first), "wide down does not open the bottom pair");
-    $display("plan: wide down through every band planned %0d moves in %0d cycles",
-             got.move_count, plan_cycles);
+    $display("plan: wide down through every band planned %0d moves in %0d cycles", got.move_count,
+             plan_cycles);
 
     // Full: nothing places
     command = acl_insert(R_WIDE, 100);
@@ -2202,7 +2215,8 @@ module tb_atc_plan;
     stick(R_WIDE, pair_head(150));
     command = acl_insert(R_WIDE, 100);
     run(command, expected);
-    check(got.reason == RSN_REGION_FULL, "wide region with no free pair did not report REGION_FULL");
+    check(got.reason == RSN_REGION_FULL,
+          "wide region with no free pair did not report REGION_FULL");
 
     // One free pair far from the window: placed with moves into the pair
     take_pair(R_WIDE, pair_head(200), 1'b1);
@@ -2248,7 +2262,8 @@ module tb_atc_plan;
     command = acl_insert(R_WIDE, 25);
     run(command, expected);
     check(got.reason == RSN_OK && got.move_count == 1, $sformatf(
-          "wide insert between bands with a half-used pair: %0d moves, expected 1", got.move_count));
+          "wide insert between bands with a half-used pair: %0d moves, expected 1", got.move_count
+          ));
     clear_region(R_WIDE);
     command = acl_insert(R_WIDE, 77);
     run(command, expected);
@@ -2422,8 +2437,10 @@ module tb_atc_plan;
     $display(
         "plan: wide %0d placed, %0d full, %0d up, %0d down, %0d ties, %0d narrow inserts mixed in",
         wide_placed, wide_full, wide_up_plans, wide_down_plans, wide_tie_plans, narrow_mixed);
-    check(wide_placed > 0 && wide_full > 0 && wide_up_plans > 0 && wide_down_plans > 0 &&
-          wide_tie_plans > 0 && narrow_mixed > 0, "some wide outcome never seen");
+    check(
+        wide_placed > 0 && wide_full > 0 && wide_up_plans > 0 && wide_down_plans > 0 &&
+          wide_tie_plans > 0 && narrow_mixed > 0,
+        "some wide outcome never seen");
 
     repeat (10) @(negedge clk);
     $display(
