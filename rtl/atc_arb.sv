@@ -31,12 +31,13 @@ module atc_arb
     input logic                  tcam_rsp_entry_valid,
     input logic                  tcam_rsp_parity_error,
 
-    atc_search_if.arb   search,
-    atc_dev_if.arbiter  shuf_port,
-    atc_dev_if.arbiter  scrub_port,
-    atc_region_if.unit  region,
-    atc_init_if.arb     init,
-    atc_fault_if.source fault
+    atc_search_if.arb       search,
+    atc_dev_if.arbiter      shuf_port,
+    atc_dev_if.arbiter      scrub_port,
+    atc_region_if.unit      region,
+    atc_init_if.arb         init,
+    atc_sweep_hold_if.sweep sweep_hold,
+    atc_fault_if.source     fault
 );
 
   localparam int PERIOD_W = $clog2(SLOT_PERIOD);
@@ -187,9 +188,14 @@ module atc_arb
       .line_busy   (line_busy),
       .rsp_valid   (out_valid && out_owner[OWNER_SWEEP]),
       .rsp_error   (out_missing || out_parity_error),
+      .rsp_index   (out_index),
       .discard     (discard),
       .issue_valid (sweep_issue),
       .issue_index (sweep_index),
+      .hold_valid  (sweep_hold.valid),
+      .hold_slot   (sweep_hold.slot),
+      .hold_ready  (sweep_hold.ready),
+      .hold_lost   (sweep_hold.lost),
       .done        (sweep_done),
       .error       (sweep_error),
       .fault_valid (sweep_fault),

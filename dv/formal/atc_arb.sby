@@ -18,6 +18,7 @@ progress
 progress_period4
 progress_period16
 progress_cover
+hold_cover
 
 [options]
 order: mode prove
@@ -51,6 +52,8 @@ progress_period4: mode prove
 progress_period16: mode prove
 progress_cover: mode cover
 progress_cover: depth 40
+hold_cover: mode cover
+hold_cover: depth 110
 
 [engines]
 order: smtbmc yices
@@ -70,6 +73,7 @@ progress: abc pdr
 progress_period4: abc pdr
 progress_period16: abc pdr
 progress_cover: smtbmc yices
+hold_cover: smtbmc yices
 
 [script]
 order: read_slang -D PROVE_ORDER --top atc_arb_formal -f dv/formal/atc_arb_formal.f
@@ -89,6 +93,7 @@ progress: read_slang -D PROVE_PROGRESS --top atc_arb_formal -f dv/formal/atc_arb
 progress_period4: read_slang -D PROVE_PROGRESS --top atc_arb_formal -G SLOT_PERIOD=4 -f dv/formal/atc_arb_formal.f
 progress_period16: read_slang -D PROVE_PROGRESS --top atc_arb_formal -G SLOT_PERIOD=16 -f dv/formal/atc_arb_formal.f
 progress_cover: read_slang -D COVER_PROGRESS --top atc_arb_formal -f dv/formal/atc_arb_formal.f
+hold_cover: read_slang -D COVER_HOLD --top atc_arb_formal -f dv/formal/atc_arb_formal.f
 prep -top atc_arb_formal
 
 [files]

@@ -41,13 +41,19 @@ module atc_arb_formal
 
     input logic [LATENCY_W-1:0] device_latency,
     input logic                 started,
-    input logic                 fault_rec_ready
+    input logic                 fault_rec_ready,
+    input logic                 sweep_hold_ready
 );
 
   // An op chosen in cycle t is on the bus in t+1, answered in t+1+L and reported in t+2+L
   localparam int RSP_DELAY = DEVICE_LATENCY + 2;
   localparam int DUE_W = DEVICE_LATENCY_MAX + 2;
   localparam int WAIT_W = $clog2(WAIT_BOUND + 2);
+  localparam int PASS_W = $clog2(SWEEP_PASSES);
+  localparam logic [PASS_W-1:0] PASS_LAST = PASS_W'(SWEEP_PASSES - 1);
+  localparam int FOLLOW_MAX = 16;
+  localparam int FOLLOW_COUNT_W = $clog2(FOLLOW_MAX) + 1;
+  localparam logic [FOLLOW_COUNT_W-1:0] FOLLOW_FULL = FOLLOW_COUNT_W'(FOLLOW_MAX);
 
   logic                  tcam_cmd_valid;
   logic [ TCAM_OP_W-1:0] tcam_cmd_op;
@@ -71,6 +77,7 @@ module atc_arb_formal
   ) scrub_port ();
   atc_region_if region ();
   atc_init_if init ();
+  atc_sweep_hold_if #(.SLOT_COUNT(SLOT_COUNT)) sweep_hold ();
   atc_fault_if fault ();
 
   // Drive the ports from free inputs
@@ -98,6 +105,7 @@ module atc_arb_formal
   assign init.trie_done = 1'b1;
   assign init.free_done = 1'b1;
   assign fault.rec_ready = fault_rec_ready;
+  assign sweep_hold.ready = sweep_hold_ready;
 
   atc_arb #(
       .SLOT_COUNT        (SLOT_COUNT),
@@ -126,6 +134,7 @@ module atc_arb_formal
       .scrub_port           (scrub_port.arbiter),
       .region               (region.unit),
       .init                 (init.arb),
+      .sweep_hold           (sweep_hold.sweep),
       .fault                (fault.source)
   );
 
@@ -421,5 +430,78 @@ module atc_arb_formal
       end
     end
   end
+
+  // Remember a slot offered to the free map and not taken
+  logic              hold_wait_q;
+  logic [SLOT_W-1:0] hold_slot_q;
+
+  always_ff @(posedge clk) begin
+    hold_wait_q <= rst_n && sweep_hold.valid && !sweep_hold_ready;
+    hold_slot_q <= sweep_hold.slot;
+  end
+
+  // Note any sweep op in the expectation line that is still to be answered
+  logic sweep_in_line;
+
+  always_comb begin
+    sweep_in_line = u_dut.u_expect.out_valid && u_dut.u_expect.out_owner[3];
+    for (int k = 0; k <= DEVICE_LATENCY_MAX; k++) begin
+      if (LATENCY_W'(k) <= u_dut.latency_q) begin
+        sweep_in_line = sweep_in_line ||
+            (u_dut.u_expect.line_valid_q[k] && u_dut.u_expect.line_q[k].owner[3]);
+      end
+    end
+  end
+
+  // Prove the hold handshake in every run
+  always_comb begin
+    if (!first_cycle) begin
+      if (!rst_n) begin
+        a_hold_quiet_in_reset : assert (!sweep_hold.valid);
+      end else begin
+        // A slot offered to the free map stays offered and unchanged until it is taken
+        if (hold_wait_q) begin
+          a_hold_stable : assert (sweep_hold.valid && (sweep_hold.slot == hold_slot_q));
+        end
+
+        // The sweep is done only once the free map has taken every kept slot
+        if (init.arb_done) begin
+          a_hold_before_done :
+          assert (!sweep_hold.valid && (u_dut.u_sweep.scan_q == u_dut.u_sweep.follow_count_q));
+        end
+
+        // The follow list stays within its depth, and a followed pass writes it in place
+        a_follow_bound :
+        assert ((u_dut.u_sweep.keep_count_q <= FOLLOW_FULL) &&
+                (u_dut.u_sweep.follow_count_q <= FOLLOW_FULL) &&
+                (u_dut.u_sweep.scan_q <= u_dut.u_sweep.follow_count_q));
+        if (!u_dut.u_sweep.open_q) begin
+          a_follow_in_place : assert (u_dut.u_sweep.keep_count_q <= u_dut.u_sweep.scan_q);
+        end
+
+        // Helpers for induction: sweep ops are in flight only while the sweep issues or drains,
+        // the states ISSUE and DRAIN being 2 and 3, and only a pass with errors keeps slots
+        if (sweep_in_line) begin
+          assert (u_dut.u_sweep.state_q == 3'd2 || u_dut.u_sweep.state_q == 3'd3);
+        end
+        if (u_dut.u_sweep.keep_count_q != '0) begin
+          assert (u_dut.u_sweep.pass_error_q);
+        end
+      end
+    end
+  end
+
+`ifdef COVER_HOLD
+  // Reach a kept slot refused and then taken, and a full follow list offered
+  always_comb begin
+    if (!first_cycle && rst_n) begin
+      c_hold_taken_after_wait : cover (hold_wait_q && sweep_hold.valid && sweep_hold_ready);
+
+      // The sweep state HOLD is 4
+      c_hold_full_list :
+      cover ((u_dut.u_sweep.state_q == 3'd4) && (u_dut.u_sweep.follow_count_q == FOLLOW_FULL));
+    end
+  end
+`endif
 
 endmodule

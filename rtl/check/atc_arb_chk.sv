@@ -8,7 +8,10 @@ module atc_arb_chk
     parameter int SLOT_PERIOD = atc_pkg::SLOT_PERIOD,
     parameter int DEVICE_LATENCY_MAX = atc_pkg::DEVICE_LATENCY_MAX,
     localparam int SLOT_W = $clog2(SLOT_COUNT),
-    localparam int WORD_W = KEY_WIDTH + TABLE_W + 1
+    localparam int WORD_W = KEY_WIDTH + TABLE_W + 1,
+    // Slots that the sweep follows from pass to pass
+    localparam int FOLLOW_MAX = 16,
+    localparam int FOLLOW_COUNT_W = $clog2(FOLLOW_MAX) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,10 +51,16 @@ module atc_arb_chk
 
     input logic                  tcam_rsp_valid,
     input logic [TCAM_TAG_W-1:0] tcam_rsp_tag,
+    input logic                  tcam_rsp_parity_error,
 
     input logic started,
     input logic arb_done,
     input logic arb_error,
+
+    input logic              hold_valid,
+    input logic              hold_ready,
+    input logic [SLOT_W-1:0] hold_slot,
+    input logic              hold_lost,
 
     input logic       fault_rec_valid,
     input logic       fault_rec_ready,
@@ -61,8 +70,12 @@ module atc_arb_chk
     input logic       wrong_tag_strobe,
 
     // Internal: latched latency and sweep ops
-    input logic [LATENCY_W-1:0] latency,
-    input logic                 sweep_issue
+    input logic [     LATENCY_W-1:0] latency,
+    input logic                      sweep_issue,
+    input logic                      follow_open,
+    input logic [FOLLOW_COUNT_W-1:0] follow_count,
+    input logic [FOLLOW_COUNT_W-1:0] keep_count,
+    input logic [FOLLOW_COUNT_W-1:0] scan
 );
 
   localparam int OWNER_W = 3;
@@ -73,6 +86,10 @@ module atc_arb_chk
   localparam logic [OWNER_W-1:0] OWNER_SWEEP = 3'd4;
   localparam int HISTORY_DEPTH = DEVICE_LATENCY_MAX + 3;
   localparam int START_WAIT = DEVICE_LATENCY_MAX + 2;
+  localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(SLOT_COUNT - 1);
+  localparam int PASS_W = $clog2(SWEEP_PASSES);
+  localparam logic [PASS_W-1:0] PASS_LAST = PASS_W'(SWEEP_PASSES - 1);
+  localparam logic [FOLLOW_COUNT_W-1:0] FOLLOW_FULL = FOLLOW_COUNT_W'(FOLLOW_MAX);
 
   default clocking @(posedge clk);
   endclocking
@@ -361,5 +378,139 @@ module atc_arb_chk
   // Tags of ops in flight are distinct
   a_tag_step :
   assert property (tcam_cmd_valid ##1 tcam_cmd_valid |-> tcam_cmd_tag != $past(tcam_cmd_tag));
+
+  // Follow the pass and slot of each sweep op on the bus
+  logic [PASS_W-1:0] sweep_passes_q;
+  logic              sweep_on_bus;
+  logic [PASS_W-1:0] pass_history_q      [DEVICE_LATENCY_MAX + 1];
+  logic [SLOT_W-1:0] sweep_slot_history_q[DEVICE_LATENCY_MAX + 1];
+  logic [PASS_W-1:0] due_pass;
+  logic [SLOT_W-1:0] due_slot;
+  logic              rsp_matched_q;
+  logic              rsp_parity_q;
+  logic              sweep_failed;
+
+  assign sweep_on_bus = tcam_cmd_valid && (owner_history_q[0] == OWNER_SWEEP);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_passes_q <= '0;
+    end else if (sweep_on_bus && (tcam_cmd_index == SLOT_LAST) &&
+                 (sweep_passes_q != PASS_LAST)) begin
+      sweep_passes_q <= sweep_passes_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pass_history_q[0]       <= sweep_passes_q;
+    sweep_slot_history_q[0] <= tcam_cmd_index;
+    for (int k = 1; k <= DEVICE_LATENCY_MAX; k++) begin
+      pass_history_q[k]       <= pass_history_q[k-1];
+      sweep_slot_history_q[k] <= sweep_slot_history_q[k-1];
+    end
+    rsp_matched_q <= rsp_matched;
+    rsp_parity_q  <= tcam_rsp_parity_error;
+  end
+
+  // Pass and slot of the sweep op whose outcome is due now, on the bus L + 1 cycles ago
+  always_comb begin
+    due_pass = pass_history_q[0];
+    due_slot = sweep_slot_history_q[0];
+    for (int k = 0; k <= DEVICE_LATENCY_MAX; k++) begin
+      if (LATENCY_W'(k) == latency) begin
+        due_pass = pass_history_q[k];
+        due_slot = sweep_slot_history_q[k];
+      end
+    end
+  end
+
+  assign sweep_failed = (due_owner == OWNER_SWEEP) && (!rsp_matched_q || rsp_parity_q);
+
+  // Model the kept slots as a map: candidates of this pass, and those that fail again in it.
+  // An open pass takes every failure, and stays open for the next one when it took more than
+  // FOLLOW_MAX.
+  logic [SLOT_COUNT-1:0] candidate_q;
+  logic [SLOT_COUNT-1:0] again_q;
+  logic [SLOT_COUNT-1:0] again;
+  logic                  open_q;
+  logic [      SLOT_W:0] open_failures_q;
+  logic [      SLOT_W:0] open_failures;
+  logic                  model_final_q;
+  logic                  model_lost_q;
+  logic                  pass_outcomes_end;
+  logic [          15:0] offers_q;
+
+  always_comb begin
+    again = again_q;
+    open_failures = open_failures_q;
+    if (sweep_failed && (open_q || candidate_q[due_slot])) begin
+      again[due_slot] = 1'b1;
+    end
+    if (sweep_failed && open_q) begin
+      open_failures = open_failures_q + 1'b1;
+    end
+  end
+
+  assign pass_outcomes_end = (due_owner == OWNER_SWEEP) && (due_slot == SLOT_LAST);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      candidate_q     <= '0;
+      again_q         <= '0;
+      open_q          <= 1'b1;
+      open_failures_q <= '0;
+      model_final_q   <= 1'b0;
+      model_lost_q    <= 1'b0;
+      offers_q        <= '0;
+    end else if (pass_outcomes_end) begin
+      candidate_q     <= again;
+      again_q         <= '0;
+      open_q          <= open_q && (open_failures > (SLOT_W + 1)'(FOLLOW_MAX));
+      open_failures_q <= '0;
+      if (due_pass == PASS_LAST) begin
+        model_final_q <= 1'b1;
+        model_lost_q  <= open_q && (open_failures > (SLOT_W + 1)'(FOLLOW_MAX));
+      end
+    end else begin
+      again_q         <= again;
+      open_failures_q <= open_failures;
+      if (hold_valid && hold_ready) begin
+        candidate_q[hold_slot] <= 1'b0;
+        offers_q <= offers_q + 1'b1;
+      end
+    end
+  end
+
+  // Hold each offered slot until it is taken, and offer none in reset
+  a_hold_stable :
+  assert property (hold_valid && !hold_ready |=> hold_valid && $stable(hold_slot));
+  a_hold_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !hold_valid);
+
+  // Offer, after the last pass, only slots that failed every pass since the last open pass,
+  // each once, all of them before done unless the last pass was open and overflowed
+  a_hold_kept_slot :
+  assert property (hold_valid |-> model_final_q && candidate_q[hold_slot]);
+  a_hold_before_done :
+  assert property (arb_done |-> !hold_valid);
+  a_hold_all_taken :
+  assert property ($rose(arb_done) |-> model_lost_q || (candidate_q == '0));
+  a_hold_follow_max :
+  assert property (offers_q <= 16'(FOLLOW_MAX));
+
+  // Raise lost exactly when the last pass failed on more open slots than the list holds
+  a_hold_lost :
+  assert property (arb_done |-> hold_lost == model_lost_q);
+  a_hold_lost_late :
+  assert property (hold_lost |-> model_final_q);
+  a_hold_lost_sticky :
+  assert property (hold_lost |=> hold_lost);
+
+  // Keep the follow list within its depth, and write a followed pass's list in place
+  a_follow_bound :
+  assert property (keep_count <= FOLLOW_FULL && follow_count <= FOLLOW_FULL &&
+                   scan <= follow_count);
+  a_follow_in_place :
+  assert property (!follow_open |-> keep_count <= scan);
 
 endmodule

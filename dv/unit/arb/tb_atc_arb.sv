@@ -11,9 +11,13 @@ module tb_atc_arb
     localparam int WORD_W = KEY_WIDTH + TABLE_W + 1
 );
 
-  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int WATCHDOG_CYCLES = 600000;
   localparam int START_WAIT = DEVICE_LATENCY_MAX + 2;
   localparam int PASS_CYCLES_MAX = 640000;
+  localparam int PHASE_COUNT = 10;
+  localparam int FOLLOW_MAX = 16;
+  localparam int RANDOM_PHASES = 3;
+  localparam int LAST_PASS = SWEEP_PASSES - 1;
 
   // Response kinds of the device model
   localparam int KIND_NORMAL = 0;
@@ -107,6 +111,7 @@ module tb_atc_arb
   ) scrub_dev ();
   atc_region_if region ();
   atc_init_if init ();
+  atc_sweep_hold_if #(.SLOT_COUNT(SLOT_COUNT)) sweep_hold ();
   atc_fault_if fault ();
 
   atc_arb #(
@@ -136,81 +141,103 @@ module tb_atc_arb
       .scrub_port           (scrub_dev),
       .region               (region),
       .init                 (init),
+      .sweep_hold           (sweep_hold),
       .fault                (fault)
   );
 
   // Test state
-  int                        cycle;
-  int                        checks;
-  int                        failures;
-  int                        latency;
-  int                        phase_latency          [           3] = '{2, 7, 12};
-  int                        phase_fail_passes      [           3] = '{0, 2, 4};
+  int cycle;
+  int checks;
+  int failures;
+  int latency;
+  int phase_latency[PHASE_COUNT] = '{2, 7, 12, 8, 5, 12, 2, 12, 7, 3};
+  int phase_fail_passes[PHASE_COUNT] = '{0, 2, 4, 0, 0, 0, 0, 0, 0, 0};
+  int phase_failures_start;
 
   // Traffic mix, percentages
-  int                        search_percent;
-  int                        shuf_percent;
-  int                        scrub_percent;
-  int                        drop_percent;
-  int                        wrong_tag_percent;
-  int                        parity_percent;
-  int                        extra_percent;
-  int                        stale_extra_percent;
-  int                        ready_percent;
+  int search_percent;
+  int shuf_percent;
+  int scrub_percent;
+  int drop_percent;
+  int wrong_tag_percent;
+  int parity_percent;
+  int extra_percent;
+  int stale_extra_percent;
+  int ready_percent;
 
   // Device model and expectations
-  device_rsp_t               device_queue           [           $];
-  owner_rsp_t                search_expect          [           $];
-  owner_rsp_t                shuf_expect            [           $];
-  owner_rsp_t                scrub_expect           [           $];
-  record_t                   record_expect          [           $];
-  bit           [       2:0] event_expect           [int];
-  bus_op_t                   bus_expect;
+  device_rsp_t device_queue[$];
+  owner_rsp_t search_expect[$];
+  owner_rsp_t shuf_expect[$];
+  owner_rsp_t scrub_expect[$];
+  record_t record_expect[$];
+  bit [2:0] event_expect[int];
+  bus_op_t bus_expect;
 
   // Accounting per reset
-  int                        records_expected;
-  int                        records_received;
-  int                        records_dropped;
-  int                        records_skipped;
-  int                        sweep_records_expected;
-  int                        sweep_records_received;
+  int records_expected;
+  int records_received;
+  int records_dropped;
+  int records_skipped;
+  int sweep_records_expected;
+  int sweep_records_received;
 
   // Schedule model
-  int                        slot_model;
-  int                        credit_model;
-  int                        earn_model;
-  bit                        credit_taken_model;
+  int slot_model;
+  int credit_model;
+  int earn_model;
+  bit credit_taken_model;
 
   // Sweep model
-  int                        started_cycle;
-  int                        sweep_next_index;
-  int                        sweep_passes_done;
-  int                        sweep_fail_passes;
-  int                        sweep_error_index      [SWEEP_PASSES];
-  int                        sweep_pass_errors;
-  int                        sweep_op_pass;
-  bit                        done_seen;
+  int started_cycle;
+  int sweep_next_index;
+  int sweep_passes_done;
+  int sweep_fail_passes;
+  int sweep_error_index[SWEEP_PASSES];
+  int sweep_pass_errors;
+  int sweep_op_pass;
+  bit sweep_pass_failed[SWEEP_PASSES];
+  bit done_seen;
+
+  // Planned sweep failures, kind by pass * SLOT_COUNT + slot
+  int sweep_plan[int];
+
+  // Slots that failed the last sweep pass and the free map has not taken yet
+  bit sweep_failures[int];
+  bit hold_expect[int];
+  bit hold_known;
+  bit hold_lost_expect;
+  int hold_kept;
+  int hold_taken;
+  bit hold_wait;
+  logic [SLOT_W-1:0] hold_wait_slot;
+  int hold_ready_percent;
+  bit hold_long_stalls;
+  bit hold_stretch_low;
+  int hold_stretch_left;
+  int hold_low_cycles;
+  int last_sweep_cycle;
 
   // Measurements
-  int                        reserved_busy_slots;
-  int                        reserved_scrub_grants;
-  int                        shuf_wait;
-  int                        shuf_wait_max;
-  int                        pass_cycles;
-  int                        search_count;
-  int                        open_cycles;
-  int                        fault_injected;
+  int reserved_busy_slots;
+  int reserved_scrub_grants;
+  int shuf_wait;
+  int shuf_wait_max;
+  int pass_cycles;
+  int search_count;
+  int open_cycles;
+  int fault_injected;
 
   // Requesters
-  bit                        search_drive;
-  logic         [WORD_W-1:0] search_word;
-  atc_tcam_op_e              search_op;
-  bit                        search_pairs;
-  bit                        shuf_hold;
-  bit                        scrub_hold;
+  bit search_drive;
+  logic [WORD_W-1:0] search_word;
+  atc_tcam_op_e search_op;
+  bit search_pairs;
+  bit shuf_hold;
+  bit scrub_hold;
 
   // Response kinds seen on each lookup op: SEARCH, LOAD_KEY, SEARCH_WIDE
-  int                        search_op_kinds        [           3]               [4];
+  int search_op_kinds[3][4];
 
   function automatic logic [WORD_W-1:0] random_word();
     logic [159:0] bits;
@@ -307,7 +334,17 @@ module tb_atc_arb
     sweep_next_index = 0;
     sweep_passes_done = 0;
     sweep_pass_errors = 0;
+    foreach (sweep_pass_failed[i]) sweep_pass_failed[i] = 1'b0;
     done_seen = 1'b0;
+    sweep_failures.delete();
+    hold_expect.delete();
+    hold_known = 1'b0;
+    hold_lost_expect = 1'b0;
+    hold_kept = 0;
+    hold_taken = 0;
+    hold_wait = 1'b0;
+    hold_low_cycles = 0;
+    last_sweep_cycle = -1;
   endtask
 
   task automatic add_event(int at_cycle, int event_bit);
@@ -435,6 +472,7 @@ module tb_atc_arb
 
     if (!rst_n) begin
       check(shuf_dev.req_ready !== 1'b1 && scrub_dev.req_ready !== 1'b1, "grant during reset");
+      check(sweep_hold.valid !== 1'b1, "slot offered to the free map during reset");
       forget_in_flight();
       if (tcam_cmd_valid === 1'b1) begin
         device_rsp_t stale_rsp;
@@ -487,7 +525,11 @@ module tb_atc_arb
         sweep_op_pass = sweep_passes_done;
         if (sweep_next_index == 0) begin
           sweep_pass_errors = 0;
+        end else begin
+          check(cycle == last_sweep_cycle + 1, $sformatf(
+                "sweep pass %0d paused before slot %0d", sweep_op_pass, sweep_next_index));
         end
+        last_sweep_cycle = cycle;
         if (sweep_next_index == SLOT_COUNT - 1) begin
           sweep_next_index = 0;
           sweep_passes_done++;
@@ -512,11 +554,24 @@ module tb_atc_arb
         rsp.stale = 1'b0;
         rsp.kind = KIND_NORMAL;
         if (owner == OWNER_SWEEP) begin
-          if (sweep_op_pass < sweep_fail_passes &&
-              (int'(tcam_cmd_index) == sweep_error_index[sweep_op_pass] || chance(
+          int plan_key;
+          plan_key = sweep_op_pass * SLOT_COUNT + int'(tcam_cmd_index);
+          if (sweep_plan.exists(plan_key)) begin
+            rsp.kind = sweep_plan[plan_key];
+          end else if (sweep_op_pass < sweep_fail_passes &&
+                       (int'(tcam_cmd_index) == sweep_error_index[sweep_op_pass] || chance(
                   1
               ))) begin
             rsp.kind = 1 + $urandom_range(2);
+          end
+
+          // Record every failed INVALIDATE, the kept slots follow from them
+          if (rsp.kind != KIND_NORMAL) begin
+            sweep_pass_failed[sweep_op_pass] = 1'b1;
+            sweep_failures[plan_key] = 1'b1;
+          end
+          if (sweep_op_pass == LAST_PASS && int'(tcam_cmd_index) == SLOT_COUNT - 1) begin
+            expect_kept();
           end
         end else begin
           int roll;
@@ -559,18 +614,58 @@ module tb_atc_arb
         end
       end
 
+      // Slots offered to the free map against the failures of the last pass
+      if (hold_wait) begin
+        check(sweep_hold.valid === 1'b1 && sweep_hold.slot == hold_wait_slot, $sformatf(
+              "offered slot %0d withdrawn or changed before it was taken", hold_wait_slot));
+      end
+      if (sweep_hold.valid === 1'b1) begin
+        check(!running, $sformatf("slot %0d offered after the sweep was done", sweep_hold.slot));
+        check(hold_known && hold_expect.exists(int'(sweep_hold.slot)), $sformatf(
+              "slot %0d offered, but it did not fail every followed pass or was taken already",
+              sweep_hold.slot
+              ));
+        if (sweep_hold.ready === 1'b1) begin
+          hold_expect.delete(int'(sweep_hold.slot));
+          hold_taken++;
+        end
+      end
+      if (running) begin
+        check(sweep_hold.lost === hold_lost_expect, "lost flag changed after the sweep");
+      end else begin
+        check(sweep_hold.lost !== 1'b1 || (hold_known && hold_lost_expect),
+              "lost flag raised without a lost last pass");
+      end
+      hold_wait = (sweep_hold.valid === 1'b1) && (sweep_hold.ready !== 1'b1);
+      hold_wait_slot = sweep_hold.slot;
+
       // Sweep end
       if (running && !done_seen) begin
         int passes_wanted;
         done_seen = 1'b1;
-        passes_wanted = (sweep_fail_passes + 1 > SWEEP_PASSES) ? SWEEP_PASSES :
-            sweep_fail_passes + 1;
+        passes_wanted = 1;
+        while (passes_wanted < SWEEP_PASSES && sweep_pass_failed[passes_wanted-1]) begin
+          passes_wanted++;
+        end
         check(sweep_passes_done == passes_wanted, $sformatf(
               "sweep ran %0d passes, expected %0d", sweep_passes_done, passes_wanted));
         check(sweep_next_index == 0, "sweep ended inside a pass");
-        check(init.arb_error == (sweep_fail_passes >= SWEEP_PASSES), "arb_error wrong");
-        $display("cycle %0d: sweep done after %0d passes, error %0b", cycle, sweep_passes_done,
-                 init.arb_error);
+        check(init.arb_error == sweep_pass_failed[LAST_PASS], "arb_error wrong");
+        check(
+            sweep_hold.lost === hold_lost_expect, $sformatf(
+            "lost flag %0b at the end of the sweep, expected %0b", sweep_hold.lost, hold_lost_expect
+            ));
+        if (hold_lost_expect) begin
+          check(hold_taken <= FOLLOW_MAX, $sformatf(
+                "free map took %0d slots of a lost pass, at most %0d", hold_taken, FOLLOW_MAX));
+        end else begin
+          check(hold_expect.num() == 0, $sformatf(
+                "sweep done with %0d kept slots not taken by the free map", hold_expect.num()));
+          check(hold_taken == hold_kept, $sformatf(
+                "free map took %0d slots, %0d failed every followed pass", hold_taken, hold_kept));
+        end
+        $display("cycle %0d: sweep done after %0d passes, error %0b, %0d slots kept, lost %0b",
+                 cycle, sweep_passes_done, init.arb_error, hold_taken, sweep_hold.lost);
       end
       if (!running) begin
         check(init.arb_error == 1'b0, "arb_error before done");
@@ -820,6 +915,21 @@ module tb_atc_arb
 
     // Fault sink readiness
     fault.rec_ready = chance(ready_percent);
+
+    // Free map readiness, or long stretches of refusal with short openings
+    if (hold_long_stalls) begin
+      if (hold_stretch_left == 0) begin
+        hold_stretch_low  = !hold_stretch_low;
+        hold_stretch_left = hold_stretch_low ? $urandom_range(3000, 400) : $urandom_range(60, 4);
+      end
+      hold_stretch_left--;
+      sweep_hold.ready = !hold_stretch_low;
+    end else begin
+      sweep_hold.ready = chance(hold_ready_percent);
+    end
+    if (region.started && !sweep_hold.ready) begin
+      hold_low_cycles++;
+    end
   end
 
   task automatic set_mix(int search_p, int shuf_p, int scrub_p, int fault_p, int ready_p);
@@ -868,8 +978,11 @@ module tb_atc_arb
         sweep_records_received == sweep_records_expected, $sformatf(
         "%s: sweep records %0d, expected %0d", label, sweep_records_received, sweep_records_expected
         ));
+    check(hold_lost_expect || hold_expect.num() == 0, $sformatf(
+          "%s: %0d kept slots never taken by the free map", label, hold_expect.num()));
     $display("cycle %0d: %s drained, records %0d received %0d dropped, checks %0d", cycle, label,
              records_received, records_dropped, checks);
+    $display("cycle %0d: %s, %0d failed checks", cycle, label, failures - phase_failures_start);
   endtask
 
   // Reset, set the latency, START and sweep
@@ -884,8 +997,8 @@ module tb_atc_arb
     run_cycles(reset_cycles);
     @(negedge clk);
     rst_n = 1'b1;
-    $display("cycle %0d: phase %0d, latency %0d, failing sweep passes %0d", cycle, phase, latency,
-             sweep_fail_passes);
+    $display("cycle %0d: phase %0d, latency %0d, failing sweep passes %0d, planned failures %0d",
+             cycle, phase, latency, sweep_fail_passes, sweep_plan.num());
 
     // Stale responses before START must stay silent
     stale_extra_percent = 20;
@@ -895,12 +1008,91 @@ module tb_atc_arb
     region.started = 1'b1;
   endtask
 
+  // Each cycle that the free map refuses a slot may hold the sweep one cycle longer
+  // Work out the kept slots from the recorded failures. A pass follows every slot when it is the
+  // first or when the pass before it followed every slot and failed on more than FOLLOW_MAX.
+  task automatic expect_kept();
+    bit follow_all;
+    bit kept[int];
+    follow_all = 1'b1;
+    for (int pass = 0; pass < SWEEP_PASSES; pass++) begin
+      bit failed_again  [int];
+      int failures_seen;
+      failures_seen = 0;
+      for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+        if (sweep_failures.exists(pass * SLOT_COUNT + slot)) begin
+          failures_seen++;
+          if (follow_all || kept.exists(slot)) failed_again[slot] = 1'b1;
+        end
+      end
+      kept = failed_again;
+      hold_lost_expect = follow_all && (failures_seen > FOLLOW_MAX);
+      follow_all = hold_lost_expect;
+    end
+    hold_expect = kept;
+    hold_kept   = kept.num();
+    hold_known  = 1'b1;
+    $display("cycle %0d: last pass issued, %0d slots to keep, lost %0b", cycle, hold_kept,
+             hold_lost_expect);
+  endtask
+
+  // Plan a sweep failure, of a random kind when kind is negative
+  task automatic plan_fail(int pass, int slot, int kind);
+    sweep_plan[pass*SLOT_COUNT+slot] = (kind < 0) ? 1 + $urandom_range(2) : kind;
+  endtask
+
+  task automatic plan_random(int pass, int count, int low, int high, int kind);
+    repeat (count) plan_fail(pass, $urandom_range(high, low), kind);
+  endtask
+
   task automatic wait_done();
     int limit;
     limit = cycle + SWEEP_PASSES * (SLOT_COUNT + 2 * DEVICE_LATENCY_MAX + 8) + 100;
     while (init.arb_done !== 1'b1) begin
       @(posedge clk);
-      if (cycle > limit) $fatal(1, "sweep did not finish");
+      if (cycle > limit + hold_low_cycles) $fatal(1, "sweep did not finish");
+    end
+  endtask
+
+  // Sweep with planned failures, then traffic. With reset_in_hold, reset once while a kept slot
+  // waits for the free map, then sweep again.
+  task automatic run_hold_phase(int phase, string label, int ready_percent, bit long_stalls,
+                                bit reset_in_hold);
+    phase_failures_start = failures;
+    hold_ready_percent = ready_percent;
+    hold_long_stalls = long_stalls;
+    $display("cycle %0d: %s", cycle, label);
+    start_phase(phase, 2);
+    if (reset_in_hold) begin
+      while (!(sweep_hold.valid === 1'b1 && sweep_hold.ready !== 1'b1) && init.arb_done !== 1'b1)
+      begin
+        @(posedge clk);
+      end
+      check(init.arb_done !== 1'b1, "no kept slot waited for the free map");
+      $display("cycle %0d: reset while slot %0d waits, %0d of %0d kept slots taken", cycle,
+               sweep_hold.slot, hold_taken, hold_kept);
+      start_phase(phase, 1);
+    end
+    wait_done();
+
+    set_mix(70, 40, 30, 3, 60);
+    run_cycles(1500);
+    drain_and_check(label);
+
+    // Traffic again, the next phase resets under it
+    set_mix(80, 50, 40, 3, 70);
+    run_cycles(200 + $urandom_range(100));
+  endtask
+
+  // Fail count distinct slots in each of the passes from first to last, none of them twice
+  task automatic plan_distinct(int first, int last, int count);
+    int next_slot;
+    next_slot = $urandom_range(SLOT_COUNT / 2);
+    for (int pass = first; pass <= last; pass++) begin
+      for (int i = 0; i < count; i++) begin
+        plan_fail(pass, next_slot % SLOT_COUNT, -1);
+        next_slot = next_slot + 1 + $urandom_range(SLOT_COUNT / (4 * count * SWEEP_PASSES));
+      end
     end
   endtask
 
@@ -925,12 +1117,18 @@ module tb_atc_arb
     stale_extra_percent = 0;
     fault_injected = 0;
     shuf_wait_max = 0;
+    sweep_hold.ready = 1'b1;
+    hold_ready_percent = 70;
+    hold_long_stalls = 1'b0;
+    hold_stretch_low = 1'b0;
+    hold_stretch_left = 0;
     forget_in_flight();
     set_mix(0, 0, 0, 0, 100);
     bus_expect.valid = 1'b0;
 
-    for (int phase = 0; phase < 3; phase++) begin
+    for (int phase = 0; phase < RANDOM_PHASES; phase++) begin
       // Reset under traffic from the phase before
+      phase_failures_start = failures;
       start_phase(phase, (phase == 0) ? 5 : 2);
 
       // Reset once in the middle of the sweep
@@ -994,6 +1192,90 @@ module tb_atc_arb
       set_mix(80, 50, 40, 3, 70);
       run_cycles(300 + $urandom_range(200));
     end
+
+    // Slot 308 fails every pass with the parity flag, the case of the issue
+    sweep_plan.delete();
+    for (int pass = 0; pass < SWEEP_PASSES; pass++) begin
+      plan_fail(pass, 308 % SLOT_COUNT, KIND_PARITY);
+    end
+    run_hold_phase(3, "one slot failing every pass", 100, 1'b0, 1'b0);
+    check(hold_taken == 1, $sformatf("free map took %0d slots, expected one", hold_taken));
+
+    // Nine other slots fail in each pass, so no slot is kept and nothing is lost
+    sweep_plan.delete();
+    plan_distinct(0, LAST_PASS, 9);
+    run_hold_phase(4, "failures that never repeat", 50, 1'b0, 1'b0);
+    check(hold_taken == 0, $sformatf("free map took %0d slots, expected none", hold_taken));
+
+    // The same slots fail every pass, the end slots and a burst among them, with other
+    // failures that do not repeat
+    sweep_plan.delete();
+    plan_distinct(0, LAST_PASS, 3);
+    for (int pass = 0; pass < SWEEP_PASSES; pass++) begin
+      plan_fail(pass, 0, -1);
+      plan_fail(pass, SLOT_COUNT - 1, -1);
+      for (int i = 0; i < 6; i++) begin
+        plan_fail(pass, SLOT_COUNT / 4 + i, -1);
+      end
+    end
+    run_hold_phase(5, "failures in every pass", 100, 1'b0, 1'b0);
+
+    // Slots that fail every pass, missing their response in the last
+    sweep_plan.delete();
+    for (int pass = 0; pass < SWEEP_PASSES; pass++) begin
+      int kind;
+      kind = (pass == LAST_PASS) ? KIND_DROP : -1;
+      plan_fail(pass, 0, kind);
+      plan_fail(pass, SLOT_COUNT - 1, kind);
+      for (int i = 0; i < 4; i++) begin
+        plan_fail(pass, SLOT_COUNT / 2 + i, kind);
+      end
+    end
+    plan_distinct(0, LAST_PASS, 2);
+    run_hold_phase(6, "missing responses in the last pass", 80, 1'b0, 1'b0);
+
+    // A full list of sixteen slots that fail every pass, with others that do not repeat, while
+    // the free map refuses for long stretches, and a reset while a kept slot waits
+    sweep_plan.delete();
+    for (int i = 0; i < FOLLOW_MAX; i++) begin
+      int slot;
+      slot = (i < 4) ? SLOT_COUNT - 1 - i : $urandom_range(SLOT_COUNT - 5);
+      for (int pass = 0; pass < SWEEP_PASSES; pass++) begin
+        plan_fail(pass, slot, -1);
+      end
+    end
+    plan_distinct(1, LAST_PASS, 20);
+    run_hold_phase(7, "sixteen kept slots with the free map refusing", 0, 1'b1, 1'b1);
+
+    // Many failures in the first two passes, which then follow every slot again, and a third
+    // pass that the last one follows
+    sweep_plan.delete();
+    for (int burst = 0; burst < 10; burst++) begin
+      int first;
+      first = $urandom_range(SLOT_COUNT - 61);
+      for (int i = 0; i < 60; i++) begin
+        plan_fail(0, first + i, -1);
+      end
+    end
+    plan_distinct(1, 1, FOLLOW_MAX + 1);
+    for (int i = 0; i < 14; i++) begin
+      int slot;
+      slot = $urandom_range(SLOT_COUNT - 1);
+      plan_fail(2, slot, -1);
+      if (i < 10) plan_fail(LAST_PASS, slot, -1);
+    end
+    plan_random(LAST_PASS, 300, 0, SLOT_COUNT - 1, -1);
+    run_hold_phase(8, "failures that overflow the list and then repeat", 50, 1'b0, 1'b0);
+
+    // Every pass fails on more slots than the list holds, so the last pass is lost
+    sweep_plan.delete();
+    plan_distinct(0, LAST_PASS - 1, FOLLOW_MAX + 1);
+    plan_random(LAST_PASS, 200, 0, SLOT_COUNT - 1, -1);
+    run_hold_phase(9, "more failures than the list holds in every pass", 0, 1'b1, 1'b0);
+    check(sweep_hold.lost === 1'b1, "lost flag not raised");
+    hold_long_stalls   = 1'b0;
+    hold_ready_percent = 70;
+    sweep_plan.delete();
 
     drain_and_check("last phase");
     $display("fault injections %0d", fault_injected);
