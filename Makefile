@@ -195,7 +195,7 @@ FORMAL_RUNS := atc_free.quarantine atc_free.quarantine_depth2 atc_free.count atc
   atc_free.find atc_free.band_row atc_free.band_query atc_free.find_first atc_free.walk \
   atc_shadow.walk atc_trie.walk \
   atc_arb.order atc_arb.order_period16 $(ARB_ORDER_LATENCY_RUNS) atc_arb.progress atc_arb.progress_period4 \
-  atc_arb.progress_period16 atc_arb.progress_cover atc_lkp.pairing atc_lkp.pairing_latency3 \
+  atc_arb.progress_period16 atc_arb.progress_cover atc_arb.hold_cover atc_lkp.pairing atc_lkp.pairing_latency3 \
   atc_lkp.pairing_latency12 atc_lkp.pairing_cover atc_lkp.pairing_cover_latency3 \
   atc_shuf.bmc atc_shuf.cover \
   atc_shuf.move_prove atc_shuf.move_prove_latency2 atc_shuf.move_cover atc_shuf.move_cover_long \
@@ -213,7 +213,7 @@ FORMAL_LONGEST := atc_shuf.bmc atc_shuf.move_prove_wide_source atc_shuf.move_pro
   atc_shuf.move_prove atc_shuf.move_prove_latency2 atc_shuf.move_cover_long \
   atc_shuf.move_prove_wide_writes_latency2 atc_shuf.move_cover \
   atc_shuf.move_prove_wide_quarantine_latency2 atc_shuf.move_prove_wide_writes atc_free.band_row \
-  atc_shuf.move_bmc_wide_rollback atc_shuf.move_cover_wide atc_shuf.move_cover_wide_close \
+  atc_arb.hold_cover atc_shuf.move_bmc_wide_rollback atc_shuf.move_cover_wide atc_shuf.move_cover_wide_close \
   atc_shuf.cover
 
 .PHONY: formal
