@@ -124,6 +124,8 @@ module atc_top
   atc_cpl_if cpl ();
   atc_usage_if #(.SLOT_COUNT(SLOT_COUNT)) usage ();
   atc_action_if #(.SLOT_COUNT(SLOT_COUNT)) action ();
+  atc_held_if #(.SLOT_COUNT(SLOT_COUNT)) held ();
+  atc_sweep_hold_if #(.SLOT_COUNT(SLOT_COUNT)) sweep_hold ();
   atc_cmd_if #(
       .SLOT_COUNT(SLOT_COUNT),
       .KEY_WIDTH (KEY_WIDTH)
@@ -379,15 +381,17 @@ module atc_top
   atc_free #(
       .SLOT_COUNT(SLOT_COUNT)
   ) u_free (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .plan_port(plan_free),
-      .shuf_port(shuf_free),
-      .usage    (usage),
-      .region   (region),
-      .init     (init),
-      .walk     (free_walk),
-      .fault    (fault_free)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .plan_port (plan_free),
+      .shuf_port (shuf_free),
+      .usage     (usage),
+      .region    (region),
+      .init      (init),
+      .held      (held),
+      .sweep_hold(sweep_hold),
+      .walk      (free_walk),
+      .fault     (fault_free)
   );
 
   // Bus arbiter
@@ -418,6 +422,7 @@ module atc_top
       .scrub_port           (scrub_dev),
       .region               (region),
       .init                 (init),
+      .sweep_hold           (sweep_hold),
       .fault                (fault_arb)
   );
 
@@ -444,6 +449,7 @@ module atc_top
       .result_status(result_status),
       .search       (search),
       .action       (action),
+      .held         (held),
       .region       (region),
       .override     (override),
       .init         (init),
