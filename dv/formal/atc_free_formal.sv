@@ -45,7 +45,13 @@ module atc_free_formal
     input atc_walk_ram_e                      walk_req_ram,
     input logic            [  WALK_ROW_W-1:0] walk_req_row,
     input logic                               fault_rec_ready,
-    input logic            [ BAND_CODE_W-1:0] band_flip
+    input logic            [ BAND_CODE_W-1:0] band_flip,
+
+    input logic              held_rd_valid,
+    input logic [SLOT_W-1:0] held_rd_slot,
+    input logic              sweep_hold_valid,
+    input logic [SLOT_W-1:0] sweep_hold_slot,
+    input logic              sweep_hold_lost
 );
 
   localparam int AGE_W = $clog2(RELEASE_DELAY + 2);
@@ -60,6 +66,8 @@ module atc_free_formal
   atc_init_if init ();
   atc_walk_if walk ();
   atc_fault_if fault ();
+  atc_held_if #(.SLOT_COUNT(SLOT_COUNT)) held_port ();
+  atc_sweep_hold_if #(.SLOT_COUNT(SLOT_COUNT)) sweep_hold ();
 
   // Drive the ports from free inputs
   assign plan_port.req_valid = plan_req_valid;
@@ -88,6 +96,12 @@ module atc_free_formal
   assign shuf_port.q_slot = shuf_q_slot;
   assign shuf_port.q_pair = shuf_q_pair;
 
+  assign held_port.rd_valid = held_rd_valid;
+  assign held_port.rd_slot = held_rd_slot;
+  assign sweep_hold.valid = sweep_hold_valid;
+  assign sweep_hold.slot = sweep_hold_slot;
+  assign sweep_hold.lost = sweep_hold_lost;
+
   // Drive the region, walk and fault ports
   atc_formal_ctrl u_ctrl (
       .region_cfg     (region_cfg),
@@ -105,15 +119,17 @@ module atc_free_formal
       .RELEASE_DELAY(RELEASE_DELAY),
       .QUEUE_DEPTH  (QUEUE_DEPTH)
   ) u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .plan_port(plan_port.server),
-      .shuf_port(shuf_port.server),
-      .usage    (usage.free),
-      .region   (region.unit),
-      .init     (init.free),
-      .walk     (walk.owner),
-      .fault    (fault.source)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .plan_port (plan_port.server),
+      .shuf_port (shuf_port.server),
+      .usage     (usage.free),
+      .region    (region.unit),
+      .init      (init.free),
+      .walk      (walk.owner),
+      .fault     (fault.source),
+      .held      (held_port.map),
+      .sweep_hold(sweep_hold.map)
   );
 
   // Start from reset
@@ -135,6 +151,7 @@ module atc_free_formal
   // Decode the accepted operation
   logic                          plan_accept;
   logic                          shuf_accept;
+  logic                          sweep_accept;
   logic                          accept;
   atc_free_op_e                  accept_op;
   logic         [    SLOT_W-1:0] accept_slot;
@@ -147,14 +164,16 @@ module atc_free_formal
 
   assign plan_accept = plan_req_valid && plan_port.req_ready;
   assign shuf_accept = shuf_req_valid && shuf_port.req_ready;
-  assign accept = plan_accept || shuf_accept;
-  assign accept_op = plan_accept ? plan_req_op : shuf_req_op;
-  assign accept_slot = plan_accept ? plan_req_slot : shuf_req_slot;
+  assign sweep_accept = sweep_hold_valid && sweep_hold.ready;
+  assign accept = plan_accept || shuf_accept || sweep_accept;
+  assign accept_op = plan_accept ? plan_req_op : (shuf_accept ? shuf_req_op : FREE_HOLD);
+  assign accept_slot = plan_accept ? plan_req_slot :
+      (shuf_accept ? shuf_req_slot : sweep_hold_slot);
   assign accept_region = plan_accept ? plan_req_region : shuf_req_region;
   assign release_accept = accept && ((accept_op == FREE_RELEASE) || (accept_op == FREE_FLUSH_SLOT));
   assign accept_priority = plan_accept ? plan_req_priority : shuf_req_priority;
   assign accept_first = plan_accept ? plan_req_first : shuf_req_first;
-  assign accept_pair = plan_accept ? plan_req_pair : shuf_req_pair;
+  assign accept_pair = plan_accept ? plan_req_pair : (shuf_accept && shuf_req_pair);
   assign map_op = (accept_op == FREE_FIND) || (accept_op == FREE_ALLOC) ||
       (accept_op == FREE_HOLD) || release_accept;
 
@@ -290,12 +309,16 @@ module atc_free_formal
   logic         [ STRAY_MAX-1:0]               stray_first;
   logic         [ STRAY_MAX-1:0]               stray_second;
   logic         [           3:0]               stray_room;
+  logic         [           1:0]               stage_placed;
+  logic         [SLOT_COUNT-1:0]               model_held_q;
+  logic         [SLOT_COUNT-1:0]               model_lost_q;
+  logic                                        model_stray_lost_q;
+  logic         [SLOT_COUNT-1:0]               model_rule;
 
   assign stage_cover = stage_pair_q ? 2'b11 : {stage_slot_q[0], !stage_slot_q[0]};
 
   function automatic logic listed(logic [STRAY_MAX-1:0] valid,
-                                  logic [STRAY_MAX-1:0][SLOT_W-1:0] slots,
-                                  logic [SLOT_W-1:0] slot);
+                                  logic [STRAY_MAX-1:0][SLOT_W-1:0] slots, logic [SLOT_W-1:0] slot);
     logic found;
     found = 1'b0;
     for (int entry = 0; entry < STRAY_MAX; entry++) begin
@@ -335,7 +358,7 @@ module atc_free_formal
           (stray_slot_q[entry] == stage_slot_q);
       stray_room = stray_room + 4'(!stray_valid_q[entry]);
     end
-    stray_first = '0;
+    stray_first  = '0;
     stray_second = '0;
     for (int entry = STRAY_MAX - 1; entry >= 0; entry--) begin
       if (!stray_valid_q[entry]) begin
@@ -344,7 +367,27 @@ module atc_free_formal
         stray_first[entry] = 1'b1;
       end
     end
+    stage_placed[0] = (stray_first != '0);
+    stage_placed[1] = stage_new_stray[0] ? (stray_second != '0) : (stray_first != '0);
   end
+
+  // Rule slots are used and not kept
+  assign model_rule = model_used_q & ~model_held_q;
+
+  // Slots of the staged operation, and of a staged HOLD
+  logic [SLOT_COUNT-1:0] stage_slots;
+  logic [SLOT_COUNT-1:0] stage_hold_slots;
+
+  always_comb begin
+    stage_slots = '0;
+    for (int half = 0; half < 2; half++) begin
+      if (stage_valid_q && stage_cover[half]) begin
+        stage_slots[{stage_slot_q[SLOT_W-1:1], half[0]}] = 1'b1;
+      end
+    end
+  end
+
+  assign stage_hold_slots = (stage_op_q == FREE_HOLD) ? stage_slots : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -357,6 +400,9 @@ module atc_free_formal
       model_owner_q <= '0;
       stray_valid_q <= '0;
       stray_slot_q <= '0;
+      model_held_q <= '0;
+      model_lost_q <= '0;
+      model_stray_lost_q <= 1'b0;
     end else begin
       stage_valid_q <= accept && map_op;
       stage_op_q <= accept_op;
@@ -406,6 +452,27 @@ module atc_free_formal
       if (stage_valid_q && ((stage_op_q == FREE_RELEASE) || (stage_op_q == FREE_FLUSH_SLOT))) begin
         model_used_q[stage_slot_q] <= 1'b0;
       end
+
+      // Keep each slot of a HOLD until its release. A new stray slot that finds no free entry
+      // is counted nowhere and sets the sticky flag.
+      for (int half = 0; half < 2; half++) begin
+        if (stage_valid_q && (stage_op_q == FREE_HOLD) && stage_cover[half]) begin
+          model_held_q[{stage_slot_q[SLOT_W-1:1], half[0]}] <= 1'b1;
+          if (stage_new_stray[half]) begin
+            model_lost_q[{stage_slot_q[SLOT_W-1:1], half[0]}] <= !stage_placed[half];
+          end
+        end
+        if (stage_new_stray[half] && !stage_placed[half]) begin
+          model_stray_lost_q <= 1'b1;
+        end
+      end
+      if (sweep_hold_lost) begin
+        model_stray_lost_q <= 1'b1;
+      end
+      if (stage_valid_q && ((stage_op_q == FREE_RELEASE) || (stage_op_q == FREE_FLUSH_SLOT))) begin
+        model_held_q[stage_slot_q] <= 1'b0;
+        model_lost_q[stage_slot_q] <= 1'b0;
+      end
     end
   end
 
@@ -419,18 +486,33 @@ module atc_free_formal
     end
   end
 
+  // The start-up sweep holds its offer, with the same slot, until the map takes it
+  logic              sweep_wait_q;
+  logic [SLOT_W-1:0] sweep_slot_q;
+
+  always_ff @(posedge clk) begin
+    sweep_wait_q <= rst_n && sweep_hold_valid && !sweep_hold.ready;
+    sweep_slot_q <= sweep_hold_slot;
+  end
+
   always_comb begin
-    if (rst_n && stage_valid_q && (stage_op_q == FREE_RELEASE) && model_used_q[stage_slot_q]) begin
-      assume (!stage_listed[stage_slot_q[0]] &&
-              (stage_region_q == model_owner_q[stage_slot_q]));
+    if (rst_n && sweep_wait_q) begin
+      assume (sweep_hold_valid && (sweep_hold_slot == sweep_slot_q));
+    end
+  end
+
+  always_comb begin
+    if (rst_n && stage_valid_q && (stage_op_q == FREE_RELEASE) && model_used_q[stage_slot_q] &&
+        !model_lost_q[stage_slot_q]) begin
+      assume (!stage_listed[stage_slot_q[0]] && (stage_region_q == model_owner_q[stage_slot_q]));
     end
   end
 
 `ifdef PROVE_COUNT
   // The register file keeps an enabled region's range and enables only regions that do not
   // overlap. A region is not disabled while it counts used slots, so a slot that counts in a
-  // region is inside it when it is flushed or held again. The update engine holds a slot outside
-  // every region only while the stray list has room.
+  // region is inside it when it is flushed or held again. A slot held outside every region with
+  // the stray list full counts nowhere, and it may be flushed or held again anywhere.
   atc_region_cfg_t [REGION_COUNT-1:0] cfg_q;
 
   always_ff @(posedge clk) begin
@@ -456,19 +538,19 @@ module atc_free_formal
       end
     end
     if (rst_n && stage_valid_q && (stage_op_q == FREE_FLUSH_SLOT) &&
-        model_used_q[stage_slot_q] && !stage_listed[stage_slot_q[0]]) begin
+        model_used_q[stage_slot_q] && !model_lost_q[stage_slot_q] &&
+        !stage_listed[stage_slot_q[0]]) begin
       assume (stage_owned[stage_slot_q[0]] &&
               (stage_owner[stage_slot_q[0]] == model_owner_q[stage_slot_q]));
     end
     if (rst_n && stage_valid_q && (stage_op_q == FREE_HOLD)) begin
       for (int half = 0; half < 2; half++) begin
         if (stage_cover[half] && model_used_q[{stage_slot_q[SLOT_W-1:1], half[0]}] &&
-            !stage_listed[half]) begin
+            !model_lost_q[{stage_slot_q[SLOT_W-1:1], half[0]}] && !stage_listed[half]) begin
           assume (stage_owned[half] &&
                   (stage_owner[half] == model_owner_q[{stage_slot_q[SLOT_W-1:1], half[0]}]));
         end
       end
-      assume (4'(stage_new_stray[0]) + 4'(stage_new_stray[1]) <= stray_room);
     end
   end
 
@@ -551,6 +633,31 @@ module atc_free_formal
     count_before_q <= usage.used_count[watch_region] + merge_watch;
   end
 
+  // Keep the kept bit of the slot read on the kept-slot port, and the lost flag, a cycle back
+  logic held_read_q;
+  logic held_read_expect_q;
+  logic stray_lost_before_q;
+
+  always_ff @(posedge clk) begin
+    held_read_q <= rst_n && held_rd_valid;
+    held_read_expect_q <= model_held_q[held_rd_slot];
+    stray_lost_before_q <= rst_n && usage.stray_lost;
+  end
+
+  // The cut band engine may finish in any cycle
+  logic band_done_q;
+
+  always_ff @(posedge clk) begin
+    band_done_q <= rst_n && u_dut.band_done;
+  end
+
+  // Keep the kept slots that an ALLOC named, a cycle back
+  logic [SLOT_COUNT-1:0] alloc_held_q;
+
+  always_ff @(posedge clk) begin
+    alloc_held_q <= (rst_n && (stage_op_q == FREE_ALLOC)) ? (stage_slots & model_held_q) : '0;
+  end
+
   // Remember which port expects a response to each map operation
   logic [RSP_DELAY-1:0] plan_due_q;
   logic [RSP_DELAY-1:0] shuf_due_q;
@@ -620,23 +727,26 @@ module atc_free_formal
   end
 
   // Mark the slots inside the bounds that match, for a pair search the heads inside the bounds
-  // whose two slots both match, and scan them for the nearest from the low end or the high end
-  logic [  SLOT_COUNT-1:0]                 find_match;
-  logic [FIND_DELAY-1:0][  SLOT_COUNT-1:0] match_due_q;
-  logic [FIND_DELAY-1:0]                   pair_due_q;
-  logic [FIND_DELAY-1:0][      SLOT_W-1:0] lo_due_q;
-  logic [FIND_DELAY-1:0][      SLOT_W-1:0] hi_due_q;
+  // whose two slots both match, and scan them for the nearest from the low end or the high end.
+  // A search for used slots matches rule slots only, and one for free slots every slot not used.
+  logic [SLOT_COUNT-1:0]                 find_match;
+  logic [SLOT_COUNT-1:0]                 find_map;
+  logic [FIND_DELAY-1:0][SLOT_COUNT-1:0] match_due_q;
+  logic [FIND_DELAY-1:0][SLOT_COUNT-1:0] held_due_q;
+  logic [FIND_DELAY-1:0]                 pair_due_q;
+  logic [FIND_DELAY-1:0][    SLOT_W-1:0] lo_due_q;
+  logic [FIND_DELAY-1:0][    SLOT_W-1:0] hi_due_q;
+
+  assign find_map = find_used_q ? model_rule : ~model_used_q;
 
   always_comb begin
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       if (find_pair_q) begin
-        find_match[slot] = ((slot % 2) == 0) && (model_used_q[slot] == find_used_q) &&
-            (model_used_q[slot|1] == find_used_q);
+        find_match[slot] = ((slot % 2) == 0) && find_map[slot] && find_map[slot|1];
       end else begin
-        find_match[slot] = (model_used_q[slot] == find_used_q);
+        find_match[slot] = find_map[slot];
       end
-      find_match[slot] = find_match[slot] && (slot >= 32'(find_lo_q)) &&
-          (slot <= 32'(find_hi_q));
+      find_match[slot] = find_match[slot] && (slot >= 32'(find_lo_q)) && (slot <= 32'(find_hi_q));
     end
   end
 
@@ -653,6 +763,7 @@ module atc_free_formal
 
   always_ff @(posedge clk) begin
     match_due_q <= {match_due_q[FIND_DELAY-2:0], find_match};
+    held_due_q  <= {held_due_q[FIND_DELAY-2:0], model_held_q};
     pair_due_q  <= {pair_due_q[FIND_DELAY-2:0], find_pair_q};
     lo_due_q    <= {lo_due_q[FIND_DELAY-2:0], find_lo_q};
     hi_due_q    <= {hi_due_q[FIND_DELAY-2:0], find_hi_q};
@@ -663,7 +774,7 @@ module atc_free_formal
   logic [SLOT_W-1:0] find_rsp_slot;
 
   assign find_rsp_found = plan_due_q[RSP_DELAY-1] ? plan_port.rsp_found : shuf_port.rsp_found;
-  assign find_rsp_slot = plan_due_q[RSP_DELAY-1] ? plan_port.rsp_slot : shuf_port.rsp_slot;
+  assign find_rsp_slot  = plan_due_q[RSP_DELAY-1] ? plan_port.rsp_slot : shuf_port.rsp_slot;
 
 `ifdef BAND_RAM
   localparam int BAND_ADDR_W = REGION_W + PRIORITY_W;
@@ -1052,11 +1163,13 @@ module atc_free_formal
     return heads;
   endfunction
 
-  // When the engine searches the band, the used slots inside its span are its other members,
-  // because ACL bands hold their slots in priority order. The one exception is the target of a
-  // move out of the band's end, which is allocated before the source leaves the band and is
-  // added to it by the next band operation. In a wide region the span takes in the tail of its
-  // last member, and members and the move target are whole pairs.
+  // When the engine searches the band, the rule slots (used and not kept) inside its span are its
+  // other members, because ACL bands hold their rules in priority order. Kept slots hold no rule
+  // and may lie anywhere in the span. The one exception is the target of a move out of the
+  // band's end, which is allocated before the source leaves the band and is added to it by the
+  // next band operation. In a wide region the span takes in the tail of its last member, and
+  // members and the move target are whole pairs.
+  logic [SLOT_COUNT-1:0] rule_map;
   logic [SLOT_COUNT-1:0] span_slots;
   logic [SLOT_COUNT-1:0] span_extra;
   logic [SLOT_COUNT-1:0] span_extra_heads;
@@ -1077,7 +1190,7 @@ module atc_free_formal
       end
     end
     member_map = member_slots(members_q, watch_wide);
-    span_extra = u_dut.used_map & span_slots & ~member_map;
+    span_extra = rule_map & span_slots & ~member_map;
     span_extra_heads = watch_wide ? heads_of(span_extra) : span_extra;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       if (span_extra_heads[slot]) begin
@@ -1086,18 +1199,38 @@ module atc_free_formal
     end
   end
 
+  assign rule_map = u_dut.used_map & ~u_dut.held_map;
+
   assign band_search = u_dut.u_band.find_valid &&
       (u_dut.u_band.region_q == watch_band_region) &&
       (u_dut.u_band.priority_q == watch_band_priority);
 
   always_comb begin
     if (rst_n && band_search) begin
-      assume ((member_map & span_slots & ~u_dut.used_map) == '0);
+      assume ((member_map & span_slots & ~rule_map) == '0);
       assume ((span_extra_heads & (span_extra_heads - 1'b1)) == '0);
       assume (span_extra == member_slots(span_extra_heads, watch_wide));
     end
     if (rst_n && pending_q && band_accept) begin
       assume (watch_accept && (accept_op == FREE_BAND_ADD) && (accept_slot == pending_slot_q));
+    end
+  end
+
+  // A rule slot of a band is never kept, because the update engine holds a slot only after its
+  // rule has left it or never reached it. So no HOLD covers a member of the watched band or its
+  // move target, and a BAND_ADD names a slot that is neither kept nor about to be.
+  logic [SLOT_COUNT-1:0] pending_map;
+  logic [SLOT_COUNT-1:0] add_map;
+
+  assign pending_map = pending_q ? member_slots(SLOT_COUNT'(1) << pending_slot_q, watch_wide) : '0;
+  assign add_map = member_slots(SLOT_COUNT'(1) << accept_slot, watch_wide);
+
+  always_comb begin
+    if (rst_n) begin
+      assume ((stage_hold_slots & (member_map | pending_map)) == '0);
+    end
+    if (rst_n && watch_accept && (accept_op == FREE_BAND_ADD)) begin
+      assume ((add_map & (u_dut.held_map | stage_hold_slots)) == '0);
     end
   end
 
@@ -1126,8 +1259,9 @@ module atc_free_formal
       .code(pending_code)
   );
 
-  // The engine's search of a band is answered with the nearest used slot inside its bounds, or
-  // the nearest head of a used pair for a pair search, as the find run proves for the pipeline.
+  // The engine's search of a band is answered with the nearest rule slot inside its bounds, or
+  // the nearest head of a pair of rule slots for a pair search, as the find run proves for the
+  // pipeline.
   // The map does not change while the engine waits.
   logic              band_expect_found;
   logic [SLOT_W-1:0] band_expect_slot;
@@ -1138,8 +1272,7 @@ module atc_free_formal
     band_expect_slot  = '0;
     for (int slot = 0; slot < SLOT_COUNT; slot++) begin
       band_slot_match = u_dut.u_band.pair_q ?
-          (((slot % 2) == 0) && u_dut.used_map[slot] && u_dut.used_map[slot|1]) :
-          u_dut.used_map[slot];
+          (((slot % 2) == 0) && rule_map[slot] && rule_map[slot|1]) : rule_map[slot];
       if ((slot >= 32'(u_dut.u_band.find_lo_q)) && (slot <= 32'(u_dut.u_band.find_hi_q)) &&
           band_slot_match && (!band_expect_found || !u_dut.u_band.find_lowest_q)) begin
         band_expect_found = 1'b1;
@@ -1242,7 +1375,13 @@ module atc_free_formal
     if (!first_cycle) begin
       // No request taken in reset
       if (!rst_n) begin
-        a_no_ready_in_reset : assert (!plan_port.req_ready && !shuf_port.req_ready);
+        a_no_ready_in_reset :
+        assert (!plan_port.req_ready && !shuf_port.req_ready && !sweep_hold.ready);
+      end
+
+      // A sweep hold is taken only in a cycle that takes no request of either port
+      if (sweep_accept) begin
+        a_sweep_alone : assert (!plan_accept && !shuf_accept);
       end
 
       if (rst_n) begin
@@ -1314,6 +1453,27 @@ module atc_free_formal
         // The used count of a region matches its used slots
         a_used_count : assert (usage.used_count[watch_region] == model_count_q);
 
+        // The map keeps exactly the slots held and not released since, and every kept slot is
+        // used
+        a_held_matches : assert (u_dut.held_map == model_held_q);
+        a_held_used : assert ((u_dut.held_map & ~u_dut.used_map) == '0);
+
+        // An ALLOC that names a kept slot leaves it kept and used
+        a_alloc_held_kept : assert ((alloc_held_q & ~(u_dut.held_map & u_dut.used_map)) == '0);
+
+        // The kept-slot port answers the kept bit of the slot read a cycle earlier
+        if (held_read_q) begin
+          a_rd_held : assert (held_port.rd_held == held_read_expect_q);
+        end
+
+        // The lost flag is set from the cycle after a HOLD finds no stray entry for a slot that no
+        // enabled region holds and that is not listed, or the start-up sweep reports that it lost
+        // track of its failed slots, and it never falls until reset
+        a_stray_lost : assert (usage.stray_lost == model_stray_lost_q);
+        if (stray_lost_before_q) begin
+          a_stray_lost_sticky : assert (usage.stray_lost);
+        end
+
         // A pair ALLOC of a free pair marks both slots and adds two to the count
         if (pair_alloc_q) begin
           a_alloc_pair_marks_both :
@@ -1332,6 +1492,7 @@ module atc_free_formal
           if (stray_valid_q[entry]) begin
             assert (u_dut.u_stray.entry_slot[entry] == stray_slot_q[entry]);
             assert (model_used_q[stray_slot_q[entry]]);
+            assert (model_held_q[stray_slot_q[entry]] && !model_lost_q[stray_slot_q[entry]]);
             for (int other = entry + 1; other < STRAY_MAX; other++) begin
               assert (!stray_valid_q[other] || (stray_slot_q[other] != stray_slot_q[entry]));
             end
@@ -1352,6 +1513,10 @@ module atc_free_formal
         assert ((plan_port.stray_full == (stray_room == '0)) &&
                 (shuf_port.stray_full == plan_port.stray_full));
 
+        // Helpers for induction: a slot counted nowhere is kept, and a kept slot is used
+        assert ((model_lost_q & ~model_held_q) == '0);
+        assert ((model_held_q & ~model_used_q) == '0);
+
         // Helpers for induction: the map's first stage holds the staged operation, or a search
         // of the band engine, and the copy of an enabled region's end is current
         if (stage_pair_q) begin
@@ -1361,7 +1526,7 @@ module atc_free_formal
         if (stage_valid_q) begin
           assert (u_dut.s1_valid && (u_dut.s1_op == stage_op_q) &&
                   (u_dut.s1_slot == stage_slot_q) && (u_dut.s1_pair == stage_pair_q) &&
-                  (u_dut.s1_region == stage_region_q));
+                  ((u_dut.s1_region == stage_region_q) || (stage_op_q == FREE_HOLD)));
         end else begin
           assert (!u_dut.s1_valid || (u_dut.s1_op == FREE_FIND));
         end
@@ -1496,7 +1661,7 @@ module atc_free_formal
           end
         end
         if (watch_update && (u_dut.u_band.state == STATE_FIND_WAIT)) begin
-          assert ((member_map & span_slots & ~u_dut.used_map) == '0);
+          assert ((member_map & span_slots & ~rule_map) == '0);
           assert (pending_q == (span_extra != '0));
           if (pending_q) begin
             assert (span_extra == member_slots(SLOT_COUNT'(1) << pending_slot_q, watch_wide));
@@ -1549,6 +1714,22 @@ module atc_free_formal
 `endif
 
 `ifdef PROVE_BAND
+        // Outside an update of the watched band, its stored first and last slot are never kept
+        if (u_dut.sweep_done && !watch_busy && (row_decoded.count != '0)) begin
+          a_band_ends_not_held :
+          assert (!u_dut.held_map[row_decoded.first] && !u_dut.held_map[row_decoded.last]);
+        end
+
+        // Helpers for induction: members and the move target are never kept, and the map's first
+        // stage holds the staged operation or a search of the band engine
+        assert ((u_dut.held_map & (member_map | pending_map)) == '0);
+        if (stage_valid_q) begin
+          assert (u_dut.s1_valid && (u_dut.s1_op == stage_op_q) &&
+                  (u_dut.s1_slot == stage_slot_q) && (u_dut.s1_pair == stage_pair_q));
+        end else begin
+          assert (!u_dut.s1_valid || (u_dut.s1_op == FREE_FIND));
+        end
+
         // Outside an update of the watched band and a move into it, its row holds the count, the
         // lowest and the highest slot of its members, and the engine's index marks it non-empty
         // exactly when it has one
@@ -1755,7 +1936,21 @@ module atc_free_formal
           end
         end
 
-        // The band engine's own search answers the nearest used slot inside its bounds
+        // No FIND answers a kept slot, nor a pair with a kept slot, of the map it searched, so a
+        // search for rule slots passes them over and a search for free slots never offers one
+        if (find_due_q[FIND_DELAY-1] && (plan_due_q[RSP_DELAY-1] || shuf_due_q[RSP_DELAY-1]) &&
+            find_rsp_found) begin
+          a_find_not_held :
+          assert (!held_due_q[FIND_DELAY-1][find_rsp_slot] &&
+                  !(pair_due_q[FIND_DELAY-1] && held_due_q[FIND_DELAY-1][find_rsp_slot|1]));
+        end
+        if (band_find_due_q[RSP_DELAY-1] && u_dut.rsp_found_q) begin
+          a_band_find_not_held :
+          assert (!held_due_q[FIND_DELAY-1][u_dut.rsp_slot_q] &&
+                  !(pair_due_q[FIND_DELAY-1] && held_due_q[FIND_DELAY-1][u_dut.rsp_slot_q|1]));
+        end
+
+        // The band engine's own search answers the nearest rule slot inside its bounds
         if (band_find_due_q[RSP_DELAY-1]) begin
           a_band_find_found :
           assert (u_dut.rsp_valid_q && (u_dut.rsp_owner_q == 2'd2) &&
@@ -1767,6 +1962,8 @@ module atc_free_formal
 
         // Helper for induction: the map is the model map
         assert (u_dut.used_map == model_used_q);
+        assert (u_dut.held_map == model_held_q);
+        assert ((model_held_q & ~model_used_q) == '0);
 `endif
 
 `ifdef PROVE_RESPONSE
@@ -1779,6 +1976,15 @@ module atc_free_formal
         end
         if (echo_due_q[RSP_DELAY-1]) begin
           a_rsp_echo : assert (plan_port.rsp_slot == slot_due_q[RSP_DELAY-1]);
+        end
+
+        // A port is answered only for its own operation or a band operation, so a sweep hold is
+        // answered on neither
+        if (plan_port.rsp_valid) begin
+          a_plan_rsp_asked : assert (plan_due_q[RSP_DELAY-1] || band_done_q);
+        end
+        if (shuf_port.rsp_valid) begin
+          a_shuf_rsp_asked : assert (shuf_due_q[RSP_DELAY-1] || band_done_q);
         end
 `endif
       end
