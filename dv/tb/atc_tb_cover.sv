@@ -121,7 +121,22 @@ module atc_tb_cover
     input logic                                          search_tap_wide,
     input logic                                          search_tap_framing,
     input logic                                          search_rsp_parity_error,
-    input logic                                          search_rsp_missing
+    input logic                                          search_rsp_missing,
+    // Kept slots
+    input logic                                          free_find_used,
+    input logic        [$clog2(SLOT_COUNT)-1:0]          free_find_lo,
+    input logic        [$clog2(SLOT_COUNT)-1:0]          free_find_hi,
+    input logic        [       SLOT_COUNT-1:0]           free_held_map,
+    input logic                                          result_no_rule,
+    input logic                                          result_no_rule_in_range,
+    input logic                                          sweep_hold_valid,
+    input logic                                          sweep_hold_ready,
+    input logic                                          sweep_hold_lost,
+    input logic                                          stray_lost,
+    input logic                                          check_decide,
+    input logic                                          check_disabled_late,
+    input logic                                          csr_startup_active,
+    input logic                                          csr_cfg_refused
 );
 
   localparam int BEAT_W = $clog2(DESC_BEATS);
@@ -968,6 +983,58 @@ module atc_tb_cover
       bins tail = {1'b1};
     }
   endgroup
+
+  // Search a span that holds a kept slot for its rules
+  logic [SLOT_COUNT-1:0] find_span;
+  logic                  find_span_kept;
+  logic                  result_wide_q;
+
+  always_comb begin
+    find_span = '0;
+    for (int slot = 0; slot < SLOT_COUNT; slot++) begin
+      find_span[slot] = (slot >= int'(free_find_lo)) && (slot <= int'(free_find_hi));
+    end
+  end
+
+  assign find_span_kept = free_find_used && ((find_span & free_held_map) != '0);
+
+  // Line the result stage up with the tap a cycle earlier
+  always_ff @(posedge clk) begin
+    result_wide_q <= search_tap_wide;
+  end
+
+  cover_kept_slot_in_used_search :
+  cover property (@(posedge clk) disable iff (!rst_n) find_span_kept);
+
+  // Hits that hold no rule of the searched region
+  cover_hit_outside_region_narrow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      result_no_rule && !result_no_rule_in_range && !result_wide_q);
+  cover_hit_outside_region_wide :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      result_no_rule && !result_no_rule_in_range && result_wide_q);
+  cover_hit_kept_slot_narrow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      result_no_rule && result_no_rule_in_range && !result_wide_q);
+  cover_hit_kept_slot_wide :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      result_no_rule && result_no_rule_in_range && result_wide_q);
+
+  // Start-up sweep hand-off and lost counts
+  cover_sweep_slot_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_hold_valid && sweep_hold_ready);
+  cover_sweep_slot_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_hold_valid && !sweep_hold_ready);
+  cover_sweep_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(sweep_hold_lost));
+  cover_stray_lost_after_start :
+  cover property (@(posedge clk) disable iff (!rst_n) $rose(stray_lost) && !sweep_hold_lost);
+
+  // Region disabled in a command's entry cycle, and enables refused in start-up
+  cover_disable_in_entry_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) check_decide && check_disabled_late);
+  cover_enable_refused_in_start_up :
+  cover property (@(posedge clk) disable iff (!rst_n) csr_cfg_refused && csr_startup_active);
 
   wide_framing_cg wide_framing_cov = new();
   wide_search_cg wide_search_cov = new();

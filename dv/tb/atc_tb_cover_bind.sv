@@ -138,5 +138,19 @@ bind atc_top atc_tb_cover #(
     .search_tap_wide        (u_lkp.tap.wide),
     .search_tap_framing     (u_lkp.tap.lookup.framing),
     .search_rsp_parity_error(search.rsp_parity_error),
-    .search_rsp_missing     (search.rsp_missing)
+    .search_rsp_missing     (search.rsp_missing),
+    .free_find_used         (u_free.s1_valid && (u_free.s1_op == FREE_FIND) && u_free.s1_used),
+    .free_find_lo           (u_free.s1_lo),
+    .free_find_hi           (u_free.s1_hi),
+    .free_held_map          (u_free.held_map),
+    .result_no_rule         (u_lkp.response_valid_q && u_lkp.hit_no_rule),
+    .result_no_rule_in_range(u_lkp.select_in_range),
+    .sweep_hold_valid       (sweep_hold.valid),
+    .sweep_hold_ready       (sweep_hold.ready),
+    .sweep_hold_lost        (sweep_hold.lost),
+    .stray_lost             (usage.stray_lost),
+    .check_decide           (u_check.u_state.decide),
+    .check_disabled_late    (u_check.u_state.disabled_late),
+    .csr_startup_active     (u_csr.startup_active),
+    .csr_cfg_refused        (u_csr.u_region.write_error)
 );
