@@ -2,7 +2,9 @@
 
 import cocotb
 
-from atc_defs import RESP_OKAY, RESP_SLVERR, Descriptor, Reason
+from atc_defs import RESP_OKAY, RESP_SLVERR, Descriptor, Reason, RegionCsr, RepairOutcome, Status, region_csr
+from atc_model import AtcModel
+from atc_ordering import OrderingChecker
 from command_bench import RegionSpec, chain, with_misses
 from env.fault_bench import REGION_DEGRADED, REGION_FAIL_CLOSED, FaultBench, clean_pool
 from env.kept_slots import (
@@ -15,10 +17,15 @@ from env.kept_slots import (
     check_repair,
     check_update_records,
     check_used,
+    clean_repairs,
+    fail_repairs,
     fill_rules,
     log_failed_checks,
     make_invalid,
     make_valid,
+    narrow_words,
+    outcome_name,
+    plant_entry,
     run_checked,
     run_with_device_fault,
     set_up_disabled,
@@ -26,8 +33,7 @@ from env.kept_slots import (
     wait_repair,
     write_enable,
 )
-from env.records import WIDE_KEY_MASK, Counter, FaultCode, TcamOp
-from env.recovery import wait_records
+from env.records import WIDE_KEY_MASK, Counter, FaultCode, PoolEntry, ScrubCause, TcamOp
 from test_wide_commands import WIDE_WIDTH, wide_pool, wide_region, wide_rule
 
 DEGRADED_AND_CLOSED = REGION_DEGRADED | REGION_FAIL_CLOSED
@@ -412,98 +418,279 @@ async def test_repair_failed_stray_slot(dut):
 
 STRAYS = [2048 + 200 * n for n in range(8)]
 NINTH = 1000
+NINTH_KEY = 0x0F0F0F0F
+EARLY_ACL = acl_region(6, 1536, key_width=104)
+NINTH_OVER = acl_region(5, 992, key_width=104)
+ELSEWHERE = acl_region(3, 1792, key_width=104)
 STRAY_REGION = acl_region(7, 2048, size=2048, key_width=104)
+LATE_REGIONS = (NINTH_OVER, ELSEWHERE, STRAY_REGION)
+
+
+class NinthCase:
+    """Rules and search pools of the ninth stray slot tests. The ninth slot
+    holds a word of region 0 for a key that no route matches, so a search
+    of that key meets the slot first."""
+
+    def __init__(self):
+        self.routes = route_rules(0, 0x0E010203, 3900)
+        self.acls = fill_rules(EARLY_ACL.region, 3, 3950, 0x46000000, 0x9000)
+        self.pool = pool_of(self.routes + self.acls, (0, EARLY_ACL.region))
+        self.ninth_pool = clean_pool(self.pool + [PoolEntry(NINTH_KEY, BASE_ROUTE.region)])
+        self.words = narrow_words(NINTH_KEY, BASE_ROUTE.region)
+
+    @property
+    def inserts(self):
+        return [rule.insert() for rule in self.routes + self.acls]
+
+
+async def bring_up_ninth_case(bench, watch, case, label):
+    """Regions 0 and 6 with their rules, and the regions enabled later set up
+    disabled. Returns the USED of regions 0 and 6."""
+    await bench.bring_up([BASE_ROUTE, EARLY_ACL], pool=case.ninth_pool)
+    await bench.enable_interrupts()
+    for spec in LATE_REGIONS:
+        await set_up_disabled(bench, spec)
+    completions, _ = await run_checked(bench, watch, case.inserts, case.pool, f"{label}: rules")
+    bad = [str(cpl) for cpl in completions if cpl.reason != Reason.OK]
+    bench.expect(not bad, f"{label}: inserts refused {bad}")
+    return {BASE_ROUTE.region: len(case.routes), EARLY_ACL.region: len(case.acls)}
+
+
+async def keep_eight_strays(bench, watch, case, used):
+    """Eight slots outside every enabled region read valid and every
+    INVALIDATE of their repairs fails, so the block keeps eight stray slots.
+    They then read invalid, so no later repair frees them."""
+    for slot in STRAYS:
+        await make_valid(bench, slot)
+    await fail_repairs(bench, watch, STRAYS, "eight stray slots", limit=2 * PASS_LIMIT)
+    bench.expect(sorted(bench.model.stray) == STRAYS and bench.model.stray_full(),
+                 f"eight stray slots: the model keeps stray slots {bench.model.stray}")
+    for slot in STRAYS:
+        await make_invalid(bench, slot)
+    await check_early_regions(bench, "eight stray slots", used)
+    await bench.search(case.pool, count=300)
+    watch.feed("eight stray slots: searches")
+
+
+async def check_early_regions(bench, label, used):
+    """USED of the regions enabled before the ninth slot, and every region's
+    flags, against the model."""
+    for region, count in used.items():
+        await check_used(bench, label, region, count)
+    await bench.check_region_flags(label)
+
+
+async def repair_ninth(bench, watch, case, failing, used):
+    """The ninth slot outside every enabled region reads valid with a word
+    of region 0, and its repair runs. With failing set, its four INVALIDATEs
+    answer the parity flag and are not performed, and the slot is kept as
+    used, counted in no region. Otherwise the first INVALIDATE is answered
+    cleanly and the slot is free."""
+    env = bench.env
+    label = "ninth slot"
+    expected = RepairOutcome.FAILED if failing else RepairOutcome.INVALIDATED
+    await start_records(bench)
+    before = await bench.counters()
+    watch.feed(f"{label}: before")
+
+    # Plant the word and let the scrub find it
+    await plant_entry(bench, NINTH, case.words, label)
+    planted = env.cycle
+    if failing:
+        await arm_failing_invalidates(bench, NINTH)
+    await bench.set_scrub(True)
+    record = await wait_repair(bench, NINTH, PASS_LIMIT)
+    await bench.set_scrub(False)
+    ops = watch.feed(f"{label}: repair")
+    records = await take_new_records(bench)
+    pending = env.device.pending()
+    bench.expect(not pending, f"{label}: armed INVALIDATE faults never fired (0x{pending:x})")
+    await env.device.clear_faults()
+
+    # Device ops: INVALIDATEs of the ninth slot and READs alone
+    others = [op for op in ops if op.cycle >= planted and op.op not in (TcamOp.READ, TcamOp.INVALIDATE)]
+    bench.expect(not others, f"{label}: device ops other than READ and INVALIDATE during the repair: "
+                 f"{[(op.op.name, op.index, op.cycle) for op in others[:8]]}")
+    invalidates = [op for op in ops if op.op == TcamOp.INVALIDATE]
+    bench.expect(all(op.index == NINTH for op in invalidates),
+                 f"{label}: INVALIDATEs of other slots {[(op.index, op.cycle) for op in invalidates]}")
+    if failing:
+        first = check_failed_invalidates(bench, label, ops, NINTH)
+    else:
+        bench.expect(len(invalidates) == 1 and invalidates[0].performed,
+                     f"{label}: INVALIDATEs of slot {NINTH} {[(op.cycle, op.performed) for op in invalidates]}, "
+                     "expected one performed")
+        first = invalidates[0].cycle if invalidates else planted
+    bench.log.info("%s: %d INVALIDATEs of slot %d, %d performed", label, len(invalidates), NINTH,
+                   sum(1 for op in invalidates if op.performed))
+
+    # Outcome and records
+    check_repair(bench, label, record, NINTH, invalidate_failed=failing, start=first, end=env.cycle)
+    if record is not None:
+        bench.expect(record.detail == expected, f"{label}: SCRUB_REPAIR outcome {outcome_name(record.detail)}, "
+                     f"the Scrub section gives {expected.name}")
+    bench.check_record_codes(f"{label}: repair", records,
+                             {FaultCode.UPDATE_DEVICE_ERROR: ATTEMPTS if failing else 0,
+                              FaultCode.SCRUB_REPAIR: 1, FaultCode.INVALIDATE_FAILED: 0},
+                             allowed=(FaultCode.SCRUB_MISMATCH,))
+    mismatches = [r for r in records if r.code == FaultCode.SCRUB_MISMATCH]
+    bench.expect(mismatches and all(r.slot == NINTH and not r.region_valid for r in mismatches),
+                 f"{label}: SCRUB_MISMATCH records {[str(r) for r in mismatches]}, expected slot {NINTH} "
+                 "with no region")
+    bench.expect(mismatches and mismatches[0].detail & ScrubCause.VALID,
+                 f"{label}: first SCRUB_MISMATCH {[str(r) for r in mismatches[:1]]} without the valid cause")
+    if failing:
+        check_update_records(bench, label, records, NINTH, None)
+    await check_no_overflow(bench, f"{label}: repair")
+    deltas = await deltas_since(bench, before)
+    bench.check_counter_deltas(f"{label}: repair", deltas,
+                               {Counter.UPDATE_DEVICE_ERROR: ATTEMPTS if failing else 0,
+                                Counter.SCRUB_REPAIRS: 0 if failing else 1,
+                                Counter.SCRUB_MISMATCHES: len(mismatches)},
+                               quiet=(Counter.COMMANDS_OK, Counter.COMMANDS_FAILED, Counter.COMMANDS_REJECTED))
+
+    # Device slot and the model's kept slots
+    entry = await env.device.peek(NINTH)
+    bench.expect(entry.valid == failing, f"{label}: slot {NINTH} valid {int(entry.valid)} after the repair, "
+                 f"expected {int(failing)}")
+    bench.expect(sorted(bench.model.stray) == STRAYS, f"{label}: the model keeps stray slots {bench.model.stray}")
+    kept = bench.model.kept_slots()
+    bench.expect((NINTH in kept) == failing, f"{label}: the model keeps slots {sorted(kept)}")
+    if failing:
+        bench.model.set_kept_word(NINTH, *case.words, start=env.cycle, end=env.cycle)
+    await check_early_regions(bench, f"{label}: after the repair", used)
+
+
+async def search_ninth_key(bench, case, closed, label):
+    """Searches of every rule and of the ninth slot's key, checked by the
+    model. The ninth key answers the fail action with FAIL_CLOSED while the
+    slot is kept, and the default action once it is free (Results)."""
+    before = await bench.counters()
+    batch = await bench.search(case.ninth_pool, count=300)
+    deltas = await deltas_since(bench, before)
+    results = [(request, result) for request, result in batch.pairs()]
+    closed_count = sum(1 for _, result in results if result.status == Status.FAIL_CLOSED)
+    bench.check_counter_deltas(label, deltas, {Counter.FAIL_CLOSED_RESULTS: closed_count,
+                                               Counter.SEARCHES: len(results)})
+    seen = [result for request, result in results
+            if (request.entry.table, request.entry.key) == (BASE_ROUTE.region, NINTH_KEY)]
+    if closed:
+        wanted = (0, BASE_ROUTE.fail_action, Status.FAIL_CLOSED)
+    else:
+        wanted = (0, BASE_ROUTE.default_action, Status.OK)
+    wrong = [(result.hit, hex(result.action), result.status) for result in seen
+             if (result.hit, result.action, result.status) != wanted]
+    bench.expect(seen and not wrong, f"{label}: key 0x{NINTH_KEY:x} of table {BASE_ROUTE.region} searched "
+                 f"{len(seen)} times, answers other than (hit, action, status) {wanted}: {wrong[:4]}")
+    bench.log.info("%s: %d searches, %d of the ninth slot's key, %d failed closed", label, len(results),
+                   len(seen), closed_count)
+
+
+async def enables_refused(bench, label):
+    """Every region enable answers SLVERR and leaves the region disabled."""
+    for spec in LATE_REGIONS:
+        await write_enable(bench, spec, True, RESP_SLVERR, f"{label}: region {spec.region}")
+        cfg = await bench.env.csr_read(region_csr(spec.region, RegionCsr.CFG))
+        bench.expect(not cfg & 1, f"{label}: region {spec.region} REGION_CFG 0x{cfg:x} after a refused enable")
 
 
 @cocotb.test()
-async def test_ninth_stray_slot_skipped(dut):
-    """Eight slots outside every enabled region read valid and every
-    INVALIDATE of their repairs fails, so the block keeps eight stray slots.
-    A ninth such slot then reads valid: its repair is skipped (outcome 4)
-    with no INVALIDATE of it. Once a clean repair frees one stray slot, the
-    ninth slot's repair goes ahead and invalidates it. A region enabled over
-    the other seven counts them until a clean flush frees them."""
-    bench = FaultBench(dut, "test_ninth_stray_slot_skipped", latency=12, seed=605, budget=2_500_000)
-    env = bench.env
+async def test_ninth_stray_slot_invalidated(dut):
+    """Eight slots outside every enabled region are kept as stray slots after
+    their repairs fail every INVALIDATE. A ninth slot outside every region
+    (slot 1000) then reads valid with a word of route region 0, and its
+    repair's INVALIDATE is answered cleanly: one INVALIDATE, outcome 1 with
+    no region, the slot invalid and nothing kept. Regions 0 and 6 keep their
+    USED, the ninth key misses, and region enables are still accepted: over
+    the ninth slot (USED 0), elsewhere, and over the eight stray slots (USED
+    8) until a clean flush frees them."""
+    bench = FaultBench(dut, "test_ninth_stray_slot_invalidated", latency=12, seed=605, budget=2_500_000)
     watch = HeldSlotWatch(bench)
-    routes = route_rules(0, 0x0E010203, 3900)
-    pool = pool_of(routes, (0, 7))
-    await bench.bring_up([BASE_ROUTE], pool=pool)
-    await bench.enable_interrupts()
-    await run_checked(bench, watch, [rule.insert() for rule in routes], pool, "route rules")
-    await start_records(bench)
-    before = await bench.counters()
+    case = NinthCase()
+    used = await bring_up_ninth_case(bench, watch, case, "bring-up")
+    await keep_eight_strays(bench, watch, case, used)
+    await repair_ninth(bench, watch, case, failing=False, used=used)
+    await search_ninth_key(bench, case, False, "ninth slot invalidated")
 
-    # Eight failed repairs outside every region
-    for slot in STRAYS:
-        await make_valid(bench, slot)
-    await arm_failing_invalidates(bench, None, count=ATTEMPTS * len(STRAYS))
-    await bench.set_scrub(True)
-    found = await wait_records(bench, lambda r: r.code == FaultCode.SCRUB_REPAIR and r.slot in STRAYS,
-                               len(STRAYS), 2 * PASS_LIMIT, poll=128)
-    records = bench.take_records()
-    ops = watch.feed("eight failed repairs")
-    bench.expect(len(found) == len(STRAYS), f"{len(found)} of {len(STRAYS)} stray slots repaired: "
-                 f"{[str(r) for r in found]}")
-    for record in found:
-        check_failed_invalidates(bench, f"stray slot {record.slot}", ops, record.slot)
-        check_repair(bench, f"stray slot {record.slot}", record, record.slot, invalidate_failed=True)
-        check_update_records(bench, f"stray slot {record.slot}", records, record.slot, None)
-    bench.check_record_codes("eight failed repairs", records,
-                             {FaultCode.UPDATE_DEVICE_ERROR: ATTEMPTS * len(STRAYS),
-                              FaultCode.SCRUB_REPAIR: len(STRAYS)}, allowed=(FaultCode.SCRUB_MISMATCH,))
-    pending = env.device.pending()
-    bench.expect(not pending, f"armed INVALIDATE faults never fired (0x{pending:x})")
-    await env.device.clear_faults()
-    bench.expect(bench.model.stray_full(), f"the model keeps stray slots {bench.model.stray}")
-    await check_used(bench, "eight stray slots", BASE_ROUTE.region, len(routes))
-    await bench.check_region_flags("eight stray slots")
+    # Enables accepted over the ninth slot and elsewhere
+    label = "after the ninth repair"
+    await write_enable(bench, NINTH_OVER, True, RESP_OKAY, f"{label}: region over the ninth slot")
+    await check_used(bench, f"{label}: region over the ninth slot", NINTH_OVER.region, 0)
+    await write_enable(bench, ELSEWHERE, True, RESP_OKAY, f"{label}: region elsewhere")
+    await check_used(bench, f"{label}: region elsewhere", ELSEWHERE.region, 0)
 
-    # Seven stray slots read invalid from now on, so no repair frees them
-    for slot in STRAYS[1:]:
-        await make_invalid(bench, slot)
-
-    # The ninth slot's repair is skipped before its INVALIDATE
-    await make_valid(bench, NINTH)
-    flipped = env.cycle
-    record = await wait_repair(bench, NINTH, PASS_LIMIT)
-    check_repair(bench, "ninth slot", record, NINTH, invalidate_failed=False)
-    watch.feed("ninth slot")
-    invalidates = watch.ops_at(NINTH, (TcamOp.INVALIDATE,), since=flipped)
-    bench.expect(not invalidates, f"ninth slot: INVALIDATEs of slot {NINTH} {invalidates}, expected none")
-    entry = await env.device.peek(NINTH)
-    bench.expect(entry.valid, f"ninth slot: slot {NINTH} no longer valid after a skipped repair")
-
-    # A clean repair frees the first stray slot, and the ninth is then repaired
-    record = await wait_repair(bench, STRAYS[0], PASS_LIMIT)
-    check_repair(bench, "first stray slot again", record, STRAYS[0], invalidate_failed=False)
-    record = await wait_repair(bench, NINTH, PASS_LIMIT, nth=1)
-    check_repair(bench, "ninth slot again", record, NINTH, invalidate_failed=False)
-    await bench.set_scrub(False)
-    bench.take_records()
-    watch.feed("repairs after a stray slot was freed")
-    for slot in (STRAYS[0], NINTH):
-        done = watch.ops_at(slot, (TcamOp.INVALIDATE,), since=flipped)
-        bench.expect(any(op.performed for op in done), f"slot {slot} was not invalidated by its repair")
-    deltas = await deltas_since(bench, before)
-    bench.check_counter_deltas("stray slots", deltas,
-                               {Counter.UPDATE_DEVICE_ERROR: ATTEMPTS * len(STRAYS), Counter.SCRUB_REPAIRS: 2},
-                               quiet=(Counter.COMMANDS_OK, Counter.COMMANDS_FAILED))
-    await check_no_overflow(bench, "stray slots")
-
-    # A region over the other seven counts them until a clean flush
-    label = "region over seven stray slots"
-    await set_up_disabled(bench, STRAY_REGION)
+    # A region over the strays counts all eight until a clean flush
+    label = "region over the eight stray slots"
     await write_enable(bench, STRAY_REGION, True, RESP_OKAY, label)
-    await check_used(bench, label, STRAY_REGION.region, len(STRAYS) - 1)
+    await check_used(bench, label, STRAY_REGION.region, len(STRAYS))
     await write_enable(bench, STRAY_REGION, False, RESP_SLVERR, label)
-    completions, _ = await run_checked(bench, watch, [Descriptor.flush(STRAY_REGION.region)], pool,
+    completions, _ = await run_checked(bench, watch, [Descriptor.flush(STRAY_REGION.region)], case.pool,
                                        f"{label}: flush")
     bench.expect(completions[0].reason == Reason.OK, f"{label}: flush {completions[0]}")
     await check_used(bench, f"{label}: after the flush", STRAY_REGION.region, 0)
     await write_enable(bench, STRAY_REGION, False, RESP_OKAY, f"{label}: after the flush")
-    bench.expect(bench.model.stray == [], f"the model keeps stray slots {bench.model.stray}")
-    await bench.search(pool, count=300)
+    bench.expect(bench.model.stray == [] and not bench.model.kept_slots(),
+                 f"{label}: the model keeps slots {sorted(bench.model.kept_slots())}")
+    await check_early_regions(bench, f"{label}: after the flush", used)
+    await bench.check_device()
+    await search_ninth_key(bench, case, False, "after the flush")
+    watch.report()
+    log_failed_checks(bench)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_ninth_stray_slot_kept_refuses_enables(dut):
+    """Eight slots outside every enabled region are kept as stray slots after
+    their repairs fail every INVALIDATE. A ninth slot outside every region
+    (slot 1000) then reads valid with a word of route region 0, and its four
+    repair INVALIDATEs fail: outcome 3 with no region, four
+    UPDATE_DEVICE_ERROR records with no region, no INVALIDATE_FAILED and no
+    region degraded. The slot is kept as used and counted in no region, so
+    regions 0 and 6 keep their USED, the ninth key fails closed, and every
+    later region enable answers SLVERR, over the ninth slot and elsewhere.
+    Clean repairs then free the eight strays and the ninth slot, and the
+    enables are still refused. After a reset they are accepted again."""
+    bench = FaultBench(dut, "test_ninth_stray_slot_kept_refuses_enables", latency=12, seed=606,
+                       budget=2_500_000)
+    env = bench.env
+    watch = HeldSlotWatch(bench)
+    case = NinthCase()
+    used = await bring_up_ninth_case(bench, watch, case, "bring-up")
+    await keep_eight_strays(bench, watch, case, used)
+    await repair_ninth(bench, watch, case, failing=True, used=used)
+    await search_ninth_key(bench, case, True, "ninth slot kept")
+    await enables_refused(bench, "ninth slot kept")
+    await check_early_regions(bench, "ninth slot kept: after the refused enables", used)
+
+    # Clean repairs free the strays and the ninth slot
+    label = "strays and ninth slot freed"
+    for slot in STRAYS:
+        await make_valid(bench, slot)
+    await clean_repairs(bench, watch, STRAYS + [NINTH], label, limit=2 * PASS_LIMIT)
+    bench.expect(bench.model.stray == [] and not bench.model.kept_slots(),
+                 f"{label}: the model keeps slots {sorted(bench.model.kept_slots())}")
+    for slot in STRAYS + [NINTH]:
+        entry = await env.device.peek(slot)
+        bench.expect(not entry.valid, f"{label}: slot {slot} still valid after its clean repair")
+    await enables_refused(bench, label)
+    await check_early_regions(bench, label, used)
+    await search_ninth_key(bench, case, False, label)
+    watch.feed(f"{label}: searches")
+
+    # A reset clears the refusal
+    checks = env.check_errors() - bench.check_errors_before
+    bench.expect(checks == 0, f"testbench checks flagged {checks} violations before the reset")
+    label = "after reset"
+    bench.model = AtcModel()
+    bench.checker = OrderingChecker(bench.model)
+    used = await bring_up_ninth_case(bench, watch, case, label)
+    for spec in LATE_REGIONS:
+        await write_enable(bench, spec, True, RESP_OKAY, f"{label}: region {spec.region}")
+        await check_used(bench, f"{label}: region {spec.region}", spec.region, 0)
+    await check_early_regions(bench, label, used)
+    await bench.check_device()
+    await search_ninth_key(bench, case, False, label)
     watch.report()
     log_failed_checks(bench)
     bench.finish()
