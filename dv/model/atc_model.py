@@ -12,6 +12,7 @@ from atc_defs import (
     DEVICE_LATENCY_MAX,
     DEVICE_LATENCY_MIN,
     HANDLE_COUNT,
+    KEY_MASK,
     KEY_WIDTH,
     NODE_COUNT,
     OPCODE_FIELDS,
@@ -50,6 +51,10 @@ from atc_pairing import BeatPairer, pair_beats  # noqa: F401
 # Ring registers that can only be written while their ring is disabled
 CMD_RING_SETUP = (Csr.CMD_BASE_LO, Csr.CMD_BASE_HI, Csr.CMD_LOG2_SIZE)
 CPL_RING_SETUP = (Csr.CPL_BASE_LO, Csr.CPL_BASE_HI, Csr.CPL_LOG2_SIZE)
+
+# Passes of the start-up sweep, and the slots it follows from pass to pass
+SWEEP_PASSES = 4
+SWEEP_FOLLOW_MAX = 16
 
 # One acceptable lookup answer; slot is None where the model does not know it
 Answer = namedtuple("Answer", "hit action status slot")
@@ -177,6 +182,10 @@ class TableVersion:
     end: float = float("-inf")
     label: str = "initial"
     table_map: tuple = TABLE_MAP_IDENTITY
+    # Kept slots whose device entry may match a search, as (slot, words):
+    # words is (data, mask) for an entry known to be valid, or None for one
+    # whose contents are not known
+    kept: tuple = ()
 
     def region_of(self, table):
         """Region that lookup table `table` searches under this version."""
@@ -224,6 +233,14 @@ class AtcModel:
         self.stuck = [set() for _ in range(REGION_COUNT)]
         # Held slots that no enabled region holds, in the order held
         self.stray = []
+        # Device words of kept slots that the device holds valid (see
+        # set_kept_word), kept slots past the eighth stray slot, which count in
+        # no region, whether region enables are refused for them, and whether
+        # the start-up sweep is running
+        self.kept_words = {}
+        self.unlisted = set()
+        self.enable_refused = False
+        self.sweep_running = False
         self.inserts = []
         self.last_moves = ()
         self.failed_move = None
@@ -264,6 +281,7 @@ class AtcModel:
             end=end,
             label=label,
             table_map=self.table_map if hasattr(self, "table_map") else TABLE_MAP_IDENTITY,
+            kept=self._kept_snapshot() if hasattr(self, "kept_words") else (),
         )
 
     def set_key_pool(self, keys):
@@ -363,20 +381,89 @@ class AtcModel:
                framing=False):
         if framing:
             return frozenset({self.framing_answer(self.versions[version_index], table)})
+        version = self.versions[version_index]
         if parity_ok and not device_error and not ecc:
             cached = self.answers[version_index].get((table, key))
             if cached is not None:
-                return cached
-        options = self.lookup_options(
-            self.versions[version_index], table, key, parity_ok, device_error, ecc
-        )
-        version = self.versions[version_index]
+                return self.kept_answers(version, table, key, cached)
+        options = self.lookup_options(version, table, key, parity_ok, device_error, ecc)
         aliases = self.slot_aliases.get((version_index, version.region_of(table)))
         if aliases:
             options = options | {option._replace(slot=aliases[option.slot])
                                  for option in options
                                  if option.hit and option.slot in aliases}
+        return self.kept_answers(version, table, key, options)
+
+    def kept_answers(self, version, table, key, options):
+        """Apply the result row of a hit at a kept slot or outside the region's
+        slot range to the answers of a device search.
+
+        The device returns the lowest valid matching slot, so a kept slot whose
+        entry matches the search word and lies below every slot at which the
+        rule answers (or the search misses) makes the search fail closed. A
+        kept slot above the highest of those slots changes nothing. Where the
+        model cannot know which the device meets first, both the normal answer
+        and the fail-closed answer are accepted: a kept slot between the two
+        copies of a rule under a move, one among rules of equal priority, and a
+        kept slot whose device contents are not known (set_kept_unknown). A
+        kept slot with no words registered is taken as invalid in the device.
+        Rows that come before this one (no table, key parity, the region's
+        fail-closed bit, a device error, the flush override) are left as they
+        are.
+        """
+        if not version.kept or key is None:
+            return options
+        region = version.region_of(table)
+        cfg = version.regions[region]
+        if not cfg.enable or cfg.fail_closed or cfg.flush_active:
+            return options
+        if any(option.status != Status.OK for option in options):
+            return options
+        known, unknown = self._kept_match(version, cfg, region, key)
+        if known is None and unknown is None:
+            return options
+        closed = Answer(0, cfg.fail_action, Status.FAIL_CLOSED, 0)
+        slots = [option.slot for option in options if option.hit and option.slot is not None]
+        if not slots:
+            return frozenset({closed}) if known is not None else frozenset(options | {closed})
+        if known is not None and known < min(slots):
+            return frozenset({closed})
+        nearest = min(slot for slot in (known, unknown) if slot is not None)
+        if nearest < max(slots):
+            return frozenset(options | {closed})
         return options
+
+    @staticmethod
+    def _kept_match(version, cfg, region, key):
+        """(lowest kept slot whose entry matches, lowest kept slot that may
+        match) for a search of region with key; a wide region compares aligned
+        pairs whose two slots are both kept."""
+        words = dict(version.kept)
+        known = None
+        unknown = None
+        if cfg.acl_wide:
+            head_word = (region << KEY_WIDTH) | ((key >> KEY_WIDTH) & KEY_MASK)
+            tail_word = (1 << (KEY_WIDTH + 3)) | (region << KEY_WIDTH) | (key & KEY_MASK)
+            for slot in sorted(words):
+                if slot % 2 or slot + 1 not in words:
+                    continue
+                head, tail = words[slot], words[slot + 1]
+                halves = [(head, head_word), (tail, tail_word)]
+                if any(item is not None and ((word ^ item[0]) & item[1]) for item, word in halves):
+                    continue
+                if head is None or tail is None:
+                    unknown = slot if unknown is None else unknown
+                elif known is None:
+                    known = slot
+            return known, unknown
+        word = (region << KEY_WIDTH) | (key & KEY_MASK)
+        for slot in sorted(words):
+            item = words[slot]
+            if item is None:
+                unknown = slot if unknown is None else unknown
+            elif not (word ^ item[0]) & item[1] and known is None:
+                known = slot
+        return known, unknown
 
     def expect_lookup(self, table, key, parity_ok=True, device_error=False, ecc=False,
                       framing=False):
@@ -475,11 +562,13 @@ class AtcModel:
                 return {RESP_SLVERR}
             if enable:
                 return {RESP_OKAY}
-            if self.region_used(region):
+            if self.sweep_running or self.region_used(region):
                 return {RESP_SLVERR}
             return {RESP_OKAY, RESP_SLVERR} if exec_may_hold else {RESP_OKAY}
         if not enable:
             return {RESP_OKAY}
+        if self.enable_refused or self.sweep_running:
+            return {RESP_SLVERR}
         if wide:
             width_max = WIDE_KEY_WIDTH
         elif acl:
@@ -1198,6 +1287,12 @@ class AtcModel:
                           if rule.table != region}
         self.rules[region] = {}
         self.stuck[region] = set()
+        # A clean flush invalidated every slot of the range. After a failed one
+        # the words stay for the slots that the caller holds again.
+        if not failed:
+            cfg = self.regions[region]
+            for slot in [slot for slot in self.kept_words if cfg.holds_slot(slot)]:
+                del self.kept_words[slot]
         self.regions[region] = replace(
             self.regions[region], degraded=False, fail_closed=False, flush_active=False
         )
@@ -1600,38 +1695,151 @@ class AtcModel:
                 return region
         return None
 
-    def hold_slot(self, slot):
+    def hold_slot(self, slot, start=None, end=None):
         """An INVALIDATE of slot failed every retry in a flush or a repair,
         whether or not the slot held a rule. It is used, and no rule is placed
         there, until an INVALIDATE of it is answered cleanly. In an enabled
         region it counts in that region's USED. Outside every enabled region
-        it is kept as a stray slot, which counts in no region. Returns the
-        region, or None for a stray slot.
+        it is kept as a stray slot, which counts in no region, and past the
+        eighth stray slot it is still kept, counted nowhere, and every later
+        region enable is refused until reset. Returns the region, or None
+        outside every region.
 
         A failed flush names no slot in its completion, so its caller holds
-        the slots that the device op log shows failing, after step()."""
+        the slots that the device op log shows failing, after step().
+        start and end bound the search cycle from which a search may meet the
+        slot as kept (see kept_answers)."""
         region = self.region_holding(slot)
         if region is not None:
             self.stuck[region].add(slot)
+            self._push_kept_version(start, end, f"slot {slot} kept in region {region}")
             return region
-        if slot not in self.stray:
-            if len(self.stray) >= STRAY_MAX:
-                raise ModelError(f"slot {slot} would be stray slot {STRAY_MAX + 1}, whose repair "
-                                 "is skipped before its INVALIDATE")
-            self.stray.append(slot)
+        self._keep_stray(slot)
+        self._push_kept_version(start, end, f"slot {slot} kept as a stray slot")
         return None
 
-    def release_slot(self, slot):
+    def _keep_stray(self, slot):
+        """Keep a slot that no enabled region holds: a stray slot, or past the
+        eighth one a slot counted in no region, after which every region
+        enable is refused until reset."""
+        if slot in self.stray or slot in self.unlisted:
+            return
+        if len(self.stray) < STRAY_MAX:
+            self.stray.append(slot)
+        else:
+            self.unlisted.add(slot)
+            self.enable_refused = True
+
+    def release_slot(self, slot, start=None, end=None):
         """An INVALIDATE of slot was answered cleanly, by a repair or a flush:
-        a held slot is free again. Returns True when the slot was held."""
+        a held slot is free again, and the device holds it invalid. Returns
+        True when the slot was held."""
+        self.kept_words.pop(slot, None)
+        self.unlisted.discard(slot)
+        released = False
         if slot in self.stray:
             self.stray.remove(slot)
-            return True
+            released = True
         region = self.region_holding(slot)
         if region is not None and slot in self.stuck[region]:
             self.stuck[region].discard(slot)
-            return True
-        return False
+            released = True
+        self._push_kept_version(start, end, f"slot {slot} released")
+        return released
+
+    # Device entries of kept slots, and the start-up sweep
+
+    def kept_slots(self):
+        """Every slot that the block counts as used with no rule, the slots
+        of failed moves included, and the sweep's slots that it could not keep."""
+        slots = set(self.stray) | self.unlisted
+        for held in self.stuck:
+            slots |= held
+        return slots
+
+    def _kept_snapshot(self):
+        kept = self.kept_slots()
+        return tuple(sorted((slot, words) for slot, words in self.kept_words.items() if slot in kept))
+
+    def _push_kept_version(self, start, end, label):
+        """A version for a change of the kept slots that the device may match,
+        taken in [start, end]; rules and regions are unchanged."""
+        kept = self._kept_snapshot()
+        if kept == self.current.kept:
+            return None
+        start = float("-inf") if start is None else start
+        end = float("inf") if end is None else end
+        version = self._snapshot(start, end, label)
+        self.versions.append(version)
+        self.answers.append(self.answers[-1])
+        return version
+
+    def set_kept_word(self, slot, data, mask, start=None, end=None):
+        """The device holds slot valid with these 144-bit data and mask words.
+        While the block keeps the slot, a search that the entry matches first
+        fails closed (see kept_answers)."""
+        self.kept_words[slot] = (data, mask)
+        self._push_kept_version(start, end, f"device words of kept slot {slot}")
+
+    def set_kept_unknown(self, slot, start=None, end=None):
+        """The device may hold slot valid with any contents, so any search
+        may meet it first."""
+        self.kept_words[slot] = None
+        self._push_kept_version(start, end, f"unknown device words at kept slot {slot}")
+
+    def clear_kept_word(self, slot, start=None, end=None):
+        """The device holds slot invalid, though the block may still keep it
+        (an INVALIDATE that took effect despite its error)."""
+        self.kept_words.pop(slot, None)
+        self._push_kept_version(start, end, f"kept slot {slot} invalid in the device")
+
+    def begin_sweep(self):
+        """START was written: region enables and disables are refused until
+        start-up ends (end_sweep)."""
+        self.sweep_running = True
+
+    def end_sweep(self, failed_by_pass, start=None, end=None):
+        """Start-up ended after the passes of the sweep, each given as the set
+        of slots whose INVALIDATE failed in it. Returns the slots kept.
+
+        Nothing is kept unless four passes all failed. The block follows up to
+        SWEEP_FOLLOW_MAX slots from pass to pass: the first pass, and a pass
+        after one that failed on more slots than that, starts following its
+        own failed slots, and every other pass keeps following only the slots
+        that failed again. The slots still followed after the fourth pass are
+        kept (sweep_kept). When the fourth pass itself failed on more slots
+        than can be followed, nothing is known to be kept and every later
+        region enable is refused until reset."""
+        self.sweep_running = False
+        passes = [set(failed) for failed in failed_by_pass]
+        if len(passes) < SWEEP_PASSES or not all(passes):
+            return []
+        followed = None
+        for failed in passes:
+            if followed is None:
+                followed = failed if len(failed) <= SWEEP_FOLLOW_MAX else None
+            else:
+                followed = followed & failed
+        if followed is None:
+            self.enable_refused = True
+            return []
+        kept = sorted(followed)
+        self.sweep_kept(kept, start, end)
+        return kept
+
+    def sweep_kept(self, slots, start=None, end=None):
+        """Slots kept as used by the start-up sweep. Each counts in the USED of
+        the enabled region that holds it, or else is kept as a stray slot (see
+        hold_slot for the ninth). The sweep degrades no region. Which slots
+        take the eight stray places is not specified, so the lowest ones do
+        here; a test must not depend on it."""
+        for slot in sorted(set(slots)):
+            region = self.region_holding(slot)
+            if region is not None:
+                self.stuck[region].add(slot)
+            else:
+                self._keep_stray(slot)
+        self._push_kept_version(start, end, f"start-up sweep kept slots {sorted(set(slots))}")
 
     def stray_full(self):
         """The block keeps STRAY_MAX stray slots."""
@@ -1650,21 +1858,19 @@ class AtcModel:
         outcome (RepairOutcome).
 
         The repair is skipped, with nothing written, when the enabled region
-        that holds the slot is degraded by the time it runs, or when the slot
-        lies outside every enabled region, is not a stray slot and STRAY_MAX
-        stray slots are kept. Otherwise the slot is invalidated:
-        invalidate_failed tells that all four attempts failed, and the slot
-        is then held and its region, if any, degraded and fail-closed within
-        [start, end]. A clean INVALIDATE frees a held slot."""
+        that holds the slot is degraded by the time it runs. Otherwise the
+        slot is invalidated: invalidate_failed tells that all four attempts
+        failed, and the slot is then held (hold_slot, which refuses every
+        later region enable past the eighth stray slot) and its region, if
+        any, degraded and fail-closed within [start, end]. A clean INVALIDATE
+        frees a held slot."""
         region = self.region_holding(slot)
         if region is not None and self.regions[region].degraded:
             return RepairOutcome.SKIPPED
-        if region is None and slot not in self.stray and self.stray_full():
-            return RepairOutcome.SKIPPED
         if not invalidate_failed:
-            self.release_slot(slot)
+            self.release_slot(slot, start=start, end=end)
             return RepairOutcome.INVALIDATED
-        self.hold_slot(slot)
+        self.hold_slot(slot, start=start, end=end)
         if region is not None:
             self.set_region_flags(region, start=start, end=end, degraded=True, fail_closed=True)
         return RepairOutcome.FAILED

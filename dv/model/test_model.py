@@ -1,5 +1,7 @@
 # Reference model self-tests
 
+import copy
+
 from atc_defs import (
     KEY_MASK,
     REGION_STATUS_BATCH_ERROR,
@@ -24,7 +26,7 @@ from atc_defs import (
     swap_entries,
     unpack_table_map,
 )
-from atc_model import AtcModel, ModelError, Plan
+from atc_model import AtcModel, ModelError, Plan, WideCommand
 from atc_ordering import OrderingChecker
 
 ROUTE, ACL = 0, 1
@@ -1745,36 +1747,322 @@ def test_stray_slot_freed_by_a_flush_of_the_region_enabled_over_it():
     assert model.csr_write(region_csr(HELD, RegionCsr.CFG), disable_word(), RESP_OKAY) == []
 
 
-def test_ninth_stray_slot_is_skipped():
+def test_ninth_stray_slot_refuses_enables():
     model = make_model()
     strays = list(range(1000, 1008))
     for slot in strays:
         assert model.free_slot_repair(slot, invalidate_failed=True) == RepairOutcome.FAILED
-    assert model.stray == strays and model.stray_full()
+    assert model.stray == strays and model.stray_full() and not model.enable_refused
 
-    # A ninth slot outside every region is left as it is, whether its INVALIDATE would fail or not
+    # A ninth slot outside every region is repaired; a clean INVALIDATE keeps nothing
     ninth = 990
-    for failing in (True, False):
-        assert model.free_slot_repair(ninth, invalidate_failed=failing) == RepairOutcome.SKIPPED
-    assert ninth not in model.stray and len(model.stray) == 8
-    try:
-        model.hold_slot(ninth)
-    except ModelError:
-        pass
-    else:
-        raise AssertionError("a ninth stray slot was held")
+    assert model.free_slot_repair(ninth, invalidate_failed=False) == RepairOutcome.INVALIDATED
+    assert ninth not in model.kept_slots() and not model.enable_refused
+    for reg, value in ((RegionCsr.BASE, HELD_BASE), (RegionCsr.SIZE, HELD_SIZE)):
+        assert model.csr_write(region_csr(HELD, reg), value, RESP_OKAY) == []
+    cfg = region_csr(HELD, RegionCsr.CFG)
+    assert model.csr_write_responses(cfg, region_cfg_word(True, False, 32)) == {RESP_OKAY}
 
-    # A listed slot is repaired again; a slot of an enabled region is repaired as usual
+    # A failed one keeps it, counted in no region, and refuses every later enable
+    assert model.free_slot_repair(ninth, invalidate_failed=True) == RepairOutcome.FAILED
+    assert ninth in model.kept_slots() and ninth not in model.stray and model.enable_refused
+    assert all(model.region_used(region) == 0 for region in range(2, 8))
+    assert model.csr_write_responses(cfg, region_cfg_word(True, False, 32)) == {RESP_SLVERR}
+
+    # Freeing slots does not lift the refusal; a listed slot is repaired as before
     assert model.free_slot_repair(strays[3], invalidate_failed=True) == RepairOutcome.FAILED
+    assert model.free_slot_repair(strays[0], invalidate_failed=False) == RepairOutcome.INVALIDATED
+    assert model.free_slot_repair(ninth, invalidate_failed=False) == RepairOutcome.INVALIDATED
+    assert model.stray == strays[1:] and ninth not in model.kept_slots()
+    assert model.csr_write_responses(cfg, region_cfg_word(True, False, 32)) == {RESP_SLVERR}
     assert model.free_slot_repair(10, invalidate_failed=False) == RepairOutcome.INVALIDATED
 
-    # Once a stray slot is freed, the ninth is repaired
-    assert model.free_slot_repair(strays[0], invalidate_failed=False) == RepairOutcome.INVALIDATED
-    assert model.stray == strays[1:] and not model.stray_full()
-    assert model.free_slot_repair(ninth, invalidate_failed=True) == RepairOutcome.FAILED
-    assert model.stray == strays[1:] + [ninth] and model.stray_full()
 
-    # Enabling a region over stray slots also makes room
-    add_route_region(model, HELD, 1000, 8)
-    assert model.stuck[HELD] == set(strays[1:]) and model.stray == [ninth]
-    assert model.region_used(HELD) == 7
+# Kept slots in ACL bands, their device entries, and the start-up sweep
+
+KEPT_REGION = 5
+KEPT_BASE = 1630
+KEPT_SIZE = 16
+KEPT_SLOT = 1632
+KEPT_KEY = 0x5A5A_1234
+EXACT = (1 << 140) - 1
+
+
+def kept_words(key, region=KEPT_REGION):
+    """Device words of a narrow entry {1'b0, region, key} with an all-ones mask."""
+    return (region << 140) | key, (0xF << 140) | EXACT
+
+
+def add_acl_region(model, region, base, size, width=140, wide=False):
+    for reg, value in (
+        (RegionCsr.BASE, base),
+        (RegionCsr.SIZE, size),
+        (RegionCsr.DEFAULT_ACTION, 0xD0 + region),
+        (RegionCsr.FAIL_ACTION, 0xF0 + region),
+        (RegionCsr.CFG, region_cfg_word(True, True, width, wide=wide)),
+    ):
+        assert model.csr_write(region_csr(region, reg), value, RESP_OKAY) == []
+
+
+def stray_in_band_model():
+    """The kept slot 1632 as a stray slot that region 5 (1630 to 1645) takes at its enable."""
+    model = AtcModel()
+    assert model.free_slot_repair(KEPT_SLOT, invalidate_failed=True) == RepairOutcome.FAILED
+    model.set_kept_word(KEPT_SLOT, *kept_words(KEPT_KEY))
+    add_acl_region(model, KEPT_REGION, KEPT_BASE, KEPT_SIZE)
+    assert model.stuck[KEPT_REGION] == {KEPT_SLOT} and model.region_used(KEPT_REGION) == 1
+    return model
+
+
+def acl_insert(handle, priority, key=None):
+    key = 0x1000 + handle if key is None else key
+    return Descriptor.insert(KEPT_REGION, handle, key, EXACT, 0xA000 + handle, priority)
+
+
+def test_kept_slot_is_passed_over_by_acl_moves():
+    model = stray_in_band_model()
+    steps = [
+        (1, 1, KEPT_BASE, 0), (2, 1, KEPT_BASE + 1, 0), (3, 1, KEPT_BASE + 3, 0),
+        (4, 0, KEPT_BASE, 1), (5, 0, KEPT_BASE + 1, 1),
+    ]
+    for index, (handle, priority, slot, moves) in enumerate(steps):
+        assert run(model, acl_insert(handle, priority), slot=slot, moves=moves, index=index) == []
+    assert model.last_moves == ((KEPT_BASE + 1, KEPT_BASE + 5),)
+
+    # The sixth rule goes above the kept slot, whose band neighbour moves up
+    sixth = acl_insert(6, 0)
+    free, plans, _ = model.insert_plans(KEPT_REGION, sixth)
+    assert free == [] and plans == [Plan(1633, ((1633, 1636),), "up")]
+    wrong = copy.deepcopy(model)
+    assert run(wrong, sixth, slot=KEPT_SLOT, moves=1, index=5) != []
+    assert run(model, sixth, slot=1633, moves=1, index=5) == []
+    assert run(model, acl_insert(7, 0), slot=1634, moves=1, index=6) == []
+    assert model.last_moves == ((1634, 1637),)
+    assert model.ordering_errors(KEPT_REGION) == []
+    assert model.region_used(KEPT_REGION) == 8 and KEPT_SLOT in model.used_slots(KEPT_REGION)
+
+
+def test_kept_slot_at_the_top_of_a_band_moving_down():
+    model = stray_in_band_model()
+    # Priority 0 at 1631 and 1633 around the kept slot, priority 1 above, priority 2 to the top
+    placed = [(1, 0, 1631), (2, 0, 1633), (3, 1, 1634), (4, 1, 1635)]
+    placed += [(5 + n, 2, 1636 + n) for n in range(10)]
+    for index, (handle, priority, slot) in enumerate(placed):
+        assert run(model, acl_insert(handle, priority), slot=slot, index=index) == []
+    assert model.free_units(KEPT_REGION) == [KEPT_BASE]
+
+    # A priority 1 rule: no room above, so the last rule of band 0 moves down past the kept slot
+    desc = acl_insert(20, 1)
+    free, plans, _ = model.insert_plans(KEPT_REGION, desc)
+    assert free == [] and plans == [Plan(1633, ((1633, KEPT_BASE),), "down")]
+    assert run(model, desc, slot=1633, moves=1, index=20) == []
+    assert model.rule_by_handle(2).slot == KEPT_BASE
+    assert model.expected_reasons(acl_insert(21, 1)) == {Reason.REGION_FULL}
+
+
+def test_kept_pair_slot_in_a_wide_band():
+    model = make_wide_model(size=10)
+    tail = WIDE_BASE + 3
+    model.hold_slot(tail)
+    assert model.free_units(WIDE) == [WIDE_BASE, WIDE_BASE + 4, WIDE_BASE + 6, WIDE_BASE + 8]
+    assert run_wide(model, wide_rule(90, 1, WIDE_FULL, 0x90, 0), slot=WIDE_BASE) == []
+    assert run_wide(model, wide_rule(91, 2, WIDE_FULL, 0x91, 1), slot=WIDE_BASE + 4, index=2) == []
+    assert run_wide(model, wide_rule(92, 3, WIDE_FULL, 0x92, 1), slot=WIDE_BASE + 6, index=4) == []
+
+    # A priority 0 rule: the pair of the kept tail is neither free nor in band 1, so the
+    # first pair of band 1 moves up and the new rule takes it
+    desc = Descriptor.wide_insert(WIDE, 93, 4, WIDE_FULL, 0x93, 0)
+    free, plans, _ = model.insert_plans(WIDE, WideCommand.join(*desc))
+    assert free == [] and plans == [Plan(WIDE_BASE + 4, ((WIDE_BASE + 4, WIDE_BASE + 8),), "up")]
+    wrong = copy.deepcopy(model)
+    assert run_wide(wrong, desc, slot=WIDE_BASE + 2, moves=1, index=6) != []
+    assert run_wide(model, desc, slot=WIDE_BASE + 4, moves=1, index=6) == []
+    assert model.ordering_errors(WIDE) == [] and model.region_used(WIDE) == 9
+    desc = Descriptor.wide_insert(WIDE, 94, 5, WIDE_FULL, 0x94, 0)
+    assert model.expected_reasons(desc[0], extension=desc[1]) == {Reason.REGION_FULL}
+
+
+def test_lookup_meets_a_kept_slot():
+    model = stray_in_band_model()
+    closed = {(0, 0xF5, Status.FAIL_CLOSED, 0)}
+    assert model.expect_lookup(KEPT_REGION, KEPT_KEY) == closed
+    assert model.expect_lookup(KEPT_REGION, KEPT_KEY + 1) == {(0, 0xD5, Status.OK, 0)}
+
+    # A rule below the kept slot answers, one above it does not
+    assert run(model, Descriptor.insert(KEPT_REGION, 1, KEPT_KEY, EXACT, 0xA1, 1), slot=1633) == []
+    assert model.expect_lookup(KEPT_REGION, KEPT_KEY) == closed
+    assert run(model, Descriptor.insert(KEPT_REGION, 2, KEPT_KEY, EXACT, 0xA2, 0), slot=1631,
+               index=1) == []
+    assert model.expect_lookup(KEPT_REGION, KEPT_KEY) == {(1, 0xA2, Status.OK, 1631)}
+
+    # Earlier rows first, and the device contents unknown accept both
+    assert model.expect_lookup(KEPT_REGION, KEPT_KEY, parity_ok=False) == {(0, 0xF5, Status.KEY_PARITY, 0)}
+    model.set_region_flags(KEPT_REGION, flush_active=True)
+    assert model.expect_lookup(KEPT_REGION, 0x77) == {(0, 0xD5, Status.OK, 0)}
+    model.set_region_flags(KEPT_REGION, flush_active=False)
+    model.set_kept_unknown(KEPT_SLOT)
+    assert model.expect_lookup(KEPT_REGION, 0x77) == {(0, 0xD5, Status.OK, 0)} | closed
+    assert model.expect_lookup(KEPT_REGION, KEPT_KEY) == {(1, 0xA2, Status.OK, 1631)}
+    model.clear_kept_word(KEPT_SLOT)
+    assert model.expect_lookup(KEPT_REGION, 0x77) == {(0, 0xD5, Status.OK, 0)}
+
+    # A clean repair frees the slot, and the device holds it invalid
+    model.set_kept_word(KEPT_SLOT, *kept_words(0x77))
+    assert model.expect_lookup(KEPT_REGION, 0x77) == closed
+    assert model.free_slot_repair(KEPT_SLOT, invalidate_failed=False) == RepairOutcome.INVALIDATED
+    assert model.expect_lookup(KEPT_REGION, 0x77) == {(0, 0xD5, Status.OK, 0)}
+    assert model.kept_words == {}
+
+
+def test_lookup_hit_outside_the_region_range():
+    model = AtcModel()
+    model.hold_slot(300)
+    model.set_kept_word(300, *kept_words(KEPT_KEY, region=6))
+    add_acl_region(model, 6, 400, 16)
+    assert model.stray == [300]
+    closed = {(0, 0xF6, Status.FAIL_CLOSED, 0)}
+    assert model.expect_lookup(6, KEPT_KEY) == closed
+    assert run(model, Descriptor.insert(6, 1, 0, 0, 0xB1, 3), slot=405) == []
+    assert model.expect_lookup(6, KEPT_KEY) == closed
+    assert model.expect_lookup(6, KEPT_KEY ^ 1) == {(1, 0xB1, Status.OK, 405)}
+    # Another region's search word never matches the entry
+    add_acl_region(model, 7, 500, 16)
+    assert model.expect_lookup(7, KEPT_KEY) == {(0, 0xD7, Status.OK, 0)}
+
+
+def test_lookup_meets_a_kept_wide_pair():
+    model = make_wide_model(size=8)
+    key = (0x1234 << 140) | 0x5678
+    head, tail = WIDE_BASE + 2, WIDE_BASE + 3
+    head_words = ((WIDE << 140) | 0x1234, (0xF << 140) | EXACT)
+    tail_words = ((1 << 143) | (WIDE << 140) | 0x5678, (0xF << 140) | EXACT)
+    model.hold_slot(tail)
+    model.set_kept_word(tail, *tail_words)
+    # A lone valid tail matches nothing
+    assert model.expect_lookup(WIDE, key) == {(0, 0xD2, Status.OK, 0)}
+    model.hold_slot(head)
+    model.set_kept_word(head, *head_words)
+    assert model.expect_lookup(WIDE, key) == {(0, 0xF2, Status.FAIL_CLOSED, 0)}
+    assert run_wide(model, wide_rule(95, key, WIDE_FULL, 0x95, 0), slot=WIDE_BASE) == []
+    assert model.expect_lookup(WIDE, key) == {(1, 0x95, Status.OK, WIDE_BASE)}
+    assert model.expect_lookup(WIDE, key ^ 1) == {(0, 0xD2, Status.OK, 0)}
+
+
+def test_kept_slot_between_the_copies_of_a_move():
+    model = stray_in_band_model()
+    rule_key = 0x99
+    model.set_kept_word(KEPT_SLOT, (KEPT_REGION << 140), (0xF << 140))
+    model.set_key_pool([(KEPT_REGION, rule_key)])
+    assert run(model, Descriptor.insert(KEPT_REGION, 1, rule_key, EXACT, 0xA1, 1), slot=1630,
+               start=100, end=200) == []
+    assert run(model, Descriptor.insert(KEPT_REGION, 2, 0x98, EXACT, 0xA2, 0), slot=1630, moves=1,
+               index=1, start=300, end=400) == []
+    assert model.last_moves == ((1630, 1631),)
+    # The whole region matches the kept entry, which sits above both copies
+    assert model.expect_lookup(KEPT_REGION, rule_key) == {(1, 0xA1, Status.OK, 1631)}
+    before = model.answer(len(model.versions) - 2, KEPT_REGION, rule_key)
+    assert (1, 0xA1, Status.OK, 1630) in before and (1, 0xA1, Status.OK, 1631) in before
+    assert (0, 0xF5, Status.FAIL_CLOSED, 0) not in before
+    model.set_key_pool([])
+    # A move of a rule from below the kept slot to above it accepts either answer on the way
+    assert run(model, Descriptor.insert(KEPT_REGION, 3, 0x97, EXACT, 0xA3, 0), slot=1631, moves=1,
+               index=2, start=500, end=600) == []
+    assert model.last_moves == ((1631, 1633),)
+    during = model.answer(len(model.versions) - 2, KEPT_REGION, rule_key)
+    assert (0, 0xF5, Status.FAIL_CLOSED, 0) in during and (1, 0xA1, Status.OK, 1631) in during
+    assert model.expect_lookup(KEPT_REGION, rule_key) == {(0, 0xF5, Status.FAIL_CLOSED, 0)}
+
+    # The ordering checker takes the fail-closed answer only inside the window
+    checker = OrderingChecker(model)
+    checker.add_result(550, KEPT_REGION, rule_key, 0, 0xF5, Status.FAIL_CLOSED, 0)
+    checker.add_result(700, KEPT_REGION, rule_key, 0, 0xF5, Status.FAIL_CLOSED, 0)
+    assert checker.check() == []
+    checker.add_result(800, KEPT_REGION, rule_key, 1, 0xA1, Status.OK, 1633)
+    assert len(checker.check()) == 1
+
+
+def sweep_passes(plan):
+    """Failed slots of each of four passes from {slot: four booleans}."""
+    return [{slot for slot, fails in plan.items() if fails[number]} for number in range(4)]
+
+
+def test_start_up_sweep_keeps_slots():
+    model = AtcModel()
+    add_acl_region(model, KEPT_REGION, 297, 16)
+    model.csr_write(Csr.CTRL, 1, RESP_OKAY)
+    model.begin_sweep()
+    cfg = region_csr(KEPT_REGION, RegionCsr.CFG)
+    assert model.csr_write_responses(cfg, region_cfg_word(False, True, 140)) == {RESP_SLVERR}
+    assert model.csr_write_responses(region_csr(6, RegionCsr.CFG), region_cfg_word(True, True, 140)) \
+        == {RESP_SLVERR}
+    plan = {308: (1, 1, 1, 1), 1000: (1, 1, 1, 1), 50: (0, 0, 0, 1), 60: (1, 1, 1, 0)}
+    assert model.end_sweep(sweep_passes(plan)) == [308, 1000]
+    assert model.stuck[KEPT_REGION] == {308} and model.stray == [1000]
+    assert model.region_used(KEPT_REGION) == 1 and not model.regions[KEPT_REGION].degraded
+    assert not model.enable_refused and not model.sweep_running
+    assert model.csr_write_responses(cfg, region_cfg_word(False, True, 140)) == {RESP_SLVERR}
+    for handle in range(15):
+        slot = 297 + handle + (handle >= 11)
+        assert run(model, Descriptor.insert(KEPT_REGION, handle, 0x300 + handle, EXACT, 0xA0, 2),
+                   slot=slot, index=handle) == []
+    assert model.expected_reasons(acl_insert(20, 2)) == {Reason.REGION_FULL}
+
+    # A clean repair frees the slot, which the next rule then takes
+    assert model.free_slot_repair(308, invalidate_failed=False) == RepairOutcome.INVALIDATED
+    assert model.region_used(KEPT_REGION) == 15
+    assert run(model, acl_insert(20, 2), slot=308, index=20) == []
+
+    # A region enabled later over the stray slot counts it
+    add_acl_region(model, 6, 992, 16)
+    assert model.stray == [] and model.region_used(6) == 1
+
+
+def test_sweep_follows_slots_from_pass_to_pass():
+    # A clean pass ends the sweep with nothing kept
+    model = AtcModel()
+    assert model.end_sweep([{5}, {5}, set()]) == [] and model.kept_slots() == set()
+
+    # Seventeen failures in the first pass: the second pass follows its own two
+    many = {100 * n for n in range(17)}
+    model = AtcModel()
+    assert model.end_sweep([many, {100, 700}, {100, 700}, {100, 700, 900}]) == [100, 700]
+    assert model.stray == [100, 700] and not model.enable_refused
+
+    # Seventeen failures in every pass: nothing can be told, so enables are refused
+    model = AtcModel()
+    add_acl_region(model, 0, 0, 2048)
+    assert model.end_sweep([many] * 4) == [] and model.enable_refused
+    assert model.csr_write_responses(region_csr(1, RegionCsr.CFG), region_cfg_word(True, True, 140)) \
+        == {RESP_SLVERR}
+
+    # Sixteen are followed
+    model = AtcModel()
+    add_acl_region(model, 0, 0, 2048)
+    sixteen = set(sorted(many)[:16])
+    assert model.end_sweep([sixteen] * 4) == sorted(sixteen) and not model.enable_refused
+    assert model.region_used(0) == 16
+
+
+def test_ninth_sweep_stray_refuses_every_enable():
+    eight = AtcModel()
+    add_acl_region(eight, 0, 0, 16)
+    slots = [5] + [1000 + 10 * n for n in range(8)]
+    eight.end_sweep([set(slots)] * 4)
+    assert len(eight.stray) == 8 and not eight.enable_refused
+    assert eight.stuck[0] == {5}
+    add_acl_region(eight, 1, 2000, 16)
+
+    nine = AtcModel()
+    nine.end_sweep([{1000 + 10 * n for n in range(9)}] * 4)
+    assert len(nine.stray) == 8 and nine.enable_refused and len(nine.kept_slots()) == 9
+    for region, base in ((0, 0), (1, 1000), (2, 3000)):
+        for reg, value in ((RegionCsr.BASE, base), (RegionCsr.SIZE, 16)):
+            assert nine.csr_write(region_csr(region, reg), value, RESP_OKAY) == []
+        cfg = region_csr(region, RegionCsr.CFG)
+        assert nine.csr_write_responses(cfg, region_cfg_word(True, True, 140)) == {RESP_SLVERR}
+        assert nine.csr_write_responses(cfg, region_cfg_word(False, True, 140)) == {RESP_OKAY}
+    # Freeing slots does not lift the refusal
+    assert nine.free_slot_repair(1080, invalidate_failed=False) == RepairOutcome.INVALIDATED
+    assert nine.free_slot_repair(1000, invalidate_failed=False) == RepairOutcome.INVALIDATED
+    assert nine.enable_refused and len(nine.kept_slots()) == 7
+    assert AtcModel().enable_refused is False
