@@ -22,7 +22,6 @@ from .records import (
     DESC_BYTES,
     LOOKUP_EXTRA,
     RESP_OKAY,
-    SLOT_COUNT,
     STATUS_INIT_DONE,
     Completion,
     Csr,
@@ -206,6 +205,23 @@ class TcamDevice:
         PARITY as well for a silent corruption."""
         await self._command(self.KIND_FLIP, slot=slot, field=field, bit=bit)
 
+    async def set_entry(self, slot, data, mask, valid=True):
+        """Give a slot these data and mask words and valid bit behind the
+        block's back, one bit flip at a time with the parity bit taken along,
+        so the stored parity stays good. Returns the entry read back."""
+        entry = await self.peek(slot)
+        for field, old, new in ((0, entry.data, data), (1, entry.mask, mask)):
+            changed = old ^ new
+            for bit in range(changed.bit_length()):
+                if changed >> bit & 1:
+                    await self._command(self.KIND_FLIP, slot=slot, field=field, bit=bit, perform=False)
+        if entry.valid != bool(valid):
+            await self._command(self.KIND_FLIP, slot=slot, field=2, perform=False)
+        entry = await self.peek(slot)
+        if (entry.data, entry.mask, entry.valid, entry.parity_ok) != (data, mask, bool(valid), True):
+            raise AssertionError(f"slot {slot} not set: {entry}")
+        return entry
+
     async def force_parity(self, op=None, perform=True, count=1, index=None):
         """Raise the parity-error flag on the next `count` ops of type `op`
         (TcamOp or None for any), only on ops at slot `index` when given.
@@ -286,8 +302,10 @@ class TcamDevice:
             for slot, line in enumerate(handle):
                 valid, parity_ok, data, mask = line.split()
                 entries.append(TcamEntry(slot, int(data, 16), int(mask, 16), valid == "1", parity_ok == "1"))
-        if len(entries) != SLOT_COUNT:
-            raise AssertionError(f"device dump has {len(entries)} slots")
+        # A build may have fewer slots than the full-size one
+        slots = 1 << len(self.dut.tcam_cmd_index)
+        if len(entries) != slots:
+            raise AssertionError(f"device dump has {len(entries)} slots, the build {slots}")
         return entries
 
     def _poll(self):
