@@ -9,8 +9,11 @@ reviewer who had the requirements and the whole plan, and added rows R14 to
 R17. The plan for atomic batches by table swap was reviewed in the same way
 and added rows R18 to R20. The repair that holds every slot whose
 INVALIDATE failed every retry, with stray slots outside every region, was
-reviewed in the same way and added rows R21 to R26. The last column names the test or run that covers the case, and says so
-plainly where none exists yet.
+reviewed in the same way and added rows R21 to R26. The repairs that make a
+kept slot no rule in ACL bands and in searches, keep the start-up sweep's
+failed slots and read a command's region enable again after its entry were
+reviewed in the same way and added rows R27 to R36. The last column names the
+test or run that covers the case, and says so plainly where none exists yet.
 
 First review
 ------------
@@ -352,8 +355,9 @@ Review of the held-slot repair
 One reviewer read the requirements, the faults being mended and the plan for
 held slots (HOLD, the region taken from the region registers, stray slots,
 the merge when a region is enabled and the skip on a full stray list), and
-worked concrete cases through it. R23 to R26 are not fixed and stand in the
-README's known issues.
+worked concrete cases through it. R24 to R26 were fixed by the repairs that
+the next review covers. R23 is not fixed and stands in the README's known
+issues.
 
 .. list-table::
    :header-rows: 1
@@ -387,8 +391,9 @@ README's known issues.
    * - R23
      - A stray slot whose INVALIDATE took effect despite its parity flag
        reads invalid and is never repaired again, so eight such slots keep
-       the stray list full and a later corruption outside every region is
-       skipped on every pass.
+       the stray list full, and a later slot outside every region whose
+       repair fails four times then makes every region enable answer SLVERR
+       until reset.
      - medium
      - None yet. Listed in the README's known issues.
      - none
@@ -396,18 +401,139 @@ README's known issues.
      - The start-up sweep keeps no record of a slot whose INVALIDATE failed
        in all four passes, so an INSERT can write it while it may be valid.
      - high, reported by INIT_ERROR
-     - None yet. Listed in the README's known issues.
-     - none
+     - The sweep follows up to sixteen slots that failed every pass and
+       hands them to the free map as kept slots (R27).
+     - ``test_sweep_kept`` and the sweep phases of the arbiter's unit
+       testbench
    * - R25
      - A stray slot stays valid in the device and matches searches of the
        region named in its data word, with no region fail-closed.
      - medium
-     - None yet. Listed in the README's known issues.
-     - none
+     - A hit outside the region's slot range or at a kept slot answers the
+       region's fail action with status FAIL_CLOSED.
+     - ``test_stray_hits`` and the kept-slot cases of the lookup's unit
+       testbench
    * - R26
      - A region disable accepted in the cycle in which a command for that
        region enters the execute stage is not refused, and the command runs
        on the disabled region.
      - medium
-     - None yet. Listed in the README's known issues.
+     - The check stage reads the region's enable again in the cycle after
+       entry, and a command whose region was disabled completes
+       TABLE_INVALID with nothing changed.
+     - ``test_disable_race``, ``test_disable_race_slots_2048``, the
+       disable_at_entry test of the check stage's unit testbench and its
+       checker's a_ok_region_enabled
+
+Review of the kept-slot repairs
+-------------------------------
+
+One reviewer read the requirements, the specification and the plan for four
+repairs: a map of kept slots in the free map, which band searches pass over,
+a fail-closed answer for a hit outside the region's range or at a kept slot,
+the start-up sweep's kept slots, and a second read of a command's region
+enable in the cycle after its entry. The reviewer worked concrete cases
+through the plan and read no RTL. R29 and R36 are not fixed and stand in the
+README's known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R27
+     - The plan kept every slot that failed the fourth sweep pass, although
+       a slot with one clean INVALIDATE in any pass is invalid, since
+       nothing writes the device during start-up. With transient errors at
+       2 per 1,000 ops, about 43% of start-ups would keep nine or more
+       slots and refuse every region enable until reset.
+     - high
+     - Only slots that failed every pass the sweep followed are kept. The
+       sweep follows up to sixteen and starts again from a pass that failed
+       on more.
+     - ``test_sweep_fourth_pass_only``, ``test_sweep_follows_sixteen_slots``
+       and ``test_sweep_cannot_follow_seventeen_slots`` in
+       ``test_sweep_kept``, and the arbiter's unit testbench (nine slots
+       failing in each pass, none twice: nothing kept)
+   * - R28
+     - A region enabled before START is disabled in the cycle in which the
+       free map counts a sweep slot in it, so a disabled region keeps USED 1
+       and a region enabled later over the slot does not count it.
+     - medium
+     - Region enables and disables answer SLVERR from START until
+       INIT_DONE.
+     - test_startup_enable in the register file's unit testbench, its
+       checker's startup_no_toggle, and ``test_sweep_kept_slot_held``
+   * - R29
+     - An INSERT's WRITE_MASK_VALID whose response is missing (the device
+       did execute it) and whose read-back also fails: until the rollback's
+       INVALIDATE, searches return the rule with status OK, although the
+       command completes DEVICE_ERROR, a table that never existed.
+     - medium, device errors only
+     - None yet. Listed in the README's known issues. Marking the slot kept
+       from the failed response until the rollback would close it.
+     - none
+   * - R30
+     - The action word of a hit at a kept slot is read before the slot is
+       known to be kept, so an uncorrectable word there could degrade a
+       healthy region and queue ECC_ACTION.
+     - medium
+     - The kept bit and the range decide before the ECC row, so such a hit
+       neither degrades nor reports. The RAM-level ECC counters still count
+       the word, as the specification says.
+     - the kept-slot ECC cases of the lookup's unit testbench, and
+       ``test_stray_hit_narrow``
+   * - R31
+     - If the kept bit fell before the used bit at a release, a band search
+       between the two would take the empty slot for a rule.
+     - high if it happened
+     - One release op clears both bits in the same cycle.
+     - the free map checker's a_held_map_matches and a_held_used, and
+       atc_free.count
+   * - R32
+     - A repair that found the stray list full was skipped and left the slot
+       valid and free, so a region enabled over it could be searched with a
+       stale hit, and an INSERT could write into a valid slot.
+     - high
+     - No skip for a full list. The repair runs its INVALIDATEs, and a slot
+       kept with no stray entry raises a flag that refuses every region
+       enable until reset.
+     - ``test_ninth_stray_slot_invalidated`` and
+       ``test_ninth_stray_slot_kept_refuses_enables`` in
+       ``test_kept_slots``, and test_repair_stray_full in the update
+       engine's unit testbench
+   * - R33
+     - The second enable read closes R26 only if the register file applies a
+       disable in the same cycle in which it checks the refusal.
+     - medium
+     - The register file checks and applies a REGION_CFG write in one cycle,
+       and the check stage's checker asserts that no command is handed on
+       as OK on a region that was disabled after its entry.
+     - a_ok_region_enabled, and the sweep of ``test_disable_race`` over
+       every cycle of the window
+   * - R34
+     - A command already refused by an earlier check could be refused again
+       TABLE_INVALID by the second read, which for FETCH_ERROR would also
+       change the batch-error flags.
+     - low
+     - The second read takes part only in the state check's own
+       TABLE_INVALID, below every earlier reason in check order.
+     - the disable_at_entry test of the check stage's unit testbench
+   * - R35
+     - The specification sent an ACL move to "the slot beyond its band",
+       which can be a kept slot.
+     - low
+     - The specification now names the next band's moving rule or the free
+       slot as the target, and says that kept slots are passed over.
+     - ``test_kept_bands``
+   * - R36
+     - A freed slot that a device upset makes valid again is hit by searches
+       with its old action and status OK until the scrub repairs it.
+     - low, within the scrub pass time
+     - None. The specification's results do not cover it, and the scrub
+       finds the slot within one pass. Listed in the README's known issues.
      - none

@@ -2248,12 +2248,19 @@ in ``_slots_2048``).
        frees it.
      - 3, 4
      - R21
-   * - test_ninth_stray_slot_skipped
-     - Eight stray slots kept, then a ninth mismatch outside every region:
-       outcome 4 and no INVALIDATE of it. Once a stray slot is freed, the
-       ninth is repaired. A clean flush frees the rest.
+   * - test_ninth_stray_slot_invalidated
+     - Eight stray slots kept, then a ninth mismatch outside every region
+       whose INVALIDATE is answered cleanly: the slot is freed, nothing more
+       is kept, and enables are still accepted, over the strays with USED 8.
      - 3
-     -
+     - R32
+   * - test_ninth_stray_slot_kept_refuses_enables
+     - The same with the ninth slot's four INVALIDATEs failing: outcome 3
+       and its records, the slot counted in no region, searches that hit it
+       FAIL_CLOSED, and every later region enable SLVERR, also after the
+       strays are freed, until a reset.
+     - 3
+     - R32
    * - test_failed_repair_outside_regions (``test_repair_records``)
      - The four UPDATE_DEVICE_ERROR records of a failed repair outside every
        region name no region (FAULT_HEAD0 bit 11 clear), SCRUB_REPAIR gives
@@ -2287,10 +2294,107 @@ in ``_slots_2048``).
 
 The unit testbenches of the free map, the update engine and the register file
 test the rules inside the block: HOLD, the stray list and its merge at a
-region's enable, the hold of every slot given up by a flush or a repair, the
-skip on a full stray list, and region enables and disables refused while a
-repair is in progress. The register file's and the shadow's testbenches also
-run at 2,048 slots.
+region's enable, the hold of every slot given up by a flush or a repair, a
+hold that finds the stray list full (``stray_lost``), and region enables and
+disables refused while a repair is in progress and from START until
+INIT_DONE (test_startup_enable). The register file's and the shadow's
+testbenches also run at 2,048 slots.
+
+Kept-slot tests
+---------------
+
+A kept slot holds no rule. ``dv/tests/test_kept_bands.py`` (``make
+top-test_kept_bands``) puts one inside the span of an ACL or ACL_WIDE band
+and inserts around it, ``dv/tests/test_sweep_kept.py`` keeps slots in the
+start-up sweep, and ``dv/tests/test_stray_hits.py`` searches for the words of
+stray and kept slots. Every command, search and device op is checked against
+the model, which passes over kept slots in its ACL plans and accepts the
+fail-closed answer where a kept slot may be the device's lowest match. The
+device op log must show no WRITE_DATA or WRITE_MASK_VALID whose content comes
+from a kept slot and no command's INVALIDATE of it. The modules whose names
+end in ``_slots_2048`` run their cases at 2,048 slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Invariants
+     - Review cases
+   * - test_stray_slot_inside_acl_bands (``test_kept_bands``)
+     - A stray slot merged into an ACL region at its enable, then INSERTs
+       with priorities 1, 1, 1, 0, 0, 0, 0 that move rules upward past it,
+       a full region and three downward rounds: the slot is never moved,
+       the rules stay in priority order, searches for its word fail closed,
+       and a clean repair frees it.
+     - 1, 2, 3
+     - R35
+   * - test_stray_pair_inside_wide_bands (``test_kept_bands``)
+     - The same in an ACL_WIDE region with a stray pair.
+     - 1, 2, 3
+     - R35
+   * - test_kept_slot_in_a_degraded_band (``test_kept_bands``)
+     - Kept slots from a failed flush, a failed repair between two members
+       of a band and a stuck move target, with INSERTs after the recovery.
+     - 2, 3
+     -
+   * - test_kept_tail_in_a_degraded_wide_band (``test_kept_bands``)
+     - A kept tail in an ACL_WIDE region's band.
+     - 2, 3
+     -
+   * - test_sweep_kept_slot_held (``test_sweep_kept``)
+     - A slot valid before START whose INVALIDATE fails in all four passes:
+       INIT_DONE and INIT_ERROR, the slot in USED of the region enabled over
+       it, no write of it by sixteen INSERTs, searches for its word fail
+       closed, and an enable written during the sweep answers SLVERR.
+     - 3
+     - R24, R28
+   * - test_sweep_fourth_pass_only (``test_sweep_kept``)
+     - A slot failing every pass is kept, and slots with one clean
+       INVALIDATE in an earlier pass are not.
+     - 3
+     - R27
+   * - test_sweep_missing_response_in_fourth_pass (``test_sweep_kept``)
+     - A missing response in the last pass, with a region enabled before
+       START whose disable during the sweep answers SLVERR.
+     - 3
+     - R27, R28
+   * - test_eight_sweep_strays_kept, test_ninth_sweep_stray_refuses_enables
+       (``test_sweep_kept``)
+     - Eight kept start-up slots outside every region are eight stray
+       slots, and a ninth makes every later region enable answer SLVERR.
+     - 3
+     - R27
+   * - test_sweep_follows_sixteen_slots,
+       test_sweep_cannot_follow_seventeen_slots (``test_sweep_kept``)
+     - Sixteen slots failing every pass are followed and kept, and
+       seventeen make every later region enable answer SLVERR.
+     - 3
+     - R27
+   * - test_stray_hit_narrow (``test_stray_hits``)
+     - Valid device slots below and above an ACL region, a route region's
+       stray, and kept slots inside a region enabled over them: FAIL_CLOSED
+       with the fail action, before and after the scrub found them, the
+       normal answer where a rule matches at a lower slot,
+       FAIL_CLOSED_RESULTS exact and no ECC_ACTION record.
+     - 1, 3
+     - R25, R30
+   * - test_stray_hit_wide (``test_stray_hits``)
+     - The same for wide searches, with stray pairs below and above an
+       ACL_WIDE region and a kept pair inside another.
+     - 1, 3
+     - R25
+   * - test_disable_race_insert, test_disable_race_insert_backpressure,
+       test_disable_race_wide_insert, test_disable_race_rule_commands,
+       test_disable_race_flush (``test_disable_race``, and the two INSERT
+       cases of ``test_disable_race_slots_2048``)
+     - A disable of the command's region written d cycles after CMD_PROD,
+       for every d over the window from posting to completion, for INSERT,
+       wide INSERT, DELETE, MODIFY_ACTION, READ and FLUSH_REGION: either
+       SLVERR and OK, or OKAY and TABLE_INVALID with no device op, USED 0
+       and searches unchanged, never OKAY and OK.
+     - 1, 5
+     - R26, R33
 
 Design review cases
 -------------------
@@ -2379,7 +2483,36 @@ Design review cases
        test_repair_failed_stray_slot and test_flush_failed_slot_stays_used
    * - R22 a merge at enable races a stray hold or release
      - the stray cases of the free map's unit testbench
-   * - R23 to R26 (known issues)
+   * - R23 (known issue)
+     - none, listed in the README's known issues
+   * - R24 start-up slot failing every pass
+     - test_sweep_kept_slot_held
+   * - R25 stray slot matched by searches
+     - test_stray_hit_narrow and test_stray_hit_wide
+   * - R26 disable in a command's entry cycle
+     - test_disable_race and test_disable_race_slots_2048
+   * - R27 start-up keeps slots known to be invalid
+     - test_sweep_fourth_pass_only, test_sweep_follows_sixteen_slots and
+       test_sweep_cannot_follow_seventeen_slots
+   * - R28 a region changed while sweep slots are counted
+     - test_sweep_kept_slot_held, test_sweep_missing_response_in_fourth_pass
+       and test_startup_enable in the register file's unit testbench
+   * - R29 a failed INSERT seen before its rollback (known issue)
+     - none, listed in the README's known issues
+   * - R30 ECC side effects of a kept-slot hit
+     - test_stray_hit_narrow and the lookup's unit testbench
+   * - R31 kept bit and used bit at a release
+     - the free map checker and atc_free.count
+   * - R32 a skipped repair leaves a valid free slot
+     - test_ninth_stray_slot_invalidated and
+       test_ninth_stray_slot_kept_refuses_enables
+   * - R33 the second enable read and the register write cycle
+     - test_disable_race
+   * - R34 check order of the second enable read
+     - the check stage's unit testbench
+   * - R35 the specification's ACL move target
+     - test_stray_slot_inside_acl_bands and test_stray_pair_inside_wide_bands
+   * - R36 a freed slot made valid by an upset (known issue)
      - none, listed in the README's known issues
 
 Lookup-path tests
@@ -2604,6 +2737,31 @@ nothing.
        test_deny_above_permit_scrub_repair
      - ``atc_tb_cover.wide_repair_cg.live``,
        ``atc_tb_cover.wide_repair_cg.free``
+
+   * - A search for used slots over a span that holds a kept slot
+     - test_stray_slot_inside_acl_bands, test_stray_pair_inside_wide_bands
+     - ``atc_tb_cover.cover_kept_slot_in_used_search``
+   * - A hit outside the region's range and at a kept slot, narrow and wide
+     - test_stray_hit_narrow, test_stray_hit_wide, test_kept_bands
+     - ``atc_tb_cover.cover_hit_outside_region_narrow``,
+       ``atc_tb_cover.cover_hit_outside_region_wide``,
+       ``atc_tb_cover.cover_hit_kept_slot_narrow``,
+       ``atc_tb_cover.cover_hit_kept_slot_wide``
+   * - A start-up slot handed to the free map, and a fourth pass the sweep
+       could not follow. A slot that waits for the free map is tested only in
+       the unit testbenches of the arbiter and the free map, since nothing
+       else uses the free map during start-up
+     - test_sweep_kept
+     - ``atc_tb_cover.cover_sweep_slot_kept``,
+       ``atc_tb_cover.cover_sweep_lost``
+   * - A kept slot counted in no region after start-up
+     - test_ninth_stray_slot_kept_refuses_enables
+     - ``atc_tb_cover.cover_stray_lost_after_start``
+   * - A region disabled in a command's entry cycle, and an enable refused
+       during start-up
+     - test_disable_race, test_sweep_kept_slot_held
+     - ``atc_tb_cover.cover_disable_in_entry_cycle``,
+       ``atc_tb_cover.cover_enable_refused_in_start_up``
 
 Not covered yet
 ---------------

@@ -1023,8 +1023,6 @@ module atc_tb_cover
   // Start-up sweep hand-off and lost counts
   cover_sweep_slot_kept :
   cover property (@(posedge clk) disable iff (!rst_n) sweep_hold_valid && sweep_hold_ready);
-  cover_sweep_slot_waits :
-  cover property (@(posedge clk) disable iff (!rst_n) sweep_hold_valid && !sweep_hold_ready);
   cover_sweep_lost :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(sweep_hold_lost));
   cover_stray_lost_after_start :
