@@ -375,8 +375,9 @@ that applies gives the result.
      - 0
      - region default action
      - OK
-   * - Hit at a slot outside the region's slot range, or at a kept slot (one
-       counted as used after a failed INVALIDATE, see Scrub)
+   * - Hit at a slot outside the region's slot range, or at a stray slot or
+       a slot kept by the start-up sweep (see Scrub), also once a region is
+       enabled over it
      - 0
      - region fail action
      - FAIL_CLOSED
@@ -400,8 +401,8 @@ with bad parity or no table still takes its bus cycle, and its response is
 ignored. An uncorrectable action word also marks the region degraded and
 queues fault ``ECC_ACTION``. A hit that an earlier row of the table decides
 does not read the action bank, so its word is neither counted nor reported.
-The one exception is a hit at a kept slot inside the region's range, whose
-word is read before the slot is known to be kept. A bit error in it counts
+The one exception is a hit at a stray or start-up slot inside the region's
+range, whose word is read before the slot is known to be kept. A bit error in it counts
 in ECC_CORRECTED or ECC_UNCORRECTABLE, but it is not reported, does not count
 in ACTION_ECC and does not degrade the region. A hit counts as inside the
 range only when it lies in ``[base, base + size)`` both in cycle ``L + 2``,
@@ -1819,9 +1820,14 @@ that region's USED, so the region cannot be disabled until it is flushed. A
 slot that no enabled region holds is kept as a stray slot, which counts in no
 region. Enabling a region over a stray slot counts it in that region's USED
 from then on, and a clean INVALIDATE of a stray slot by a later repair frees
-it. A kept slot holds no rule. It is never moved or copied, and a search that
-hits it fails closed (see Results). In an ACL region it is passed over as a
-slot that is neither free nor a member of any band. The block keeps up to
+it. A kept slot holds no rule, and it is never moved or copied. A slot kept
+for a failed command, flush or repair of the enabled region that holds it
+degrades and closes that region, so the region refuses every command that
+could place or move a rule and fails every search closed until a FLUSH_REGION
+frees the slot. A stray slot, and a slot kept by the start-up sweep, leave
+their region open: a search that hits one fails closed (see Results), and in
+an ACL region it is passed over as a slot that is neither free nor a member of
+any band, also once a region is enabled over it. The block keeps up to
 eight stray slots. A slot that would be a ninth is still kept as used, but
 counted in no region, so from then on every region enable answers SLVERR
 until reset (see Registers). Every failed
