@@ -89,6 +89,7 @@ module atc_free
   // Kept slots: used, but holding no rule
   logic         [   SLOT_COUNT-1:0]           held_map;
   logic         [              1:0]           s1_pair_held;
+  logic         [              1:0]           held_take;
   logic         [              1:0]           held_flip;
   logic                                       held_rd_q;
 
@@ -297,15 +298,20 @@ module atc_free
     end
   end
 
-  // Mark every slot that a HOLD covers as kept, used or not, and clear it on its release
+  // Mark the slots of a sweep HOLD, and of a HOLD outside every enabled region, as kept, and
+  // clear the mark on release. An update engine HOLD inside an enabled region leaves the mark as
+  // it is, because the failure that kept the slot also degrades and closes that region.
   assign s1_pair_held = {
     held_map[{s1_slot[SLOT_W-1:1], 1'b1}], held_map[{s1_slot[SLOT_W-1:1], 1'b0}]
+  };
+  assign held_take = (s1_owner == OWNER_SWEEP) ? 2'b11 : {
+    stage_owner[1] == '0, stage_owner[0] == '0
   };
 
   always_comb begin
     held_flip = '0;
     if (s1_valid && (s1_op == FREE_HOLD)) begin
-      held_flip = s1_cover & ~s1_pair_held;
+      held_flip = s1_cover & held_take & ~s1_pair_held;
     end else if (s1_valid && is_release_op(s1_op)) begin
       held_flip = s1_cover & s1_pair_held;
     end

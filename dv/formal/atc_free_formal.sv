@@ -291,6 +291,7 @@ module atc_free_formal
   // runs over the same entries as the map's own.
   logic                                        stage_valid_q;
   atc_free_op_e                                stage_op_q;
+  logic                                        stage_sweep_q;
   logic                                        stage_pair_q;
   logic         [    SLOT_W-1:0]               stage_slot_q;
   logic         [  REGION_W-1:0]               stage_region_q;
@@ -393,6 +394,7 @@ module atc_free_formal
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
       stage_op_q <= FREE_FIND;
+      stage_sweep_q <= 1'b0;
       stage_pair_q <= 1'b0;
       stage_slot_q <= '0;
       stage_region_q <= '0;
@@ -406,6 +408,7 @@ module atc_free_formal
     end else begin
       stage_valid_q <= accept && map_op;
       stage_op_q <= accept_op;
+      stage_sweep_q <= sweep_accept && !plan_accept && !shuf_accept;
       stage_pair_q <= accept_pair && ((accept_op == FREE_FIND) || (accept_op == FREE_ALLOC) ||
           (accept_op == FREE_HOLD));
       stage_slot_q <= accept_slot;
@@ -453,11 +456,15 @@ module atc_free_formal
         model_used_q[stage_slot_q] <= 1'b0;
       end
 
-      // Keep each slot of a HOLD until its release. A new stray slot that finds no free entry
-      // is counted nowhere and sets the sticky flag.
+      // Keep each slot of a sweep HOLD, and of a HOLD outside every enabled region, until its
+      // release. A HOLD inside an enabled region leaves the kept bit as it is. A new stray slot
+      // that finds no free entry is counted nowhere and sets the sticky flag.
       for (int half = 0; half < 2; half++) begin
-        if (stage_valid_q && (stage_op_q == FREE_HOLD) && stage_cover[half]) begin
+        if (stage_valid_q && (stage_op_q == FREE_HOLD) && stage_cover[half] &&
+            (stage_sweep_q || !stage_owned[half])) begin
           model_held_q[{stage_slot_q[SLOT_W-1:1], half[0]}] <= 1'b1;
+        end
+        if (stage_valid_q && (stage_op_q == FREE_HOLD) && stage_cover[half]) begin
           if (stage_new_stray[half]) begin
             model_lost_q[{stage_slot_q[SLOT_W-1:1], half[0]}] <= !stage_placed[half];
           end
@@ -508,11 +515,8 @@ module atc_free_formal
     end
   end
 
-`ifdef PROVE_COUNT
-  // The register file keeps an enabled region's range and enables only regions that do not
-  // overlap. A region is not disabled while it counts used slots, so a slot that counts in a
-  // region is inside it when it is flushed or held again. A slot held outside every region with
-  // the stray list full counts nowhere, and it may be flushed or held again anywhere.
+  // The register file keeps an enabled region's range from the cycle before. Every run takes
+  // this, since whether a HOLD marks its slot kept depends on the regions enabled over it.
   atc_region_cfg_t [REGION_COUNT-1:0] cfg_q;
 
   always_ff @(posedge clk) begin
@@ -527,6 +531,14 @@ module atc_free_formal
         end
       end
     end
+  end
+
+`ifdef PROVE_COUNT
+  // The register file enables only regions that do not overlap. A region is not disabled while
+  // it counts used slots, so a slot that counts in a region is inside it when it is flushed or
+  // held again. A slot held outside every region with the stray list full counts nowhere, and it
+  // may be flushed or held again anywhere.
+  always_comb begin
     for (int r = 0; r < REGION_COUNT; r++) begin
       for (int other = r + 1; other < REGION_COUNT; other++) begin
         if (region_cfg[r].enable && region_cfg[other].enable) begin
@@ -1527,6 +1539,7 @@ module atc_free_formal
           assert (u_dut.s1_valid && (u_dut.s1_op == stage_op_q) &&
                   (u_dut.s1_slot == stage_slot_q) && (u_dut.s1_pair == stage_pair_q) &&
                   ((u_dut.s1_region == stage_region_q) || (stage_op_q == FREE_HOLD)));
+          assert ((u_dut.s1_owner == 2'd3) == stage_sweep_q);
         end else begin
           assert (!u_dut.s1_valid || (u_dut.s1_op == FREE_FIND));
         end
@@ -1725,7 +1738,8 @@ module atc_free_formal
         assert ((u_dut.held_map & (member_map | pending_map)) == '0);
         if (stage_valid_q) begin
           assert (u_dut.s1_valid && (u_dut.s1_op == stage_op_q) &&
-                  (u_dut.s1_slot == stage_slot_q) && (u_dut.s1_pair == stage_pair_q));
+                  (u_dut.s1_slot == stage_slot_q) && (u_dut.s1_pair == stage_pair_q) &&
+                  ((u_dut.s1_owner == 2'd3) == stage_sweep_q));
         end else begin
           assert (!u_dut.s1_valid || (u_dut.s1_op == FREE_FIND));
         end

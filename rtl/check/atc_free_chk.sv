@@ -370,7 +370,9 @@ module atc_free_chk
   // registers alone. ALLOC and RELEASE count in the request's region, HOLD and FLUSH_SLOT in the
   // enabled region that holds the slot. A held slot that no enabled region holds is a stray
   // slot, counted nowhere until a region is enabled over it, or with the stray list full it is
-  // counted nowhere at all. Every held slot is kept until its release.
+  // counted nowhere at all. A sweep HOLD, and a HOLD of a slot that no enabled region holds,
+  // marks the slot kept until its release. An update engine HOLD inside an enabled region leaves
+  // the mark as it is.
   // Enabled region that holds a slot, or -1
   function automatic int owner_of(int slot);
     for (int r = 0; r < REGION_COUNT; r++) begin
@@ -479,7 +481,9 @@ module atc_free_chk
             if (!stage_cover[half]) begin
               continue;
             end
-            model_held[slot] <= 1'b1;
+            if (stage_sweep || (owner < 0)) begin
+              model_held[slot] <= 1'b1;
+            end
             if ((owner < 0) && !model_stray[slot]) begin
               model_nowhere[slot] <= room <= 0;
               if (room <= 0) begin
@@ -656,6 +660,41 @@ module atc_free_chk
   a_held_used :
   assert property (@(posedge clk) disable iff (!rst_n) (held_map & ~used_map) == '0)
   else $error("free: kept slot is free in the map");
+
+  // An update engine HOLD of a slot inside an enabled region leaves a clear kept bit clear
+  logic [       1:0] owned_hold_q;
+  logic [SLOT_W-2:0] owned_hold_pair_q;
+
+  always_ff @(posedge clk) begin
+    owned_hold_pair_q <= stage_slot[SLOT_W-1:1];
+    for (int half = 0; half < 2; half++) begin
+      owned_hold_q[half] <= rst_n && stage_valid && (stage_op == FREE_HOLD) && !stage_sweep &&
+          stage_cover[half] && (owner_of(int'({stage_slot[SLOT_W-1:1], half[0]})) >= 0) &&
+          !held_map[{stage_slot[SLOT_W-1:1], half[0]}];
+    end
+  end
+
+  a_owned_hold_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (owned_hold_q & {held_map[{owned_hold_pair_q, 1'b1}], held_map[{owned_hold_pair_q, 1'b0}]})
+      == 2'b00)
+  else $error("free: update engine HOLD inside an enabled region marked its slot kept");
+
+  // A sweep HOLD, and a HOLD outside every enabled region, leaves its slots kept
+  logic [1:0] kept_hold_q;
+
+  always_ff @(posedge clk) begin
+    for (int half = 0; half < 2; half++) begin
+      kept_hold_q[half] <= rst_n && stage_valid && (stage_op == FREE_HOLD) && stage_cover[half] &&
+          (stage_sweep || (owner_of(int'({stage_slot[SLOT_W-1:1], half[0]})) < 0));
+    end
+  end
+
+  a_kept_hold_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (kept_hold_q & ~{held_map[{owned_hold_pair_q, 1'b1}], held_map[{owned_hold_pair_q, 1'b0}]})
+      == 2'b00)
+  else $error("free: sweep HOLD or HOLD outside every region left its slot unmarked");
 
   // A kept slot may still be valid in the device, so no client allocates it
   a_alloc_not_held :

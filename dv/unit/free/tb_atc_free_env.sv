@@ -153,6 +153,10 @@ module tb_atc_free_env
   bit                        model_lost;
   bit                        visible_lost;
 
+  // Slots that the last port HOLD marked kept, and the cycle in which that HOLD is staged
+  int                        staged_kept               [$];
+  int                        staged_hold_cycle;
+
   // Kept-slot reads: the slot read in the last cycle and the answer due in this one
   bit                        held_read_due;
   bit                        held_read_expect;
@@ -278,8 +282,10 @@ module tb_atc_free_env
   endfunction
 
   // Hold one slot: count it in its region if it was free there, or keep it as a stray slot. A
-  // new stray slot that finds the list full is counted nowhere and raises the lost flag.
-  function automatic void model_hold(int slot);
+  // new stray slot that finds the list full is counted nowhere and raises the lost flag. A sweep
+  // hold marks its slot kept, and so does a port hold outside every enabled region, while a port
+  // hold inside one leaves the mark as it is.
+  function automatic void model_hold(int slot, bit sweep);
     int owner;
     owner = owner_of(slot);
     if (owner >= 0) begin
@@ -288,8 +294,9 @@ module tb_atc_free_env
       if (model_stray.size() < STRAY_MAX) model_stray.push_back(slot);
       else model_lost = 1'b1;
     end
+    if (!sweep && (owner < 0) && !model_held[slot]) staged_kept.push_back(slot);
+    if (sweep || (owner < 0)) model_held[slot] = 1'b1;
     model_used[slot] = 1'b1;
-    model_held[slot] = 1'b1;
   endfunction
 
   // Reference search over the model map; a search for used slots takes rule slots only, and a
@@ -932,11 +939,13 @@ module tb_atc_free_env
       end
       FREE_HOLD: begin
         expected.slot = op.slot;
+        staged_kept.delete();
+        staged_hold_cycle = accept_cycle;
         if (op.pair) begin
-          model_hold(op.slot);
-          model_hold(op.slot + 1);
+          model_hold(op.slot, 1'b0);
+          model_hold(op.slot + 1, 1'b0);
         end else begin
-          model_hold(op.slot);
+          model_hold(op.slot, 1'b0);
         end
       end
       FREE_FLUSH_SLOT: begin
@@ -1343,7 +1352,7 @@ module tb_atc_free_env
 
     // Take a sweep hold at the coming edge, and drop its valid after that edge
     if (sweep_offered && sweep_hold.ready) begin
-      model_hold(sweep_slot);
+      model_hold(sweep_slot, 1'b1);
       sweep_offered = 1'b0;
       sweep_holds_taken++;
       fork
@@ -1400,6 +1409,8 @@ module tb_atc_free_env
     visible_held = '0;
     model_lost = 1'b0;
     visible_lost = 1'b0;
+    staged_kept.delete();
+    staged_hold_cycle = -1;
     sweep_queue.delete();
     sweep_offered = 1'b0;
     sweep_hold.valid = 1'b0;
@@ -1487,7 +1498,7 @@ module tb_atc_free_env
     sweep_hold.slot  = SLOT_W'(1);
     #1;
     check(sweep_hold.ready, "sweep hold taken in the second cycle after reset");
-    model_hold(1);
+    model_hold(1, 1'b1);
     for (int region_id = 0; region_id < REGION_COUNT; region_id++) begin
       visible_count[region_id] = model_count[region_id];
     end
@@ -2045,6 +2056,16 @@ module tb_atc_free_env
           merges_seen++;
         end
       end
+
+      // Unmark the slots of a port HOLD staged now, since the map sees them inside the region
+      if (cycle == staged_hold_cycle) begin
+        foreach (staged_kept[member]) begin
+          if ((staged_kept[member] >= base) && (staged_kept[member] < base + size)) begin
+            model_held[staged_kept[member]]   = 1'b0;
+            visible_held[staged_kept[member]] = 1'b0;
+          end
+        end
+      end
     end
     if (!enable) begin
       check(model_count[region_id] == 0, $sformatf(
@@ -2096,6 +2117,25 @@ module tb_atc_free_env
           stray
           ));
     check(plan_free.stray_full == (model_stray.size() == STRAY_MAX), "stray_full");
+  endtask
+
+  // Read the kept bit of a slot on its port once every operation has taken effect
+  task automatic held_read_check(int slot, bit kept);
+    drain();
+    @(negedge clk);
+    retire_quarantine();
+    observe();
+    held_read_due = 1'b0;
+    held.rd_valid = 1'b1;
+    held.rd_slot  = SLOT_W'(slot);
+    @(negedge clk);
+    retire_quarantine();
+    observe();
+    held.rd_valid = 1'b0;
+    check(model_held[slot] == kept, $sformatf(
+          "directed kept case for slot %0d agrees with the model", slot));
+    check(held.rd_held == kept, $sformatf(
+          "rd_held of slot %0d is %0d, expected %0d", slot, held.rd_held, kept));
   endtask
 
   // Queue a search of one slot for a used slot
@@ -2204,6 +2244,7 @@ module tb_atc_free_env
     enable_with_staged(UPPER_REGION);
     check(model_count[UPPER_REGION] == 1 && model_stray.size() == 0,
           "HOLD staged in the cycle of the enable counts in the region");
+    held_read_check(ACL_BASE + half + 2, 1'b0);
     push_program(make_op(FREE_FLUSH_SLOT, ACL_BASE + half + 2, ROUTE_REGION, 0));
     drain();
     enable_region(UPPER_REGION, 1'b0);
@@ -2302,9 +2343,11 @@ module tb_atc_free_env
     push_program(made);
   endfunction
 
-  // Kept slots inside the span of a narrow ACL band: held by a HOLD of a free slot, and a stray
-  // slot merged when the region is enabled. The band engine must pass over them when it looks
-  // for a band's new first or last rule, and so must a search for rule slots.
+  // Kept slots inside the span of a narrow ACL band: held by a sweep hold of a free slot, and a
+  // stray slot merged when the region is enabled. The band engine must pass over them when it
+  // looks for a band's new first or last rule, and so must a search for rule slots. A port HOLD
+  // inside the enabled region would mark no slot kept, since the update engine closes the region
+  // on the same failure and runs no band operation there until it is flushed.
   task automatic held_band_test();
     walk_enable = 1'b0;
     drain();
@@ -2314,7 +2357,9 @@ module tb_atc_free_env
     $display("%s: first rule of a band moved past a kept slot in its span", NAME);
     push_insert(ACL_REGION, ACL_BASE + 0, 40);
     push_insert(ACL_REGION, ACL_BASE + 2, 40);
-    push_program(make_op(FREE_HOLD, ACL_BASE + 1, ROUTE_REGION, 0));
+    drain();
+    sweep_queue.push_back(ACL_BASE + 1);
+    drain();
     push_rule_find(ACL_BASE + 1, ACL_BASE + 2, 1'b1, 1'b0);
     push_rule_find(ACL_BASE + 0, ACL_BASE + 1, 1'b0, 1'b0);
     drain();
@@ -2330,7 +2375,9 @@ module tb_atc_free_env
 
     $display("%s: band end search that meets a kept slot", NAME);
     push_insert(ACL_REGION, ACL_BASE + 5, 40);
-    push_program(make_op(FREE_HOLD, ACL_BASE + 4, ACL_REGION, 0));
+    drain();
+    sweep_queue.push_back(ACL_BASE + 4);
+    drain();
     push_rule_find(ACL_BASE + 2, ACL_BASE + 5, 1'b0, 1'b0);
     push_rule_find(ACL_BASE + 2, ACL_BASE + 4, 1'b0, 1'b0);
     push_delete(ACL_REGION, ACL_BASE + 5, 40);
@@ -2389,8 +2436,8 @@ module tb_atc_free_env
     drain();
   endtask
 
-  // Kept pairs inside the span of a wide ACL band: a pair HOLD of a free pair, and two stray
-  // slots of one pair merged when the region is enabled
+  // Kept pairs inside the span of a wide ACL band: sweep holds of both slots of a free pair, and
+  // two stray slots of one pair merged when the region is enabled
   task automatic held_wide_test();
     walk_enable = 1'b0;
     drain();
@@ -2400,7 +2447,10 @@ module tb_atc_free_env
     $display("%s: first pair of a wide band moved past a kept pair in its span", NAME);
     push_insert(WIDE_REGION, WIDE_BASE + 0, 70);
     push_insert(WIDE_REGION, WIDE_BASE + 4, 70);
-    push_program(make_pair_hold(WIDE_BASE + 2));
+    drain();
+    sweep_queue.push_back(WIDE_BASE + 2);
+    sweep_queue.push_back(WIDE_BASE + 3);
+    drain();
     push_rule_find(WIDE_BASE + 1, WIDE_BASE + 5, 1'b1, 1'b1);
     drain();
     push_move(WIDE_REGION, WIDE_BASE + 0, WIDE_BASE + 6, 70);
@@ -2410,7 +2460,10 @@ module tb_atc_free_env
 
     $display("%s: wide band end search that meets a kept pair", NAME);
     push_insert(WIDE_REGION, WIDE_BASE + 10, 70);
-    push_program(make_pair_hold(WIDE_BASE + 8));
+    drain();
+    sweep_queue.push_back(WIDE_BASE + 8);
+    sweep_queue.push_back(WIDE_BASE + 9);
+    drain();
     push_rule_find(WIDE_BASE + 4, WIDE_BASE + 9, 1'b0, 1'b1);
     push_delete(WIDE_REGION, WIDE_BASE + 10, 70);
     drain();
@@ -2441,6 +2494,73 @@ module tb_atc_free_env
     drain();
     check(!held_in(WIDE_BASE, WIDE_END - 1) && model_count[WIDE_REGION] == 0,
           "wide region empty again");
+  endtask
+
+  // Port HOLDs inside an enabled region mark no slot kept, since the update engine closes that
+  // region on the same failure. A stray slot stays kept after a region is enabled over it and
+  // after a HOLD inside that region. A stray HOLD right behind a rule search, and a rule search
+  // right behind a stray HOLD, each see the map of their own turn.
+  task automatic owned_hold_test();
+    walk_enable = 1'b0;
+    drain();
+    plan_acl_flush();
+    drain();
+
+    $display("%s: HOLD inside an enabled region leaves its slot unkept", NAME);
+    push_program(make_op(FREE_HOLD, ACL_BASE + 1, ROUTE_REGION, 0));
+    push_used_probe(ACL_BASE + 1);
+    push_rule_find(ACL_BASE, SPARE_BASE - 1, 1'b1, 1'b0);
+    held_read_check(ACL_BASE + 1, 1'b0);
+    check(model_used[ACL_BASE+1] && model_count[ACL_REGION] == 1,
+          "HOLD inside the ACL region counts its slot there");
+    if (WIDE_SIZE >= 2) begin
+      plan_wide_flush();
+      push_program(make_pair_hold(WIDE_BASE));
+      push_rule_find(WIDE_BASE, WIDE_BASE + 1, 1'b1, 1'b1);
+      held_read_check(WIDE_BASE, 1'b0);
+      held_read_check(WIDE_BASE + 1, 1'b0);
+      check(model_count[WIDE_REGION] == 2, "pair HOLD inside the wide region counts both slots");
+      push_program(make_op(FREE_FLUSH_SLOT, WIDE_BASE, WIDE_REGION, 0));
+      push_program(make_op(FREE_FLUSH_SLOT, WIDE_BASE + 1, WIDE_REGION, 0));
+    end
+    push_program(make_op(FREE_FLUSH_SLOT, ACL_BASE + 1, ACL_REGION, 0));
+    held_read_check(ACL_BASE + 1, 1'b0);
+    check(model_count[ACL_REGION] == 0, "ACL region empty after the flush");
+
+    $display("%s: stray slot merged into a region, then held inside it", NAME);
+    enable_region(ACL_REGION, 1'b0);
+    push_program(make_op(FREE_HOLD, ACL_BASE + 1, ROUTE_REGION, 0));
+    held_read_check(ACL_BASE + 1, 1'b1);
+    enable_region(ACL_REGION, 1'b1);
+    stray_query_check(ACL_BASE + 1, 1'b0);
+    held_read_check(ACL_BASE + 1, 1'b1);
+    push_program(make_op(FREE_HOLD, ACL_BASE + 1, ACL_REGION, 0));
+    push_rule_find(ACL_BASE, SPARE_BASE - 1, 1'b1, 1'b0);
+    held_read_check(ACL_BASE + 1, 1'b1);
+    check(model_count[ACL_REGION] == 1, "merged slot held again counts once");
+    push_program(make_op(FREE_FLUSH_SLOT, ACL_BASE + 1, ACL_REGION, 0));
+    held_read_check(ACL_BASE + 1, 1'b0);
+
+    $display("%s: stray HOLDs with rule searches right before and behind", NAME);
+    enable_region(ACL_REGION, 1'b0);
+    push_rule_find(ACL_BASE + 2, ACL_BASE + 5, 1'b1, 1'b0);
+    push_program(make_op(FREE_HOLD, ACL_BASE + 3, ROUTE_REGION, 0));
+    push_rule_find(ACL_BASE + 2, ACL_BASE + 5, 1'b1, 1'b0);
+    push_program(make_pair_hold(ACL_BASE + 4));
+    push_rule_find(ACL_BASE + 2, ACL_BASE + 5, 1'b0, 1'b0);
+    push_rule_find(ACL_BASE + 4, ACL_BASE + 5, 1'b1, 1'b1);
+    push_program(make_op(FREE_FLUSH_SLOT, ACL_BASE + 4, ROUTE_REGION, 0));
+    push_rule_find(ACL_BASE + 2, ACL_BASE + 5, 1'b0, 1'b0);
+    drain();
+    check(model_held[ACL_BASE+3] && model_held[ACL_BASE+5] && !model_held[ACL_BASE+4],
+          "stray slots kept until flushed");
+    held_read_check(ACL_BASE + 5, 1'b1);
+    push_program(make_op(FREE_FLUSH_SLOT, ACL_BASE + 3, ROUTE_REGION, 0));
+    push_program(make_op(FREE_FLUSH_SLOT, ACL_BASE + 5, ROUTE_REGION, 0));
+    drain();
+    check(model_stray.size() == 0, "stray list empty again");
+    enable_region(ACL_REGION, 1'b1);
+    drain();
   endtask
 
   // Start-up sweep holds offered while band operations and port requests keep ready low, so
@@ -2699,6 +2819,8 @@ module tb_atc_free_env
       held_wide_test();
       drain();
     end
+    owned_hold_test();
+    drain();
     sweep_hold_test();
     drain();
     stray_lost_test();
