@@ -406,7 +406,8 @@ range, whose word is read before the slot is known to be kept. A bit error in it
 in ECC_CORRECTED or ECC_UNCORRECTABLE, but it is not reported, does not count
 in ACTION_ECC and does not degrade the region. A hit counts as inside the
 range only when it lies in ``[base, base + size)`` both in cycle ``L + 2``,
-when the device answers, and in cycle ``L + 3``, with the actions. For a wide
+when the device answers (with ``base + size`` as it stood a cycle earlier),
+and in cycle ``L + 3``, with the actions. For a wide
 search the slot tested is the head of the pair.
 
 .. list-table:: Result status codes

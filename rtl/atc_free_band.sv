@@ -326,13 +326,15 @@ module atc_free_band
           end
         end
 
+        // Split the bands on every idle cycle, so the wide split registers do not wait for the
+        // request's handshake
         B_IDLE: begin
+          below_bits <= start_row & start_below;
+          above_bits <= start_row & ~start_below & ~(PRIORITY_COUNT'(1) << start_priority);
           if (start) begin
             op_q <= start_op;
             region_q <= start_region;
             priority_q <= start_priority;
-            below_bits <= start_row & start_below;
-            above_bits <= start_row & ~start_below & ~(PRIORITY_COUNT'(1) << start_priority);
             slot_q <= start_slot;
             first_q <= start_first;
             pair_q <= start_pair;

@@ -66,75 +66,76 @@ module atc_lkp
     logic    wide;
   } context_t;
 
-  logic                            accept;
-  context_t                        accept_context;
+  logic                                         accept;
+  context_t                                     accept_context;
 
   // Pairing of wide beats
-  logic                            held_q;
-  logic        [      TABLE_W-1:0] held_table_q;
-  logic        [        TAG_W-1:0] held_tag_q;
-  logic                            held_parity_error_q;
-  logic                            beat_parity_error;
-  logic        [     REGION_W-1:0] beat_region;
-  logic        [     REGION_W-1:0] held_region;
-  logic                            table_wide;
-  logic                            pair_good;
-  logic                            issue_load;
-  logic                            issue_wide;
-  logic                            issue_narrow;
-  logic                            end_held;
-  logic                            framing;
-  logic        [     REGION_W-1:0] context_region;
+  logic                                         held_q;
+  logic        [      TABLE_W-1:0]              held_table_q;
+  logic        [        TAG_W-1:0]              held_tag_q;
+  logic                                         held_parity_error_q;
+  logic                                         beat_parity_error;
+  logic        [     REGION_W-1:0]              beat_region;
+  logic        [     REGION_W-1:0]              held_region;
+  logic                                         table_wide;
+  logic                                         pair_good;
+  logic                                         issue_load;
+  logic                                         issue_wide;
+  logic                                         issue_narrow;
+  logic                                         end_held;
+  logic                                         framing;
+  logic        [     REGION_W-1:0]              context_region;
 
   // LOAD_KEY outcome, kept for the SEARCH_WIDE that follows it
-  logic                            load_missing_q;
-  logic                            load_parity_error_q;
-  logic                            tap_load_missing;
-  logic                            tap_load_parity_error;
-  logic        [ REGION_COUNT-1:0] region_in_range;
-  logic                            tap_in_range;
+  logic                                         load_missing_q;
+  logic                                         load_parity_error_q;
+  logic                                         tap_load_missing;
+  logic                                         tap_load_parity_error;
+  logic        [ REGION_COUNT-1:0]              region_in_range;
+  logic        [ REGION_COUNT-1:0][RANGE_W-1:0] region_end_q;
+  logic                                         tap_in_range;
 
-  logic        [    LATENCY_W-1:0] latency_q;
+  logic        [    LATENCY_W-1:0]              latency_q;
 
-  logic        [CONTEXT_DEPTH-1:0] context_valid_q;
-  context_t                        context_q               [CONTEXT_DEPTH];
-  logic                            tap_valid;
-  context_t                        tap;
+  logic        [CONTEXT_DEPTH-1:0]              context_valid_q;
+  context_t                                     context_q               [CONTEXT_DEPTH];
+  logic                                         tap_valid;
+  context_t                                     tap;
 
   // Response stage, action data arrives here
-  logic                            response_valid_q;
-  lookup_t                         response_context_q;
-  logic                            response_hit_q;
-  logic        [       SLOT_W-1:0] response_index_q;
-  logic                            response_device_error_q;
-  logic                            response_missing_q;
-  logic                            response_parity_error_q;
-  logic                            response_in_range_q;
+  logic                                         response_valid_q;
+  lookup_t                                      response_context_q;
+  logic                                         response_hit_q;
+  logic        [       SLOT_W-1:0]              response_index_q;
+  logic                                         response_device_error_q;
+  logic                                         response_missing_q;
+  logic                                         response_parity_error_q;
+  logic                                         response_in_range_q;
 
   // Result selection
-  logic        [     ACTION_W-1:0] fail_action;
-  logic        [     ACTION_W-1:0] default_action;
-  logic        [       BASE_W-1:0] select_base;
-  logic        [       SIZE_W-1:0] select_size;
-  logic                            select_in_range;
-  logic                            select_no_rule;
-  logic                            early_decided;
-  logic        [     ACTION_W-1:0] early_action;
-  atc_status_e                     early_status;
-  logic                            hit_no_rule;
-  logic                            hit_ecc;
-  logic                            select_hit;
-  logic        [       SLOT_W-1:0] select_slot;
-  logic        [     ACTION_W-1:0] select_action;
-  atc_status_e                     select_status;
+  logic        [     ACTION_W-1:0]              fail_action;
+  logic        [     ACTION_W-1:0]              default_action;
+  logic        [       BASE_W-1:0]              select_base;
+  logic        [       SIZE_W-1:0]              select_size;
+  logic                                         select_in_range;
+  logic                                         select_no_rule;
+  logic                                         early_decided;
+  logic        [     ACTION_W-1:0]              early_action;
+  atc_status_e                                  early_status;
+  logic                                         hit_no_rule;
+  logic                                         hit_ecc;
+  logic                                         select_hit;
+  logic        [       SLOT_W-1:0]              select_slot;
+  logic        [     ACTION_W-1:0]              select_action;
+  atc_status_e                                  select_status;
 
-  logic                            record_valid_q;
-  atc_fault_t                      record_q;
-  logic                            record_drop_q;
-  logic                            new_record;
-  atc_fault_t                      new_record_value;
-  logic        [  EVENT_COUNT-1:0] event_q;
-  logic        [ REGION_COUNT-1:0] degrade_q;
+  logic                                         record_valid_q;
+  atc_fault_t                                   record_q;
+  logic                                         record_drop_q;
+  logic                                         new_record;
+  atc_fault_t                                   new_record_value;
+  logic        [  EVENT_COUNT-1:0]              event_q;
+  logic        [ REGION_COUNT-1:0]              degrade_q;
 
   // Slot inside [base, base + size) of a region
   function automatic logic slot_in_range(logic [SLOT_W-1:0] slot, logic [BASE_W-1:0] base,
@@ -273,11 +274,20 @@ module atc_lkp
   assign tap_load_missing = tap.wide && load_missing_q;
   assign tap_load_parity_error = tap.wide && load_parity_error_q;
 
+  // Keep each region's end a cycle behind its registers, off the path to the action read. Base
+  // and size change only while the region is disabled.
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < REGION_COUNT; r++) begin
+      region_end_q[r] <= RANGE_W'(region.cfg[r].base) + RANGE_W'(region.cfg[r].size);
+    end
+  end
+
   // Test the hit index against every region's range, then take the result's region. The tap
   // multiplexer and the compares then run side by side ahead of the action read.
   always_comb begin
     for (int r = 0; r < REGION_COUNT; r++) begin
-      region_in_range[r] = slot_in_range(search.rsp_index, region.cfg[r].base, region.cfg[r].size);
+      region_in_range[r] = (RANGE_W'(search.rsp_index) >= RANGE_W'(region.cfg[r].base)) &&
+          (RANGE_W'(search.rsp_index) < region_end_q[r]);
     end
   end
 
