@@ -218,6 +218,11 @@ class TcamDevice:
         if entry.valid != bool(valid):
             await self._command(self.KIND_FLIP, slot=slot, field=2, perform=False)
         entry = await self.peek(slot)
+        # A slot that started with a bad parity bit (random start values) keeps it through the
+        # flips above, so set the parity bit on its own
+        if not entry.parity_ok:
+            await self._command(self.KIND_FLIP, slot=slot, field=3)
+            entry = await self.peek(slot)
         if (entry.data, entry.mask, entry.valid, entry.parity_ok) != (data, mask, bool(valid), True):
             raise AssertionError(f"slot {slot} not set: {entry}")
         return entry
