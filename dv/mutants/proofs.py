@@ -357,6 +357,32 @@ PROOFS = {
         registers={"u_free.rsp_uncorrectable_q": "{original:u_free.rsp_valid_q}"},
         kind="proved equal at every output",
     ),
+    # The late-disable flag is loaded in the cycle after every entry, and read only from the
+    # cycle after that, since the entry cycle itself takes the live enable
+    "M97": Proof(
+        module="atc_check_state",
+        registers={"disabled_late_q": "!reset_seen_q || loaded_q"},
+        extra="""
+  // Note a reset, and the first load of the flag after it
+  reg reset_seen_q = 1'b0;
+  reg loaded_q = 1'b0;
+  always @(posedge clk) begin
+    if (!{input:rst_n}) begin
+      reset_seen_q <= 1'b1;
+      loaded_q <= 1'b0;
+    end else if ({original:entered_q}) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  always @* begin
+    if (reset_seen_q && !loaded_q) begin
+      assert (({original:step_q} == 3'd0) || {original:entered_q});
+    end
+  end
+""",
+        kind="proved equal at every output",
+    ),
     # The plan's extended flag is written as a command is taken, which is the only way out of
     # idle, and the update engine reads it only from a valid plan
     "M76": Proof(
