@@ -249,7 +249,10 @@ After reset:
    in every pass since the last such pass. When the fourth pass fails on
    more than sixteen slots that it follows, every later region enable
    answers SLVERR until reset, because the block cannot tell which slots
-   are still valid. Region enables and disables answer SLVERR from START
+   are still valid. For the same reason every region, enabled or not, is
+   then marked degraded and fail-closed, so a region enabled before START
+   takes no command but READ and FLUSH_REGION until a FLUSH_REGION has
+   invalidated its slots. Region enables and disables answer SLVERR from START
    until ``STATUS.INIT_DONE`` (see Registers).
 #. ``STATUS.INIT_DONE`` rises when both sweeps have ended. Until then
    ``lookup_ready`` is low and no descriptor is fetched.
@@ -377,7 +380,8 @@ that applies gives the result.
      - OK
    * - Hit at a slot outside the region's slot range, or at a stray slot or
        a slot kept by the start-up sweep (see Scrub), also once a region is
-       enabled over it
+       enabled over it, or at the head slot of an INSERT whose
+       WRITE_MASK_VALID failed (see Device errors during execution)
      - 0
      - region fail action
      - FAIL_CLOSED
@@ -1454,7 +1458,10 @@ effect, so the block commits nothing on such an outcome.
   back. Valid with the expected mask means the insert took effect, and it
   completes OK. Invalid means it did not, and it completes DEVICE_ERROR.
   Anything else, a read-back that fails included, is invalidated and it
-  completes DEVICE_ERROR.
+  completes DEVICE_ERROR. A search that hits the slot after the failed write
+  answers FAIL_CLOSED with the fail action until the read-back shows the
+  insert took effect, or until the slot is written again, because
+  the slot may hold the new rule before the rollback invalidates it.
 - A failed INVALIDATE is reissued, up to four attempts. After the fourth
   failure the region is marked degraded and fail-closed, fault
   ``INVALIDATE_FAILED`` is queued and the command completes DEVICE_ERROR. Its
@@ -1486,8 +1493,9 @@ A wide rule follows the same rules, applied to its pair:
   it fails reads the head's mask word. Valid with the expected mask completes
   OK. Anything else, an invalid head or a read-back that fails included, is
   rolled back as above, because the tail is valid, and completes
-  DEVICE_ERROR. A move's head WRITE_MASK_VALID is not read back, as for a
-  narrow move.
+  DEVICE_ERROR. Searches that hit the head slot in the meantime fail closed,
+  as for a narrow INSERT. A move's head WRITE_MASK_VALID is not read back, as
+  for a narrow move.
 - A target slot that is not invalidated in four attempts keeps its whole pair
   counted as used, with the region degraded and fail-closed.
 - The source head's INVALIDATE of a move fails four times: the region is
