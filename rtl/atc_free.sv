@@ -92,6 +92,7 @@ module atc_free
   logic         [              1:0]           held_take;
   logic         [              1:0]           held_flip;
   logic                                       held_rd_q;
+  logic                                       mark_hit;
 
   // Region owners of the staged pair, stray slots and the counts they add
   logic         [              1:0]           stage_hold;
@@ -326,12 +327,15 @@ module atc_free
     end
   end
 
-  // Answer the lookup unit's kept-slot read a cycle later
+  // Answer the lookup unit's kept-slot read a cycle later, the update engine's marked slot
+  // included. The mark stays out of held_map, so bands and searches of the map never see it.
+  assign mark_hit = held.mark_valid && (held.rd_slot == held.mark_slot);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held_rd_q <= 1'b0;
     end else if (held.rd_valid) begin
-      held_rd_q <= held_map[held.rd_slot];
+      held_rd_q <= held_map[held.rd_slot] || mark_hit;
     end
   end
 

@@ -49,6 +49,8 @@ module atc_free_formal
 
     input logic              held_rd_valid,
     input logic [SLOT_W-1:0] held_rd_slot,
+    input logic              held_mark_valid,
+    input logic [SLOT_W-1:0] held_mark_slot,
     input logic              sweep_hold_valid,
     input logic [SLOT_W-1:0] sweep_hold_slot,
     input logic              sweep_hold_lost
@@ -98,6 +100,8 @@ module atc_free_formal
 
   assign held_port.rd_valid = held_rd_valid;
   assign held_port.rd_slot = held_rd_slot;
+  assign held_port.mark_valid = held_mark_valid;
+  assign held_port.mark_slot = held_mark_slot;
   assign sweep_hold.valid = sweep_hold_valid;
   assign sweep_hold.slot = sweep_hold_slot;
   assign sweep_hold.lost = sweep_hold_lost;
@@ -652,7 +656,8 @@ module atc_free_formal
 
   always_ff @(posedge clk) begin
     held_read_q <= rst_n && held_rd_valid;
-    held_read_expect_q <= model_held_q[held_rd_slot];
+    held_read_expect_q <= model_held_q[held_rd_slot] ||
+        (held_mark_valid && (held_mark_slot == held_rd_slot));
     stray_lost_before_q <= rst_n && usage.stray_lost;
   end
 
@@ -1473,7 +1478,8 @@ module atc_free_formal
         // An ALLOC that names a kept slot leaves it kept and used
         a_alloc_held_kept : assert ((alloc_held_q & ~(u_dut.held_map & u_dut.used_map)) == '0);
 
-        // The kept-slot port answers the kept bit of the slot read a cycle earlier
+        // The kept-slot port answers the kept bit of the slot read a cycle earlier, or that the
+        // update engine marked it
         if (held_read_q) begin
           a_rd_held : assert (held_port.rd_held == held_read_expect_q);
         end

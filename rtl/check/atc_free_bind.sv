@@ -100,6 +100,8 @@ bind atc_free atc_free_chk #(
     .held_rd_valid         (held.rd_valid),
     .held_rd_slot          (held.rd_slot),
     .held_rd_held          (held.rd_held),
+    .held_mark_valid       (held.mark_valid),
+    .held_mark_slot        (held.mark_slot),
     .sweep_valid           (sweep_hold.valid),
     .sweep_ready           (sweep_hold.ready),
     .sweep_slot            (sweep_hold.slot),

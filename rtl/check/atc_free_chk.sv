@@ -120,6 +120,8 @@ module atc_free_chk
     input logic                  held_rd_valid,
     input logic [    SLOT_W-1:0] held_rd_slot,
     input logic                  held_rd_held,
+    input logic                  held_mark_valid,
+    input logic [    SLOT_W-1:0] held_mark_slot,
     input logic                  sweep_valid,
     input logic                  sweep_ready,
     input logic [    SLOT_W-1:0] sweep_slot,
@@ -726,19 +728,28 @@ module atc_free_chk
   assert property (@(posedge clk) $past(!rst_n) |-> !stray_lost)
   else $error("free: stray_lost set in the cycle after reset");
 
-  // The kept-slot read answers the map as it stood in the cycle of the read
+  // The kept-slot read answers the map and the update engine's mark as they stood in the cycle
+  // of the read
   logic held_rd_due_q;
-  logic held_rd_expect_q;
+  logic held_rd_kept_q;
+  logic held_rd_marked_q;
 
   always_ff @(posedge clk) begin
     held_rd_due_q <= rst_n && held_rd_valid;
-    held_rd_expect_q <= held_map[held_rd_slot];
+    held_rd_kept_q <= held_map[held_rd_slot];
+    held_rd_marked_q <= held_mark_valid && (held_mark_slot == held_rd_slot);
   end
 
   a_held_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_rd_due_q |-> held_rd_held == held_rd_expect_q)
-  else $error("free: kept-slot read differs from the map a cycle earlier");
+      held_rd_due_q |-> held_rd_held == (held_rd_kept_q || held_rd_marked_q))
+  else $error("free: kept-slot read differs from the map and the mark a cycle earlier");
+
+  // A read of the marked slot answers kept whatever the map holds
+  a_held_read_marked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_rd_due_q && held_rd_marked_q |-> held_rd_held)
+  else $error("free: kept-slot read of the marked slot answered not kept");
 
   // Start-up sweep holds: one slot at a time, kept on the port until taken, each taken one
   // staged next as a HOLD of that slot alone

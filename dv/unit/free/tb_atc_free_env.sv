@@ -113,6 +113,7 @@ module tb_atc_free_env
   int                        program_tail;
   logic    [           31:0] random_state;
   logic    [           31:0] side_state;
+  logic    [           31:0] mark_state;
   int                        cycle;
   int                        ops_done;
   int                        records_taken;
@@ -164,6 +165,9 @@ module tb_atc_free_env
   int                        held_read_slot_cycle;
   int                        held_reads_high;
   int                        held_reads_low;
+  int                        mark_reads_high;
+  int                        mark_reads_low;
+  bit                        held_read_marked;
 
   // Start-up sweep holds waiting to be offered, and the one on the port
   int                        sweep_queue               [$];
@@ -247,6 +251,14 @@ module tb_atc_free_env
     side_state = side_state ^ (side_state >> 17);
     side_state = side_state ^ (side_state << 5);
     return (range == 0) ? 0 : side_state % range;
+  endfunction
+
+  // Draw the update engine's mark from a third sequence, so that the other draws stay as they were
+  function automatic int unsigned mark_draw(int unsigned range);
+    mark_state = mark_state ^ (mark_state << 13);
+    mark_state = mark_state ^ (mark_state >> 17);
+    mark_state = mark_state ^ (mark_state << 5);
+    return (range == 0) ? 0 : mark_state % range;
   endfunction
 
   function automatic int region_of(int slot);
@@ -1296,15 +1308,19 @@ module tb_atc_free_env
     sweep_hold.slot  = SLOT_W'(sweep_slot);
   endtask
 
-  // Read the kept bit of a slot, often a kept one, and check the answer of the last cycle's read
+  // Read the kept bit of a slot, often a kept one, and check the answer of the last cycle's read.
+  // A marked slot reads kept as well, and the mark names the read slot in half the cycles it is
+  // set.
   task automatic drive_held_read();
     int kept[$];
     if (held_read_due && (cycle == held_read_slot_cycle + 1)) begin
       check(held.rd_held == held_read_expect, $sformatf(
-            "rd_held of slot %0d is %0d, expected %0d", held_read_slot, held.rd_held,
-            held_read_expect));
+            "rd_held of slot %0d is %0d, expected %0d (mark %0d at slot %0d)", held_read_slot,
+            held.rd_held, held_read_expect, held_read_marked, held.mark_slot));
       if (held_read_expect) held_reads_high++;
       else held_reads_low++;
+      if (held_read_marked && !visible_held[held_read_slot]) mark_reads_high++;
+      if (held.mark_valid && !held_read_marked && !held_read_expect) mark_reads_low++;
     end
     held_read_due = side_draw(2) == 0;
     held_read_slot = side_draw(SLOT_COUNT);
@@ -1314,7 +1330,10 @@ module tb_atc_free_env
       end
       held_read_slot = kept[side_draw(kept.size())];
     end
-    held_read_expect = visible_held[held_read_slot];
+    held.mark_valid = mark_draw(4) == 0;
+    held.mark_slot = (mark_draw(2) == 0) ? SLOT_W'(held_read_slot) : SLOT_W'(mark_draw(SLOT_COUNT));
+    held_read_marked = held.mark_valid && (int'(held.mark_slot) == held_read_slot);
+    held_read_expect = visible_held[held_read_slot] || held_read_marked;
     held_read_slot_cycle = cycle;
     held.rd_valid = held_read_due;
     held.rd_slot = SLOT_W'(held_read_slot);
@@ -1472,6 +1491,8 @@ module tb_atc_free_env
     sweep_hold.slot = SLOT_W'(side_draw(SLOT_COUNT));
     held.rd_valid = 1'b1;
     held.rd_slot = sweep_hold.slot;
+    held.mark_valid = 1'b1;
+    held.mark_slot = sweep_hold.slot;
     repeat (3) begin
       #1;
       check(!plan_free.req_ready && !shuf_free.req_ready, "ready during reset");
@@ -2126,6 +2147,7 @@ module tb_atc_free_env
     retire_quarantine();
     observe();
     held_read_due = 1'b0;
+    held.mark_valid = 1'b0;
     held.rd_valid = 1'b1;
     held.rd_slot  = SLOT_W'(slot);
     @(negedge clk);
@@ -2732,6 +2754,10 @@ module tb_atc_free_env
     merges_seen = 0;
     held_reads_high = 0;
     held_reads_low = 0;
+    mark_reads_high = 0;
+    mark_reads_low = 0;
+    held_read_marked = 1'b0;
+    mark_state = SEED ^ 32'h85EB_CA6B;
     held_read_slot = 0;
     held_read_slot_cycle = 0;
     held_read_expect = 1'b0;
@@ -2743,6 +2769,8 @@ module tb_atc_free_env
     sweep_random = 1'b0;
     held.rd_valid = 1'b0;
     held.rd_slot = '0;
+    held.mark_valid = 1'b0;
+    held.mark_slot = '0;
     sweep_hold.slot = '0;
     configure_regions();
     drive_op = make_op(FREE_FIND, 0, 0, 0);
@@ -2865,6 +2893,9 @@ module tb_atc_free_env
     check(sweep_holds_taken > 0 && sweep_stalls > 0, "sweep holds taken, some after waiting");
     check(sweep_banded_holds > 0, "random sweep holds in banded regions");
     check(held_reads_high > 0 && held_reads_low > 0, "kept-slot reads answered both ways");
+    $display("%s: %0d reads kept by the mark alone, %0d free beside a mark elsewhere", NAME,
+             mark_reads_high, mark_reads_low);
+    check(mark_reads_high > 0 && mark_reads_low > 0, "marked and unmarked reads of free slots");
     $display("%s: done, %0d ops, %0d responses, %0d checks", NAME, ops_done, responses_seen,
              checks);
     finished = 1'b1;
