@@ -19,6 +19,7 @@ module atc_shuf
     atc_action_if.writer action,
     atc_trie_if.client   trie,
     atc_free_if.client   free,
+    atc_held_if.marker   held,
     atc_override_if.shuf override,
     atc_repair_if.shuf   repair,
     atc_swap_if.shuf     swap,
@@ -629,7 +630,8 @@ module atc_shuf
       .shadow                   (shadow),
       .action                   (action),
       .trie                     (trie),
-      .free                     (free)
+      .free                     (free),
+      .held                     (held)
   );
 
   assign cpl.valid = (state_q == SHUF_COMPLETE) && rst_n;

@@ -62,7 +62,8 @@ module atc_shuf_ops
     output logic [SLOT_W-1:0] error_slot,
 
     atc_dev_if.requester dev,
-    atc_action_if.writer action
+    atc_action_if.writer action,
+    atc_held_if.marker   held
 );
 
   localparam int ATTEMPT_W = $clog2(INVALIDATE_ATTEMPTS + 1);
@@ -123,6 +124,15 @@ module atc_shuf_ops
   logic mask_matches;
   logic request_taken;
   logic [SLOT_W-1:0] op_slot;
+
+  // Head slot of an install whose WRITE_MASK_VALID is out or failed
+  logic mark_q;
+  logic [SLOT_W-1:0] mark_slot_q;
+  logic target_start;
+  logic target_start_q;
+  logic mark_set;
+  logic mark_settled;
+  logic mark_overlap;
 
   // The source of a move is touched only by its INVALIDATE. The tail of a pair is the odd slot.
   assign op_slot = (on_source_q ? source_slot : slot) | SLOT_W'(tail_q);
@@ -207,6 +217,7 @@ module atc_shuf_ops
     succeeded_d = 1'b0;
     invalidate_failed_d = 1'b0;
     error_d = 1'b0;
+    target_start = 1'b0;
     unique case (state_q)
       OPS_IDLE: begin
         rollback_d = 1'b0;
@@ -221,6 +232,7 @@ module atc_shuf_ops
         other_owed_d = 1'b0;
         stuck_d = 1'b0;
         if (install_start || move_start) begin
+          target_start = 1'b1;
           state_d = OPS_QUARANTINE;
           action_only_d = 1'b0;
           hold_d = 1'b1;
@@ -236,6 +248,7 @@ module atc_shuf_ops
           pair_d = pair;
           other_owed_d = pair;
         end else if (rewrite_start) begin
+          target_start = 1'b1;
           state_d = OPS_INVALIDATE_REQ;
           hold_d = 1'b1;
           then_install_d = 1'b1;
@@ -534,6 +547,36 @@ module atc_shuf_ops
       end
     end
   end
+
+  // Mark an install's head slot from its WRITE_MASK_VALID until a clean response, or a read-back
+  // that shows the rule in place. A failed write may have taken effect, so searches that hit the
+  // slot meanwhile must fail closed. The mark outlives the job, to cover the searches in flight
+  // when a stuck rollback closes the region, and it is dropped when a later job writes the slot.
+  assign mark_set = (state_q == OPS_MASK_REQ) && request_taken && !move_q && !tail_q;
+  assign mark_settled = dev.rsp_valid && !dev.rsp_error && !move_q && !tail_q && (
+      (state_q == OPS_MASK_RSP) || ((state_q == OPS_READ_RSP) && mask_matches));
+  assign mark_overlap = pair_q ? (slot[SLOT_W-1:1] == mark_slot_q[SLOT_W-1:1]) :
+      (slot == mark_slot_q);
+
+  // Compare a new job's target in its second cycle, since its slot may follow the start by one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      target_start_q <= 1'b0;
+      mark_q <= 1'b0;
+      mark_slot_q <= '0;
+    end else begin
+      target_start_q <= target_start;
+      if (mark_set) begin
+        mark_q <= 1'b1;
+        mark_slot_q <= slot;
+      end else if (mark_settled || (target_start_q && mark_overlap)) begin
+        mark_q <= 1'b0;
+      end
+    end
+  end
+
+  assign held.mark_valid = mark_q;
+  assign held.mark_slot  = mark_slot_q;
 
   // Op whose response a state waits for
   function automatic atc_tcam_op_e dev_op_of(ops_state_e state);

@@ -100,7 +100,8 @@ module atc_shuf_route
     atc_shadow_if.client shadow,
     atc_action_if.writer action,
     atc_trie_if.client   trie,
-    atc_free_if.client   free
+    atc_free_if.client   free,
+    atc_held_if.marker   held
 );
 
   localparam int WORD_FLAG_W = DEV_WORD_W - KEY_WIDTH;
@@ -268,7 +269,8 @@ module atc_shuf_route
       .error_missing     (ops_error_missing),
       .error_slot        (ops_error_slot),
       .dev               (dev),
-      .action            (action)
+      .action            (action),
+      .held              (held)
   );
 
   // Hold a stuck move or insert target, or a slot that a flush or repair could not invalidate

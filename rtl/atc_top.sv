@@ -338,6 +338,7 @@ module atc_top
       .action  (action),
       .trie    (shuf_trie),
       .free    (shuf_free),
+      .held    (held),
       .override(override),
       .repair  (repair),
       .swap    (swap),

@@ -8,6 +8,7 @@ rtl/interfaces/atc_shadow_if.sv
 rtl/interfaces/atc_action_if.sv
 rtl/interfaces/atc_trie_if.sv
 rtl/interfaces/atc_free_if.sv
+rtl/interfaces/atc_held_if.sv
 rtl/interfaces/atc_override_if.sv
 rtl/interfaces/atc_repair_if.sv
 rtl/interfaces/atc_swap_if.sv

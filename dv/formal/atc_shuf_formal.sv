@@ -70,6 +70,7 @@ module atc_shuf_formal
       .KEY_WIDTH (KEY_WIDTH)
   ) trie ();
   atc_free_if #(.SLOT_COUNT(SLOT_COUNT)) free ();
+  atc_held_if #(.SLOT_COUNT(SLOT_COUNT)) held ();
   atc_override_if override ();
   atc_swap_if swap ();
   atc_repair_if #(.SLOT_COUNT(SLOT_COUNT)) repair ();
@@ -91,6 +92,7 @@ module atc_shuf_formal
       .action  (action.writer),
       .trie    (trie.client),
       .free    (free.client),
+      .held    (held.marker),
       .override(override.shuf),
       .swap    (swap.shuf),
       .repair  (repair.shuf),

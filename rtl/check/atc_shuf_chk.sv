@@ -107,6 +107,20 @@ module atc_shuf_chk
     input logic [SLOT_W-1:0] ops_slot,
     input logic [SLOT_W-1:0] quarantine_slot,
 
+    // Op sequencer jobs, and the mark of an install's head slot
+    input logic                  ops_move,
+    input logic                  ops_tail,
+    input logic                  ops_install_start,
+    input logic                  ops_move_start,
+    input logic                  ops_rewrite_start,
+    input logic                  ops_other_start,
+    input logic [    SLOT_W-1:0] ops_job_slot,
+    input logic                  ops_job_pair,
+    input logic [DEV_WORD_W-1:0] dev_rsp_data,
+    input logic                  dev_rsp_entry_valid,
+    input logic                  mark_valid,
+    input logic [    SLOT_W-1:0] mark_slot,
+
     // Fault source
     input logic       fault_rec_valid,
     input logic       fault_rec_ready,
@@ -852,6 +866,108 @@ module atc_shuf_chk
   else begin
     failures++;
     $error("INVALIDATE_FAILED record without a region");
+  end
+
+  // Follow the mark of an install's head slot. It is set when the head's WRITE_MASK_VALID is
+  // taken, kept when that write fails, and dropped by a clean answer, by a read-back that finds
+  // the expected mask, and by a later install, move or rewrite of the slot or its pair.
+  localparam logic [3:0] OPS_IDLE = 4'd0;
+  logic                  model_mark_q;
+  logic [    SLOT_W-1:0] model_mark_slot_q;
+  logic [DEV_WORD_W-1:0] model_mark_word_q;
+  logic                  mark_write_out_q;
+  logic                  mark_read_out_q;
+  logic                  head_mask_taken;
+  logic                  target_start;
+  logic                  target_start_q;
+  logic                  target_pair_q;
+  logic                  target_overlap;
+
+  assign head_mask_taken = dev_taken && (dev_req_op == TCAM_WRITE_MASK_VALID) && !ops_move &&
+      !ops_tail;
+  assign target_start = (ops_state == OPS_IDLE) && (ops_install_start || ops_move_start ||
+      (ops_rewrite_start && !ops_other_start));
+  // A job's slot is compared in its second cycle, a command's own slot being loaded at its start
+  assign target_overlap = target_pair_q ?
+      (ops_job_slot[SLOT_W-1:1] == model_mark_slot_q[SLOT_W-1:1]) :
+      (ops_job_slot == model_mark_slot_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_mark_q <= 1'b0;
+      model_mark_slot_q <= '0;
+      model_mark_word_q <= '0;
+      mark_write_out_q <= 1'b0;
+      mark_read_out_q <= 1'b0;
+      target_start_q <= 1'b0;
+      target_pair_q <= 1'b0;
+    end else begin
+      target_start_q <= target_start;
+      target_pair_q  <= ops_job_pair;
+      if (head_mask_taken) begin
+        model_mark_q <= 1'b1;
+        model_mark_slot_q <= dev_req_index;
+        model_mark_word_q <= dev_req_data;
+        mark_write_out_q <= 1'b1;
+      end
+      if (dev_rsp_valid && mark_write_out_q) begin
+        mark_write_out_q <= 1'b0;
+        mark_read_out_q  <= dev_rsp_error;
+        if (!dev_rsp_error) begin
+          model_mark_q <= 1'b0;
+        end
+      end
+      if (dev_rsp_valid && mark_read_out_q) begin
+        mark_read_out_q <= 1'b0;
+        if (!dev_rsp_error && dev_rsp_entry_valid && (dev_rsp_data == model_mark_word_q)) begin
+          model_mark_q <= 1'b0;
+        end
+      end
+      if (target_start_q && target_overlap) begin
+        model_mark_q <= 1'b0;
+      end
+    end
+  end
+
+  a_mark_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (mark_valid == model_mark_q) && (!mark_valid || (mark_slot == model_mark_slot_q)))
+  else begin
+    failures++;
+    $error("mark %0d at slot %0d, expected %0d at slot %0d", mark_valid, mark_slot, model_mark_q,
+           model_mark_slot_q);
+  end
+
+  // A failed head WRITE_MASK_VALID of an install leaves its slot marked in the next cycle
+  a_mark_after_failed_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dev_rsp_valid && mark_write_out_q && dev_rsp_error |=> mark_valid && (mark_slot == $past(
+      model_mark_slot_q
+  )))
+  else begin
+    failures++;
+    $error("failed head WRITE_MASK_VALID left its slot unmarked");
+  end
+
+  // The mark falls only at a clean head answer, a read-back of the expected mask, a job on its
+  // slot or a reset
+  a_mark_fall_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_valid && !head_mask_taken && !(dev_rsp_valid && (mark_write_out_q || mark_read_out_q))
+      && !target_start_q |=> mark_valid && $stable(
+      mark_slot
+  ))
+  else begin
+    failures++;
+    $error("mark changed without a head answer, read-back or job start");
+  end
+
+  // Nothing is marked out of reset
+  a_mark_reset :
+  assert property (@(posedge clk) !rst_n |=> !mark_valid)
+  else begin
+    failures++;
+    $error("mark set in the cycle after reset");
   end
 
   logic unused_inputs;

@@ -109,6 +109,7 @@ module tb_atc_shuf #(
       .KEY_WIDTH (KW)
   ) trie ();
   atc_free_if #(.SLOT_COUNT(SC)) free ();
+  atc_held_if #(.SLOT_COUNT(SC)) held ();
   atc_override_if override ();
   atc_swap_if swap ();
   atc_fault_if fault ();
@@ -131,6 +132,7 @@ module tb_atc_shuf #(
       .action  (action),
       .trie    (trie),
       .free    (free),
+      .held    (held),
       .override(override),
       .swap    (swap),
       .repair  (repair),
@@ -414,6 +416,110 @@ module tb_atc_shuf #(
           end
         endcase
         dev_rsp_q.push_back(rsp);
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Mark of an INSERT's head slot, from the device ops alone
+  // ------------------------------------------------------------------
+  // After its head WRITE_MASK_VALID fails, an INSERT's head slot must read marked until the
+  // read-back finds the expected mask, a clean INVALIDATE of the slot, a later write of the slot
+  // or its pair, or another WRITE_MASK_VALID. A slot whose WRITE_MASK_VALID or read-back came back
+  // clean holds a rule and must not read marked until the next WRITE_MASK_VALID is taken.
+  typedef enum int {
+    MK_NONE,
+    MK_WRITE_OUT,
+    MK_COVER
+  } mark_ref_e;
+
+  typedef struct {
+    atc_tcam_op_e op;
+    int slot;
+  } mark_op_t;
+
+  mark_ref_e mark_ref;
+  int mark_ref_slot;
+  logic [WW-1:0] mark_ref_word;
+  int mark_clear_slot;
+  logic insert_open;
+  int insert_target;
+  mark_op_t mark_ops_q[$];
+  int mark_cover_checks;
+  int mark_clear_checks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_ref = MK_NONE;
+      mark_clear_slot = -1;
+      insert_open = 1'b0;
+      mark_ops_q.delete();
+    end else begin
+      // Check the cycle that ends at this edge
+      if (mark_ref == MK_COVER) begin
+        mark_cover_checks++;
+        if (!(held.mark_valid && (int'(held.mark_slot) == mark_ref_slot))) begin
+          $error("slot %0d not marked after its failed head WRITE_MASK_VALID (mark %0d at %0d)",
+                 mark_ref_slot, held.mark_valid, held.mark_slot);
+          errors++;
+        end
+      end
+      if (mark_clear_slot >= 0) begin
+        mark_clear_checks++;
+        if (held.mark_valid && (int'(held.mark_slot) == mark_clear_slot)) begin
+          $error("slot %0d marked while it holds a rule", mark_clear_slot);
+          errors++;
+        end
+      end
+
+      // Follow the INSERT under way
+      if (plan.valid && plan.ready) begin
+        insert_open   = (plan.opcode == OPC_INSERT) && (plan.reason == RSN_OK);
+        insert_target = int'(plan.target);
+      end
+      if (cpl.valid && cpl.ready) insert_open = 1'b0;
+
+      // Answers, oldest op first
+      if (dev.rsp_valid && (mark_ops_q.size() > 0)) begin
+        automatic mark_op_t answered = mark_ops_q.pop_front();
+        if ((answered.op == TCAM_WRITE_MASK_VALID) && !dev.rsp_error) begin
+          mark_clear_slot = answered.slot;
+        end
+        if ((mark_ref == MK_WRITE_OUT) && (answered.op == TCAM_WRITE_MASK_VALID)) begin
+          mark_ref = dev.rsp_error ? MK_COVER : MK_NONE;
+        end else if ((mark_ref == MK_COVER) && (answered.slot == mark_ref_slot)) begin
+          if ((answered.op == TCAM_READ) && insert_open && !dev.rsp_error && dev.rsp_entry_valid
+              && (dev.rsp_data == mark_ref_word)) begin
+            mark_ref = MK_NONE;
+            mark_clear_slot = answered.slot;
+          end else if ((answered.op == TCAM_INVALIDATE) && !dev.rsp_error) begin
+            mark_ref = MK_NONE;
+          end
+        end
+      end
+
+      // Ops taken now
+      if (dev.req_valid && dev.req_ready) begin
+        automatic mark_op_t taken;
+        taken.op   = dev.req_op;
+        taken.slot = int'(dev.req_index);
+        mark_ops_q.push_back(taken);
+        if (dev.req_op == TCAM_WRITE_MASK_VALID) begin
+          mark_clear_slot = -1;
+          mark_ref = MK_NONE;
+          if (insert_open && (taken.slot == insert_target)) begin
+            mark_ref = MK_WRITE_OUT;
+            mark_ref_slot = taken.slot;
+            mark_ref_word = dev.req_data;
+          end
+        end else if ((dev.req_op == TCAM_WRITE_DATA) && (mark_ref == MK_COVER)
+            && ((taken.slot >> 1) == (mark_ref_slot >> 1))) begin
+          mark_ref = MK_NONE;
+        end
+      end
+      if (action.wr_valid && (mark_ref == MK_COVER)
+          && ((int'(action.wr_slot) >> 1) == (mark_ref_slot >> 1))) begin
+        mark_ref = MK_NONE;
       end
     end
   end
@@ -1407,6 +1513,8 @@ module tb_atc_shuf #(
     atc_cpl_t r;
     log_t exp[$];
     int err_before;
+    int cover_before;
+    int clear_before;
     int node;
     string name;
     name = (mode == 0) ? "taken" : (mode == 1) ? "not taken" : (mode == 2) ? "read error" :
@@ -1419,7 +1527,17 @@ module tb_atc_shuf #(
     fail_taken[TCAM_WRITE_MASK_VALID] = (mode != 1);
     fail_count[TCAM_READ] = (mode == 2) ? 1 : 0;
     readback_corrupt = (mode == 3);
+    cover_before = mark_cover_checks;
+    clear_before = mark_clear_checks;
     run_cmd(c, r);
+    check(mark_cover_checks > cover_before, "head slot checked marked after the failed write");
+    if (mode == 0) begin
+      check(mark_clear_checks > clear_before, "head slot checked unmarked after its read-back");
+      check(!(held.mark_valid && held.mark_slot == SW'(c.slot)), "committed rule left unmarked");
+    end else begin
+      check(held.mark_valid && held.mark_slot == SW'(c.slot),
+            "rolled-back slot still marked after the completion");
+    end
     readback_corrupt = 1'b0;
     fail_taken[TCAM_WRITE_MASK_VALID] = 1'b0;
     expect_install(exp, c);
@@ -1820,6 +1938,43 @@ module tb_atc_shuf #(
         "records for each failure and the stuck slot");
     check(rec_log.size() > 0 && rec_log[rec_log.size()-1].code == FLT_INVALIDATE_FAILED,
           "INVALIDATE_FAILED record delivered");
+  endtask
+
+  // Fail a head WRITE_MASK_VALID that was taken, its read-back and every INVALIDATE of the
+  // rollback. The slot stays marked after the completion, until the next insert's head write.
+  task automatic test_insert_mask_stuck();
+    cmd_t c;
+    cmd_t n;
+    atc_cpl_t r;
+    int cover_before;
+    $display("[%0d] test: insert with WRITE_MASK_VALID and read-back errors, INVALIDATE stuck",
+             cycle);
+    degraded_seen = '0;
+    fail_closed_seen = '0;
+    c = route_rule(55, 132, 5);
+    fail_count[TCAM_WRITE_MASK_VALID] = 1;
+    fail_taken[TCAM_WRITE_MASK_VALID] = 1'b1;
+    fail_missing = 1'b1;
+    fail_count[TCAM_READ] = 1;
+    fail_count[TCAM_INVALIDATE] = INVALIDATE_ATTEMPTS;
+    cover_before = mark_cover_checks;
+    run_cmd(c, r);
+    fail_taken[TCAM_WRITE_MASK_VALID] = 1'b0;
+    fail_missing = 1'b0;
+    check(r.reason == RSN_DEVICE_ERROR, "stuck rollback fails the insert");
+    check(dv_valid[c.slot] && !sh_entry[c.slot].valid, "device keeps the rule the table lacks");
+    check(degraded_seen[c.region] && fail_closed_seen[c.region], "region degraded and fail-closed");
+    check(used[c.slot], "stuck target counted used");
+    check(mark_cover_checks > cover_before, "head slot checked marked through the rollback");
+    check(held.mark_valid && held.mark_slot == SW'(c.slot), "stuck slot still marked");
+    repeat (20) @(posedge clk);
+    check(held.mark_valid && held.mark_slot == SW'(c.slot), "mark kept while nothing else runs");
+
+    // A clean insert elsewhere replaces the mark and leaves its own rule unmarked
+    n = route_rule(56, 133, 5);
+    run_cmd(n, r);
+    check(r.reason == RSN_OK, "next insert placed");
+    check(!held.mark_valid, "no mark after a clean insert");
   endtask
 
   // Fault records behind a stalled sink: one kept, the rest dropped, the stuck record waits
@@ -4416,6 +4571,8 @@ module tb_atc_shuf #(
     int plans_before;
     checks = 0;
     errors = 0;
+    mark_cover_checks = 0;
+    mark_clear_checks = 0;
     cycle = 0;
     done_count = 0;
     drop_count = 0;
@@ -4504,6 +4661,7 @@ module tb_atc_shuf #(
     test_trie_full();
     test_insert_stuck(1'b0);
     test_insert_stuck(1'b1);
+    test_insert_mask_stuck();
     test_slow_trie();
     for (int u = 0; u < 2; u++) begin
       test_slow_trie_failure(u[0], 0);
@@ -4600,6 +4758,9 @@ module tb_atc_shuf #(
     test_batch_events();
 
     check(repair_flag_mismatches == 0, "repair flag high exactly while each repair ran");
+    $display("mark: %0d cycles checked marked, %0d checked unmarked", mark_cover_checks,
+             mark_clear_checks);
+    check(mark_cover_checks > 0 && mark_clear_checks > 0, "mark checked both ways");
     check(
         dut.u_atc_shuf_chk.failures == 0 && dut.u_atc_shuf_order_chk.failures == 0
               && dut.u_atc_shuf_swap_chk.failures == 0,
