@@ -423,8 +423,24 @@ module atc_arb
     fault.event_strobe[EV_WRONG_TAG] = wrong_tag_event;
   end
 
-  assign fault.degrade = '0;
-  assign fault.fail_close = '0;
+  // Degrade and close every region once when the sweep loses count, since the block cannot tell
+  // which slots are still valid and a region enabled before START could take an INSERT into one.
+  // The request lands while the sweep still offers its sixteen followed slots, so before done.
+  logic lost_seen_q;
+  logic lost_pulse_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_seen_q  <= 1'b0;
+      lost_pulse_q <= 1'b0;
+    end else begin
+      lost_seen_q  <= sweep_hold.lost;
+      lost_pulse_q <= sweep_hold.lost && !lost_seen_q;
+    end
+  end
+
+  assign fault.degrade = {REGION_COUNT{lost_pulse_q}};
+  assign fault.fail_close = {REGION_COUNT{lost_pulse_q}};
   assign fault.recover = '0;
 
 endmodule

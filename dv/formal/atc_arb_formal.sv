@@ -440,6 +440,15 @@ module atc_arb_formal
     hold_slot_q <= sweep_hold.slot;
   end
 
+  // Note the cycle after the lost flag rose
+  logic lost_q;
+  logic lost_rose_q;
+
+  always_ff @(posedge clk) begin
+    lost_q      <= rst_n && sweep_hold.lost;
+    lost_rose_q <= rst_n && sweep_hold.lost && !lost_q;
+  end
+
   // Note any sweep op in the expectation line that is still to be answered
   logic sweep_in_line;
 
@@ -486,6 +495,22 @@ module atc_arb_formal
         end
         if (u_dut.u_sweep.keep_count_q != '0) begin
           assert (u_dut.u_sweep.pass_error_q);
+        end
+
+        // Every region is degraded and closed in the cycle after the lost flag rose, and in no
+        // other, before the sweep is done
+        a_lost_degrade :
+        assert ((fault.degrade == {REGION_COUNT{lost_rose_q}}) &&
+                (fault.fail_close == {REGION_COUNT{lost_rose_q}}));
+        a_no_recover : assert (fault.recover == '0);
+        if (fault.degrade != '0) begin
+          a_lost_degrade_before_done : assert (!init.arb_done);
+        end
+
+        // Helper for induction: a pass overflows only while open, with a full list and an error
+        if (u_dut.u_sweep.overflow_q) begin
+          assert (u_dut.u_sweep.open_q && u_dut.u_sweep.pass_error_q &&
+                  (u_dut.u_sweep.keep_count_q == FOLLOW_FULL));
         end
       end
     end

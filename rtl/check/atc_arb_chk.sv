@@ -69,6 +69,10 @@ module atc_arb_chk
     input logic       extra_strobe,
     input logic       wrong_tag_strobe,
 
+    input logic [REGION_COUNT-1:0] degrade,
+    input logic [REGION_COUNT-1:0] fail_close,
+    input logic [REGION_COUNT-1:0] recover,
+
     // Internal: latched latency and sweep ops
     input logic [     LATENCY_W-1:0] latency,
     input logic                      sweep_issue,
@@ -505,6 +509,39 @@ module atc_arb_chk
   assert property (hold_lost |-> model_final_q);
   a_hold_lost_sticky :
   assert property (hold_lost |=> hold_lost);
+
+  // Note a region status request since the last reset
+  logic lost_pulse_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lost_pulse_seen_q <= 1'b0;
+    end else if (degrade != '0) begin
+      lost_pulse_seen_q <= 1'b1;
+    end
+  end
+
+  // Degrade and close every region in the cycle after the lost flag rises, and in no other
+  a_lost_degrade :
+  assert property ($rose(hold_lost) |=> (degrade == '1) && (fail_close == '1));
+  a_lost_degrade_only :
+  assert property ((degrade != '0) || (fail_close != '0) |-> $past(
+      hold_lost
+  ) && !$past(
+      hold_lost, 2
+  ));
+  a_lost_degrade_whole :
+  assert property (((degrade == '0) || (degrade == '1)) && (fail_close == degrade));
+
+  // Request it before start-up is done, and once in every start-up that lost count
+  a_lost_degrade_before_done :
+  assert property ((degrade != '0) |-> !arb_done);
+  a_lost_degrade_at_done :
+  assert property ($rose(arb_done) |-> lost_pulse_seen_q == hold_lost);
+
+  // Never recover a region
+  a_no_recover :
+  assert property (recover == '0);
 
   // Keep the follow list within its depth, and write a followed pass's list in place
   a_follow_bound :

@@ -14,7 +14,7 @@ module tb_atc_arb
   localparam int WATCHDOG_CYCLES = 600000;
   localparam int START_WAIT = DEVICE_LATENCY_MAX + 2;
   localparam int PASS_CYCLES_MAX = 640000;
-  localparam int PHASE_COUNT = 10;
+  localparam int PHASE_COUNT = 12;
   localparam int FOLLOW_MAX = 16;
   localparam int RANDOM_PHASES = 3;
   localparam int LAST_PASS = SWEEP_PASSES - 1;
@@ -150,8 +150,8 @@ module tb_atc_arb
   int checks;
   int failures;
   int latency;
-  int phase_latency[PHASE_COUNT] = '{2, 7, 12, 8, 5, 12, 2, 12, 7, 3};
-  int phase_fail_passes[PHASE_COUNT] = '{0, 2, 4, 0, 0, 0, 0, 0, 0, 0};
+  int phase_latency[PHASE_COUNT] = '{2, 7, 12, 8, 5, 12, 2, 12, 7, 3, 5, 12};
+  int phase_fail_passes[PHASE_COUNT] = '{0, 2, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0};
   int phase_failures_start;
 
   // Traffic mix, percentages
@@ -217,6 +217,11 @@ module tb_atc_arb
   int hold_stretch_left;
   int hold_low_cycles;
   int last_sweep_cycle;
+
+  // Region status requests after a lost sweep: the cycle the lost flag rose, and the pulses seen
+  bit lost_seen;
+  int lost_rise_cycle;
+  int lost_pulses;
 
   // Measurements
   int reserved_busy_slots;
@@ -345,6 +350,9 @@ module tb_atc_arb
     hold_wait = 1'b0;
     hold_low_cycles = 0;
     last_sweep_cycle = -1;
+    lost_seen = 1'b0;
+    lost_rise_cycle = -1;
+    lost_pulses = 0;
   endtask
 
   task automatic add_event(int at_cycle, int event_bit);
@@ -651,6 +659,11 @@ module tb_atc_arb
               "sweep ran %0d passes, expected %0d", sweep_passes_done, passes_wanted));
         check(sweep_next_index == 0, "sweep ended inside a pass");
         check(init.arb_error == sweep_pass_failed[LAST_PASS], "arb_error wrong");
+        check(lost_pulses == (hold_lost_expect ? 1 : 0), $sformatf(
+              "%0d region degrade pulses before the sweep was done, lost %0b",
+              lost_pulses,
+              hold_lost_expect
+              ));
         check(
             sweep_hold.lost === hold_lost_expect, $sformatf(
             "lost flag %0b at the end of the sweep, expected %0b", sweep_hold.lost, hold_lost_expect
@@ -790,8 +803,28 @@ module tb_atc_arb
         other_events[EV_EXTRA_RSP] = 1'b0;
         other_events[EV_WRONG_TAG] = 1'b0;
         check(other_events == '0, "arbiter strobes an event it does not own");
-        check(fault.degrade == '0 && fault.fail_close == '0 && fault.recover == '0,
-              "arbiter drives region status");
+      end
+
+      // Every region degraded and closed for one cycle, the cycle after the lost flag rose
+      begin
+        logic [REGION_COUNT-1:0] status_wanted;
+        status_wanted = (lost_rise_cycle >= 0 && cycle == lost_rise_cycle + 1) ? '1 : '0;
+        check(fault.degrade === status_wanted && fault.fail_close === status_wanted, $sformatf(
+              "degrade %0h fail-close %0h, expected %0h",
+              fault.degrade,
+              fault.fail_close,
+              status_wanted
+              ));
+        check(fault.recover === '0, "arbiter recovers a region");
+        if (fault.degrade != '0) begin
+          lost_pulses++;
+          check(!running, "regions degraded after the sweep was done");
+          check(hold_known && hold_lost_expect, "regions degraded without a lost last pass");
+        end
+        if (sweep_hold.lost === 1'b1 && !lost_seen) begin
+          lost_rise_cycle = cycle;
+        end
+        lost_seen = (sweep_hold.lost === 1'b1);
       end
 
       // Fault records
@@ -1273,6 +1306,47 @@ module tb_atc_arb
     plan_random(LAST_PASS, 200, 0, SLOT_COUNT - 1, -1);
     run_hold_phase(9, "more failures than the list holds in every pass", 0, 1'b1, 1'b0);
     check(sweep_hold.lost === 1'b1, "lost flag not raised");
+    check(lost_pulses == 1, $sformatf("%0d region degrade pulses, expected one", lost_pulses));
+
+    // Three passes overflow the list and the last fails on exactly as many slots as it holds, so
+    // every one is kept and no region is degraded
+    sweep_plan.delete();
+    plan_distinct(0, LAST_PASS - 1, FOLLOW_MAX + 1);
+    plan_distinct(LAST_PASS, LAST_PASS, FOLLOW_MAX);
+    run_hold_phase(10, "a full list in the last open pass", 100, 1'b0, 1'b0);
+    check(sweep_hold.lost === 1'b0, "lost flag raised for a full list");
+    check(hold_taken == FOLLOW_MAX, $sformatf(
+          "free map took %0d slots, expected %0d", hold_taken, FOLLOW_MAX));
+    check(lost_pulses == 0, $sformatf("%0d region degrade pulses, expected none", lost_pulses));
+
+    // One slot more in every pass loses count. Reset after the regions were degraded while a
+    // kept slot waits, and degrade them once more in the next start-up.
+    sweep_plan.delete();
+    plan_distinct(0, LAST_PASS, FOLLOW_MAX + 1);
+    phase_failures_start = failures;
+    hold_ready_percent = 0;
+    hold_long_stalls = 1'b1;
+    $display("cycle %0d: one failure more than the list holds in every pass", cycle);
+    start_phase(11, 2);
+    while (!(lost_pulses != 0 && sweep_hold.valid === 1'b1 && sweep_hold.ready !== 1'b1) &&
+           init.arb_done !== 1'b1) begin
+      @(posedge clk);
+    end
+    check(init.arb_done !== 1'b1 && lost_pulses == 1, $sformatf(
+          "done %0b with %0d region degrade pulses before a kept slot waited",
+          init.arb_done,
+          lost_pulses
+          ));
+    $display("cycle %0d: reset while slot %0d waits, regions degraded %0d times", cycle,
+             sweep_hold.slot, lost_pulses);
+    start_phase(11, 1);
+    wait_done();
+    check(sweep_hold.lost === 1'b1, "lost flag not raised after the reset");
+    set_mix(70, 40, 30, 3, 60);
+    run_cycles(1500);
+    check(lost_pulses == 1, $sformatf(
+          "%0d region degrade pulses after the reset, expected one", lost_pulses));
+    drain_and_check("one failure more than the list holds in every pass");
     hold_long_stalls   = 1'b0;
     hold_ready_percent = 70;
     sweep_plan.delete();
