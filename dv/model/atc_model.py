@@ -262,6 +262,9 @@ class AtcModel:
         # Head slot of the pair move whose source tail INVALIDATE failed four
         # times after a clean head, for the next failed wide INSERT
         self.stuck_tail = None
+        # Slots that an INSERT's failed WRITE_MASK_VALID may have left valid
+        # with a rule that no table holds (see unsettled_write)
+        self.unsettled = []
         # Table map and per-region batch-error flags (a new model is the state
         # after reset: the identity map and every flag clear)
         self.table_map = TABLE_MAP_IDENTITY
@@ -378,21 +381,66 @@ class AtcModel:
         return options
 
     def answer(self, version_index, table, key, parity_ok=True, device_error=False, ecc=False,
-               framing=False):
+               framing=False, cycle=None):
+        """Acceptable answers of a search under one table version. cycle, the
+        search's issue cycle, also admits the fail-closed answer of an
+        unsettled write (see unsettled_answers)."""
         if framing:
             return frozenset({self.framing_answer(self.versions[version_index], table)})
         version = self.versions[version_index]
         if parity_ok and not device_error and not ecc:
             cached = self.answers[version_index].get((table, key))
             if cached is not None:
-                return self.kept_answers(version, table, key, cached)
+                options = self.kept_answers(version, table, key, cached)
+                return self.unsettled_answers(version, cycle, table, key, options)
         options = self.lookup_options(version, table, key, parity_ok, device_error, ecc)
         aliases = self.slot_aliases.get((version_index, version.region_of(table)))
         if aliases:
             options = options | {option._replace(slot=aliases[option.slot])
                                  for option in options
                                  if option.hit and option.slot in aliases}
-        return self.kept_answers(version, table, key, options)
+        options = self.kept_answers(version, table, key, options)
+        return self.unsettled_answers(version, cycle, table, key, options)
+
+    def unsettled_write(self, region, slot, key, mask, start=None, end=None):
+        """An INSERT's WRITE_MASK_VALID at slot failed, so the device may hold
+        the new rule (key, mask) there though no table does. A search that
+        hits the slot answers FAIL_CLOSED with the fail action until the
+        read-back shows the insert took effect, or the slot is written or
+        invalidated again. start and end bound, in search issue cycles, where
+        the device may hold the rule there: from the write's bus cycle to the
+        cycle before the clean INVALIDATE that rolls it back, or to the end of
+        the command when nothing rolls it back. In a wide region slot is the
+        head slot and key and mask have 280 bits."""
+        start = float("-inf") if start is None else start
+        end = float("inf") if end is None else end
+        self.unsettled.append((region, slot, key, mask, start, end))
+
+    def unsettled_answers(self, version, cycle, table, key, options):
+        """Add the fail-closed answer to the answers of a search that may hit
+        an unsettled slot (unsettled_write): one issued inside the slot's
+        window, in its region, with a key that the failing rule matches, and
+        whose table answer does not hit below the slot (the device returns the
+        lowest matching slot, and a table that holds the rule holds it at the
+        slot). Every other search keeps its table answers.
+        Rows that come before this one are left as they are."""
+        if not self.unsettled or cycle is None or key is None:
+            return options
+        region = version.region_of(table)
+        cfg = version.regions[region]
+        if not cfg.enable or cfg.fail_closed or cfg.flush_active:
+            return options
+        if any(option.status != Status.OK for option in options):
+            return options
+        for unsettled_region, slot, rule_key, rule_mask, start, end in self.unsettled:
+            if unsettled_region != region or not start <= cycle <= end:
+                continue
+            if (key ^ rule_key) & rule_mask:
+                continue
+            if any(not option.hit or option.slot is None or option.slot >= slot
+                   for option in options):
+                return frozenset(options | {Answer(0, cfg.fail_action, Status.FAIL_CLOSED, 0)})
+        return options
 
     def kept_answers(self, version, table, key, options):
         """Apply the result row of a hit at a kept slot or outside the region's
@@ -1808,8 +1856,9 @@ class AtcModel:
         own failed slots, and every other pass keeps following only the slots
         that failed again. The slots still followed after the fourth pass are
         kept (sweep_kept). When the fourth pass itself failed on more slots
-        than can be followed, nothing is known to be kept and every later
-        region enable is refused until reset."""
+        than can be followed, nothing is known to be kept, every later region
+        enable is refused until reset, and every region, enabled or not, is
+        degraded and fail-closed within [start, end] until a FLUSH_REGION."""
         self.sweep_running = False
         passes = [set(failed) for failed in failed_by_pass]
         if len(passes) < SWEEP_PASSES or not all(passes):
@@ -1822,6 +1871,8 @@ class AtcModel:
                 followed = followed & failed
         if followed is None:
             self.enable_refused = True
+            for region in range(REGION_COUNT):
+                self.set_region_flags(region, start=start, end=end, degraded=True, fail_closed=True)
             return []
         kept = sorted(followed)
         self.sweep_kept(kept, start, end)
@@ -1830,7 +1881,7 @@ class AtcModel:
     def sweep_kept(self, slots, start=None, end=None):
         """Slots kept as used by the start-up sweep. Each counts in the USED of
         the enabled region that holds it, or else is kept as a stray slot (see
-        hold_slot for the ninth). The sweep degrades no region. Which slots
+        hold_slot for the ninth). Keeping them degrades no region. Which slots
         take the eight stray places is not specified, so the lowest ones do
         here; a test must not depend on it."""
         for slot in sorted(set(slots)):

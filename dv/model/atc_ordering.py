@@ -113,7 +113,7 @@ class OrderingChecker:
     def _explains(self, j, record):
         options = self.model.answer(
             j, record.table, record.key, record.parity_ok, record.device_error, record.ecc,
-            record.framing
+            record.framing, cycle=record.cycle
         )
         return any(
             self.model.answer_matches(
@@ -148,7 +148,7 @@ class OrderingChecker:
         for j in range(low, newest + 1):
             options = self.model.answer(
                 j, record.table, record.key, record.parity_ok, record.device_error, record.ecc,
-                record.framing
+                record.framing, cycle=record.cycle
             )
             shown = ", ".join(
                 f"hit {o.hit} action 0x{o.action:08x} status {Status(o.status).name} slot {o.slot}"

@@ -342,6 +342,43 @@ def test_modify_window_allows_either_then_only_new():
     assert len(checker.check()) == 1
 
 
+def test_unsettled_write_fails_closed_only_where_the_rule_may_be_hit():
+    model = make_model()
+    ancestor = 0x0A000001
+    newcomer = 0x0A0B0C0D
+    model.set_key_pool([(ROUTE, ancestor), (ROUTE, newcomer), (ROUTE, 0x0B000000)])
+    assert run(model, route(1, 0x0A, 8, 0x100), slot=40) == []
+
+    # The INSERT of newcomer/32 at slot 20 fails and is rolled back, with the
+    # device holding it from cycle 100 to 119
+    key, mask = prefix_key_mask(32, newcomer, 32)
+    model.unsettled_write(ROUTE, 20, key, mask, start=100, end=119)
+    closed = (0, 0xF0, Status.FAIL_CLOSED, 0)
+    before = (1, 0x100, Status.OK, 40)
+    checker = OrderingChecker(model)
+    for cycle, answer in ((99, before), (100, closed), (110, before), (119, closed),
+                          (120, before)):
+        checker.add_result(cycle, ROUTE, newcomer, *answer)
+    checker.add_result(110, ROUTE, ancestor, *before)
+    assert checker.check() == []
+
+    # Fail-closed outside the window, on a key the rule does not match, and
+    # the rule's own action are all caught
+    strict = OrderingChecker(model)
+    strict.add_result(99, ROUTE, newcomer, *closed)
+    strict.add_result(120, ROUTE, newcomer, *closed)
+    strict.add_result(105, ROUTE, ancestor, *closed)
+    strict.add_result(106, ROUTE, 0x0B000000, *closed)
+    strict.add_result(107, ROUTE, newcomer, 1, 0x300, Status.OK, 20)
+    assert len(strict.check()) == 5
+
+    # A rule that answers below the slot hides it from the device
+    assert run(model, route(2, newcomer, 32, 0x200), slot=10, start=0, end=50) == []
+    hidden = OrderingChecker(model)
+    hidden.add_result(110, ROUTE, newcomer, *closed)
+    assert len(hidden.check()) == 1
+
+
 def test_region_csr_rules():
     model = make_model()
     assert run(model, route(1, 0x0A, 8, 0x100), slot=10) == []
@@ -2028,12 +2065,20 @@ def test_sweep_follows_slots_from_pass_to_pass():
     assert model.end_sweep([many, {100, 700}, {100, 700}, {100, 700, 900}]) == [100, 700]
     assert model.stray == [100, 700] and not model.enable_refused
 
-    # Seventeen failures in every pass: nothing can be told, so enables are refused
+    # Seventeen failures in every pass: nothing can be told, so enables are
+    # refused and every region, enabled or not, is degraded and fail-closed
     model = AtcModel()
     add_acl_region(model, 0, 0, 2048)
     assert model.end_sweep([many] * 4) == [] and model.enable_refused
     assert model.csr_write_responses(region_csr(1, RegionCsr.CFG), region_cfg_word(True, True, 140)) \
         == {RESP_SLVERR}
+    assert all(cfg.degraded and cfg.fail_closed for cfg in model.regions)
+    insert = Descriptor.insert(0, 20, 0x1234, EXACT, 0xA0, 2)
+    assert model.expected_reasons(insert) == {Reason.REGION_DEGRADED}
+    assert [option.status for option in model.expect_lookup(0, 0x1234)] == [Status.FAIL_CLOSED]
+    model.apply_flush(0)
+    assert not model.regions[0].degraded and model.regions[1].degraded and model.enable_refused
+    assert model.expected_reasons(insert) == {Reason.OK}
 
     # Sixteen are followed
     model = AtcModel()

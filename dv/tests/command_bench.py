@@ -509,6 +509,27 @@ class CommandBench:
                     return rule, wide_tail_word(rule.key, rule.table), wide_mask_words(rule.mask)[1]
         return None
 
+    def settle_failed_write(self, ops, region, head, key, mask, end, wide=False):
+        """Tell the model where the device may have held the rule (key, mask)
+        of an INSERT whose WRITE_MASK_VALID at head failed, from the device ops
+        of the command: from that write's bus cycle until the cycle before the
+        first clean INVALIDATE of the slot (or of either slot of a wide pair)
+        after it, or until end when none follows. Call it before the searches
+        of the command are checked. Returns the window, or None when no such
+        write was issued."""
+        write = next((position for position, op in enumerate(ops)
+                      if op.op == TcamOp.WRITE_MASK_VALID and op.index == head), None)
+        if write is None:
+            return None
+        slots = (head, head + 1) if wide else (head,)
+        rollback = next((op for op in ops[write + 1:]
+                         if op.op == TcamOp.INVALIDATE and op.performed and op.index in slots), None)
+        window = (ops[write].cycle, end if rollback is None else rollback.cycle - 1)
+        self.model.unsettled_write(region, head, key, mask, *window)
+        self.log.info("slot %d may hold the failed rule from cycle %d to %s", head, window[0],
+                      window[1])
+        return window
+
     def wide_tables(self):
         """Lookup tables that reach a wide region under any table map the
         model has held."""

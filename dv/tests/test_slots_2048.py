@@ -14,6 +14,7 @@ from atc_defs import (
     region_cfg_word,
     region_csr,
 )
+import test_device_errors as device_errors
 from command_bench import RegionSpec, RuleSpec, assign_probes, load_route_rules, rule_pool
 from env import RamAccess
 from env.fault_bench import FaultBench, clean_pool
@@ -312,3 +313,20 @@ async def test_scrub_and_ecc_walk(dut):
     records = [str(record) for record in bench.take_records()]
     bench.expect(not records, f"fault records from a walk with only correctable errors: {records}")
     bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Rollback of an INSERT whose mask write failed
+
+
+@cocotb.test()
+async def test_insert_rollback_searches_2048(dut):
+    """The rollback case of test_device_errors at 2,048 slots and a latency
+    of 7: a /32 INSERT at slot 1600 whose WRITE_MASK_VALID the device takes
+    but answers with another tag, and whose read-back is lost. Every search
+    of the key from the write to the rollback INVALIDATE answers the table
+    before the INSERT or FAIL_CLOSED with the fail action."""
+    width = len(dut.tcam_cmd_index)
+    if width != SLOT_BITS:
+        raise AssertionError(f"tcam_cmd_index is {width} bits wide: the top was not built with {SLOTS} slots")
+    await device_errors.rollback_searches(dut, "test_insert_rollback_searches_2048", 7, 2052, ("issue",))

@@ -4,6 +4,8 @@ import cocotb
 
 from atc_defs import (
     KEY_WIDTH,
+    REGION_STATUS_DEGRADED,
+    REGION_STATUS_FAIL_CLOSED,
     RESP_OKAY,
     RESP_SLVERR,
     STATUS_INIT_DONE,
@@ -13,6 +15,7 @@ from atc_defs import (
     Csr,
     Descriptor,
     Reason,
+    Status,
 )
 from command_bench import RegionSpec, RuleSpec, acl_rule
 from env.fault_bench import FaultBench, clean_pool
@@ -33,6 +36,7 @@ from env.kept_slots import (
     write_enable,
 )
 from env.records import Counter, FaultCode, PoolEntry, RegionCsr, TcamOp, region_cfg_value, region_csr
+from env.recovery import used_of
 
 GLOBAL_FAIL = 0xEEEE0000
 STARTED = STATUS_INIT_DONE | STATUS_STARTED | STATUS_INIT_ERROR
@@ -458,19 +462,213 @@ async def test_sweep_follows_sixteen_slots(dut):
 async def test_sweep_cannot_follow_seventeen_slots(dut):
     """Seventeen slots inside region 0 (0 to 2047, enabled before START) fail
     all four passes, one more than the sweep can follow, so it cannot tell
-    which slots are still valid and every later region enable answers
-    SLVERR, though no slot lies outside a region. After a reset with a clean
+    which slots are still valid. Every later region enable answers SLVERR,
+    though no slot lies outside a region, and every region, enabled or not,
+    is degraded and fail-closed: INSERTs into region 0 complete
+    REGION_DEGRADED and its searches fail closed. After a reset with a clean
     sweep the enables are accepted."""
     bench = FaultBench(dut, "test_sweep_cannot_follow_seventeen_slots", latency=10, seed=717,
                        budget=1_000_000)
+    rng = bench.rng
     watch = HeldSlotWatch(bench)
-    await bench.bring_up([], start=False)
+    rules = [exact_rule(LARGE.region, 3600 + n, 3, rng, 0x5A000000 + n) for n in range(2)]
+    pool = pool_of(rules, [], rng)
+    await bench.bring_up([], pool=pool, start=False)
     kept, _, _ = await start_with_sweep_faults(bench, watch, {slot: ["parity"] * 4 for slot in MANY},
                                                before=[LARGE])
     bench.expect(bench.model.enable_refused, "the model does not refuse enables")
     kept_is(bench, "start-up", kept, [])
+    await bench.setup_rings()
     others = (ELSEWHERE, acl_region(2, 2048))
     await enables_refused(bench, others, "seventeen slots")
+    await check_all_closed(bench, "seventeen slots")
+    await refused_while_closed(bench, watch, LARGE, rules, pool, "seventeen slots")
     await enables_after_clean_start(bench, others, "after a clean start-up")
+    watch.report()
+    log_failed_checks(bench)
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Regions closed by a sweep that cannot tell which slots are still valid
+
+
+async def check_all_closed(bench, label, regions=range(8)):
+    """Every region shows DEGRADED and FAIL_CLOSED, as the specification
+    gives for a lost sweep, and the model agrees with every flag read."""
+    bits = REGION_STATUS_DEGRADED | REGION_STATUS_FAIL_CLOSED
+    for region in regions:
+        status = await bench.env.region_status(region)
+        bench.expect(status & bits == bits, f"{label}: region {region} REGION_STATUS 0x{status:08x}, "
+                     "expected DEGRADED and FAIL_CLOSED")
+        bench.log.info("%s: region %d REGION_STATUS 0x%08x, USED %d", label, region, status, used_of(status))
+    await bench.check_region_flags(label, regions)
+
+
+def expect_closed_results(bench, batches, spec, label):
+    """Every search of the region in the batches answered hit 0, its fail
+    action and FAIL_CLOSED."""
+    results = [result for batch in batches for request, result in batch.pairs()
+               if request.entry is not None and request.entry.table == spec.region]
+    wrong = [(result.cycle, result.hit, result.slot, f"0x{result.action:x}", Status(result.status).name)
+             for result in results
+             if (result.hit, result.action, result.status) != (0, spec.fail_action, Status.FAIL_CLOSED)]
+    bench.expect(results and not wrong, f"{label}: {len(wrong)} of {len(results)} searches of region "
+                 f"{spec.region} did not fail closed with 0x{spec.fail_action:x}, first {wrong[:4]}")
+    bench.log.info("%s: %d searches of region %d, %d not fail-closed", label, len(results), spec.region,
+                   len(wrong))
+
+
+async def refused_while_closed(bench, watch, spec, rules, pool, label):
+    """With the region closed, searches answer its fail action with
+    FAIL_CLOSED, and INSERTs posted one after the other complete
+    REGION_DEGRADED with no device write."""
+    batch = await search_kept(bench, pool, f"{label}: searches")
+    expect_closed_results(bench, [batch], spec, f"{label}: searches")
+    before = len(watch.ops)
+    reasons = []
+    batches = []
+    for rule in rules:
+        completions = await bench.run([rule.insert()], pool=pool, label=f"{label}: handle {rule.handle}")
+        watch.feed(label, commands=True)
+        reasons.append(completions[0].reason)
+        batches.append(bench.last_batch)
+    wanted = [Reason.REGION_DEGRADED] * len(rules)
+    bench.expect(reasons == wanted, f"{label}: INSERTs completed {[Reason(r).name for r in reasons]}, "
+                 "expected REGION_DEGRADED")
+    writes = [(op.op.name, op.index, op.cycle) for op in watch.ops[before:] if op.op in WRITES]
+    bench.expect(not writes, f"{label}: device writes while every region is degraded: {writes[:8]}")
+    expect_closed_results(bench, batches, spec, f"{label}: searches during the INSERTs")
+
+
+async def flush_closed(bench, watch, spec, pool, label):
+    """A clean FLUSH_REGION invalidates every slot of the range and clears
+    DEGRADED and FAIL_CLOSED of its region alone. Returns the cycle after it."""
+    watch.feed(f"{label}: before")
+    completions = await bench.run([Descriptor.flush(spec.region)], pool=pool, label=label)
+    bench.expect(completions[0].reason == Reason.OK, f"{label}: {completions[0]}")
+    ops = watch.feed(label)
+    done = {op.index for op in ops if op.op == TcamOp.INVALIDATE and op.performed}
+    missed = sorted(set(range(spec.base, spec.base + spec.size)) - done)
+    bench.expect(not missed, f"{label}: slots of region {spec.region} with no INVALIDATE performed: {missed}")
+    status = await bench.env.region_status(spec.region)
+    bits = REGION_STATUS_DEGRADED | REGION_STATUS_FAIL_CLOSED
+    bench.expect(not status & bits, f"{label}: region {spec.region} REGION_STATUS 0x{status:08x} after a "
+                 "clean flush, expected DEGRADED and FAIL_CLOSED clear")
+    await bench.check_region_flags(label)
+    await check_used(bench, label, spec.region, 0)
+    return bench.env.cycle
+
+
+# Region 3 enabled before START over a slot that the sweep loses, with sixteen more below it
+LOST_REGION = acl_region(3, 2240)
+LOST_SLOT = 2244
+BELOW_LOST = [2240 - 20 * n for n in range(1, 17)]
+UNTOUCHED = acl_region(5, 297)
+
+
+@cocotb.test()
+async def test_lost_sweep_closes_region_enabled_before_start(dut):
+    """The device holds valid sixteen slots below 2240 and slot 2244, whose
+    INVALIDATEs answer the parity flag in all four passes, so the fourth pass
+    fails on more slots than the sweep follows. Region 3 (ACL, KEY_WIDTH 140,
+    2240 to 2255) was enabled before START. Every region is degraded and
+    fail-closed once start-up ends: searches of region 3 answer its fail
+    action with FAIL_CLOSED, and sixteen INSERTs posted one after the other
+    complete REGION_DEGRADED and write nothing. A FLUSH_REGION invalidates
+    2240 to 2255 and clears the flags of region 3 alone. Sixteen INSERTs then
+    fill the region, 2244 among its slots once it is invalid, and no command
+    writes a slot while the device may hold it valid. Region enables stay
+    refused."""
+    bench = FaultBench(dut, "test_lost_sweep_closes_region_enabled_before_start", latency=7, seed=718,
+                       budget=1_000_000)
+    rng = bench.rng
+    watch = HeldSlotWatch(bench)
+    lost_key = rng.getrandbits(KEY_WIDTH)
+    rules = fill_rules(LOST_REGION.region, 3500, 16, rng, 0x59000000)
+    keys = [(LOST_REGION.region, lost_key)]
+    pool = pool_of(rules, keys, rng)
+    await bench.bring_up([], pool=pool, start=False)
+    await plant_entry(bench, LOST_SLOT, narrow_words(lost_key, LOST_REGION.region), "before START")
+    for slot in BELOW_LOST:
+        await plant_entry(bench, slot, narrow_words(rng.getrandbits(KEY_WIDTH), 6), "before START")
+    plan = {slot: ["parity"] * 4 for slot in BELOW_LOST + [LOST_SLOT]}
+    kept, _, _ = await start_with_sweep_faults(bench, watch, plan, before=[LOST_REGION])
+    bench.expect(bench.model.enable_refused, "the model does not refuse enables")
+    kept_is(bench, "start-up", kept, [])
+    await bench.setup_rings()
+
+    label = "lost sweep"
+    await check_all_closed(bench, label)
+    await refused_while_closed(bench, watch, LOST_REGION, rules, pool, label)
+    written = watch.ops_at(LOST_SLOT, WRITES)
+    bench.expect(not written, f"{label}: slot {LOST_SLOT} written while the device holds it valid: {written}")
+    await enables_refused(bench, [UNTOUCHED], label)
+
+    label = "flush of region 3"
+    freed = await flush_closed(bench, watch, LOST_REGION, pool, label)
+    entry = await bench.env.device.peek(LOST_SLOT)
+    bench.expect(not entry.valid, f"{label}: slot {LOST_SLOT} still valid in the device after the flush")
+    await check_all_closed(bench, label, [region for region in range(8) if region != LOST_REGION.region])
+
+    label = "after the flush"
+    reasons = await insert_each(bench, watch, rules, pool, label)
+    expect_fill(bench, label, reasons, LOST_REGION.size)
+    bench.expect(bool(watch.ops_at(LOST_SLOT, WRITES, since=freed)),
+                 f"{label}: slot {LOST_SLOT} not written after the flush")
+    await check_used(bench, label, LOST_REGION.region, LOST_REGION.size)
+    await check_kept_device(bench, label, [(LOST_REGION.base, LOST_REGION.base + LOST_REGION.size)])
+    await search_kept(bench, pool, label)
+    await enables_refused(bench, [UNTOUCHED], label)
+    watch.report()
+    bench.expect(not watch.violations, f"{len(watch.violations)} writes of slots that may be valid")
+    log_failed_checks(bench)
+    bench.finish()
+
+
+# Region enabled before START away from seventeen lost slots, and one set up but left disabled
+AWAY = acl_region(1, 3900)
+LEFT_DISABLED = acl_region(4, 2400)
+
+
+@cocotb.test()
+async def test_lost_sweep_closes_region_without_failed_slot(dut):
+    """Seventeen slots outside every region fail all four passes. Region 1
+    (3900 to 3915), enabled before START, holds none of them and is still
+    degraded and fail-closed, as is region 4, set up before START but not
+    enabled, and every other region. Searches of region 1 fail closed and
+    its INSERTs complete REGION_DEGRADED until a FLUSH_REGION of region 1,
+    after which its INSERTs complete OK and its searches answer its rules.
+    Region 4 stays degraded and cannot be enabled."""
+    bench = FaultBench(dut, "test_lost_sweep_closes_region_without_failed_slot", latency=4, seed=719,
+                       budget=1_000_000)
+    rng = bench.rng
+    watch = HeldSlotWatch(bench)
+    rules = fill_rules(AWAY.region, 3700, 4, rng, 0x5B000000)
+    pool = pool_of(rules, [], rng)
+    await bench.bring_up([], pool=pool, start=False)
+    await set_up_disabled(bench, LEFT_DISABLED)
+    kept, _, _ = await start_with_sweep_faults(bench, watch, {slot: ["parity"] * 4 for slot in MANY},
+                                               before=[AWAY])
+    kept_is(bench, "start-up", kept, [])
+    await bench.setup_rings()
+
+    label = "no failed slot in the region"
+    await check_all_closed(bench, label)
+    await refused_while_closed(bench, watch, AWAY, rules, pool, label)
+
+    label = "flush of region 1"
+    await flush_closed(bench, watch, AWAY, pool, label)
+    await check_all_closed(bench, label, [region for region in range(8) if region != AWAY.region])
+
+    label = "after the flush"
+    reasons = await insert_each(bench, watch, rules, pool, label)
+    expect_fill(bench, label, reasons, len(rules))
+    await check_used(bench, label, AWAY.region, len(rules))
+    await search_kept(bench, pool, label)
+    await enables_refused(bench, [LEFT_DISABLED], label)
+    await check_all_closed(bench, label, [LEFT_DISABLED.region])
+    watch.report()
+    bench.expect(not watch.violations, f"{len(watch.violations)} writes of slots that may be valid")
     log_failed_checks(bench)
     bench.finish()

@@ -112,11 +112,13 @@ class FaultedRun:
         return [(op.op, op.index) for op in self.ops]
 
 
-async def faulted_run(bench, entries, pool, arm, label, after_check=None):
+async def faulted_run(bench, entries, pool, arm, label, after_check=None, unsettled=None):
     """Run one command with a device fault armed and wide searches on every
     cycle, checked against the model. after_check(window) applies the changes
     the block makes on its own (a region degraded) before the searches are
-    checked."""
+    checked. unsettled, as (rule, head), names the INSERT's pair whose head
+    WRITE_MASK_VALID fails, so that searches that may hit it are allowed to
+    fail closed while the device may hold it (settle_failed_write)."""
     env = bench.env
     bench.log.info("%s: starting", label)
     await env.drain_faults()
@@ -139,6 +141,10 @@ async def faulted_run(bench, entries, pool, arm, label, after_check=None):
                             device_fault=True, moves_seen=moves_from_ops(writes, wide=True))
     bench.expected_ops = []
     window = (bench.last_windows[0][0], max(end for _, end in bench.last_windows))
+    if unsettled is not None:
+        rule, head = unsettled
+        bench.unsettled_window = bench.settle_failed_write(ops, rule.table, head, rule.key, rule.mask,
+                                                           window[1], wide=True)
     if after_check is not None:
         after_check(window)
     bench.fail(bench.checker.check())
@@ -643,4 +649,135 @@ async def test_wide_insert_rollback_invalidate_fails(dut):
     pool = await rollback_case(bench, cases[0], label, "insert")
     await degraded_until_flush(bench, cases[0], pool, label)
     await bench.read_all()
+    bench.finish()
+
+
+# ----------------------------------------------------------------------------
+# Searches across the rollback of a head WRITE_MASK_VALID that failed
+
+
+@dataclass
+class HeadRollback:
+    """A wide INSERT into a free pair whose head WRITE_MASK_VALID the device
+    takes but answers with another tag ("tag") or not at all ("drop"), and
+    whose read-back is lost ("drop") or flagged ("parity"). pool "key" searches
+    the new rule's key alone, "mixed" every key of the region."""
+
+    label: str
+    write: str
+    read: str
+    pool: str
+
+
+HEAD_ROLLBACK_VARIANTS = (
+    HeadRollback("head mask write with another tag, read-back lost", "tag", "drop", "key"),
+    HeadRollback("head mask write lost, read-back with the parity flag", "drop", "parity", "mixed"),
+)
+
+RESPONSE_FAULTS = {"tag": TcamDevice.KIND_TAG, "drop": TcamDevice.KIND_DROP,
+                   "parity": TcamDevice.KIND_FORCE_PARITY}
+
+
+async def arm_response_fault(device, kind, op, slot):
+    if kind == "tag":
+        await device.corrupt_tag(op=op, index=slot)
+    elif kind == "drop":
+        await device.drop_response(op=op, index=slot)
+    else:
+        await device.force_parity(op=op, perform=True, index=slot)
+
+
+@cocotb.test()
+async def test_wide_insert_head_rollback_searches(dut):
+    """At a latency of 12, a wide INSERT whose head WRITE_MASK_VALID is taken
+    by the device but answered with another tag or not at all, and whose
+    read-back of the head is lost or flagged. The tail and then the head are
+    invalidated and both entries complete DEVICE_ERROR. Each SEARCH_WIDE
+    result from the head write to the tail's INVALIDATE answers the table
+    before the INSERT or, for the new rule's key alone, FAIL_CLOSED with the
+    fail action, and no result names the new rule."""
+    bench = FaultBench(dut, "test_wide_insert_head_rollback_searches", latency=12, seed=324,
+                       budget=3_000_000)
+    cases = make_cases(bench, len(HEAD_ROLLBACK_VARIANTS), 2300, 0x55000000)
+    await bring_up_cases(bench, cases)
+
+    for case, variant in zip(cases, HEAD_ROLLBACK_VARIANTS):
+        label = variant.label
+        region = case.spec.region
+        rule = case.low
+        head = insert_target(bench, case, label)
+        first_error = len(bench.errors)
+        if variant.pool == "key":
+            pool = wide_pool([rule], gaps=(0,), rng=bench.rng)
+        else:
+            pool = case.pool(bench.rng)
+
+        async def arm(device, variant=variant, head=head):
+            await arm_response_fault(device, variant.write, TcamOp.WRITE_MASK_VALID, head)
+            await arm_response_fault(device, variant.read, TcamOp.READ, head)
+
+        bench.unsettled_window = None
+        run = await faulted_run(bench, rule.insert_entries(), pool, arm, label, unsettled=(rule, head))
+        window = bench.unsettled_window
+        command, ext = run.completions
+        bench.expect(command.reason == Reason.DEVICE_ERROR and command.moves == 0 and command.slot == 0,
+                     f"{label}: {command}, expected DEVICE_ERROR with no move and no slot")
+        check_pair_completions(bench, label, command, ext, command.index + 1)
+
+        # Ops: the pair written, the head read back, the tail and then the head invalidated
+        expected = pair_write(head) + [(TcamOp.READ, head)] + [(TcamOp.INVALIDATE, head + 1),
+                                                               (TcamOp.INVALIDATE, head)]
+        seen = [(op.op, op.index, op.performed) for op in run.ops]
+        wanted = [item + (True,) for item in expected]
+        bench.expect(seen == wanted, f"{label}: device ops {seen}, expected {wanted}")
+        fired = [(item.kind, item.op) for item in run.fired]
+        wanted_fired = [(RESPONSE_FAULTS[variant.write], TcamOp.WRITE_MASK_VALID),
+                        (RESPONSE_FAULTS[variant.read], TcamOp.READ)]
+        bench.expect(fired == wanted_fired, f"{label}: faults fired {fired}, expected {wanted_fired}")
+
+        # Wide searches of the key on every other cycle of the window
+        if window is None:
+            bench.fail([f"{label}: no head WRITE_MASK_VALID at slot {head}"])
+        else:
+            inside = [result for request, result in run.requests
+                      if request.wide and request.key == rule.probe_key
+                      and window[0] <= request.issue_cycle <= window[1]]
+            span = window[1] - window[0] + 1
+            closed = sum(1 for result in inside if result.status == Status.FAIL_CLOSED)
+            answered = sum(1 for result in inside if result.hit and result.slot == head)
+            bench.log.info("%s: head %d, window %d..%d, %d wide searches of the key in its %d cycles, "
+                           "%d failed closed, %d answered the rule", label, head, window[0], window[1],
+                           len(inside), span, closed, answered)
+            if variant.pool == "key":
+                bench.expect(len(inside) >= span * 14 // 32,
+                             f"{label}: only {len(inside)} wide searches of the key in {span} cycles")
+            else:
+                bench.expect(inside, f"{label}: no wide search of the key in the window {window}")
+        check_never_hit(bench, label, run, head, rule)
+
+        # One error per failed op, and a record for each
+        drops = [variant.write, variant.read].count("drop")
+        tags = [variant.write, variant.read].count("tag")
+        check_counters(bench, label, run, {Counter.COMMANDS_FAILED: 2, Counter.UPDATE_DEVICE_ERROR: 2,
+                                           Counter.MISSING_RSP: drops, Counter.WRONG_TAG: tags,
+                                           Counter.MOVES: 0})
+        codes = [record.code for record in run.records]
+        wanted_codes = sorted([FaultCode.UPDATE_DEVICE_ERROR] * 2 + [FaultCode.MISSING_RSP] * drops
+                              + [FaultCode.WRONG_TAG] * tags)
+        bench.expect(sorted(codes) == wanted_codes,
+                     f"{label}: fault records {[str(record) for record in run.records]}")
+
+        # Nothing of the rule is left and the region is healthy
+        await check_status(bench, label, region, 0)
+        await bench.check_device()
+        cpls = await bench.run(rule.read_entries(), pool=pool, label=f"{label}: READ of the handle")
+        bench.expect([cpl.reason for cpl in cpls] == [Reason.UNKNOWN_HANDLE] * 2,
+                     f"{label}: READ after the failed INSERT {[str(cpl) for cpl in cpls]}")
+        await wide_search(bench, case.pool(bench.rng), 150, f"{label}: searches after")
+        found = bench.errors[first_error:]
+        searches = [text for text in found if text.startswith("search cycle")]
+        bench.log.info("%s: %d search results and %d other checks mismatched", label, len(searches),
+                       len(found) - len(searches))
+        if searches:
+            bench.log.info("%s: first search mismatch: %s", label, searches[0])
     bench.finish()

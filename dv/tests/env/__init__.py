@@ -205,6 +205,11 @@ class TcamDevice:
         PARITY as well for a silent corruption."""
         await self._command(self.KIND_FLIP, slot=slot, field=field, bit=bit)
 
+    async def flip_with_parity(self, slot, field, bit=0):
+        """Invert one stored bit of a slot and its parity bit in the same cycle,
+        so that the slot reads back changed with good parity."""
+        await self._command(self.KIND_FLIP, slot=slot, field=field, bit=bit, perform=False)
+
     async def set_entry(self, slot, data, mask, valid=True):
         """Give a slot these data and mask words and valid bit behind the
         block's back, one bit flip at a time with the parity bit taken along,
