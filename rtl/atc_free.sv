@@ -82,6 +82,8 @@ module atc_free
   logic         [   SLOT_COUNT-1:0]           used_map;
   logic         [ REGION_COUNT-1:0][SLOT_W:0] used_count;
   logic         [              1:0]           s1_pair_used;
+  logic         [       SLOT_W-1:0]           s0_slot;
+  logic         [              1:0]           s0_pair_used;
   logic         [              1:0]           s1_cover;
   logic         [              1:0]           map_flip;
   logic         [              1:0]           used_delta;
@@ -271,12 +273,37 @@ module atc_free
     end
   end
 
+  // Read the used bits of the pair that s1_slot takes next a cycle ahead, so that the map read is
+  // off the path of the region counts. The pair that s1 writes in this cycle is taken as written.
+  always_comb begin
+    if (accept && !is_band_op(sel_op)) begin
+      s0_slot = sel_slot;
+    end else if (sweep_take) begin
+      s0_slot = sweep_hold.slot;
+    end else if (band_find_valid) begin
+      s0_slot = '0;
+    end else begin
+      s0_slot = s1_slot;
+    end
+  end
+
+  assign s0_pair_used = {
+    used_map[{s0_slot[SLOT_W-1:1], 1'b1}], used_map[{s0_slot[SLOT_W-1:1], 1'b0}]
+  };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_pair_used <= '0;
+    end else if (s0_slot[SLOT_W-1:1] == s1_slot[SLOT_W-1:1]) begin
+      s1_pair_used <= s1_pair_used ^ map_flip;
+    end else begin
+      s1_pair_used <= s0_pair_used;
+    end
+  end
+
   // Apply allocations, holds, releases and flushes; a repeated one changes nothing. Bit 0 of a
   // flip is the even slot of the aligned pair that holds s1_slot, bit 1 the odd one.
-  assign s1_slot_used = used_map[s1_slot];
-  assign s1_pair_used = {
-    used_map[{s1_slot[SLOT_W-1:1], 1'b1}], used_map[{s1_slot[SLOT_W-1:1], 1'b0}]
-  };
+  assign s1_slot_used = s1_slot[0] ? s1_pair_used[1] : s1_pair_used[0];
   assign s1_cover = s1_pair ? 2'b11 : {s1_slot[0], !s1_slot[0]};
 
   always_comb begin

@@ -1401,6 +1401,13 @@ module atc_free_formal
         a_sweep_alone : assert (!plan_accept && !shuf_accept);
       end
 
+      // The staged pair's used bits, read a cycle ahead, are the map's
+      a_pair_read :
+      assert (u_dut.s1_pair_used == {
+        u_dut.used_map[{u_dut.s1_slot[SLOT_W-1:1], 1'b1}],
+        u_dut.used_map[{u_dut.s1_slot[SLOT_W-1:1], 1'b0}]
+      });
+
       if (rst_n) begin
 `ifdef PROVE_QUARANTINE
         // Quarantine window: busy from the cycle after the release for RELEASE_DELAY cycles
