@@ -12,7 +12,8 @@ INVALIDATE failed every retry, with stray slots outside every region, was
 reviewed in the same way and added rows R21 to R26. The repairs that make a
 kept slot no rule in ACL bands and in searches, keep the start-up sweep's
 failed slots and read a command's region enable again after its entry were
-reviewed in the same way and added rows R27 to R36. The last column names the
+reviewed in the same way and added rows R27 to R36. R37 is a fault that a
+test at the top level found after those repairs. The last column names the
 test or run that covers the case, and says so plainly where none exists yet.
 
 First review
@@ -433,8 +434,9 @@ repairs: a map of kept slots in the free map, which band searches pass over,
 a fail-closed answer for a hit outside the region's range or at a kept slot,
 the start-up sweep's kept slots, and a second read of a command's region
 enable in the cycle after its entry. The reviewer worked concrete cases
-through the plan and read no RTL. R29 and R36 are not fixed and stand in the
-README's known issues.
+through the plan and read no RTL. R36 is not fixed and stands in the README's
+known issues. R29 was fixed later, with R37, which a test at the top level
+found after the repairs had landed.
 
 .. list-table::
    :header-rows: 1
@@ -474,9 +476,15 @@ README's known issues.
        INVALIDATE, searches return the rule with status OK, although the
        command completes DEVICE_ERROR, a table that never existed.
      - medium, device errors only
-     - None yet. Listed in the README's known issues. Marking the slot kept
-       from the failed response until the rollback would close it.
-     - none
+     - The update engine marks the head slot from the WRITE_MASK_VALID until
+       a clean response or a read-back that shows the rule, or until a later
+       job writes the slot. The free map's kept-slot read answers the marked
+       slot as kept, so such searches fail closed.
+     - ``test_insert_rollback_searches`` (at L = 2, 7 and 12) and
+       ``test_insert_readback_keeps_rule`` in ``test_device_errors``,
+       ``test_insert_rollback_searches_2048``,
+       ``test_wide_insert_head_rollback_searches``, and the mark checks of
+       the update engine's and the free map's unit testbenches
    * - R30
      - The action word of a hit at a kept slot is read before the slot is
        known to be kept, so an uncorrectable word there could degrade a
@@ -537,3 +545,16 @@ README's known issues.
      - None. The specification's results do not cover it, and the scrub
        finds the slot within one pass. Listed in the README's known issues.
      - none
+   * - R37
+     - The start-up sweep's fourth pass fails on more slots than the sixteen
+       that it follows, while a region was enabled before START. Later
+       enables are refused, but the enabled region takes INSERTs, and one
+       writes a slot that the device still holds valid.
+     - high, device errors only
+     - The arbiter requests DEGRADED and FAIL_CLOSED for every region when
+       the sweep loses count, before start-up ends. Such a region takes only
+       READ and FLUSH_REGION until a flush has invalidated its range.
+     - ``test_lost_sweep_closes_region_enabled_before_start``,
+       ``test_lost_sweep_closes_region_without_failed_slot`` and
+       ``test_sweep_cannot_follow_seventeen_slots`` in ``test_sweep_kept``,
+       and the arbiter's unit testbench

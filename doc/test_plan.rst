@@ -379,7 +379,8 @@ device contents.
        case. Flag with the op discarded: DEVICE_ERROR and nothing changed.
        Flag with the op performed, and no response with the op performed:
        OK, the rule in the device and returned by READ and by searches.
-       Counters and records exact.
+       Searches that hit the slot before its read-back may answer
+       FAIL_CLOSED. Counters and records exact.
      - 1, 3, 5
      - R6
    * - test_delete_invalidate_retries
@@ -392,6 +393,24 @@ device contents.
        say whether they count the command or each attempt.
      - 1, 5
      - R6 (INVALIDATE below four failures)
+   * - test_insert_rollback_searches, test_insert_rollback_searches_latency_2,
+       test_insert_rollback_searches_latency_12,
+       test_insert_rollback_searches_2048 (``test_slots_2048``)
+     - An INSERT whose WRITE_MASK_VALID is taken but answered with another
+       tag or not at all, with a read-back that fails or shows another mask.
+       Every search of the key from the write to the rollback INVALIDATE
+       answers the table before the INSERT, or FAIL_CLOSED with the fail
+       action. Every other key answers the table. Run at L = 2, 7 and 12, and
+       at 2,048 slots. At L = 7 and 12, a rollback INVALIDATE that fails four
+       times degrades the region and fail-closes it, and no search answers
+       the rule.
+     - 1, 3, 5
+     - R29
+   * - test_insert_readback_keeps_rule
+     - The same write faults with a read-back that shows the rule (L = 12).
+       The INSERT completes OK, and no later search fails closed.
+     - 1, 5
+     - R29
 
 The stuck target tests are in ``dv/tests/test_insert_stuck_target.py``
 (``make top-test_insert_stuck_target``). Each case fills a small region and
@@ -1965,6 +1984,12 @@ and op of every fault record, REGION_STATUS and USED, and the device contents.
        USED, and recovered by FLUSH_REGION.
      - 1, 3, 5
      -
+   * - test_wide_insert_head_rollback_searches
+     - At L = 12, the rollback cases of test_insert_rollback_searches for a
+       wide INSERT's head, checked with SEARCH_WIDE. The tail and then the
+       head are invalidated, and both entries complete DEVICE_ERROR.
+     - 1, 3, 5
+     - R29
 
 A head changed or invalidated between a LOAD_KEY and its SEARCH_WIDE is
 reached only in the TCAM device model's unit testbench, not by a top-level
@@ -2368,9 +2393,27 @@ end in ``_slots_2048`` run their cases at 2,048 slots.
    * - test_sweep_follows_sixteen_slots,
        test_sweep_cannot_follow_seventeen_slots (``test_sweep_kept``)
      - Sixteen slots failing every pass are followed and kept, and
-       seventeen make every later region enable answer SLVERR.
+       seventeen make every later region enable answer SLVERR, and every
+       region, enabled or not, is degraded and fail-closed until a
+       FLUSH_REGION.
      - 3
-     - R27
+     - R27, R37
+   * - test_lost_sweep_closes_region_enabled_before_start
+       (``test_sweep_kept``)
+     - A lost sweep with a region enabled before START that holds a lost
+       slot: its searches fail closed and its INSERTs complete
+       REGION_DEGRADED with no device write. After a FLUSH_REGION of the
+       region, INSERTs fill it and write the lost slot only once it is
+       invalid.
+     - 3, 5
+     - R37
+   * - test_lost_sweep_closes_region_without_failed_slot
+       (``test_sweep_kept``)
+     - The same with a region enabled before START that holds no lost slot,
+       the lost slots lying outside every region. A region set up but not
+       enabled stays degraded.
+     - 3, 5
+     - R37
    * - test_stray_hit_narrow (``test_stray_hits``)
      - Valid device slots below and above an ACL region, a route region's
        stray, and kept slots inside a region enabled over them: FAIL_CLOSED
@@ -2497,8 +2540,10 @@ Design review cases
    * - R28 a region changed while sweep slots are counted
      - test_sweep_kept_slot_held, test_sweep_missing_response_in_fourth_pass
        and test_startup_enable in the register file's unit testbench
-   * - R29 a failed INSERT seen before its rollback (known issue)
-     - none, listed in the README's known issues
+   * - R29 a failed INSERT seen before its rollback
+     - test_insert_rollback_searches, test_insert_readback_keeps_rule,
+       test_insert_rollback_searches_2048 and
+       test_wide_insert_head_rollback_searches
    * - R30 ECC side effects of a kept-slot hit
      - test_stray_hit_narrow and the lookup's unit testbench
    * - R31 kept bit and used bit at a release
@@ -2514,6 +2559,10 @@ Design review cases
      - test_stray_slot_inside_acl_bands and test_stray_pair_inside_wide_bands
    * - R36 a freed slot made valid by an upset (known issue)
      - none, listed in the README's known issues
+   * - R37 a region enabled before START after a lost sweep
+     - test_lost_sweep_closes_region_enabled_before_start,
+       test_lost_sweep_closes_region_without_failed_slot and
+       test_sweep_cannot_follow_seventeen_slots
 
 Lookup-path tests
 -----------------
@@ -2741,7 +2790,8 @@ nothing.
    * - A search for used slots over a span that holds a kept slot
      - test_stray_slot_inside_acl_bands, test_stray_pair_inside_wide_bands
      - ``atc_tb_cover.cover_kept_slot_in_used_search``
-   * - A hit outside the region's range and at a kept slot, narrow and wide
+   * - A hit outside the region's range and at a slot that the free map
+       keeps, narrow and wide
      - test_stray_hit_narrow, test_stray_hit_wide, test_kept_bands
      - ``atc_tb_cover.cover_hit_outside_region_narrow``,
        ``atc_tb_cover.cover_hit_outside_region_wide``,
@@ -2754,6 +2804,25 @@ nothing.
      - test_sweep_kept
      - ``atc_tb_cover.cover_sweep_slot_kept``,
        ``atc_tb_cover.cover_sweep_lost``
+   * - Every region degraded and fail-closed during start-up after a lost
+       sweep
+     - test_sweep_cannot_follow_seventeen_slots,
+       test_lost_sweep_closes_region_enabled_before_start,
+       test_lost_sweep_closes_region_without_failed_slot
+     - ``atc_tb_cover.cover_sweep_lost_degrades_every_region``
+   * - A hit answered FAIL_CLOSED because the slot is the head of an INSERT
+       whose WRITE_MASK_VALID failed, narrow and wide
+     - test_insert_rollback_searches, test_wide_insert_head_rollback_searches
+     - ``atc_tb_cover.cover_hit_marked_slot_narrow``,
+       ``atc_tb_cover.cover_hit_marked_slot_wide`` (the free map does not
+       keep the slot)
+   * - A read-back that shows the rule after a failed WRITE_MASK_VALID
+     - test_insert_readback_keeps_rule
+     - ``atc_tb_cover.cover_mark_settled_by_read_back``
+   * - A rolled-back INSERT's head slot still marked when a later job starts
+       on it
+     - test_insert_rollback_searches
+     - ``atc_tb_cover.cover_mark_cleared_by_later_job``
    * - A kept slot counted in no region after start-up
      - test_ninth_stray_slot_kept_refuses_enables
      - ``atc_tb_cover.cover_stray_lost_after_start``
@@ -2771,8 +2840,6 @@ These are not covered by a top-level test:
 - TRIE_FULL by node count. 8,192 trie nodes hold any 4,096 route rules, so a
   route region fills before the trie does, and TRIE_FULL is reached only
   through a free list set aside after an uncorrectable word.
-- A read-back after a failed WRITE_MASK_VALID that finds the slot valid with a
-  wrong mask, which needs a device fault that corrupts the written mask.
 - The trie's hold at 128 waiting ECC events, which only the trie unit
   testbench reaches.
 - Review case R12 (CI run time and formal depth) is a run, not a test of

@@ -136,7 +136,16 @@ module atc_tb_cover
     input logic                                          check_decide,
     input logic                                          check_disabled_late,
     input logic                                          csr_startup_active,
-    input logic                                          csr_cfg_refused
+    input logic                                          csr_cfg_refused,
+    // Marked slot and lost-sweep region status
+    input logic                                          held_rd_valid,
+    input logic        [$clog2(SLOT_COUNT)-1:0]          held_rd_slot,
+    input logic                                          held_mark_valid,
+    input logic        [$clog2(SLOT_COUNT)-1:0]          held_mark_slot,
+    input logic                                          mark_settled,
+    input logic                                          mark_start_clear,
+    input logic        [     REGION_COUNT-1:0]           arb_degrade,
+    input logic        [     REGION_COUNT-1:0]           arb_fail_close
 );
 
   localparam int BEAT_W = $clog2(DESC_BEATS);
@@ -1003,6 +1012,16 @@ module atc_tb_cover
     result_wide_q <= search_tap_wide;
   end
 
+  // Split the kept-slot answer into the free map's kept bit and the update engine's mark, both
+  // taken in the cycle of the read as the free map takes them
+  logic held_read_kept_q;
+  logic held_read_marked_q;
+
+  always_ff @(posedge clk) begin
+    held_read_kept_q   <= free_held_map[held_rd_slot];
+    held_read_marked_q <= held_rd_valid && held_mark_valid && (held_mark_slot == held_rd_slot);
+  end
+
   cover_kept_slot_in_used_search :
   cover property (@(posedge clk) disable iff (!rst_n) find_span_kept);
 
@@ -1015,10 +1034,28 @@ module atc_tb_cover
       result_no_rule && !result_no_rule_in_range && result_wide_q);
   cover_hit_kept_slot_narrow :
   cover property (@(posedge clk) disable iff (!rst_n)
-      result_no_rule && result_no_rule_in_range && !result_wide_q);
+      result_no_rule && result_no_rule_in_range && held_read_kept_q && !result_wide_q);
   cover_hit_kept_slot_wide :
   cover property (@(posedge clk) disable iff (!rst_n)
-      result_no_rule && result_no_rule_in_range && result_wide_q);
+      result_no_rule && result_no_rule_in_range && held_read_kept_q && result_wide_q);
+
+  // Hits on an INSERT's head slot marked by the update engine, and not kept
+  cover_hit_marked_slot_narrow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      result_no_rule && result_no_rule_in_range && held_read_marked_q && !held_read_kept_q &&
+      !result_wide_q);
+  cover_hit_marked_slot_wide :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      result_no_rule && result_no_rule_in_range && held_read_marked_q && !held_read_kept_q &&
+      result_wide_q);
+
+  // Mark settled by a clean read-back that shows the rule, and a mark left by an earlier job
+  // dropped when a later job starts on its slot
+  cover_mark_settled_by_read_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      held_mark_valid && mark_settled && (dev_op_q == TCAM_READ));
+  cover_mark_cleared_by_later_job :
+  cover property (@(posedge clk) disable iff (!rst_n) held_mark_valid && mark_start_clear);
 
   // Start-up sweep hand-off and lost counts
   cover_sweep_slot_kept :
@@ -1027,6 +1064,9 @@ module atc_tb_cover
   cover property (@(posedge clk) disable iff (!rst_n) $rose(sweep_hold_lost));
   cover_stray_lost_after_start :
   cover property (@(posedge clk) disable iff (!rst_n) $rose(stray_lost) && !sweep_hold_lost);
+  cover_sweep_lost_degrades_every_region :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (arb_degrade == '1) && (arb_fail_close == '1) && csr_startup_active);
 
   // Region disabled in a command's entry cycle, and enables refused in start-up
   cover_disable_in_entry_cycle :

@@ -152,5 +152,13 @@ bind atc_top atc_tb_cover #(
     .check_decide           (u_check.u_state.decide),
     .check_disabled_late    (u_check.u_state.disabled_late),
     .csr_startup_active     (u_csr.startup_active),
-    .csr_cfg_refused        (u_csr.u_region.write_error)
+    .csr_cfg_refused        (u_csr.u_region.write_error),
+    .held_rd_valid          (held.rd_valid),
+    .held_rd_slot           (held.rd_slot),
+    .held_mark_valid        (held.mark_valid),
+    .held_mark_slot         (held.mark_slot),
+    .mark_settled           (u_shuf.u_route.u_ops.mark_settled),
+    .mark_start_clear       (u_shuf.u_route.u_ops.target_start_q && u_shuf.u_route.u_ops.mark_overlap),
+    .arb_degrade            (fault_arb.degrade),
+    .arb_fail_close         (fault_arb.fail_close)
 );
