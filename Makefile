@@ -34,8 +34,9 @@ all: lint test elab
 # Checks run on every landing, CI_JOBS jobs at a time, one a core by default. Coverage starts
 # first, since it runs longest, with half the jobs as workers of its own, and make gets the other
 # half plus the slot that coverage holds. Once the other checks leave make's slots free, coverage
-# takes them too, up to CI_JOBS in all. The mutants run two at a time in the one slot that they
-# hold, or one at a time below four jobs.
+# takes them too, up to CI_JOBS in all. The mutants come next, as soon as the unit tests and the
+# arbiter proofs that they read have passed, so that their longest proofs do not start last. They
+# run two at a time in the one slot that they hold, or one at a time below four jobs.
 CORES := $(shell nproc 2>/dev/null || echo 2)
 CI_JOBS ?= $(CORES)
 COVERAGE_JOBS ?= $(shell echo $$(( $(CI_JOBS) / 2 > 1 ? $(CI_JOBS) / 2 : 1 )))
@@ -47,7 +48,7 @@ ci:
 	$(MAKE) -j$(CI_MAKE_JOBS) --output-sync=target ci-checks CI_JOBS=$(CI_JOBS) COVERAGE_JOBS=$(COVERAGE_JOBS) \
 	  MUTANT_JOBS=$(CI_MUTANT_JOBS)
 
-ci-checks: coverage lint test elab mutants-ci formal
+ci-checks: coverage mutants-ci test formal lint elab
 
 # Lint the shipped build, and elaborate every unit testbench with its checkers
 lint: lint-verilator lint-slang lint-units
@@ -143,7 +144,10 @@ unit-%:
 	@grep -q '^PASS: ' $(BUILD)/unit/$*.log || { tail -40 $(BUILD)/unit/$*.log; echo "FAIL unit $*: no PASS line"; exit 1; }
 	@grep '^PASS: ' $(BUILD)/unit/$*.log
 
-test-top: $(addprefix top-,$(TOP_TESTS))
+# Start the modules that took two minutes or more first, longest first
+TOP_LONGEST := test_resets_random test_random_long test_scrub test_swap_faults test_trie_wrap test_moves \
+  test_stress
+test-top: $(addprefix top-,$(filter $(TOP_TESTS),$(TOP_LONGEST)) $(filter-out $(TOP_LONGEST),$(TOP_TESTS)))
 
 top-%:
 	$(PYTHON) dv/run_cocotb.py --module $* --build $(BUILD)/top/$*
