@@ -383,6 +383,32 @@ PROOFS = {
 """,
         kind="proved equal at every output",
     ),
+    # The start flag is loaded from the job start in every cycle out of reset, and the one cycle
+    # in which the fault's reset value shows can only clear a mark that reset has already cleared
+    "M105": Proof(
+        module="atc_shuf_ops",
+        registers={"target_start_q": "!reset_seen_q || ran_q"},
+        extra="""
+  // Note a reset, and the first cycle out of it
+  reg reset_seen_q = 1'b0;
+  reg ran_q = 1'b0;
+  always @(posedge clk) begin
+    if (!{input:rst_n}) begin
+      reset_seen_q <= 1'b1;
+      ran_q <= 1'b0;
+    end else begin
+      ran_q <= 1'b1;
+    end
+  end
+
+  always @* begin
+    if (reset_seen_q && !ran_q) begin
+      assert (({original:state_q} == 4'd0) && !{original:mark_q});
+    end
+  end
+""",
+        kind="proved equal at every output",
+    ),
     # The plan's extended flag is written as a command is taken, which is the only way out of
     # idle, and the update engine reads it only from a valid plan
     "M76": Proof(
