@@ -405,8 +405,9 @@ with bad parity or no table still takes its bus cycle, and its response is
 ignored. An uncorrectable action word also marks the region degraded and
 queues fault ``ECC_ACTION``. A hit that an earlier row of the table decides
 does not read the action bank, so its word is neither counted nor reported.
-The one exception is a hit at a stray or start-up slot inside the region's
-range, whose word is read before the slot is known to be kept. A bit error in it counts
+The one exception is a hit at a stray or start-up slot, or at a marked head
+slot, inside the region's range, whose word is read before the slot is known
+to be kept or marked. A bit error in it counts
 in ECC_CORRECTED or ECC_UNCORRECTABLE, but it is not reported, does not count
 in ACTION_ECC and does not degrade the region. A hit counts as inside the
 range only when it lies in ``[base, base + size)`` both in cycle ``L + 2``,
