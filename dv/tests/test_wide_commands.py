@@ -526,9 +526,12 @@ async def test_wide_moves_every_band(dut):
 # Device errors on pair writes
 
 
-async def faulted_wide_insert(bench, entries, pool, arm, label):
+async def faulted_wide_insert(bench, entries, pool, arm, label, unsettled=None):
     """One wide INSERT with a device fault armed and searches on; returns the
-    command's completion, counter deltas, fault records and device ops."""
+    command's completion, counter deltas, fault records and device ops.
+    unsettled, as (region, rule, head), names the pair whose committing head
+    WRITE_MASK_VALID may fail, so that searches that hit it before the outcome
+    is settled may fail closed."""
     env = bench.env
     await env.drain_faults()
     before = await env.read_counters()
@@ -541,6 +544,9 @@ async def faulted_wide_insert(bench, entries, pool, arm, label):
     collect_cycle = env.cycle
     await bench.stop_searches()
     ops = [op for op in env.device.read_ops() if op.op != TcamOp.READ]
+    if unsettled is not None:
+        region, rule, head = unsettled
+        bench.settle_failed_write(ops, region, head, rule.key, rule.mask, collect_cycle, wide=True)
     bench.check_completions(entries, indices, completions, submit_cycle, collect_cycle,
                             device_fault=True, moves_seen=moves_from_ops(ops, wide=True))
     bench.expected_ops = []
@@ -688,7 +694,8 @@ async def test_wide_device_errors(dut):
 
         searched = wide_pool([again, rules[0], rules[2]], rng=rng)
         cpls, delta, faults, ops = await faulted_wide_insert(bench, again.insert_entries(), searched,
-                                                             arm_commit, label)
+                                                             arm_commit, label,
+                                                             unsettled=(spec.region, again, head))
         wanted = Reason.OK if perform else Reason.DEVICE_ERROR
         bench.expect(cpls[0].reason == wanted and cpls[0].moves == 0,
                      f"{label}: {cpls[0]}, expected {wanted.name} with no move")
