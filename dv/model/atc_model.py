@@ -426,12 +426,10 @@ class AtcModel:
         Rows that come before this one are left as they are."""
         if not self.unsettled or cycle is None or key is None:
             return options
-        region = version.region_of(table)
-        cfg = version.regions[region]
-        if not cfg.enable or cfg.fail_closed or cfg.flush_active:
+        open_region = self._open_region(version, table, options)
+        if open_region is None:
             return options
-        if any(option.status != Status.OK for option in options):
-            return options
+        region, cfg = open_region
         for unsettled_region, slot, rule_key, rule_mask, start, end in self.unsettled:
             if unsettled_region != region or not start <= cycle <= end:
                 continue
@@ -441,6 +439,19 @@ class AtcModel:
                    for option in options):
                 return frozenset(options | {Answer(0, cfg.fail_action, Status.FAIL_CLOSED, 0)})
         return options
+
+    @staticmethod
+    def _open_region(version, table, options):
+        """The region and settings of a search answered by the device in an
+        enabled region that is neither fail-closed nor flushing, or None when
+        an earlier result row already decides it."""
+        region = version.region_of(table)
+        cfg = version.regions[region]
+        if not cfg.enable or cfg.fail_closed or cfg.flush_active:
+            return None
+        if any(option.status != Status.OK for option in options):
+            return None
+        return region, cfg
 
     def kept_answers(self, version, table, key, options):
         """Apply the result row of a hit at a kept slot or outside the region's
@@ -461,12 +472,10 @@ class AtcModel:
         """
         if not version.kept or key is None:
             return options
-        region = version.region_of(table)
-        cfg = version.regions[region]
-        if not cfg.enable or cfg.fail_closed or cfg.flush_active:
+        open_region = self._open_region(version, table, options)
+        if open_region is None:
             return options
-        if any(option.status != Status.OK for option in options):
-            return options
+        region, cfg = open_region
         known, unknown = self._kept_match(version, cfg, region, key)
         if known is None and unknown is None:
             return options
