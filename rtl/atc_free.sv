@@ -82,7 +82,7 @@ module atc_free
   logic         [   SLOT_COUNT-1:0]           used_map;
   logic         [ REGION_COUNT-1:0][SLOT_W:0] used_count;
   logic         [              1:0]           s1_pair_used;
-  logic         [       SLOT_W-1:0]           s0_slot;
+  logic         [       SLOT_W-2:0]           s0_pair;
   logic         [              1:0]           s0_pair_used;
   logic         [              1:0]           s1_cover;
   logic         [              1:0]           map_flip;
@@ -277,24 +277,22 @@ module atc_free
   // off the path of the region counts. The pair that s1 writes in this cycle is taken as written.
   always_comb begin
     if (accept && !is_band_op(sel_op)) begin
-      s0_slot = sel_slot;
+      s0_pair = sel_slot[SLOT_W-1:1];
     end else if (sweep_take) begin
-      s0_slot = sweep_hold.slot;
+      s0_pair = sweep_hold.slot[SLOT_W-1:1];
     end else if (band_find_valid) begin
-      s0_slot = '0;
+      s0_pair = '0;
     end else begin
-      s0_slot = s1_slot;
+      s0_pair = s1_slot[SLOT_W-1:1];
     end
   end
 
-  assign s0_pair_used = {
-    used_map[{s0_slot[SLOT_W-1:1], 1'b1}], used_map[{s0_slot[SLOT_W-1:1], 1'b0}]
-  };
+  assign s0_pair_used = {used_map[{s0_pair, 1'b1}], used_map[{s0_pair, 1'b0}]};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_pair_used <= '0;
-    end else if (s0_slot[SLOT_W-1:1] == s1_slot[SLOT_W-1:1]) begin
+    end else if (s0_pair == s1_slot[SLOT_W-1:1]) begin
       s1_pair_used <= s1_pair_used ^ map_flip;
     end else begin
       s1_pair_used <= s0_pair_used;
