@@ -34,14 +34,15 @@ all: lint test elab
 # Checks run on every landing, CI_JOBS jobs at a time, one a core by default. Coverage starts
 # first, since it runs longest, with half the jobs as workers of its own, and make gets the other
 # half plus the slot that coverage holds. Once the other checks leave make's slots free, coverage
-# takes them too, up to CI_JOBS in all. The mutants come next, as soon as the unit tests and the
-# arbiter proofs that they read have passed, so that their longest proofs do not start last. They
-# run two at a time in the one slot that they hold, or one at a time below four jobs.
+# takes them too, up to CI_JOBS in all. Make starts the mutants only once every other check has
+# started, because it comes back to a target whose prerequisites were still running at the end of
+# its pass. Little else is left by then, so they run CI_JOBS at a time in the one slot that they
+# hold, or one at a time below four jobs.
 CORES := $(shell nproc 2>/dev/null || echo 2)
 CI_JOBS ?= $(CORES)
 COVERAGE_JOBS ?= $(shell echo $$(( $(CI_JOBS) / 2 > 1 ? $(CI_JOBS) / 2 : 1 )))
 CI_MAKE_JOBS := $(shell echo $$(( $(CI_JOBS) - $(COVERAGE_JOBS) + 1 > 2 ? $(CI_JOBS) - $(COVERAGE_JOBS) + 1 : 2 )))
-CI_MUTANT_JOBS := $(shell echo $$(( $(CI_JOBS) >= 4 ? 2 : 1 )))
+CI_MUTANT_JOBS := $(shell echo $$(( $(CI_JOBS) >= 4 ? $(CI_JOBS) : 1 )))
 
 ci:
 	@echo "make ci: $(CI_JOBS) jobs, $(COVERAGE_JOBS) of them coverage workers, on $(CORES) cores"
