@@ -239,14 +239,18 @@ async def bring_up(bench, cases, with_targets=False):
     rules = [case.ancestor for case in cases]
     if with_targets:
         rules += [case.target for case in cases]
+    await insert_base_rules(bench, rules, pool)
+    return pool
+
+
+async def insert_base_rules(bench, rules, pool):
+    """Insert the base rules, each OK, and forget the ops of the start-up
+    sweep and the base rules."""
     cpls = await bench.run([rule.insert() for rule in rules], pool=pool, label="base rules")
     bench.expect(all(cpl.reason == Reason.OK for cpl in cpls),
                  f"base rules: {[str(cpl) for cpl in cpls if cpl.reason != Reason.OK]}")
-
-    # Forget the ops of the start-up sweep and the base rules
     bench.env.device.read_ops()
     bench.env.device.read_fired()
-    return pool
 
 
 @cocotb.test()
@@ -552,11 +556,7 @@ async def rollback_bring_up(bench):
     setup = RollbackSetup(bench, base, miss)
     pool = [rule.entry() for rule in base] + [miss]
     await bench.bring_up([ROLLBACK_REGION], pool=pool)
-    cpls = await bench.run([rule.insert() for rule in base], pool=pool, label="base rules")
-    bench.expect(all(cpl.reason == Reason.OK for cpl in cpls),
-                 f"base rules: {[str(cpl) for cpl in cpls if cpl.reason != Reason.OK]}")
-    bench.env.device.read_ops()
-    bench.env.device.read_fired()
+    await insert_base_rules(bench, base, pool)
     return setup
 
 
